@@ -1,0 +1,107 @@
+.. ============================================================================
+.. interface_egress.rst : egress behaviour, collisions and reset
+.. ============================================================================
+
+9 Egress
+========
+
+9.1 Resequencing
+----------------
+
+Each source card has a window of 1,024 sequence numbers starting at its head,
+compared in serial-number arithmetic modulo 16,384. A data cell behind the
+head, or a duplicate of a cell held, is dropped and counted in
+``RESEQ_WINDOW_DROP``. A cell beyond the window moves the head forward so the
+cell is the last of the window; the cells and holes passed over are released
+in order and the holes are declared lost. Cells at the head are released in
+order.
+
+A hole is timed from the arrival of the first cell beyond it, or of a control
+cell whose ``seq`` lies beyond it. It is declared lost no later than
+``HOLE_TIMEOUT`` + 16 cycles after that arrival, and the lost cells are
+counted in ``RESEQ_TIMEOUT_CELLS``. Data cells from a card that is not up
+(section 8) are dropped and not counted.
+
+9.2 Reassembly
+--------------
+
+Released cells are reassembled per flow. A packet is delivered only if every
+cell it touches arrived intact and its record is not errored. A lost cell
+removes exactly the packets whose bytes it carried: the open packet of its
+flow and any packet that starts in it; the flow's next cell is entered at its
+first record. The flow of a lost cell is found from the ``prev_*`` fields of
+the cell after it; a gap in a flow's cell count removes the flow's open packet
+too. A void cell removes the packets it touches in the same way. Every packet
+removed is counted in ``RESEQ_DISCARD_PACKETS``, and each is removed no later
+than ``HOLE_TIMEOUT`` + 32 cycles after its loss became visible (section
+9.1). Errored records are removed and counted the same way. No other packet
+is removed.
+
+9.3 Egress scheduling
+---------------------
+
+Complete packets wait in the egress buffer in a queue per (port, class) of
+flows. Within a port, class 7 is served first, then class 6, then classes 0 to
+5 by deficit round robin with ``CLASS_QUANTUM[c]`` cells of 240 bytes per
+round. Within a (port, class), flows are served round robin, each visit
+sending whole packets up to ``FLOW_QUANTUM`` bytes (at least one packet).
+Ports share the transmit stream by deficit round robin weighted by
+``PORT_RATE``. A packet starts only on a port whose ``tx_port_ready`` is high.
+A page of the egress buffer is freed when the last record touching it has been
+sent or removed.
+
+10 Collisions and ordering
+==========================
+
+The following table gives the outcome wherever two requests meet on one
+address or resource, or states that the order is free.
+
+==========================================  ==================================
+Case                                        Outcome
+==========================================  ==================================
+Seal of a VOQ's tail page against a packet  Handled in order in one pipeline.
+start to that VOQ in one cycle              A seal is refused while a packet
+                                            of the VOQ is admitted and not
+                                            committed. The packet then goes
+                                            to the next page or the same page.
+                                            Either order is allowed; no
+                                            packet byte is lost.
+Two packet starts in one beat to one VOQ    Segment 0's packet is decided and
+                                            queued first.
+Packets of one VOQ committing               In arrival order, whatever the
+                                            order of write responses.
+Page reuse against its outstanding read     A page is freed only after its
+                                            read data returned, so it is never
+                                            rewritten while read.
+Reads returning in any order                Cells of one VOQ leave in page
+                                            order. Cells of different VOQs may
+                                            pass each other.
+Egress buffer write and read on one bank    Both proceed in the same cycle.
+Grant and status for one flow in one cycle  Both are applied. Order free:
+                                            both carry cumulative counts.
+Cells of one source on several links in     Order free: the resequencer
+one cycle                                   restores sequence order.
+APB read of a counter in the cycle it       The read returns the value before
+increments                                  the increment. The increment is
+                                            kept.
+APB write to a configuration register       Takes effect from the next cycle.
+                                            A unit applies it at its next
+                                            decision.
+==========================================  ==================================
+
+11 Reset
+========
+
+``rst_n`` resets all control state of the block. Memory contents are not
+cleared and are never read before they are written. While ``rst_n`` is low and
+for the two cycles of the reset synchronizer after it rises, no port accepts or
+starts a transfer: ``line_rx_ready``, ``line_tx_valid``, ``link_rx_ready``,
+``link_tx_valid``, every memory ``valid`` and ``ready``, ``pready`` and
+``irq`` are low. From the third rising edge of ``clk`` after ``rst_n`` rises
+the block accepts traffic, and an APB access or a line packet offered in that
+cycle completes normally. Links send idle cells from then on.
+
+After reset the block knows no peer. Packets received from the line are queued
+and sent once the restart handshake with the destination card has completed
+(section 8). Peers that did not reset learn of the reset from the handshake.
+The whole block is one clock and reset domain.

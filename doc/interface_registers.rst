@@ -1,0 +1,116 @@
+.. ============================================================================
+.. interface_registers.rst : register map and interrupts
+.. ============================================================================
+
+12 Registers
+============
+
+12.1 Map
+--------
+
+Registers are 32 bits wide at 4-byte aligned addresses. Bits not listed read
+as zero and ignore writes. ``pstrb`` is honoured per byte. The reset values
+run the block with eight ports of 50 Gb/s. The following table lists the
+configuration and status registers.
+
+=======  ======================  ====  ============  ==========================
+Offset   Name                    Acc   Reset         Description
+=======  ======================  ====  ============  ==========================
+0x0000   ID                      RO    0x464C0100    Block identifier.
+0x0004   CARD                    RO    card_id       Card number strap [6:0].
+0x0010   IRQ_STATUS              W1C   0             Interrupt status, 12.3.
+0x0014   IRQ_ENABLE              RW    0             Interrupt enable, 12.3.
+0x0100   ADM_VOQ_LIMIT[c]        RW    4,096         [16:0] pages per VOQ of
+         (c = 0 to 7, step 4)                        class c.
+0x0120   ADM_POOL_LIMIT[c]       RW    ext. pages    [16:0] pages of class c.
+0x0140   ADM_RESERVE             RW    80            [16:0] free-page reserve.
+0x0144   SEAL_WAIT               RW    32            [15:0] cycles.
+0x0148   CTRL_WAIT               RW    64            [15:0] cycles a control
+                                                     entry may wait for more.
+0x014C   REFRESH_INTERVAL        RW    4,096         [19:0] cycles per sweep.
+0x0150   LINK_MASK               RW    0xFF          [7:0] links enabled.
+0x0154   REACH_AGING             RW    8,192         [19:0] cycles.
+0x0158   CELL_LIFETIME           RW    4,096         [19:0] cycles, the
+                                                     fabric's cell lifetime.
+0x015C   HOLE_TIMEOUT            RW    1,024         [15:0] cycles.
+0x0160   PORT_RATE[p]            RW    682,667       [23:0] line bytes per
+         (p = 0 to 7, step 4)                        cycle, 16 fraction bits.
+0x0180   CREDIT_MARGIN           RW    4             [5:0] in 1/64.
+0x0184   EGQ_PORT_LIMIT          RW    1,024         [12:0] pages.
+0x0188   EGQ_GLOBAL_LIMIT        RW    3,584         [12:0] pages.
+0x018C   EGQ_COMPLETE_RESERVE    RW    256           [12:0] pages.
+0x0190   ACTIVE_FLOW_LIMIT       RW    12            [10:0] flows per port.
+0x01A0   CLASS_QUANTUM[c]        RW    8             [15:0] cells, classes
+         (c = 0 to 5, step 4)                        0 to 5.
+0x01B8   FLOW_QUANTUM            RW    9,216         [15:0] bytes.
+=======  ======================  ====  ============  ==========================
+
+A register written with a value outside its field is truncated to the field.
+``ADM_POOL_LIMIT`` resets to the number of external pages (65,536 in the full
+build). ``EGQ_*`` limits apply to the 4,096-page buffer of the full build; in
+the reduced build they reset to one quarter of the values above.
+
+12.2 Counters
+-------------
+
+Counters are 32 bits, read only, wrap at 2^32, and are cleared only by reset.
+Peak registers hold the largest value seen since reset or since they were last
+written (any write clears them). The following table lists them.
+
+=======  ======================  ==============================================
+Offset   Name                    Counts
+=======  ======================  ==============================================
+0x1000   RX_PACKETS              Packets started on the line receive stream.
+0x1004   RX_MALFORMED            Runts and segments outside a packet.
+0x1008   RX_TRUNCATED            Packets cut at 9,216 bytes.
+0x1010   ADM_DROP[c]             Packets of class c refused by admission.
+0x1030   MEM_WR_ERR              Memory write error responses.
+0x1034   MEM_RD_ERR              Memory read error responses.
+0x1040   CRC_DROP[l]             Cells dropped by CRC-32 or header check on
+                                 link l.
+0x1060   UNREACH_DROP            Data cells discarded with no link to their
+                                 destination.
+0x1064   ENTRY_DROP              Control entries dropped with a full queue.
+0x1068   RESEQ_WINDOW_DROP       Stale and duplicate cells.
+0x106C   RESEQ_TIMEOUT_CELLS     Sequence numbers declared lost.
+0x1070   RESEQ_DISCARD_PACKETS   Packets removed at the egress.
+0x1080   TX_PACKETS[p]           Packets sent on egress port p.
+0x10A0   TX_BYTES[p]             Bytes sent on egress port p.
+0x10C0   TX_CLASS_PACKETS[c]     Packets sent in class c.
+0x10E0   PEAK_RESEQ              Peak cells held in the resequencer.
+0x10E4   PEAK_EGQ                Peak egress buffer pages in use.
+0x10E8   PEAK_ADM                Peak external pages in use.
+0x10EC   DATA_CELLS_TX           Data cells sent to the fabric.
+0x10F0   CTRL_CELLS_TX           Control cells sent to the fabric.
+=======  ======================  ==============================================
+
+12.3 Interrupts
+---------------
+
+Each event below sets its bit in ``IRQ_STATUS``; writing one clears it.
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+
+===  ====================  ==================================================
+Bit  Name                  Set by
+===  ====================  ==================================================
+0    ADM_DROP              A packet refused by admission.
+1    MALFORMED             A runt or a segment outside a packet.
+2    TRUNCATED             A packet cut at 9,216 bytes.
+3    CRC                   A cell dropped for CRC-32 or header check.
+4    RESEQ_TIMEOUT         A hole declared lost.
+5    RESEQ_WINDOW          A stale or duplicate cell.
+6    MEM_WR_ERR            A memory write error response.
+7    MEM_RD_ERR            A memory read error response.
+8    UNREACH               A data cell with no link to its destination.
+9    ENTRY_DROP            A control entry dropped.
+===  ====================  ==================================================
+
+12.4 Drop reasons
+-----------------
+
+A packet given to the block is either sent on its egress port or counted under
+exactly one of these reasons: admission (``ADM_DROP``), malformed
+(``RX_MALFORMED``), truncated and discarded (``RX_TRUNCATED`` at the ingress,
+then ``RESEQ_DISCARD_PACKETS`` at the egress), or removed at the egress after a
+lost, corrupted, unreachable or void cell (``RESEQ_DISCARD_PACKETS``). The
+egress buffer never overflows, so there is no egress drop reason.
