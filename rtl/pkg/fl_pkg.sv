@@ -471,11 +471,15 @@ package fl_pkg;
   } fl_reseq_stat_t;
 
   typedef struct packed {
-    logic        tx_packet;
-    port_t       tx_port;
-    class_t      tx_cls;
-    logic [LenW-1:0] tx_bytes;
-    logic [EgqPageW:0] pages_used;
+    logic   valid;
+    port_t  port;
+    class_t cls;
+    len_t   bytes;
+  } fl_tx_event_t;
+
+  typedef struct packed {
+    fl_tx_event_t [1:0] tx;
+    logic [EgqPageW:0]  pages_used;
   } fl_egq_stat_t;
 
   typedef struct packed {
