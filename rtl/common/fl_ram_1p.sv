@@ -1,0 +1,204 @@
+// ============================================================================
+// fl_ram_1p.sv : one-port RAM wrapper
+// ============================================================================
+
+module fl_ram_1p #(
+    parameter  int Depth,
+    parameter  int Width,
+    localparam int AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                clk,
+    input  logic                en,
+    input  logic                we,
+    input  logic [AddrBits-1:0] addr,
+    input  logic [   Width-1:0] wdata,
+    output logic [   Width-1:0] rdata
+);
+
+  // Arrays up to this size stay in flops, as the flow refuses larger ones
+  localparam int FlopMaxBits = 4096;
+
+`ifdef FL_MACROS
+  localparam bit MacrosEnabled = 1'b1;
+`else
+  localparam bit MacrosEnabled = 1'b0;
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Macro catalogue
+  // ---------------------------------------------------------------------------
+
+  localparam int MacroTypes = 5;
+  localparam int MacroDepths[MacroTypes] = '{256, 64, 2048, 128, 256};
+  localparam int MacroWidths[MacroTypes] = '{256, 256, 39, 64, 32};
+
+  // Least macro area that covers the array, then fewest macros
+  function automatic int pick_macro();
+    int best;
+    longint best_bits;
+    int best_tiles;
+    best       = 0;
+    best_bits  = 0;
+    best_tiles = 0;
+    for (int m = 0; m < MacroTypes; m++) begin
+      int     rows;
+      int     cols;
+      longint bits;
+      rows = (Depth + MacroDepths[m] - 1) / MacroDepths[m];
+      cols = (Width + MacroWidths[m] - 1) / MacroWidths[m];
+      bits = longint'(rows) * cols * MacroDepths[m] * MacroWidths[m];
+      if (m == 0 || bits < best_bits || (bits == best_bits && rows * cols < best_tiles)) begin
+        best       = m;
+        best_bits  = bits;
+        best_tiles = rows * cols;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam bit UseMacros = MacrosEnabled && ((Depth * Width) > FlopMaxBits);
+
+  if (UseMacros) begin : g_macros
+
+    localparam int Choice = pick_macro();
+    localparam int MacroDepth = MacroDepths[Choice];
+    localparam int MacroWidth = MacroWidths[Choice];
+    localparam int MacroAddrBits = $clog2(MacroDepth);
+    localparam int Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int RowBits = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int WideAddrBits = AddrBits + MacroAddrBits;
+
+    logic [   WideAddrBits-1:0]                      wide_addr;
+    logic [  MacroAddrBits-1:0]                      macro_addr;
+    logic [        RowBits-1:0]                      row;
+    logic [        RowBits-1:0]                      read_row_q;
+    logic [Cols*MacroWidth-1:0]                      wdata_padded;
+    logic [           Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
+
+    assign wide_addr  = WideAddrBits'(addr);
+    assign macro_addr = wide_addr[MacroAddrBits-1:0];
+    assign row        = RowBits'(wide_addr >> MacroAddrBits);
+
+    // -------------------------------------------------------------------------
+    // Macro array, rows by address, columns by data bits
+    // -------------------------------------------------------------------------
+
+    always_comb begin
+      wdata_padded            = '0;
+      wdata_padded[Width-1:0] = wdata;
+    end
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic row_enable;
+
+      assign row_enable = en && (row == RowBits'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        if (Choice == 0) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_enable),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_padded[c*MacroWidth+:MacroWidth]),
+              .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Choice == 1) begin : g_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_enable),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_padded[c*MacroWidth+:MacroWidth]),
+              .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Choice == 2) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (row_enable),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_padded[c*MacroWidth+:MacroWidth]),
+              .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Choice == 3) begin : g_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (clk),
+              .ce_in  (row_enable),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_padded[c*MacroWidth+:MacroWidth]),
+              .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+          );
+        end else begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (clk),
+              .ce_in  (row_enable),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_padded[c*MacroWidth+:MacroWidth]),
+              .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+          );
+        end
+      end
+    end
+
+    // read row select
+    always_ff @(posedge clk) begin
+      if (en && !we) begin
+        read_row_q <= row;
+      end
+    end
+
+    assign rdata = row_rdata[read_row_q][Width-1:0];
+
+  end else begin : g_array
+
+    // -------------------------------------------------------------------------
+    // Behavioral array, flops when small
+    // -------------------------------------------------------------------------
+
+    logic [Width-1:0] mem[Depth];
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wdata;
+        end else begin
+          rdata <= mem[addr];
+        end
+      end
+    end
+
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // The first edge is not checked because a reset held from time zero gives
+  // no negedge, so the caller's flops still hold their start values there
+  bit past_first_edge = 1'b0;
+  bit written[int];
+
+  a_addr_in_range :
+  assert property (@(posedge clk) disable iff (!past_first_edge) en |-> int'(addr) < Depth)
+  else $error("address %0d past depth %0d", addr, Depth);
+
+  // Sparse record of written words, to catch a read of a word never written
+  always @(posedge clk) begin
+    if (past_first_edge && en && !we) begin
+      a_read_after_write :
+      assert (written.exists(int'(addr)))
+      else $error("read of address %0d before any write", addr);
+    end
+    if (past_first_edge && en && we) begin
+      written[int'(addr)] = 1'b1;
+    end
+    past_first_edge = 1'b1;
+  end
+`endif
+
+endmodule
