@@ -1,0 +1,2 @@
+dv/unit/fl_mem/tb_fl_mem_axi.sv
+dv/unit/fl_mem/tb_fl_mem.sv
