@@ -1,0 +1,160 @@
+# ============================================================================
+# Makefile : simulation, lint and check entry points
+# ============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+# ----------------------------------------------------------------------------
+# Settings
+# ----------------------------------------------------------------------------
+
+BUILD       ?= build
+TOP         ?= fl_fic
+UNIT        ?=
+TEST        ?=
+SEED        ?= 1
+ARGS        ?=
+THREADS     ?= 1
+TOP_THREADS ?= $(THREADS)
+LOG         ?=
+
+VERILATOR   ?= verilator
+SLANG       ?= slang
+
+FULL_LIST    := rtl/fl_fic.f
+REDUCED_LIST := rtl/fl_fic_reduced.f
+WAIVERS      := rtl/lint_waivers.vlt
+
+# Simulation builds: assertions on, random initial state, no host tuning
+SIM_FLAGS := --binary --assert --timing --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+             --x-assign unique --x-initial unique -j 0 -CFLAGS -O2 \
+             -MAKEFLAGS OPT_FAST=-O2 $(WAIVERS)
+RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Every simulation source; a change anywhere rebuilds the benches
+SIM_SOURCES := $(shell find rtl dv/unit dv/top dv/model -type f 2>/dev/null) Makefile
+
+# ----------------------------------------------------------------------------
+# Unit testbenches
+# ----------------------------------------------------------------------------
+
+UNIT_DIR  := $(BUILD)/unit/$(UNIT)
+UNIT_BIN  := $(UNIT_DIR)/Vtb_$(UNIT)
+UNIT_RTL  := $(wildcard rtl/$(UNIT)/$(UNIT).f)
+UNIT_LOG  := $(if $(LOG),$(LOG),$(UNIT_DIR)/seed$(SEED).log)
+
+# A bench passes when it exits 0 and its last line of its own is PASS
+# (lines from the simulator's run report start with "- ")
+define run_bench
+	@mkdir -p $(dir $(2))
+	@rc=0; $(1) > $(2) 2>&1 || rc=$$?; cat $(2); \
+	if [ $$rc -ne 0 ]; then echo "exit code $$rc"; exit 1; fi; \
+	last=$$(grep -v '^- ' $(2) | sed '/^\s*$$/d' | tail -n 1); \
+	if [ "$$last" != PASS ]; then echo "last line is not PASS"; exit 1; fi
+endef
+
+.PHONY: unit unit-build unit-run
+unit: unit-build
+	$(MAKE) --no-print-directory unit-run
+
+unit-build: | check-unit
+	@$(MAKE) --no-print-directory $(UNIT_BIN)
+
+unit-run: | check-unit
+	$(call run_bench,$(UNIT_BIN) +seed=$(SEED) $(RUN_FLAGS) $(ARGS),$(UNIT_LOG))
+
+# The lock keeps two builds of one bench from overlapping
+$(BUILD)/unit/%: $(SIM_SOURCES)
+	@mkdir -p $(UNIT_DIR)
+	flock $(UNIT_DIR).lock $(VERILATOR) $(SIM_FLAGS) --threads $(THREADS) -Mdir $(UNIT_DIR) \
+	    -f rtl/common.f $(if $(UNIT_RTL),-f $(UNIT_RTL)) -f dv/unit/$(UNIT)/files.f \
+	    --top tb_$(UNIT)
+
+.PHONY: check-unit
+check-unit:
+	@if [ -z "$(UNIT)" ] || [ ! -f dv/unit/$(UNIT)/files.f ]; then \
+	    echo "UNIT must name a folder of dv/unit with a files.f"; exit 1; fi
+
+# ----------------------------------------------------------------------------
+# Top-level testbench
+# ----------------------------------------------------------------------------
+
+TOP_DIR := $(BUILD)/top
+TOP_BIN := $(TOP_DIR)/Vtb_fic
+TOP_LOG := $(if $(LOG),$(LOG),$(TOP_DIR)/$(TEST)_seed$(SEED).log)
+
+.PHONY: test top-build top-run
+ifeq ($(TEST),)
+test:
+	dv/run_suite.sh dv/tests.list
+else
+test: top-build
+	$(MAKE) --no-print-directory top-run
+endif
+
+top-build:
+	@if [ ! -f dv/top/files.f ]; then echo "dv/top/files.f is missing"; exit 1; fi
+	@$(MAKE) --no-print-directory $(TOP_BIN)
+
+top-run:
+	$(call run_bench,$(TOP_BIN) +test=$(TEST) +seed=$(SEED) $(RUN_FLAGS) $(ARGS),$(TOP_LOG))
+
+$(TOP_BIN): $(SIM_SOURCES)
+	@mkdir -p $(TOP_DIR)
+	flock $(TOP_DIR).lock $(VERILATOR) $(SIM_FLAGS) --threads $(TOP_THREADS) -Mdir $(TOP_DIR) \
+	    -f $(FULL_LIST) -f dv/top/files.f --top tb_fic
+
+# ----------------------------------------------------------------------------
+# Lint of both shipped builds
+# ----------------------------------------------------------------------------
+
+.PHONY: lint
+lint:
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(FULL_LIST) --top $(TOP)
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(REDUCED_LIST) --top $(TOP)
+	$(SLANG) -q -Werror -f $(FULL_LIST) --top $(TOP)
+	$(SLANG) -q -Werror -f $(REDUCED_LIST) --top $(TOP)
+
+# ----------------------------------------------------------------------------
+# Proofs, protocol models and mutants
+# ----------------------------------------------------------------------------
+
+.PHONY: formal model mutants mutants-ci
+formal:
+	@proofs=$$(ls formal/*/*.sby 2>/dev/null || true); \
+	if [ -z "$$proofs" ]; then echo "no proofs under formal/"; exit 1; fi; \
+	for proof in $$proofs; do \
+	    name=$$(basename $$proof .sby); \
+	    echo "proof $$name"; \
+	    sby -f -d $(BUILD)/formal/$$name $$proof; \
+	done
+
+model:
+	formal/protocol/run.sh
+
+mutants:
+	dv/mutants/run.sh all
+
+mutants-ci:
+	dv/mutants/run.sh landed
+
+# ----------------------------------------------------------------------------
+# Synthesis-side checks
+# ----------------------------------------------------------------------------
+
+include tools/tools.mk
+
+# ----------------------------------------------------------------------------
+# Housekeeping
+# ----------------------------------------------------------------------------
+
+.PHONY: help clean
+help:
+	@echo "make unit UNIT=fl_rx SEED=1 ARGS=...   one unit testbench"
+	@echo "make test [TEST=uniform SEED=3 ARGS=...] the suite, or one top-level test"
+	@echo "make lint | elab | formal | model | mutants | mutants-ci"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,110 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_suite.sh : run the test list in parallel and tally
+# ============================================================================
+#
+# Usage: dv/run_suite.sh [LIST]    (default dv/tests.list)
+#
+# A list line is "unit NAME SEED [ARGS...]" or "top TEST SEED [ARGS...]".
+# A test is named NAME/SEED; dv/known_failing.list names tests (or a NAME
+# for every seed) whose failure is reported but does not fail the run.
+
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+list=${1:-dv/tests.list}
+known=dv/known_failing.list
+out=build/suite
+jobs=${JOBS:-$(nproc)}
+limit=${TEST_TIMEOUT:-1800}
+
+rm -rf "$out"
+mkdir -p "$out/logs" "$out/results"
+
+mapfile -t tests < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$list")
+if [ "${#tests[@]}" -eq 0 ]; then
+    echo "no tests in $list"
+    exit 1
+fi
+
+# ----------------------------------------------------------------------------
+# Build every bench once, before any test starts
+# ----------------------------------------------------------------------------
+
+declare -A broken=()
+for unit in $(printf '%s\n' "${tests[@]}" | awk '$1 == "unit" { print $2 }' | sort -u); do
+    if ! make --no-print-directory unit-build UNIT="$unit" > "$out/logs/build_$unit.log" 2>&1; then
+        echo "BUILD FAIL unit $unit (see $out/logs/build_$unit.log)"
+        broken["unit:$unit"]=1
+    fi
+done
+if printf '%s\n' "${tests[@]}" | awk '$1 == "top"' | grep -q .; then
+    if ! make --no-print-directory top-build > "$out/logs/build_top.log" 2>&1; then
+        echo "BUILD FAIL top (see $out/logs/build_top.log)"
+        broken["top:"]=1
+    fi
+fi
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
+
+run_one() {
+    local index=$1 kind=$2 name=$3 seed=$4
+    shift 4
+    local args="$*"
+    local id="$name/$seed"
+    local log="$out/logs/$(printf '%03d' "$index")_${name}_$seed.log"
+    local verdict=FAIL start=$SECONDS
+
+    local key="$kind:$name"
+    [ "$kind" = top ] && key="top:"
+    if grep -qxF -- "$key" <<< "$BROKEN_KEYS"; then
+        echo "bench did not build" > "$log"
+    else
+        case $kind in
+            unit) target=(unit-run UNIT="$name") ;;
+            top) target=(top-run TEST="$name") ;;
+            *) target=() ;;
+        esac
+        if [ "${#target[@]}" -gt 0 ] &&
+            timeout "$limit" make --no-print-directory "${target[@]}" SEED="$seed" \
+                ARGS="$args" LOG="$log.run" > "$log" 2>&1; then
+            verdict=PASS
+        fi
+    fi
+
+    if awk -v id="$id" -v name="$name" '$1 == id || $1 == name { found = 1 } END { exit !found }' \
+        <(sed -e 's/#.*//' "$known"); then
+        [ "$verdict" = PASS ] && verdict=XPASS || verdict=KNOWN
+    fi
+    printf '%-5s %-4s %-28s %4ds  %s\n' "$verdict" "$kind" "$id $args" $((SECONDS - start)) "$log"
+    echo "$verdict" > "$out/results/$(printf '%03d' "$index")"
+}
+export -f run_one
+export out limit known
+BROKEN_KEYS=$(printf '%s\n' "${!broken[@]}")
+export BROKEN_KEYS
+
+for i in "${!tests[@]}"; do
+    echo "$i ${tests[$i]}"
+done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+
+# ----------------------------------------------------------------------------
+# Tally
+# ----------------------------------------------------------------------------
+
+passed=$(cat "$out"/results/* | grep -cx 'PASS\|XPASS' || true)
+failed=$(cat "$out"/results/* | grep -cx 'FAIL' || true)
+known_failures=$(cat "$out"/results/* | grep -cx 'KNOWN' || true)
+ran=$(ls "$out"/results | wc -l)
+
+if [ "$ran" -ne "${#tests[@]}" ]; then
+    echo "only $ran of ${#tests[@]} tests reported"
+    failed=$((failed + ${#tests[@]} - ran))
+fi
+if [ "$known_failures" -gt 0 ]; then
+    echo "$known_failures known failures (listed in $known)"
+fi
+echo "$passed passed, $failed failed" | tee "$out/summary.txt"
+[ "$failed" -eq 0 ]

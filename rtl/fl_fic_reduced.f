@@ -1,0 +1,2 @@
++define+FL_BUILD_REDUCED
+-f rtl/fl_fic.f

@@ -1,0 +1,27 @@
+// =============================================================================
+// lint_waivers.vlt  Lint waivers, each with its reason
+// =============================================================================
+
+`verilator_config
+
+// Assertions name rst_n in disable iff, which the lint counts as a
+// synchronous use beside the flops' asynchronous reset
+lint_off -rule SYNCASYNCNET
+
+// The RAM wrappers keep a sparse record of written words for simulation
+// only. An associative array takes no nonblocking assignment, and the flag
+// that skips the first edge must start at zero before any reset.
+lint_off -rule BLKSEQ -file "*rtl/common/fl_ram_1p.sv"
+lint_off -rule BLKSEQ -file "*rtl/common/fl_ram_1r1w.sv"
+lint_off -rule PROCASSINIT -file "*rtl/common/fl_ram_1p.sv"
+lint_off -rule PROCASSINIT -file "*rtl/common/fl_ram_1r1w.sv"
+
+// The rotator's level arrays chain one level into the next; splitting them
+// lets the simulator order the levels instead of iterating
+split_var -module "fl_word_rotate" -var "level_valid"
+split_var -module "fl_word_rotate" -var "level_amount"
+split_var -module "fl_word_rotate" -var "level_data"
+
+// The package holds the constants of every unit and of both builds, and a
+// build or a lint of one module uses only some of them
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/fl_pkg.sv"
