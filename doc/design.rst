@@ -111,3 +111,63 @@ is clear. ``peer.clear_valid`` with ``clear_card`` tells fl_deq to zero the
 credit state of every VOQ toward that card, fl_spray to restart its sequence
 number toward it at 0 with no previous cell, and fl_reseq to empty its window
 and open packets and set its head to 0.
+
+3 Memories
+==========
+
+3.1 RAM wrappers
+----------------
+
+Every array of the design is held in ``fl_ram_1p`` or ``fl_ram_1r1w``. Both
+take ``Depth`` and ``Width`` and give read data in the cycle after the read.
+Contents are never reset. In simulation each wrapper records the words
+written and flags a read of a word that was never written. The ports are
+listed below.
+
+============  =========  =====================================================
+Wrapper       Port       Meaning
+============  =========  =====================================================
+fl_ram_1p     en         Access in this cycle.
+fl_ram_1p     we         With ``en``, write ``wdata`` at ``addr``. A write
+                         gives no read data.
+fl_ram_1p     rdata      Word at ``addr`` of the last ``en`` without ``we``.
+fl_ram_1r1w   we         Write ``wdata`` at ``waddr``.
+fl_ram_1r1w   re         Read ``raddr``. A read beside a write of the same
+                         address returns the old word.
+fl_ram_1r1w   rdata      Word of the last read.
+============  =========  =====================================================
+
+3.2 Mapping to macros
+---------------------
+
+Without the define ``FL_MACROS`` both wrappers hold a behavioral array. With
+it, each wrapper picks its build from its size as the following table shows.
+Macros are tiled by depth and by width, and among the fitting macros the one
+with the fewest total bits is chosen, then the one with the fewest instances.
+Simulation models of the macros are in ``rtl/common/macros/``
+(``rtl/common/macros.f``).
+
+==============  ===============================  =============================
+Wrapper         Array                            Build
+==============  ===============================  =============================
+fl_ram_1p       up to 4,096 bits                 Flops
+fl_ram_1p       over 4,096 bits                  fakeram7 256x256, 64x256,
+                                                 2048x39, 128x64 or 256x32
+fl_ram_1r1w     up to 4,096 bits                 Flops
+fl_ram_1r1w     over 4,096 bits, with            Two ``fl_ram_1p`` banks by
+                ``EvenOddBanks``                 address bit 0
+fl_ram_1r1w     over 4,096 bits, up to 16        fakeregfile 128x64, 64x64 or
+                register-file macros             32x46
+fl_ram_1r1w     larger                           Behavioral array
+==============  ===============================  =============================
+
+A one-read-one-write array larger than sixteen register-file macros (128 Kbit
+at most) cannot be built from one-port macros unless a read and a write are
+kept apart. The two-bank build is stall-free only for a caller that never
+reads and writes addresses of the same parity in one cycle, and it must set
+``EvenOddBanks`` only then. The wrapper asserts that rule in simulation. Every
+other array of that size stays behavioral, and the layout flow refuses it
+because it is over 4,096 bits. This holds for the per-VOQ and per-page tables
+of fl_adm, the per-flow tables of fl_credit and the page and flow tables of
+fl_egq in the full build. Each of them needs its own stall rule, a banked
+structure in its unit or a smaller array before it can be laid out.
