@@ -1,0 +1,310 @@
+// ============================================================================
+// fl_tb_fabric.sv : eight output-queued fabric planes
+// ============================================================================
+
+module fl_tb_fabric #(
+  parameter int FICS = 4
+) (
+  input  logic                 clk,
+  input  logic                 rst_n,
+  input  logic                 fic_rst_n    [FICS],
+  input  logic [7:0]           link_tx_valid[FICS],
+  output logic [7:0]           link_tx_ready[FICS],
+  input  logic [7:0][255:0]    link_tx_data [FICS],
+  output logic [7:0]           link_rx_valid[FICS],
+  input  logic [7:0]           link_rx_ready[FICS],
+  output logic [7:0][255:0]    link_rx_data [FICS],
+  output logic [7:0]           link_up      [FICS]
+);
+
+  import fl_tb_pkg::*;
+
+  localparam int Planes = 8;
+  localparam int Beats = 8;
+  localparam real BeatShare = 0.69;
+  localparam int FcSlack = 64;
+
+  typedef struct {
+    bit [2047:0] cell_bits;
+    int          id;
+    int          src;
+    int          ctype;
+    longint      t_in;
+  } held_t;
+
+  // ==========================================================================
+  // Plane state
+  // ==========================================================================
+
+  held_t       queue_q      [Planes][FICS][$];
+  int          held_from    [Planes][FICS];
+  int          data_from    [Planes][FICS];
+  bit  [2047:0] in_cell     [Planes][FICS];
+  int          in_beat      [Planes][FICS];
+  bit          in_sync      [Planes][FICS];
+  bit  [2047:0] out_cell    [Planes][FICS];
+  int          out_beat     [Planes][FICS];
+  longint      last_reach   [Planes][FICS];
+  int          delay        [Planes];
+  bit  [127:0] reach_map    [Planes];
+  bit          plane_up     [Planes];
+
+  // Counts read by the testbench
+  int          corrupt_sent [FICS][Planes];
+  int          lost_cells   [5];
+  int          data_cells_in;
+  int          peak_held;
+
+  // ==========================================================================
+  // Set-up
+  // ==========================================================================
+
+  task automatic setup();
+    int order[Planes];
+    for (int l = 0; l < Planes; l++) order[l] = l;
+    for (int l = Planes - 1; l > 0; l--) begin
+      int j = $urandom_range(l, 0);
+      int t = order[l];
+      order[l] = order[j];
+      order[j] = t;
+    end
+    for (int l = 0; l < Planes; l++) begin
+      delay[l] = 16 + (fl_tb_cfg::skew * order[l]) / (Planes - 1);
+      if (l == fl_tb_cfg::slow_plane) delay[l] = fl_tb_cfg::slow_delay;
+      plane_up[l]  = 1'b1;
+      reach_map[l] = '0;
+      for (int f = 0; f < fl_tb_cfg::fics; f++) reach_map[l][fl_tb_cfg::cards[f]] = 1'b1;
+      for (int f = 0; f < FICS; f++) begin
+        last_reach[l][f] = -1000000;
+        out_beat[l][f]   = 0;
+        in_beat[l][f]    = 0;
+        in_sync[l][f]    = 0;
+      end
+    end
+    $display("fabric: plane delays %0d %0d %0d %0d %0d %0d %0d %0d", delay[0], delay[1], delay[2],
+             delay[3], delay[4], delay[5], delay[6], delay[7]);
+  endtask
+
+  // ==========================================================================
+  // Cell helpers
+  // ==========================================================================
+
+  function automatic bit [2047:0] idle_cell(int ctype);
+    bit [2047:0] cell_bits = '0;
+    cell_bits[1:0] = ctype[1:0];
+    return cell_bits;
+  endfunction
+
+  function automatic void record_loss(held_t h, int reason);
+    lost_cells[reason]++;
+    if (h.ctype == 1) fl_model_cell_lost(h.id, reason, fl_tb_cfg::now);
+  endfunction
+
+  // ==========================================================================
+  // Intake from a FIC
+  // ==========================================================================
+
+  task automatic intake_cell(int l, int f, bit [2047:0] cell_bits);
+    int    ctype = int'(cell_bits[1:0]);
+    int    dst_card = int'(cell_bits[15:9]);
+    int    g;
+    held_t h;
+    if (ctype == 0) return;
+    if (ctype == 3) begin
+      fl_tb_cfg::fail($sformatf("FIC %0d sent a reachability cell on link %0d", f, l));
+      return;
+    end
+    if (cell_bits[79:73] != '0) fl_tb_cfg::fail($sformatf("FIC %0d link %0d: reserved header bits set", f, l));
+    h.cell_bits  = cell_bits;
+    h.src   = f;
+    h.ctype = ctype;
+    h.t_in  = fl_tb_cfg::now;
+    h.id    = 0;
+    if (ctype == 1) begin
+      if ($test$plusargs("trace_cells")) $display("[%0d] in l%0d f%0d seq %0d fcc %0d p%0d c%0d fill %0d off %0d", fl_tb_cfg::now, l, f, cell_bits[29:16], cell_bits[43:36], cell_bits[32:30], cell_bits[35:33], cell_bits[53:49], cell_bits[48:44]);
+      h.id = fl_model_cell_in(l, f, cell_bits, fl_tb_cfg::now);
+      data_cells_in++;
+      if (data_cells_in == fl_tb_cfg::drop_nth) begin
+        $display("[%0d] fabric: dropping data cell %0d (%0d>%0d fcc %0d)", fl_tb_cfg::now, data_cells_in,
+                 cell_bits[8:2], cell_bits[15:9], cell_bits[43:36]);
+        record_loss(h, LossDrop);
+        return;
+      end
+    end
+    g = fl_tb_cfg::card_fic(dst_card);
+    if (g < 0 || !reach_map[l][dst_card]) begin
+      record_loss(h, LossUnreach);
+      return;
+    end
+    queue_q[l][g].push_back(h);
+    held_from[l][f]++;
+    if (ctype == 1) data_from[l][f]++;
+    if (data_from[l][f] > fl_tb_cfg::fc_threshold + FcSlack)
+      fl_tb_cfg::fail($sformatf("FIC %0d ignores flow control on link %0d (%0d cells held)", f, l,
+                                data_from[l][f]));
+    if (held_from[l][f] > peak_held) peak_held = held_from[l][f];
+  endtask
+
+  task automatic intake_beat(int l, int f, bit [255:0] beat);
+    bit [2047:0] probe;
+    if (in_beat[l][f] == 0) begin
+      probe = '0;
+      probe[255:0] = beat;
+      if (fl_tb_hcs(probe) == 0) begin
+        if (in_sync[l][f])
+          fl_tb_cfg::fail($sformatf("FIC %0d link %0d: header check failed at a cell boundary", f, l));
+        in_sync[l][f] = 1'b0;
+        return;
+      end
+    end
+    in_cell[l][f][in_beat[l][f]*256+:256] = beat;
+    in_beat[l][f]++;
+    if (in_beat[l][f] == Beats) begin
+      in_beat[l][f] = 0;
+      if (fl_tb_crc(in_cell[l][f]) == 0) begin
+        if (in_sync[l][f]) fl_tb_cfg::fail($sformatf("FIC %0d link %0d: cell CRC-32 failed", f, l));
+        in_sync[l][f] = 1'b0;
+        return;
+      end
+      in_sync[l][f] = 1'b1;
+      intake_cell(l, f, in_cell[l][f]);
+    end
+  endtask
+
+  // ==========================================================================
+  // Output toward a FIC
+  // ==========================================================================
+
+  function automatic bit [2047:0] next_cell(int l, int g);
+    bit [2047:0] cell_bits;
+    held_t       h;
+    bit          found = 1'b0;
+    int          ctype = 0;
+    int          id = 0;
+
+    if (fl_tb_cfg::now - last_reach[l][g] >= fl_tb_cfg::reach_period) begin
+      last_reach[l][g] = fl_tb_cfg::now;
+      cell_bits = idle_cell(3);
+      cell_bits[96+:128] = reach_map[l];
+      ctype = 3;
+      found = 1'b1;
+    end
+
+    while (!found && queue_q[l][g].size() > 0 &&
+           fl_tb_cfg::now >= queue_q[l][g][0].t_in + delay[l]) begin
+      h = queue_q[l][g].pop_front();
+      held_from[l][h.src]--;
+      if (h.ctype == 1) data_from[l][h.src]--;
+      if (fl_tb_cfg::now - h.t_in > fl_tb_cfg::lifetime) begin
+        record_loss(h, LossLifetime);
+      end else if (fl_tb_cfg::cell_drop > 0.0 && fl_tb_cfg::urand() < fl_tb_cfg::cell_drop) begin
+        record_loss(h, LossDrop);
+      end else begin
+        cell_bits  = h.cell_bits;
+        ctype = h.ctype;
+        id    = h.id;
+        found = 1'b1;
+      end
+    end
+    if (!found) cell_bits = idle_cell(0);
+
+    cell_bits[72] = held_from[l][g] > fl_tb_cfg::fc_threshold;
+    fl_tb_cell_seal(cell_bits);
+
+    if (fl_tb_cfg::cell_corrupt > 0.0 && fl_tb_cfg::urand() < fl_tb_cfg::cell_corrupt) begin
+      int bit_index = $urandom_range(2047, 0);
+      cell_bits[bit_index] = ~cell_bits[bit_index];
+      corrupt_sent[g][l]++;
+      lost_cells[LossCorrupt]++;
+      if (ctype == 1) fl_model_cell_lost(id, LossCorrupt, fl_tb_cfg::now);
+    end else if (ctype == 1) begin
+      fl_model_cell_out(id);
+    end
+    return cell_bits;
+  endfunction
+
+  // ==========================================================================
+  // Link down and reachability events
+  // ==========================================================================
+
+  task automatic plane_down(int l);
+    plane_up[l] = 1'b0;
+    for (int g = 0; g < FICS; g++) begin
+      while (queue_q[l][g].size() > 0) begin
+        held_t h = queue_q[l][g].pop_front();
+        record_loss(h, LossLinkDown);
+      end
+      held_from[l][g] = 0;
+      data_from[l][g] = 0;
+      in_beat[l][g]   = 0;
+      in_sync[l][g]   = 1'b0;
+      out_beat[l][g]  = 0;
+    end
+    $display("[%0d] fabric: plane %0d down", fl_tb_cfg::now, l);
+  endtask
+
+  // ==========================================================================
+  // Cycle
+  // ==========================================================================
+
+  initial begin
+    for (int f = 0; f < FICS; f++) begin
+      link_tx_ready[f] = '0;
+      link_rx_valid[f] = '0;
+      link_rx_data[f]  = '0;
+      link_up[f]       = '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fl_tb_cfg::link >= 0 && fl_tb_cfg::now == fl_tb_cfg::at &&
+          (fl_tb_cfg::test == "link_down" || fl_tb_cfg::test == "link_down_busy"))
+        plane_down(fl_tb_cfg::link);
+      if (fl_tb_cfg::reach_card >= 0 && fl_tb_cfg::link >= 0) begin
+        if (fl_tb_cfg::now == fl_tb_cfg::at) begin
+          reach_map[fl_tb_cfg::link][fl_tb_cfg::reach_card] = 1'b0;
+          $display("[%0d] fabric: plane %0d stops reaching card %0d", fl_tb_cfg::now, fl_tb_cfg::link,
+                   fl_tb_cfg::reach_card);
+        end
+        if (fl_tb_cfg::now == fl_tb_cfg::reach_until) begin
+          reach_map[fl_tb_cfg::link][fl_tb_cfg::reach_card] = 1'b1;
+          $display("[%0d] fabric: plane %0d reaches card %0d again", fl_tb_cfg::now, fl_tb_cfg::link,
+                   fl_tb_cfg::reach_card);
+        end
+      end
+    end
+
+    for (int f = 0; f < FICS; f++) begin
+      for (int l = 0; l < Planes; l++) begin
+        // intake
+        if (!rst_n || !plane_up[l] || !fic_rst_n[f]) begin
+          in_beat[l][f] = 0;
+          in_sync[l][f] = 1'b0;
+        end else if (link_tx_valid[f][l] && link_tx_ready[f][l]) begin
+          intake_beat(l, f, link_tx_data[f][l]);
+        end
+
+        // output
+        if (!rst_n || !plane_up[l]) begin
+          link_rx_valid[f][l] <= 1'b0;
+        end else if (link_rx_valid[f][l] && !link_rx_ready[f][l]) begin
+          // held beat is lost to the receiver; the cell restarts after reset
+          link_rx_valid[f][l] <= 1'b0;
+          out_beat[l][f] = 0;
+        end else if (link_rx_ready[f][l] && fl_tb_cfg::urand() < BeatShare) begin
+          if (out_beat[l][f] == 0) out_cell[l][f] = next_cell(l, f);
+          link_rx_valid[f][l] <= 1'b1;
+          link_rx_data[f][l]  <= out_cell[l][f][out_beat[l][f]*256+:256];
+          out_beat[l][f] = (out_beat[l][f] + 1) % Beats;
+        end else begin
+          link_rx_valid[f][l] <= 1'b0;
+        end
+
+        link_tx_ready[f][l] <= rst_n && plane_up[l] && fl_tb_cfg::urand() < BeatShare;
+        link_up[f][l]       <= rst_n && plane_up[l];
+      end
+    end
+  end
+
+endmodule

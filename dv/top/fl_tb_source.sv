@@ -1,0 +1,151 @@
+// ============================================================================
+// fl_tb_source.sv : packet-processor stimulus on the line receive stream
+// ============================================================================
+
+module fl_tb_source #(
+  parameter int FIC = 0
+) (
+  input  logic                  clk,
+  input  logic                  rst_n,
+  output logic                  line_rx_valid,
+  input  logic                  line_rx_ready,
+  output fl_pkg::fl_line_beat_t line_rx
+);
+
+  import fl_tb_pkg::*;
+
+  localparam int SegBytes = 64;
+  localparam int Overhead = 20;
+  localparam real TokenCap = 4.0 * 9236.0;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  real            tokens;
+  byte unsigned   pkt_bytes[];
+  int             pkt_len;
+  int             pkt_off;
+  bit             pkt_open;
+  fl_pkg::fl_user_t pkt_user;
+  int             offered;
+  int             offered_bytes;
+  int             runts_sent;
+  int             oversize_sent;
+  int             gen_count;
+
+  // ==========================================================================
+  // Packet choice
+  // ==========================================================================
+
+  function automatic bit sends();
+    if (fl_tb_cfg::sources_stop != 0) return 1'b0;
+    if (fl_tb_cfg::packets > 0 && gen_count >= fl_tb_cfg::packets) return 1'b0;
+    if (fl_tb_cfg::test == "incast") return FIC >= 1 && FIC <= fl_tb_cfg::sources;
+    return 1'b1;
+  endfunction
+
+  function automatic int pick_size(output int kind);
+    kind = KindNormal;
+    if (fl_tb_cfg::runts > 0.0 && fl_tb_cfg::urand() < fl_tb_cfg::runts) begin
+      kind = KindRunt;
+      return $urandom_range(63, 1);
+    end
+    if (fl_tb_cfg::oversize > 0.0 && fl_tb_cfg::urand() < fl_tb_cfg::oversize) begin
+      kind = KindOversize;
+      return $urandom_range(12000, 9217);
+    end
+    if (fl_tb_cfg::size_list.size() > 0)
+      return fl_tb_cfg::size_list[$urandom_range(fl_tb_cfg::size_list.size() - 1, 0)];
+    return $urandom_range(fl_tb_cfg::size_max, fl_tb_cfg::size_min);
+  endfunction
+
+  task automatic start_packet();
+    int card;
+    int port;
+    int cls;
+    int kind;
+    int number;
+    int src_card = fl_tb_cfg::cards[FIC];
+    longint word;
+
+    if (fl_tb_cfg::test == "incast") begin
+      card = fl_tb_cfg::cards[0];
+      port = fl_tb_cfg::port;
+    end else begin
+      card = fl_tb_cfg::cards[$urandom_range(fl_tb_cfg::fics - 1, 0)];
+      port = $urandom_range(7, 0);
+    end
+    cls = $urandom_range(fl_tb_cfg::classes - 1, 0);
+    if (fl_tb_cfg::fixed_dst >= 0) card = fl_tb_cfg::cards[fl_tb_cfg::fixed_dst];
+    if (fl_tb_cfg::fixed_port >= 0) port = fl_tb_cfg::fixed_port;
+    if (fl_tb_cfg::fixed_class >= 0) cls = fl_tb_cfg::fixed_class;
+
+    pkt_len = pick_size(kind);
+    number = fl_model_offer(FIC, card, port, cls, pkt_len, kind, fl_tb_cfg::now);
+    pkt_bytes = new[pkt_len];
+    for (int k = 0; 8 * k < pkt_len; k++) begin
+      word = fl_model_word(src_card, card, port, cls, number, k);
+      for (int b = 0; b < 8 && 8 * k + b < pkt_len; b++) pkt_bytes[8*k+b] = word[8*b+:8];
+    end
+    pkt_user.card = card[6:0];
+    pkt_user.port = port[2:0];
+    pkt_user.cls  = cls[2:0];
+    pkt_off  = 0;
+    pkt_open = 1'b1;
+    tokens -= real'(pkt_len + Overhead);
+    offered++;
+    gen_count++;
+    offered_bytes += pkt_len;
+    if (kind == KindRunt) runts_sent++;
+    if (kind == KindOversize) oversize_sent++;
+  endtask
+
+  // ==========================================================================
+  // Beat assembly
+  // ==========================================================================
+
+  task automatic next_beat();
+    fl_pkg::fl_line_beat_t beat = '0;
+    for (int s = 0; s < 2; s++) begin
+      int count;
+      if (!pkt_open) begin
+        if (tokens >= 0.0 && sends()) start_packet();
+        else break;
+      end
+      count = pkt_len - pkt_off;
+      if (count > SegBytes) count = SegBytes;
+      beat.seg[s].valid = 1'b1;
+      beat.seg[s].sop   = pkt_off == 0;
+      beat.seg[s].eop   = pkt_off + count == pkt_len;
+      beat.seg[s].empty = beat.seg[s].eop ? 6'(SegBytes - count) : 6'd0;
+      beat.seg[s].user  = pkt_off == 0 ? pkt_user : '0;
+      for (int b = 0; b < count; b++) beat.seg[s].data[8*b+:8] = pkt_bytes[pkt_off+b];
+      pkt_off += count;
+      if (pkt_off == pkt_len) pkt_open = 1'b0;
+    end
+    line_rx       <= beat;
+    line_rx_valid <= beat.seg[0].valid || beat.seg[1].valid;
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_rx_valid <= 1'b0;
+      line_rx       <= '0;
+      pkt_open = 1'b0;
+    end else begin
+      tokens += fl_tb_cfg::load * LineBytesPerCycle;
+      if (tokens > TokenCap) tokens = TokenCap;
+      if (!line_rx_valid || line_rx_ready) next_beat();
+    end
+  end
+
+  initial begin
+    tokens        = 0.0;
+    pkt_open      = 1'b0;
+    offered       = 0;
+    offered_bytes = 0;
+    gen_count     = 0;
+  end
+
+endmodule

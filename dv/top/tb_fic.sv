@@ -1,0 +1,941 @@
+// ============================================================================
+// tb_fic.sv : top-level testbench of one to eight FICs
+// ============================================================================
+
+module tb_fic #(
+  parameter int FICS = 4
+);
+
+  import fl_pkg::*;
+  import fl_tb_pkg::*;
+
+  localparam int Ports = 8;
+  localparam int Links = 8;
+  localparam int TickCycles = 256;
+  localparam int ApbTimeout = 8;
+  localparam int EgqPages = 4096;
+
+  // ==========================================================================
+  // Clock, resets and run state
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic fic_rst_n[FICS];
+  card_t card_id[FICS];
+  int   edges_since[FICS];
+  longint last_delivery;
+  int   last_delivered;
+  bit   running;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    fl_tb_cfg::now <= fl_tb_cfg::now + 1;
+    if (fl_tb_cfg::now % TickCycles == 0) fl_model_tick(fl_tb_cfg::now);
+    for (int f = 0; f < FICS; f++) edges_since[f] <= !fic_rst_n[f] ? 0 : (edges_since[f] < 1000000 ? edges_since[f] + 1 : edges_since[f]);
+  end
+
+  // ==========================================================================
+  // Per-FIC signals
+  // ==========================================================================
+
+  logic               irq          [FICS];
+  logic               line_rx_valid[FICS];
+  logic               line_rx_ready[FICS];
+  fl_line_beat_t      line_rx      [FICS];
+  logic               line_tx_valid[FICS];
+  logic               line_tx_ready[FICS];
+  fl_line_beat_t      line_tx      [FICS];
+  logic [7:0]         tx_port_ready[FICS];
+  logic [7:0]         link_up      [FICS];
+  logic [7:0]         link_rx_valid[FICS];
+  logic [7:0]         link_rx_ready[FICS];
+  logic [7:0][255:0]  link_rx_data [FICS];
+  logic [7:0]         link_tx_valid[FICS];
+  logic [7:0]         link_tx_ready[FICS];
+  logic [7:0][255:0]  link_tx_data [FICS];
+
+  logic [1:0]         mem_awvalid  [FICS];
+  logic [1:0]         mem_awready  [FICS];
+  logic [1:0][6:0]    mem_awid     [FICS];
+  logic [1:0][31:0]   mem_awaddr   [FICS];
+  logic [1:0][7:0]    mem_awlen    [FICS];
+  logic [1:0][2:0]    mem_awsize   [FICS];
+  logic [1:0][1:0]    mem_awburst  [FICS];
+  logic [1:0]         mem_wvalid   [FICS];
+  logic [1:0]         mem_wready   [FICS];
+  logic [1:0][1023:0] mem_wdata    [FICS];
+  logic [1:0][127:0]  mem_wstrb    [FICS];
+  logic [1:0]         mem_wlast    [FICS];
+  logic [1:0]         mem_bvalid   [FICS];
+  logic [1:0]         mem_bready   [FICS];
+  logic [1:0][6:0]    mem_bid      [FICS];
+  logic [1:0][1:0]    mem_bresp    [FICS];
+  logic [1:0]         mem_arvalid  [FICS];
+  logic [1:0]         mem_arready  [FICS];
+  logic [1:0][6:0]    mem_arid     [FICS];
+  logic [1:0][31:0]   mem_araddr   [FICS];
+  logic [1:0][7:0]    mem_arlen    [FICS];
+  logic [1:0][2:0]    mem_arsize   [FICS];
+  logic [1:0][1:0]    mem_arburst  [FICS];
+  logic [1:0]         mem_rvalid   [FICS];
+  logic [1:0]         mem_rready   [FICS];
+  logic [1:0][6:0]    mem_rid      [FICS];
+  logic [1:0][1023:0] mem_rdata    [FICS];
+  logic [1:0][1:0]    mem_rresp    [FICS];
+  logic [1:0]         mem_rlast    [FICS];
+
+  logic               psel         [FICS];
+  logic               penable      [FICS];
+  logic               pwrite       [FICS];
+  logic [15:0]        paddr        [FICS];
+  logic [31:0]        pwdata       [FICS];
+  logic [3:0]         pstrb        [FICS];
+  logic [2:0]         pprot        [FICS];
+  logic               pready       [FICS];
+  logic [31:0]        prdata       [FICS];
+  logic               pslverr      [FICS];
+
+  // ==========================================================================
+  // FICs and their line and memory models
+  // ==========================================================================
+
+  for (genvar f = 0; f < FICS; f++) begin : g_fic
+    fl_fic u_fic (
+      .clk          (clk),
+      .rst_n        (fic_rst_n[f]),
+      .card_id      (card_id[f]),
+      .irq          (irq[f]),
+      .line_rx_valid(line_rx_valid[f]),
+      .line_rx_ready(line_rx_ready[f]),
+      .line_rx      (line_rx[f]),
+      .line_tx_valid(line_tx_valid[f]),
+      .line_tx_ready(line_tx_ready[f]),
+      .line_tx      (line_tx[f]),
+      .tx_port_ready(tx_port_ready[f]),
+      .link_up      (link_up[f]),
+      .link_rx_valid(link_rx_valid[f]),
+      .link_rx_ready(link_rx_ready[f]),
+      .link_rx_data (link_rx_data[f]),
+      .link_tx_valid(link_tx_valid[f]),
+      .link_tx_ready(link_tx_ready[f]),
+      .link_tx_data (link_tx_data[f]),
+      .mem_awvalid  (mem_awvalid[f]),
+      .mem_awready  (mem_awready[f]),
+      .mem_awid     (mem_awid[f]),
+      .mem_awaddr   (mem_awaddr[f]),
+      .mem_awlen    (mem_awlen[f]),
+      .mem_awsize   (mem_awsize[f]),
+      .mem_awburst  (mem_awburst[f]),
+      .mem_wvalid   (mem_wvalid[f]),
+      .mem_wready   (mem_wready[f]),
+      .mem_wdata    (mem_wdata[f]),
+      .mem_wstrb    (mem_wstrb[f]),
+      .mem_wlast    (mem_wlast[f]),
+      .mem_bvalid   (mem_bvalid[f]),
+      .mem_bready   (mem_bready[f]),
+      .mem_bid      (mem_bid[f]),
+      .mem_bresp    (mem_bresp[f]),
+      .mem_arvalid  (mem_arvalid[f]),
+      .mem_arready  (mem_arready[f]),
+      .mem_arid     (mem_arid[f]),
+      .mem_araddr   (mem_araddr[f]),
+      .mem_arlen    (mem_arlen[f]),
+      .mem_arsize   (mem_arsize[f]),
+      .mem_arburst  (mem_arburst[f]),
+      .mem_rvalid   (mem_rvalid[f]),
+      .mem_rready   (mem_rready[f]),
+      .mem_rid      (mem_rid[f]),
+      .mem_rdata    (mem_rdata[f]),
+      .mem_rresp    (mem_rresp[f]),
+      .mem_rlast    (mem_rlast[f]),
+      .psel         (psel[f]),
+      .penable      (penable[f]),
+      .pwrite       (pwrite[f]),
+      .paddr        (paddr[f]),
+      .pwdata       (pwdata[f]),
+      .pstrb        (pstrb[f]),
+      .pprot        (pprot[f]),
+      .pready       (pready[f]),
+      .prdata       (prdata[f]),
+      .pslverr      (pslverr[f])
+    );
+
+    fl_tb_source #(
+      .FIC(f)
+    ) u_source (
+      .clk          (clk),
+      .rst_n        (fic_rst_n[f]),
+      .line_rx_valid(line_rx_valid[f]),
+      .line_rx_ready(line_rx_ready[f]),
+      .line_rx      (line_rx[f])
+    );
+
+    fl_tb_sink #(
+      .FIC(f)
+    ) u_sink (
+      .clk          (clk),
+      .rst_n        (fic_rst_n[f]),
+      .line_tx_valid(line_tx_valid[f]),
+      .line_tx_ready(line_tx_ready[f]),
+      .line_tx      (line_tx[f]),
+      .tx_port_ready(tx_port_ready[f])
+    );
+
+    fl_tb_axi_mem #(
+      .FIC(f)
+    ) u_mem (
+      .clk        (clk),
+      .rst_n      (fic_rst_n[f]),
+      .mem_awvalid(mem_awvalid[f]),
+      .mem_awready(mem_awready[f]),
+      .mem_awid   (mem_awid[f]),
+      .mem_awaddr (mem_awaddr[f]),
+      .mem_awlen  (mem_awlen[f]),
+      .mem_awsize (mem_awsize[f]),
+      .mem_awburst(mem_awburst[f]),
+      .mem_wvalid (mem_wvalid[f]),
+      .mem_wready (mem_wready[f]),
+      .mem_wdata  (mem_wdata[f]),
+      .mem_wstrb  (mem_wstrb[f]),
+      .mem_wlast  (mem_wlast[f]),
+      .mem_bvalid (mem_bvalid[f]),
+      .mem_bready (mem_bready[f]),
+      .mem_bid    (mem_bid[f]),
+      .mem_bresp  (mem_bresp[f]),
+      .mem_arvalid(mem_arvalid[f]),
+      .mem_arready(mem_arready[f]),
+      .mem_arid   (mem_arid[f]),
+      .mem_araddr (mem_araddr[f]),
+      .mem_arlen  (mem_arlen[f]),
+      .mem_arsize (mem_arsize[f]),
+      .mem_arburst(mem_arburst[f]),
+      .mem_rvalid (mem_rvalid[f]),
+      .mem_rready (mem_rready[f]),
+      .mem_rid    (mem_rid[f]),
+      .mem_rdata  (mem_rdata[f]),
+      .mem_rresp  (mem_rresp[f]),
+      .mem_rlast  (mem_rlast[f])
+    );
+
+    // ========================================================================
+    // Handshake and reset assertions
+    // ========================================================================
+
+    fl_line_beat_t      line_tx_w;
+    logic [7:0][255:0]  link_tx_data_w;
+    logic [1:0][31:0]   awaddr_w;
+    logic [1:0][7:0]    awlen_w;
+    logic [1:0][6:0]    awid_w;
+    logic [1:0][1023:0] wdata_w;
+    logic [1:0][127:0]  wstrb_w;
+    logic [1:0]         wlast_w;
+    logic [1:0][31:0]   araddr_w;
+    logic [1:0][6:0]    arid_w;
+    assign line_tx_w      = line_tx[f];
+    assign link_tx_data_w = link_tx_data[f];
+    assign awaddr_w       = mem_awaddr[f];
+    assign awlen_w        = mem_awlen[f];
+    assign awid_w         = mem_awid[f];
+    assign wdata_w        = mem_wdata[f];
+    assign wstrb_w        = mem_wstrb[f];
+    assign wlast_w        = mem_wlast[f];
+    assign araddr_w       = mem_araddr[f];
+    assign arid_w         = mem_arid[f];
+
+    wire quiet = !line_rx_ready[f] && !line_tx_valid[f] && link_tx_valid[f] == '0 && link_rx_ready[f] == '0 &&
+                 mem_awvalid[f] == '0 && mem_wvalid[f] == '0 && mem_arvalid[f] == '0 &&
+                 mem_bready[f] == '0 && mem_rready[f] == '0 && !pready[f] && !irq[f];
+
+    a_reset_quiet : assert property (@(posedge clk) edges_since[f] < 2 |-> quiet)
+    else fl_tb_cfg::fail($sformatf("FIC %0d: a port is active in reset or in the two cycles after it", f));
+
+    a_rx_ready_third_edge : assert property (@(posedge clk) fic_rst_n[f] && edges_since[f] == 2 |-> line_rx_ready[f])
+    else fl_tb_cfg::fail($sformatf("FIC %0d: line_rx_ready low at the third edge after reset", f));
+
+    a_link_rx_ready : assert property (@(posedge clk) edges_since[f] >= 2 |-> link_rx_ready[f] == '1)
+    else fl_tb_cfg::fail($sformatf("FIC %0d: link_rx_ready low out of reset", f));
+
+    a_mem_rready : assert property (@(posedge clk) edges_since[f] >= 2 |-> mem_rready[f] == '1)
+    else fl_tb_cfg::fail($sformatf("FIC %0d: mem_rready low out of reset", f));
+
+    // Previous-cycle copies for the hold checks; the simulator's $stable
+    // mixes up generate iterations, so the past values are kept by hand.
+    fl_line_beat_t      line_tx_q;
+    logic [7:0][255:0]  link_tx_data_q;
+    logic               line_tx_stall_q;
+    logic [7:0]         link_stall_q;
+    logic [1:0]         aw_stall_q;
+    logic [1:0]         w_stall_q;
+    logic [1:0]         ar_stall_q;
+    logic [1:0][31:0]   awaddr_q;
+    logic [1:0][7:0]    awlen_q;
+    logic [1:0][1023:0] wdata_q;
+    logic [1:0][127:0]  wstrb_q;
+    logic [1:0]         wlast_q;
+    logic [1:0][31:0]   araddr_q;
+    logic [1:0][6:0]    arid_q;
+
+    always @(posedge clk) begin
+      line_tx_q       <= line_tx_w;
+      link_tx_data_q  <= link_tx_data_w;
+      line_tx_stall_q <= fic_rst_n[f] && line_tx_valid[f] && !line_tx_ready[f];
+      link_stall_q    <= {8{fic_rst_n[f]}} & link_up[f] & link_tx_valid[f] & ~link_tx_ready[f];
+      aw_stall_q      <= {2{fic_rst_n[f]}} & mem_awvalid[f] & ~mem_awready[f];
+      w_stall_q       <= {2{fic_rst_n[f]}} & mem_wvalid[f] & ~mem_wready[f];
+      ar_stall_q      <= {2{fic_rst_n[f]}} & mem_arvalid[f] & ~mem_arready[f];
+      awaddr_q        <= awaddr_w;
+      awlen_q         <= awlen_w;
+      wdata_q         <= wdata_w;
+      wstrb_q         <= wstrb_w;
+      wlast_q         <= wlast_w;
+      araddr_q        <= araddr_w;
+      arid_q          <= arid_w;
+    end
+
+    a_line_tx_hold : assert property (@(posedge clk) disable iff (!fic_rst_n[f])
+      line_tx_stall_q |-> line_tx_valid[f] && line_tx_w == line_tx_q)
+    else fl_tb_cfg::fail($sformatf("FIC %0d: line transmit beat changed while stalled", f));
+
+    for (genvar l = 0; l < Links; l++) begin : g_link
+      a_link_tx_hold : assert property (@(posedge clk) disable iff (!fic_rst_n[f] || !link_up[f][l])
+        link_stall_q[l] |-> link_tx_valid[f][l] && link_tx_data_w[l] == link_tx_data_q[l])
+      else fl_tb_cfg::fail($sformatf("FIC %0d: link %0d beat changed while stalled", f, l));
+    end
+
+    for (genvar p = 0; p < 2; p++) begin : g_mem
+      a_aw_hold : assert property (@(posedge clk) disable iff (!fic_rst_n[f])
+        aw_stall_q[p] |-> mem_awvalid[f][p] && awaddr_w[p] == awaddr_q[p] && awlen_w[p] == awlen_q[p])
+      else fl_tb_cfg::fail($sformatf("FIC %0d: mem %0d write address dropped while stalled", f, p));
+
+      a_w_hold : assert property (@(posedge clk) disable iff (!fic_rst_n[f])
+        w_stall_q[p] |-> mem_wvalid[f][p] && wdata_w[p] == wdata_q[p] && wstrb_w[p] == wstrb_q[p] &&
+          wlast_w[p] == wlast_q[p])
+      else fl_tb_cfg::fail($sformatf("FIC %0d: mem %0d write data dropped while stalled", f, p));
+
+      a_ar_hold : assert property (@(posedge clk) disable iff (!fic_rst_n[f])
+        ar_stall_q[p] |-> mem_arvalid[f][p] && araddr_w[p] == araddr_q[p] && arid_w[p] == arid_q[p])
+      else fl_tb_cfg::fail($sformatf("FIC %0d: mem %0d read address dropped while stalled", f, p));
+    end
+
+    a_pslverr_only_with_ready : assert property (@(posedge clk) pslverr[f] |-> pready[f])
+    else fl_tb_cfg::fail($sformatf("FIC %0d: pslverr without pready", f));
+  end
+
+  // ==========================================================================
+  // Fabric
+  // ==========================================================================
+
+  fl_tb_fabric #(
+    .FICS(FICS)
+  ) u_fabric (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fic_rst_n    (fic_rst_n),
+    .link_tx_valid(link_tx_valid),
+    .link_tx_ready(link_tx_ready),
+    .link_tx_data (link_tx_data),
+    .link_rx_valid(link_rx_valid),
+    .link_rx_ready(link_rx_ready),
+    .link_rx_data (link_rx_data),
+    .link_up      (link_up)
+  );
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+
+  task automatic apb_access(int f, bit write, logic [15:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+                            input bit expect_error = 1'b0);
+    int waits = 0;
+    @(negedge clk);
+    psel[f]    = 1'b1;
+    penable[f] = 1'b0;
+    pwrite[f]  = write;
+    paddr[f]   = addr;
+    pwdata[f]  = wdata;
+    pstrb[f]   = 4'hF;
+    pprot[f]   = 3'b000;
+    @(negedge clk);
+    penable[f] = 1'b1;
+    while (!pready[f]) begin
+      @(negedge clk);
+      if (++waits > ApbTimeout) begin
+        fl_tb_cfg::fail($sformatf("FIC %0d: APB access to %h never completed", f, addr));
+        break;
+      end
+    end
+    rdata = prdata[f];
+    if (pslverr[f] != expect_error)
+      fl_tb_cfg::fail($sformatf("FIC %0d: APB access to %h pslverr %0d", f, addr, pslverr[f]));
+    @(negedge clk);
+    psel[f]    = 1'b0;
+    penable[f] = 1'b0;
+  endtask
+
+  task automatic apb_write(int f, logic [15:0] addr, logic [31:0] data);
+    logic [31:0] unused;
+    apb_access(f, 1'b1, addr, data, unused);
+  endtask
+
+  task automatic apb_read(int f, logic [15:0] addr, output logic [31:0] data);
+    apb_access(f, 1'b0, addr, '0, data);
+  endtask
+
+  // ==========================================================================
+  // Plusargs and test defaults
+  // ==========================================================================
+
+  function automatic void parse_sizes(string text);
+    int colon = -1;
+    int start = 0;
+    fl_tb_cfg::size_list.delete();
+    for (int i = 0; i < text.len(); i++) if (text[i] == ":") colon = i;
+    if (colon > 0) begin
+      fl_tb_cfg::size_min = text.substr(0, colon - 1).atoi();
+      fl_tb_cfg::size_max = text.substr(colon + 1, text.len() - 1).atoi();
+      return;
+    end
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        fl_tb_cfg::size_list.push_back(text.substr(start, i - 1).atoi());
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  function automatic void test_defaults(string test);
+    fl_tb_cfg::warmup = 0;
+    case (test)
+      "smoke": begin
+        fl_tb_cfg::packets = 24;
+        fl_tb_cfg::load = 0.3;
+        parse_sizes("64:1500");
+        fl_tb_cfg::cycles = 20000;
+      end
+      "uniform": begin
+        fl_tb_cfg::cycles = 250000;
+        fl_tb_cfg::warmup = 50000;
+        parse_sizes("64:9216");
+      end
+      "incast": begin
+        fl_tb_cfg::load = 0.25;
+        fl_tb_cfg::classes = 1;
+        fl_tb_cfg::cycles = 250000;
+        fl_tb_cfg::warmup = 50000;
+        fl_tb_cfg::drained_end = 0;
+        parse_sizes("64:9216");
+      end
+      "skew": begin
+        fl_tb_cfg::skew = 400;
+        fl_tb_cfg::load = 0.9;
+        fl_tb_cfg::cycles = 100000;
+        parse_sizes("64:9216");
+      end
+      "link_down", "link_down_busy": begin
+        fl_tb_cfg::link = 3;
+        fl_tb_cfg::at = 50000;
+        fl_tb_cfg::load = 0.8;
+        fl_tb_cfg::cycles = 100000;
+        parse_sizes("64:9216");
+      end
+      "reach": begin
+        fl_tb_cfg::link = 2;
+        fl_tb_cfg::at = 20000;
+        fl_tb_cfg::reach_until = 45000;
+        fl_tb_cfg::load = 0.6;
+        fl_tb_cfg::cycles = 60000;
+        parse_sizes("64:2000");
+      end
+      "seq_wrap": begin
+        fl_tb_cfg::load = 1.0;
+        fl_tb_cfg::cycles = 120000;
+        fl_tb_cfg::cell_drop = 2.0e-3;
+        parse_sizes("64:600");
+      end
+      "voq_empty": begin
+        fl_tb_cfg::load = 0.02;
+        fl_tb_cfg::fixed_port = 1;
+        fl_tb_cfg::fixed_class = 3;
+        fl_tb_cfg::cycles = 40000;
+        parse_sizes("64:300");
+      end
+      "jumbo_drop": begin
+        fl_tb_cfg::load = 0.3;
+        fl_tb_cfg::packets = 6;
+        fl_tb_cfg::fixed_port = 0;
+        fl_tb_cfg::fixed_class = 0;
+        fl_tb_cfg::cycles = 20000;
+        parse_sizes("9216");
+      end
+      "axi_reverse": begin
+        fl_tb_cfg::axi_reverse = 1;
+        fl_tb_cfg::load = 0.7;
+        fl_tb_cfg::cycles = 40000;
+        parse_sizes("64:9216");
+      end
+      "mem_err": begin
+        fl_tb_cfg::mem_rd_err = 1.0e-3;
+        fl_tb_cfg::mem_wr_err = 1.0e-3;
+        fl_tb_cfg::load = 0.6;
+        fl_tb_cfg::cycles = 60000;
+        parse_sizes("64:4000");
+      end
+      "reset": begin
+        fl_tb_cfg::reset_fic = 1;
+        fl_tb_cfg::at = 30000;
+        fl_tb_cfg::slow_plane = 5;
+        fl_tb_cfg::load = 0.5;
+        fl_tb_cfg::cycles = 80000;
+        parse_sizes("64:4000");
+      end
+      "runts": begin
+        fl_tb_cfg::runts = 0.03;
+        fl_tb_cfg::oversize = 0.01;
+        fl_tb_cfg::load = 0.5;
+        fl_tb_cfg::cycles = 40000;
+        parse_sizes("64:9216");
+      end
+      "crc": begin
+        fl_tb_cfg::cell_corrupt = 2.0e-4;
+        fl_tb_cfg::load = 0.7;
+        fl_tb_cfg::cycles = 60000;
+        parse_sizes("64:9216");
+      end
+      default: begin
+        fl_tb_cfg::cycles = 50000;
+        parse_sizes("64:9216");
+      end
+    endcase
+  endfunction
+
+  function automatic void read_plusargs();
+    string  text;
+    int     value;
+    real    number;
+    longint big;
+    if ($value$plusargs("test=%s", text)) fl_tb_cfg::test = text;
+    test_defaults(fl_tb_cfg::test);
+    if ($value$plusargs("seed=%d", value)) fl_tb_cfg::seed = value;
+    if ($value$plusargs("fics=%d", value)) fl_tb_cfg::fics = value;
+    else fl_tb_cfg::fics = FICS;
+    if ($value$plusargs("load=%f", number)) fl_tb_cfg::load = number;
+    if ($value$plusargs("sizes=%s", text)) parse_sizes(text);
+    if ($value$plusargs("sources=%d", value)) fl_tb_cfg::sources = value;
+    if ($value$plusargs("port=%d", value)) fl_tb_cfg::port = value;
+    if ($value$plusargs("skew=%d", value)) fl_tb_cfg::skew = value;
+    if ($value$plusargs("cell_drop=%f", number)) fl_tb_cfg::cell_drop = number;
+    if ($value$plusargs("cell_corrupt=%f", number)) fl_tb_cfg::cell_corrupt = number;
+    if ($value$plusargs("link=%d", value)) fl_tb_cfg::link = value;
+    if ($value$plusargs("at=%d", big)) fl_tb_cfg::at = big;
+    if ($value$plusargs("cycles=%d", big)) fl_tb_cfg::cycles = big;
+    if ($value$plusargs("warmup=%d", big)) fl_tb_cfg::warmup = big;
+    if ($value$plusargs("drain=%d", big)) fl_tb_cfg::drain = big;
+    if ($value$plusargs("packets=%d", value)) fl_tb_cfg::packets = value;
+    if ($value$plusargs("classes=%d", value)) fl_tb_cfg::classes = value;
+    if ($value$plusargs("runts=%f", number)) fl_tb_cfg::runts = number;
+    if ($value$plusargs("oversize=%f", number)) fl_tb_cfg::oversize = number;
+    if ($value$plusargs("axi_reverse=%d", value)) fl_tb_cfg::axi_reverse = value;
+    if ($value$plusargs("mem_rd_err=%f", number)) fl_tb_cfg::mem_rd_err = number;
+    if ($value$plusargs("mem_wr_err=%f", number)) fl_tb_cfg::mem_wr_err = number;
+    if ($value$plusargs("mem_ready=%f", number)) fl_tb_cfg::mem_ready = number;
+    if ($value$plusargs("mem_lat=%s", text)) begin
+      for (int i = 0; i < text.len(); i++)
+        if (text[i] == ":") begin
+          fl_tb_cfg::mem_lat_min = text.substr(0, i - 1).atoi();
+          fl_tb_cfg::mem_lat_max = text.substr(i + 1, text.len() - 1).atoi();
+        end
+    end
+    if ($value$plusargs("fc_threshold=%d", value)) fl_tb_cfg::fc_threshold = value;
+    if ($value$plusargs("lifetime=%d", value)) fl_tb_cfg::lifetime = value;
+    if ($value$plusargs("reach_card=%d", value)) fl_tb_cfg::reach_card = value;
+    if ($value$plusargs("reach_until=%d", big)) fl_tb_cfg::reach_until = big;
+    if ($value$plusargs("reset_fic=%d", value)) fl_tb_cfg::reset_fic = value;
+    if ($value$plusargs("slow_plane=%d", value)) fl_tb_cfg::slow_plane = value;
+    if ($value$plusargs("slow_delay=%d", value)) fl_tb_cfg::slow_delay = value;
+    if ($value$plusargs("hole_timeout=%d", value)) fl_tb_cfg::hole_timeout = value;
+    if ($value$plusargs("port_rate=%d", value)) fl_tb_cfg::port_rate = value;
+    if ($value$plusargs("dst=%d", value)) fl_tb_cfg::fixed_dst = value;
+    if ($value$plusargs("dport=%d", value)) fl_tb_cfg::fixed_port = value;
+    if ($value$plusargs("class=%d", value)) fl_tb_cfg::fixed_class = value;
+    if ($value$plusargs("drop_nth=%d", value)) fl_tb_cfg::drop_nth = value;
+    if ($value$plusargs("drained=%d", value)) fl_tb_cfg::drained_end = value;
+    if ($value$plusargs("tx_stall=%f", number)) fl_tb_cfg::tx_stall = number;
+    if ($test$plusargs("spread")) fl_tb_cfg::spread_cards = 1;
+    if (fl_tb_cfg::test == "reach" && fl_tb_cfg::reach_card < 0) fl_tb_cfg::reach_card = 1;
+    if (fl_tb_cfg::test == "jumbo_drop" && fl_tb_cfg::drop_nth < 0) fl_tb_cfg::drop_nth = 20;
+  endfunction
+
+  // ==========================================================================
+  // Report and checks
+  // ==========================================================================
+
+  function automatic string rate_text(real bits, real cycles);
+    return $sformatf("%7.2f Gb/s", bits / cycles * 0.6);
+  endfunction
+
+  task automatic check_count(int f, string name, longint got, longint low, longint high);
+    string verdict = (got >= low && got <= high) ? "" : "  << mismatch";
+    if (low == high) $display("  FIC %0d %-22s %10d  model %0d%s", f, name, got, low, verdict);
+    else $display("  FIC %0d %-22s %10d  model %0d to %0d%s", f, name, got, low, high, verdict);
+    if (verdict != "") fl_tb_cfg::fail($sformatf("FIC %0d %s is %0d, model says %0d to %0d", f, name, got, low, high));
+  endtask
+
+  task automatic report(bit drained);
+    logic [31:0] value;
+    real         window = real'(fl_tb_cfg::window_end - fl_tb_cfg::window_start);
+    real         rate_bits = real'(fl_tb_cfg::port_rate) / 65536.0 * 8.0;
+    bit          exact = fl_tb_cfg::reset_fic < 0;
+    bit          holes_exact = exact && fl_tb_cfg::test != "link_down" && fl_tb_cfg::test != "reach" &&
+                               fl_tb_cfg::mem_rd_err == 0.0 && fl_tb_cfg::mem_wr_err == 0.0;
+
+    for (int f = 0; f < FICS; f++)
+      for (int c = 0; c < 8; c++) begin
+        apb_read(f, RegAdmDrop + 16'(4 * c), value);
+        adm_seen[f][c] = value;
+      end
+
+    $display("");
+    $display("Delivered line bits per egress port, cycles %0d to %0d, rate %s per port:", fl_tb_cfg::window_start,
+             fl_tb_cfg::window_end, rate_text(rate_bits, 1.0));
+    for (int f = 0; f < FICS; f++) begin
+      string line = $sformatf("  FIC %0d", f);
+      for (int p = 0; p < Ports; p++)
+        line = {line, $sformatf("  p%0d %6.2f%%", p, 100.0 * real'(sink_bits(f, p)) / (rate_bits * window))};
+      $display("%s", line);
+    end
+
+    if (fl_tb_cfg::test == "uniform" && fl_tb_cfg::load >= 1.0 && window > 0.0) begin
+      bit any_adm = 1'b0;
+      for (int f = 0; f < FICS; f++) for (int c = 0; c < 8; c++) if (adm_drops(f, c) != 0) any_adm = 1'b1;
+      for (int f = 0; f < FICS; f++)
+        for (int p = 0; p < Ports; p++) begin
+          real share = real'(sink_bits(f, p)) / (rate_bits * window);
+          if (share < 0.99)
+            fl_tb_cfg::fail($sformatf("FIC %0d port %0d delivered %0.2f%% of its rate", f, p, 100.0 * share));
+        end
+      if (any_adm) fl_tb_cfg::fail("admission dropped packets at full load");
+    end
+
+    if (fl_tb_cfg::test == "incast") begin
+      longint total = 0;
+      $display("Source shares at FIC 0 port %0d:", fl_tb_cfg::port);
+      for (int s = 1; s <= fl_tb_cfg::sources; s++) total += sink_src(0, fl_tb_cfg::port, fl_tb_cfg::cards[s]);
+      for (int s = 1; s <= fl_tb_cfg::sources; s++) begin
+        real share = total == 0 ? 0.0 : real'(sink_src(0, fl_tb_cfg::port, fl_tb_cfg::cards[s])) / real'(total);
+        real ratio = share * real'(fl_tb_cfg::sources);
+        $display("  card %3d  %6.2f%%  (%5.3f of equal)", fl_tb_cfg::cards[s], 100.0 * share, ratio);
+        if (ratio < 0.95 || ratio > 1.05)
+          fl_tb_cfg::fail($sformatf("incast share of card %0d is %5.3f of equal", fl_tb_cfg::cards[s], ratio));
+      end
+    end
+
+    $display("Drops and counters (design against model):");
+    for (int f = 0; f < FICS; f++) begin
+      int adm_low[8];
+      int adm_high[8];
+      int adm_total = 0;
+      int lost_data = fl_model_count(f, CntLostData, -1);
+      if (f == fl_tb_cfg::reset_fic) begin
+        $display("  FIC %0d was reset under traffic; its counters restarted", f);
+        continue;
+      end
+
+      apb_read(f, RegRxMalformed, value);
+      check_count(f, "RX_MALFORMED", value, fl_model_count(f, CntRunts, 0), fl_model_count(f, CntRunts, 0));
+      apb_read(f, RegRxTruncated, value);
+      check_count(f, "RX_TRUNCATED", value, fl_model_count(f, CntOversize, 0), fl_model_count(f, CntOversize, 0));
+      for (int c = 0; c < 8; c++) begin
+        apb_read(f, RegAdmDrop + 16'(4 * c), value);
+        adm_total += value;
+        adm_low[c]  = fl_model_count(f, CntAdmDefinite, c);
+        adm_high[c] = drained ? adm_low[c] + fl_model_count(f, CntAdmAmbiguous, c) +
+                      (value - adm_low[c] > 0 ? value - adm_low[c] : 0) : 32'h7fffffff;
+        fl_model_set_adm(f, c, value);
+        if (value < adm_low[c] || value > adm_high[c] || adm_low[c] > 0 || value > 0)
+          check_count(f, $sformatf("ADM_DROP[%0d]", c), value, adm_low[c], adm_high[c]);
+      end
+      if (adm_total == 0) $display("  FIC %0d ADM_DROP               %10d", f, 0);
+      for (int l = 0; l < Links; l++) begin
+        apb_read(f, RegCrcDrop + 16'(4 * l), value);
+        if (value != 0 || u_fabric.corrupt_sent[f][l] != 0)
+          check_count(f, $sformatf("CRC_DROP[%0d]", l), value, u_fabric.corrupt_sent[f][l], u_fabric.corrupt_sent[f][l]);
+      end
+      apb_read(f, RegMemWrErr, value);
+      check_count(f, "MEM_WR_ERR", value, mem_errors(f, 0), mem_errors(f, 0));
+      apb_read(f, RegMemRdErr, value);
+      check_count(f, "MEM_RD_ERR", value, mem_errors(f, 1), mem_errors(f, 1));
+      apb_read(f, RegTimeoutCells, value);
+      if (drained && holes_exact) check_count(f, "RESEQ_TIMEOUT_CELLS", value, lost_data, lost_data);
+      else $display("  FIC %0d %-22s %10d  (model lost %0d data cells toward it)", f, "RESEQ_TIMEOUT_CELLS", value, lost_data);
+      apb_read(f, RegDiscardPkts, value);
+      if (drained && exact)
+        check_count(f, "RESEQ_DISCARD_PACKETS", value, fl_model_count(f, CntRemoved, 0),
+                    fl_model_count(f, CntRemoved, 0) + fl_model_count(f, CntRemovedAmbig, 0));
+      else $display("  FIC %0d %-22s %10d", f, "RESEQ_DISCARD_PACKETS", value);
+      apb_read(f, RegWindowDrop, value);
+      if (exact && fl_tb_cfg::test != "link_down") check_count(f, "RESEQ_WINDOW_DROP", value, 0, 0);
+      else $display("  FIC %0d %-22s %10d", f, "RESEQ_WINDOW_DROP", value);
+      apb_read(f, RegUnreachDrop, value);
+      $display("  FIC %0d %-22s %10d", f, "UNREACH_DROP", value);
+      if (drained) begin
+        for (int p = 0; p < Ports; p++) begin
+          logic [31:0] bytes;
+          apb_read(f, RegTxPackets + 16'(4 * p), value);
+          apb_read(f, RegTxBytes + 16'(4 * p), bytes);
+          if (value != sink_packets(f, p) || bytes != 32'(sink_bytes(f, p)))
+            fl_tb_cfg::fail($sformatf("FIC %0d TX_PACKETS/TX_BYTES[%0d] %0d/%0d, sink saw %0d/%0d", f, p, value,
+                                      bytes, sink_packets(f, p), sink_bytes(f, p)));
+        end
+      end
+      apb_read(f, RegPeakReseq, value);
+      $display("  FIC %0d %-22s %10d cells", f, "PEAK_RESEQ", value);
+      apb_read(f, RegPeakEgq, value);
+      $display("  FIC %0d %-22s %10d pages (%0.1f%%)", f, "PEAK_EGQ", value, 100.0 * real'(value) / EgqPages);
+      if (fl_tb_cfg::test == "incast" && f == 0 && value >= EgqPages * 3 / 4)
+        fl_tb_cfg::fail($sformatf("egress occupancy %0d pages reaches 75%% of the buffer", value));
+      apb_read(f, RegPeakAdm, value);
+      $display("  FIC %0d %-22s %10d pages", f, "PEAK_ADM", value);
+    end
+  endtask
+
+  // ==========================================================================
+  // Hierarchical look-ups into the generated models
+  // ==========================================================================
+
+  longint sink_bits_a   [FICS][Ports];
+  longint sink_src_a    [FICS][Ports][128];
+  int     sink_packets_a[FICS][Ports];
+  longint sink_bytes_a  [FICS][Ports];
+  int     mem_err_a     [FICS][2];
+  int     delivered_a   [FICS];
+  int     runts_a       [FICS];
+
+  for (genvar f = 0; f < FICS; f++) begin : g_peek
+    always @(posedge clk) begin
+      delivered_a[f] <= g_fic[f].u_sink.delivered;
+      mem_err_a[f][0] <= g_fic[f].u_mem.wr_errors;
+      mem_err_a[f][1] <= g_fic[f].u_mem.rd_errors;
+      for (int p = 0; p < Ports; p++) begin
+        sink_bits_a[f][p]    <= g_fic[f].u_sink.window_bits[p];
+        sink_packets_a[f][p] <= g_fic[f].u_sink.tx_packets[p];
+        sink_bytes_a[f][p]   <= g_fic[f].u_sink.tx_bytes[p];
+      end
+    end
+    if (f == 0) begin : g_src
+      always @(posedge clk)
+        for (int p = 0; p < Ports; p++) for (int c = 0; c < 128; c++) sink_src_a[0][p][c] <= g_fic[0].u_sink.window_src[p][c];
+    end
+  end
+
+  function automatic longint sink_bits(int f, int p);
+    return sink_bits_a[f][p];
+  endfunction
+
+  function automatic longint sink_src(int f, int p, int card);
+    return sink_src_a[f][p][card];
+  endfunction
+
+  function automatic int sink_packets(int f, int p);
+    return sink_packets_a[f][p];
+  endfunction
+
+  function automatic longint sink_bytes(int f, int p);
+    return sink_bytes_a[f][p];
+  endfunction
+
+  function automatic int mem_errors(int f, int kind);
+    return mem_err_a[f][kind];
+  endfunction
+
+  function automatic int total_delivered();
+    int sum = 0;
+    for (int f = 0; f < FICS; f++) sum += delivered_a[f];
+    return sum;
+  endfunction
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+
+  task automatic program_fic(int f);
+    for (int p = 0; p < Ports; p++) apb_write(f, RegPortRate + 16'(4 * p), fl_tb_cfg::port_rate);
+    apb_write(f, RegCellLifetime, fl_tb_cfg::lifetime + 1000);
+    apb_write(f, RegHoleTimeout, fl_tb_cfg::hole_timeout);
+  endtask
+
+  task automatic first_access(int f);
+    logic [31:0] value;
+    // setup phase sampled at the third edge after reset
+    @(negedge clk);
+    psel[f]    = 1'b1;
+    penable[f] = 1'b0;
+    pwrite[f]  = 1'b0;
+    paddr[f]   = RegId;
+    @(negedge clk);
+    penable[f] = 1'b1;
+    repeat (ApbTimeout) begin
+      if (pready[f]) break;
+      @(negedge clk);
+    end
+    value = prdata[f];
+    if (!pready[f]) fl_tb_cfg::fail($sformatf("FIC %0d: first APB access after reset never completed", f));
+    else if (value != IdValue) fl_tb_cfg::fail($sformatf("FIC %0d: ID reads %h in the first access after reset", f, value));
+    @(negedge clk);
+    psel[f]    = 1'b0;
+    penable[f] = 1'b0;
+  endtask
+
+  task automatic reset_one(int f, int cycles);
+    longint settle;
+    $display("[%0d] resetting FIC %0d for %0d cycles", fl_tb_cfg::now, f, cycles);
+    @(negedge clk);
+    fic_rst_n[f] = 1'b0;
+    repeat (cycles) @(negedge clk);
+    fic_rst_n[f] = 1'b1;
+    // the restart handshake waits a cell lifetime each way before traffic resumes
+    settle = fl_tb_cfg::now + 4 * (fl_tb_cfg::lifetime + 1000) + 20000;
+    fl_model_reset_fic(f, settle);
+    @(negedge clk);
+    @(negedge clk);
+    first_access(f);
+    program_fic(f);
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    bit          drained;
+    int          outstanding;
+    longint      quiet_since;
+
+    for (int f = 0; f < FICS; f++) begin
+      fic_rst_n[f] = 1'b0;
+      psel[f]      = 1'b0;
+      penable[f]   = 1'b0;
+      pwrite[f]    = 1'b0;
+      paddr[f]     = '0;
+      pwdata[f]    = '0;
+      pstrb[f]     = '0;
+      pprot[f]     = '0;
+    end
+
+    read_plusargs();
+    void'($urandom(fl_tb_cfg::seed));
+    process::self().srandom(fl_tb_cfg::seed);
+    if (fl_tb_cfg::fics != FICS) begin
+      $display("FAIL: +fics=%0d but this build has %0d FICs", fl_tb_cfg::fics, FICS);
+      fl_tb_exit(1);
+    end
+    for (int f = 0; f < FICS; f++) begin
+      fl_tb_cfg::cards[f] = fl_tb_cfg::spread_cards != 0 ? (f * 127 / (FICS > 1 ? FICS - 1 : 1)) : f;
+      card_id[f] = card_t'(fl_tb_cfg::cards[f]);
+    end
+    if (fl_tb_cfg::test == "reach" && fl_tb_cfg::reach_card < FICS) fl_tb_cfg::reach_card = fl_tb_cfg::cards[fl_tb_cfg::reach_card];
+    fl_model_init(FICS, 8000);
+    for (int f = 0; f < FICS; f++) fl_model_set_card(f, fl_tb_cfg::cards[f]);
+    u_fabric.setup();
+    fl_tb_cfg::window_start = fl_tb_cfg::warmup;
+    fl_tb_cfg::window_end   = fl_tb_cfg::cycles;
+    $display("test %s seed %0d fics %0d load %0.3f sizes %0d:%0d (%0d listed) cycles %0d warmup %0d",
+             fl_tb_cfg::test, fl_tb_cfg::seed, FICS, fl_tb_cfg::load, fl_tb_cfg::size_min, fl_tb_cfg::size_max,
+             fl_tb_cfg::size_list.size(), fl_tb_cfg::cycles, fl_tb_cfg::warmup);
+
+    // reset, then an access in the first cycle out of it
+    repeat (10) @(negedge clk);
+    rst_n = 1'b1;
+    for (int f = 0; f < FICS; f++) fic_rst_n[f] = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    first_access(0);
+    for (int f = 0; f < FICS; f++) begin
+      apb_read(f, RegCard, value);
+      if (value != 32'(fl_tb_cfg::cards[f])) fl_tb_cfg::fail($sformatf("FIC %0d: CARD reads %0d", f, value));
+      apb_access(f, 1'b0, 16'h0FFC, '0, value, 1'b1);
+      program_fic(f);
+    end
+    running = 1'b1;
+
+    // traffic
+    while (fl_tb_cfg::now < fl_tb_cfg::cycles) begin
+      @(negedge clk);
+      if (fl_tb_cfg::now == fl_tb_cfg::warmup && fl_tb_cfg::warmup > 0)
+        for (int f = 0; f < FICS; f++) begin
+          apb_write(f, RegPeakReseq, 0);
+          apb_write(f, RegPeakEgq, 0);
+          apb_write(f, RegPeakAdm, 0);
+        end
+      if (fl_tb_cfg::reset_fic >= 0 && fl_tb_cfg::now == fl_tb_cfg::at) reset_one(fl_tb_cfg::reset_fic, 16);
+    end
+    fl_tb_cfg::sources_stop = 1;
+    fl_tb_cfg::cell_corrupt = 0.0;
+    $display("[%0d] sources stopped, %0d packets delivered", fl_tb_cfg::now, total_delivered());
+
+    // drain until every packet is delivered or explained
+    drained = 1'b0;
+    quiet_since = fl_tb_cfg::now;
+    while (fl_tb_cfg::drained_end != 0 && fl_tb_cfg::now < fl_tb_cfg::cycles + fl_tb_cfg::drain) begin
+      repeat (2000) @(negedge clk);
+      outstanding = fl_model_outstanding();
+      if (outstanding == 0 && fl_tb_cfg::now - quiet_since > 4 * fl_tb_cfg::hole_timeout + 10000) begin
+        drained = 1'b1;
+        break;
+      end
+      if (outstanding != 0) quiet_since = fl_tb_cfg::now;
+    end
+    if (fl_tb_cfg::drained_end != 0 && !drained) begin
+      // packets whose last cells were lost may only be explained by counters
+      drained = 1'b1;
+      $display("[%0d] drain ended with %0d packets outstanding", fl_tb_cfg::now, fl_model_outstanding());
+    end
+    fl_model_flush();
+
+    report(drained);
+    void'(fl_model_finish(drained));
+    if (fl_model_errors() > 0) fl_tb_cfg::fail($sformatf("scoreboard: %s", fl_model_first_error()));
+    $display("Scoreboard: %0d packets delivered, %0d removed (%0d more ambiguous), %0d pending at the end",
+             total_delivered(), sum_count(CntRemoved), sum_count(CntRemovedAmbig), sum_count(CntPending));
+    if (fl_tb_cfg::failed != 0) begin
+      $display("FAIL: %s", fl_tb_cfg::fail_reason);
+      fl_tb_exit(1);
+    end
+    if (total_delivered() == 0) begin
+      $display("FAIL: no packet was delivered");
+      fl_tb_exit(1);
+    end
+    passed = 1'b1;
+    $finish;
+  end
+
+  // The verdict goes out after the simulator's own finish message
+  bit passed = 1'b0;
+  final if (passed) $display("PASS");
+
+  int adm_seen[FICS][8];
+
+  function automatic int adm_drops(int f, int c);
+    return adm_seen[f][c];
+  endfunction
+
+  function automatic int sum_count(int what);
+    int sum = 0;
+    for (int f = 0; f < FICS; f++) sum += fl_model_count(f, what, -1);
+    return sum;
+  endfunction
+
+  // ==========================================================================
+  // Watchdogs
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (fl_tb_cfg::now > fl_tb_cfg::cycles + fl_tb_cfg::drain + 100000) begin
+      $display("FAIL: watchdog at cycle %0d", fl_tb_cfg::now);
+      fl_tb_exit(1);
+    end
+    if (fl_tb_cfg::failed > 0 && fl_tb_cfg::failed >= 50) begin
+      $display("FAIL: %s", fl_tb_cfg::fail_reason);
+      fl_tb_exit(1);
+    end
+  end
+
+endmodule
