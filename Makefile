@@ -33,6 +33,13 @@ SIM_FLAGS := --binary --assert --timing --timescale 1ns/1ps -Wno-fatal -Wno-lint
              -MAKEFLAGS OPT_FAST=-O2 $(WAIVERS)
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Coverage builds count lines, branches and cover points of every run
+COVERAGE  ?=
+ifneq ($(COVERAGE),)
+SIM_FLAGS += --coverage-line --coverage-user
+RUN_FLAGS += +verilator+coverage+file+$(if $(LOG),$(LOG),$(BUILD)/seed$(SEED)).dat
+endif
+
 # Every simulation source; a change anywhere rebuilds the benches
 SIM_SOURCES := $(shell find rtl dv/unit dv/top dv/model -type f 2>/dev/null) Makefile
 
@@ -116,6 +123,14 @@ lint:
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(REDUCED_LIST) --top $(TOP)
 	$(SLANG) -q -Werror -f $(FULL_LIST) --top $(TOP)
 	$(SLANG) -q -Werror -f $(REDUCED_LIST) --top $(TOP)
+
+# ----------------------------------------------------------------------------
+# Coverage of the suite
+# ----------------------------------------------------------------------------
+
+.PHONY: coverage
+coverage:
+	dv/coverage.sh
 
 # ----------------------------------------------------------------------------
 # Proofs, protocol models and mutants

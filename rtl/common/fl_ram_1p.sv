@@ -32,7 +32,9 @@ module fl_ram_1p #(
   localparam int MacroDepths[MacroTypes] = '{256, 64, 2048, 128, 256};
   localparam int MacroWidths[MacroTypes] = '{256, 256, 39, 64, 32};
 
-  // Least macro area that covers the array, then fewest macros
+  // Least macro area that covers the array, then fewest macros. The function
+  // runs at elaboration only, so coverage does not count it.
+  /* verilator coverage_off */
   function automatic int pick_macro();
     int best;
     longint best_bits;
@@ -55,6 +57,7 @@ module fl_ram_1p #(
     end
     return best;
   endfunction
+  /* verilator coverage_on */
 
   localparam bit UseMacros = MacrosEnabled && ((Depth * Width) > FlopMaxBits);
 

@@ -27,7 +27,9 @@ module fl_ram_1r1w #(
   localparam int RegfileDepths[RegfileTypes] = '{128, 64, 32};
   localparam int RegfileWidths[RegfileTypes] = '{64, 64, 46};
 
-  // Least macro area that covers the array, then fewest macros
+  // Least macro area that covers the array, then fewest macros. The function
+  // runs at elaboration only, so coverage does not count it.
+  /* verilator coverage_off */
   function automatic int pick_regfile();
     int best;
     longint best_bits;
@@ -50,6 +52,7 @@ module fl_ram_1r1w #(
     end
     return best;
   endfunction
+  /* verilator coverage_on */
 
   localparam int Choice = pick_regfile();
   localparam int MacroDepth = RegfileDepths[Choice];
