@@ -633,8 +633,6 @@ module tb_fic #(
 
     $display("Drops and counters (design against model):");
     for (int f = 0; f < FICS; f++) begin
-      int adm_low[8];
-      int adm_high[8];
       int adm_total = 0;
       int lost_data = fl_model_count(f, CntLostData, -1);
       if (f == fl_tb_cfg::reset_fic) begin
@@ -647,16 +645,11 @@ module tb_fic #(
       apb_read(f, RegRxTruncated, value);
       check_count(f, "RX_TRUNCATED", value, fl_model_count(f, CntOversize, 0), fl_model_count(f, CntOversize, 0));
       for (int c = 0; c < 8; c++) begin
-        apb_read(f, RegAdmDrop + 16'(4 * c), value);
-        adm_total += value;
-        adm_low[c]  = fl_model_count(f, CntAdmDefinite, c);
-        adm_high[c] = drained ? adm_low[c] + fl_model_count(f, CntAdmAmbiguous, c) +
-                      (value - adm_low[c] > 0 ? value - adm_low[c] : 0) : 32'h7fffffff;
-        fl_model_set_adm(f, c, value);
-        if (value < adm_low[c] || value > adm_high[c] || adm_low[c] > 0 || value > 0)
-          check_count(f, $sformatf("ADM_DROP[%0d]", c), value, adm_low[c], adm_high[c]);
+        adm_definite[f][c] = fl_model_count(f, CntAdmDefinite, c);
+        fl_model_set_adm(f, c, adm_seen[f][c]);
+        adm_total += adm_seen[f][c];
       end
-      if (adm_total == 0) $display("  FIC %0d ADM_DROP               %10d", f, 0);
+      if (adm_total == 0) $display("  FIC %0d %-22s %10d", f, "ADM_DROP", 0);
       for (int l = 0; l < Links; l++) begin
         apb_read(f, RegCrcDrop + 16'(4 * l), value);
         if (value != 0 || u_fabric.corrupt_sent[f][l] != 0)
@@ -892,6 +885,7 @@ module tb_fic #(
 
     report(drained);
     void'(fl_model_finish(drained));
+    check_admission(drained);
     if (fl_model_errors() > 0) fl_tb_cfg::fail($sformatf("scoreboard: %s", fl_model_first_error()));
     $display("Scoreboard: %0d packets delivered, %0d removed (%0d more ambiguous), %0d pending at the end",
              total_delivered(), sum_count(CntRemoved), sum_count(CntRemovedAmbig), sum_count(CntPending));
@@ -912,6 +906,21 @@ module tb_fic #(
   final if (passed) $display("PASS");
 
   int adm_seen[FICS][8];
+  int adm_definite[FICS][8];
+
+  // Admission drops: at least the packets no cell carried although a later
+  // packet of their flow was sent, at most those plus the ambiguous ones and
+  // the unsent packets the model assigned to the count at the end
+  task automatic check_admission(bit drained);
+    for (int f = 0; f < FICS; f++) begin
+      if (f == fl_tb_cfg::reset_fic) continue;
+      for (int c = 0; c < 8; c++) begin
+        int low  = adm_definite[f][c];
+        int high = drained ? fl_model_count(f, CntAdmDefinite, c) + fl_model_count(f, CntAdmAmbiguous, c) : 32'h7fffffff;
+        if (adm_seen[f][c] != 0 || low != 0) check_count(f, $sformatf("ADM_DROP[%0d]", c), adm_seen[f][c], low, high);
+      end
+    end
+  endtask
 
   function automatic int adm_drops(int f, int c);
     return adm_seen[f][c];
