@@ -1,0 +1,1 @@
+dv/unit/fl_deq/tb_fl_deq.sv

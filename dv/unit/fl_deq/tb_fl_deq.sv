@@ -1,0 +1,740 @@
+// ============================================================================
+// tb_fl_deq.sv : fl_deq unit testbench
+// ============================================================================
+
+module tb_fl_deq;
+
+  import fl_pkg::*;
+
+  localparam int MaxVoqs = 64;
+  localparam int Pages = 8192;
+  localparam int Cards = FL_CFG.cards;
+  localparam longint Watchdog = 600000;
+  localparam page_t NoPage = 16'hFFFF;
+  localparam int AnswerLimit = 3000;
+
+  // ==========================================================================
+  // Bench model of one VOQ
+  // ==========================================================================
+
+  class voq_c;
+    fl_voq_t voq;
+    int pages[$];  // page chain in order
+    int sent_index = 0;  // next page the design must send
+    int tail = 0;  // current tail page, -1 when none
+    int tail_words = 0;
+    bit sealed = 0;
+    count_t committed = 0;  // pages committed, partial tail counted once
+    fcc_t fcc = 0;
+    bit fcc_known = 0;
+    // credit as seen by the design
+    count_t recv = 0;
+    count_t sent = 0;
+    // egress model
+    count_t eg_granted = 0;
+    count_t eg_demand = 0;
+    count_t eg_sent = 0;
+    count_t eg_returned = 0;
+    bit eg_seen = 0;
+    // last status entry
+    bit st_seen = 0;
+    count_t st_a = 0;
+    count_t st_b = 0;
+    count_t st_c = 0;
+    longint answer_due = 0;  // oldest grant or backlog still unanswered
+    longint served = 0;
+  endclass
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic                         clk = 0;
+  logic                         rst_n = 0;
+
+  card_t                        card_id;
+  fl_regs_t                     regs;
+  fl_peer_t                     peer;
+  logic          [MaxCards-1:0] dst_reachable;
+  logic                         commit_valid;
+  fl_commit_t                   commit;
+  logic                         meta_rd_valid;
+  page_t                        meta_rd_page;
+  fl_page_meta_t                meta_rd_data;
+  logic                         seal_req_valid;
+  logic                         seal_req_ready;
+  fl_seal_req_t                 seal_req;
+  logic                         seal_rsp_valid;
+  fl_seal_rsp_t                 seal_rsp;
+  logic                         grant_valid;
+  logic                         grant_ready;
+  fl_grant_t                    grant;
+  logic                         rd_req_valid;
+  logic                         rd_req_ready;
+  fl_rd_req_t                   rd_req;
+  logic                         status_cell_valid;
+  logic                         status_cell_ready;
+  fl_ctrl_cell_t                status_cell;
+
+  fl_deq dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .card_id          (card_id),
+      .regs             (regs),
+      .peer             (peer),
+      .dst_reachable    (dst_reachable),
+      .commit_valid     (commit_valid),
+      .commit           (commit),
+      .meta_rd_valid    (meta_rd_valid),
+      .meta_rd_page     (meta_rd_page),
+      .meta_rd_data     (meta_rd_data),
+      .seal_req_valid   (seal_req_valid),
+      .seal_req_ready   (seal_req_ready),
+      .seal_req         (seal_req),
+      .seal_rsp_valid   (seal_rsp_valid),
+      .seal_rsp         (seal_rsp),
+      .grant_valid      (grant_valid),
+      .grant_ready      (grant_ready),
+      .grant            (grant),
+      .rd_req_valid     (rd_req_valid),
+      .rd_req_ready     (rd_req_ready),
+      .rd_req           (rd_req),
+      .status_cell_valid(status_cell_valid),
+      .status_cell_ready(status_cell_ready),
+      .status_cell      (status_cell)
+  );
+
+  always #1 clk = !clk;
+
+  // ==========================================================================
+  // Bench state
+  // ==========================================================================
+
+  voq_c                         voqs                                            [ MaxVoqs];
+  int                           nvoqs;
+  int                           index_of                                        [fl_voq_t];
+  voq_c                         all_voqs                                        [fl_voq_t];
+  longint                       returns_seen;
+  longint                       last_reach                                      [MaxCards];
+  int                           pool                                            [       $];
+  fl_page_meta_t                meta                                            [int];
+  bit                           published                                       [int];
+  fl_grant_t                    grant_q                                         [       $];
+  fl_seal_req_t                 seal_q                                          [       $];
+  longint                       seal_due                                        [       $];
+
+  // knobs
+  int                           commit_pct;
+  int                           grant_pct;
+  int                           loss_pct;
+  int                           dup_pct;
+  int                           rd_ready_pct;
+  int                           status_ready_pct;
+  int                           seal_ready_pct;
+  int                           refuse_pct;
+  int                           max_words;
+  int                           credit_cap;
+  int                           refresh_period;
+  bit                           commits_on;
+  bit                           egress_on;
+  int                           focus;  // VOQ getting most commits, -1 for none
+  int                           focus_pct;
+
+  longint                       cycle;
+  longint                       cells;
+  longint                       entries;
+  longint                       grants_sent;
+  longint                       seals_ok;
+  longint                       seals_refused;
+  longint                       window_start;
+  longint                       window_cells;
+  logic          [MaxCards-1:0] up_hist                                         [       3];
+
+  function automatic bit chance(int pct);
+    return int'($urandom_range(99)) < pct;
+  endfunction
+
+  task automatic fail(string msg);
+    $display("FAIL: %s (cycle %0d)", msg, cycle);
+    $fatal(1, "FAIL: %s", msg);
+  endtask
+
+  function automatic count_t count_max(count_t a, count_t b);
+    return count_after(a, b) ? a : b;
+  endfunction
+
+  // ==========================================================================
+  // fl_adm stand-in: packing records into page chains
+  // ==========================================================================
+
+  function automatic int new_page();
+    int p;
+    p            = pool.pop_front();
+    meta[p]      = '{next: NoPage, first_off: NoRecord, fill: '0, err: 1'b0};
+    published[p] = 0;
+    return p;
+  endfunction
+
+  function automatic void publish(int p, int fill);
+    meta[p].fill = word_idx_t'(fill);
+    published[p] = 1;
+  endfunction
+
+  // Appends one record of the given words and returns the commit
+  function automatic fl_commit_t append(voq_c v, int words, bit err);
+    fl_commit_t c;
+    int         first;
+    int         fresh;
+    fresh = 0;
+    if (v.tail < 0 || v.tail_words == PayloadWords || v.sealed) begin
+      int p;
+      p = new_page();
+      if (v.tail >= 0) begin
+        meta[v.tail].next = page_t'(p);
+        if (!v.sealed) publish(v.tail, PayloadWords);
+      end
+      v.pages.push_back(p);
+      v.tail       = p;
+      v.tail_words = 0;
+      v.sealed     = 0;
+      fresh++;
+    end
+    first = v.tail;
+    if (meta[v.tail].first_off == NoRecord) meta[v.tail].first_off = word_idx_t'(v.tail_words);
+    if (err) meta[v.tail].err = 1;
+    while (words > 0) begin
+      int take;
+      take = PayloadWords - v.tail_words;
+      if (take > words) take = words;
+      v.tail_words += take;
+      words -= take;
+      if (words > 0) begin
+        int p;
+        p = new_page();
+        meta[v.tail].next = page_t'(p);
+        publish(v.tail, PayloadWords);
+        v.pages.push_back(p);
+        v.tail       = p;
+        v.tail_words = 0;
+        if (err) meta[p].err = 1;
+        fresh++;
+      end
+    end
+    // a full tail is sendable, so its metadata is complete at this commit
+    if (v.tail_words == PayloadWords) publish(v.tail, PayloadWords);
+    v.committed += count_t'(fresh);
+    c.voq        = v.voq;
+    c.first_page = page_t'(first);
+    c.tail_page  = page_t'(v.tail);
+    c.tail_words = word_idx_t'(v.tail_words);
+    c.new_pages  = 6'(fresh);
+    return c;
+  endfunction
+
+  function automatic int pages_needed(voq_c v, int words);
+    int room;
+    room = (v.tail < 0 || v.tail_words == PayloadWords || v.sealed) ? 0 :
+           PayloadWords - v.tail_words;
+    return (words > room) ? (words - room + PayloadWords - 1) / PayloadWords : 0;
+  endfunction
+
+  // ==========================================================================
+  // Drivers, after the edge
+  // ==========================================================================
+
+  fl_page_meta_t meta_pipe      [2];
+  logic          meta_pipe_valid[2];
+  bit            grant_fired;
+  bit            rd_fired;
+  bit            status_fired;
+  bit            seal_fired;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      commit_valid      <= 0;
+      grant_valid       <= 0;
+      seal_rsp_valid    <= 0;
+      rd_req_ready      <= 0;
+      status_cell_ready <= 0;
+      seal_req_ready    <= 0;
+    end else begin
+      // commits
+      commit_valid <= 0;
+      if (commits_on && chance(commit_pct) && pool.size() > 64) begin
+        int   v;
+        int   words;
+        voq_c q;
+        bit   was_empty;
+        v = (focus >= 0 && chance(focus_pct)) ? focus : $urandom_range(nvoqs - 1);
+        q = voqs[v];
+        words = 1 + $urandom_range(max_words - 1);
+        if (pages_needed(q, words) <= 40 && pool.size() > pages_needed(q, words) + 8) begin
+          was_empty = q.sent_index == q.pages.size();
+          commit       <= append(q, words, chance(2));
+          commit_valid <= 1;
+          if (was_empty && q.answer_due < 0) q.answer_due = cycle;
+        end
+      end
+
+      // grants
+      if (!grant_valid || grant_fired) begin
+        grant_valid <= 0;
+        if (grant_q.size() > 0) begin
+          grant       <= grant_q.pop_front();
+          grant_valid <= 1;
+        end
+      end
+
+      // seal responses in order after a short delay
+      seal_rsp_valid <= 0;
+      if (seal_q.size() > 0 && seal_due[0] <= cycle) begin
+        fl_seal_req_t r;
+        fl_seal_rsp_t a;
+        voq_c         q;
+        void'(seal_due.pop_front());
+        r = seal_q.pop_front();
+        if (!all_voqs.exists(r.voq)) fail("seal for an unknown VOQ");
+        q       = all_voqs[r.voq];
+        a.voq   = r.voq;
+        a.page  = r.page;
+        a.ok    = 0;
+        a.words = '0;
+        if (int'(r.page) == q.tail && q.tail_words < PayloadWords && !q.sealed && !chance(
+                refuse_pct
+            )) begin
+          a.ok     = 1;
+          a.words  = word_idx_t'(q.tail_words);
+          q.sealed = 1;
+          publish(q.tail, q.tail_words);
+          seals_ok++;
+        end else begin
+          seals_refused++;
+        end
+        seal_rsp       <= a;
+        seal_rsp_valid <= 1;
+      end
+
+      // metadata, two cycles after the read
+      meta_rd_data      <= meta_pipe[1];
+
+      rd_req_ready      <= chance(rd_ready_pct);
+      status_cell_ready <= chance(status_ready_pct);
+      seal_req_ready    <= chance(seal_ready_pct);
+    end
+  end
+
+  always @(posedge clk) begin
+    meta_pipe[1] <= meta_pipe[0];
+    if (meta_rd_valid) begin
+      int p;
+      p = int'(meta_rd_page);
+      if (meta.exists(p) && published[p]) meta_pipe[0] <= meta[p];
+      else meta_pipe[0] <= '{next: 16'hDEAD, first_off: 5'd29, fill: 5'd0, err: 1'b0};
+    end
+  end
+
+  // ==========================================================================
+  // Egress credit model: grants toward the design
+  // ==========================================================================
+
+  int     eg_turn;
+  longint last_refresh;
+
+  task automatic queue_grant(voq_c q);
+    fl_grant_t g;
+    g.card    = q.voq.dst;
+    g.port    = q.voq.port;
+    g.cls     = q.voq.cls;
+    g.granted = q.eg_granted;
+    if (chance(loss_pct)) return;
+    grant_q.push_back(g);
+    if (chance(dup_pct)) grant_q.push_back(g);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && egress_on && grant_q.size() < 8) begin
+      if (chance(grant_pct)) begin
+        for (int k = 0; k < nvoqs; k++) begin
+          voq_c   q;
+          count_t need;
+          count_t outstanding;
+          q           = voqs[(eg_turn+k)%nvoqs];
+          need        = q.eg_demand - q.eg_sent;
+          outstanding = q.eg_granted - q.eg_sent - q.eg_returned;
+          if (q.eg_seen && count_after(need, outstanding) && int'(outstanding) < credit_cap) begin
+            q.eg_granted += count_t'(GrantCells);
+            queue_grant(q);
+            eg_turn = (eg_turn + k + 1) % nvoqs;
+            break;
+          end
+        end
+      end
+      if (cycle - last_refresh > refresh_period) begin
+        last_refresh = cycle;
+        for (int k = 0; k < nvoqs; k++) begin
+          voq_c q;
+          q = voqs[k];
+          if (q.eg_seen && q.eg_granted != q.eg_sent + q.eg_returned) queue_grant(q);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Monitors, at the edge
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) fail("watchdog");
+    grant_fired  = grant_valid && grant_ready;
+    rd_fired     = rd_req_valid && rd_req_ready;
+    status_fired = status_cell_valid && status_cell_ready;
+    seal_fired   = seal_req_valid && seal_req_ready;
+    for (int c = 0; c < MaxCards; c++) begin
+      if (dst_reachable[c] && peer.up[c]) last_reach[c] = cycle;
+    end
+    up_hist[2] = up_hist[1];
+    up_hist[1] = up_hist[0];
+    up_hist[0] = peer.up;
+    if (rst_n) begin
+      if (grant_fired) begin
+        fl_voq_t gv;
+        voq_c    q;
+        gv = '{dst: grant.card, port: grant.port, cls: grant.cls};
+        if (all_voqs.exists(gv)) begin
+          q = all_voqs[gv];
+          if (peer.up[grant.card]) begin
+            q.recv = count_max(grant.granted, q.recv);
+            if (q.answer_due < 0) q.answer_due = cycle;
+          end
+        end
+        grants_sent++;
+      end
+
+      if (seal_fired) begin
+        seal_q.push_back(seal_req);
+        seal_due.push_back(cycle + 1 + $urandom_range(4));
+      end
+
+      if (rd_fired) begin
+        voq_c q;
+        int   p;
+        if (!all_voqs.exists(rd_req.voq)) fail("read request for an unknown VOQ");
+        q = all_voqs[rd_req.voq];
+        if (q.sent_index >= q.pages.size()) fail("cell sent from an empty VOQ");
+        p = q.pages[q.sent_index];
+        if (int'(rd_req.page) != p)
+          fail($sformatf(
+               "VOQ %0h sent page %0d, expected %0d (index %0d)",
+               rd_req.voq,
+               rd_req.page,
+               p,
+               q.sent_index
+               ));
+        if (!published[p]) fail($sformatf("page %0d sent before it was complete", p));
+        if (rd_req.first_off != meta[p].first_off || rd_req.fill != meta[p].fill)
+          fail($sformatf(
+               "page %0d first_off %0d fill %0d, expected %0d %0d",
+               p,
+               rd_req.first_off,
+               rd_req.fill,
+               meta[p].first_off,
+               meta[p].fill
+               ));
+        if (rd_req.void_cell != meta[p].err) fail("void flag differs from the page error");
+        if (q.fcc_known && rd_req.fcc != q.fcc) fail("flow cell count out of sequence");
+        q.fcc       = rd_req.fcc + 1'b1;
+        q.fcc_known = 1;
+        q.sent += 1'b1;
+        if (count_after(q.sent, q.recv))
+          fail($sformatf("VOQ %0h sent %0d cells with %0d granted", rd_req.voq, q.sent, q.recv));
+        if (cycle - last_reach[rd_req.voq.dst] > 16)
+          fail("cell sent to a card that is down or unreachable");
+        q.sent_index++;
+        q.served++;
+        pool.push_back(p);
+        cells++;
+        window_cells++;
+      end
+
+      if (status_fired) begin
+        if (status_cell.restart != RESTART_NONE) fail("status cell with a restart code");
+        if (status_cell.count == 0 || status_cell.count > CtrlEntries) fail("status cell count");
+        if (!up_hist[1][status_cell.dst]) fail("status cell to a card that is not up");
+        for (int i = 0; i < int'(status_cell.count); i++) begin
+          fl_entry_t e;
+          fl_voq_t   ev;
+          voq_c      q;
+          e  = status_cell.entries[i];
+          ev = '{dst: status_cell.dst, port: e.port, cls: e.cls};
+          if (e.etype != ENTRY_STATUS) fail("entry that is not a status");
+          if (!all_voqs.exists(ev)) fail("status for an unknown VOQ");
+          q = all_voqs[ev];
+          if (count_after(e.b, e.a)) fail("status with sent past demand");
+          if (count_after(e.b + e.c, q.recv))
+            fail($sformatf(
+                 "status %0d %0d %0d with sent and returned past recv %0d", e.a, e.b, e.c, q.recv));
+          if (count_after(e.b, q.sent + 4)) fail("status sent ahead of the cells");
+          if (q.st_seen && (count_after(
+                  q.st_a, e.a
+              ) || count_after(
+                  q.st_b, e.b
+              ) || count_after(
+                  q.st_c, e.c
+              )))
+            fail($sformatf(
+                 "status went back: %0d %0d %0d after %0d %0d %0d",
+                 e.a,
+                 e.b,
+                 e.c,
+                 q.st_a,
+                 q.st_b,
+                 q.st_c
+                 ));
+          if (q.st_seen && e.c != q.st_c) returns_seen++;
+          q.st_seen     = 1;
+          q.st_a        = e.a;
+          q.st_b        = e.b;
+          q.st_c        = e.c;
+          q.answer_due  = -1;
+          q.eg_seen     = 1;
+          q.eg_demand   = count_max(e.a, q.eg_demand);
+          q.eg_sent     = count_max(e.b, q.eg_sent);
+          q.eg_returned = count_max(e.c, q.eg_returned);
+          entries++;
+        end
+      end
+
+      for (int k = 0; k < nvoqs; k++) begin
+        if (voqs[k].answer_due >= 0 && cycle - voqs[k].answer_due > AnswerLimit &&
+            peer.up[voqs[k].voq.dst])
+          fail($sformatf("VOQ %0d owes a status entry since cycle %0d", k, voqs[k].answer_due));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Setup and phases
+  // ==========================================================================
+
+  task automatic make_voqs(int n, int cards_used);
+    index_of.delete();
+    nvoqs = n;
+    for (int k = 0; k < n; k++) begin
+      fl_voq_t v;
+      do begin
+        v.dst  = card_t'($urandom_range(cards_used - 1));
+        v.port = port_t'($urandom);
+        v.cls  = class_t'($urandom);
+      end while (index_of.exists(
+          v
+      ));
+      if (!all_voqs.exists(v)) begin
+        all_voqs[v]            = new();
+        all_voqs[v].voq        = v;
+        all_voqs[v].tail       = -1;
+        all_voqs[v].answer_due = -1;
+      end
+      voqs[k]        = all_voqs[v];
+      voqs[k].served = 0;
+      index_of[v]    = k;
+    end
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 0;
+    repeat (4) @(posedge clk);
+    pool.delete();
+    all_voqs.delete();
+    for (int p = 0; p < Pages; p++) pool.push_back(p);
+    meta.delete();
+    published.delete();
+    grant_q.delete();
+    seal_q.delete();
+    seal_due.delete();
+    meta_pipe[0] = '0;
+    meta_pipe[1] = '0;
+    @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  task automatic knobs(int cpct, int words, int gpct, int loss, int dup, int rdy, int sts,
+                       int refuse);
+    commit_pct       = cpct;
+    max_words        = words;
+    grant_pct        = gpct;
+    loss_pct         = loss;
+    dup_pct          = dup;
+    rd_ready_pct     = rdy;
+    status_ready_pct = sts;
+    seal_ready_pct   = rdy;
+    refuse_pct       = refuse;
+  endtask
+
+  function automatic int backlog();
+    int n;
+    n = 0;
+    for (int k = 0; k < nvoqs; k++) n += voqs[k].pages.size() - voqs[k].sent_index;
+    return n;
+  endfunction
+
+  // Runs until every committed page has been sent and every status settled
+  task automatic drain(string name);
+    longint start;
+    commits_on = 0;
+    start = cycle;
+    while (backlog() > 0) begin
+      @(posedge clk);
+      if (cycle - start > 200000) fail($sformatf("%s: %0d pages never sent", name, backlog()));
+    end
+    repeat (3 * refresh_period + 4 * int'(regs.ctrl_wait) + 200) @(posedge clk);
+    for (int k = 0; k < nvoqs; k++) begin
+      voq_c q;
+      q = voqs[k];
+      if (!q.st_seen) continue;
+      if (q.st_b != q.sent || q.st_a != q.sent)
+        fail($sformatf("%s: VOQ %0d final status %0d %0d, sent %0d", name, k, q.st_a, q.st_b, q.sent
+             ));
+      if (q.st_b + q.st_c != q.recv)
+        fail($sformatf(
+             "%s: VOQ %0d kept credit: sent %0d returned %0d recv %0d",
+             name,
+             k,
+             q.st_b,
+             q.st_c,
+             q.recv
+             ));
+    end
+    $display("phase %-9s done: cells %0d entries %0d grants %0d seals %0d/%0d cycle %0d", name,
+             cells, entries, grants_sent, seals_ok, seals_refused, cycle);
+  endtask
+
+  // Backlog first, then one burst of credit, and the cell rate measured
+  task automatic rate_phase(string name, int n, int cards_used, int pages, real floor);
+    real rate;
+    make_voqs(n, cards_used);
+    knobs(100, 60, 0, 0, 0, 100, 100, 0);
+    egress_on  = 0;
+    commits_on = 1;
+    focus      = -1;
+    while (backlog() < pages) @(posedge clk);
+    commits_on = 0;
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < n; k++) begin
+      voq_c q;
+      q = voqs[k];
+      q.eg_seen    = 1;
+      q.eg_granted = count_t'(q.pages.size());
+      queue_grant(q);
+    end
+    window_cells = 0;
+    while (window_cells == 0) @(posedge clk);
+    window_start = cycle;
+    while (window_cells < pages / 2) @(posedge clk);
+    rate = real'(window_cells) / real'(cycle - window_start);
+    $display("phase %-9s rate %0.3f cells a cycle with %0d VOQs", name, rate, n);
+    if (rate < floor) fail($sformatf("%s: rate %0.3f below %0.2f", name, rate, floor));
+    egress_on = 1;
+    drain(name);
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle                 = 0;
+    card_id               = 7'd3;
+    regs                  = '0;
+    regs.seal_wait        = 16'd40;
+    regs.ctrl_wait        = 16'd64;
+    regs.refresh_interval = 20'd3000;
+    refresh_period        = 2500;
+    credit_cap            = 16;
+    peer                  = '0;
+    peer.up               = '1;
+    dst_reachable         = '1;
+    commits_on            = 0;
+    egress_on             = 0;
+    focus                 = -1;
+    focus_pct             = 0;
+    knobs(0, 20, 0, 0, 0, 100, 100, 0);
+    do_reset();
+
+    // one VOQ alone: each page link costs a two-cycle metadata read
+    rate_phase("single", 1, 1, 300, 0.45);
+
+    // several VOQs share the slots and the metadata port
+    rate_phase("spread", 8, 8, 600, 0.90);
+
+    // one VOQ holding a slot while the others are picked around it
+    make_voqs(9, 4);
+    knobs(60, 40, 40, 0, 0, 100, 100, 0);
+    focus      = 0;
+    focus_pct  = 50;
+    credit_cap = 64;
+    commits_on = 1;
+    egress_on  = 1;
+    repeat (6000) @(posedge clk);
+    for (int k = 1; k < nvoqs; k++)
+    if (voqs[k].served == 0) fail($sformatf("VOQ %0d starved beside a busy one", k));
+    $display("busy-slot service: %0d for the busy VOQ, %0d for VOQ 1", voqs[0].served,
+             voqs[1].served);
+    credit_cap = 16;
+    focus      = -1;
+    drain("busy_slot");
+
+    // small packets at low load: partial tails are sealed after their wait
+    make_voqs(24, 16);
+    knobs(8, 12, 60, 0, 0, 100, 100, 20);
+    commits_on = 1;
+    repeat (8000) @(posedge clk);
+    if (seals_ok == 0) fail("no tail page was sealed");
+    drain("seal");
+
+    // lost and duplicated grant entries, backpressure everywhere
+    make_voqs(40, 32);
+    knobs(50, 80, 50, 10, 10, 60, 40, 10);
+    commits_on = 1;
+    repeat (12000) @(posedge clk);
+    drain("lossy");
+
+    // reachability changing under traffic
+    make_voqs(16, 4);
+    knobs(50, 60, 60, 0, 0, 80, 80, 5);
+    commits_on = 1;
+    for (int i = 0; i < 20; i++) begin
+      dst_reachable[$urandom_range(3)] = 1'b0;
+      repeat (200 + $urandom_range(200)) @(posedge clk);
+      dst_reachable[3:0] = '1;
+      repeat (200) @(posedge clk);
+    end
+    drain("reach");
+
+    // reset in mid-traffic, then an access in the first cycle after it
+    make_voqs(32, 16);
+    knobs(60, 80, 50, 5, 5, 70, 70, 10);
+    commits_on = 1;
+    repeat (3000 + $urandom_range(2000)) @(posedge clk);
+    commits_on = 0;
+    egress_on  = 0;
+    do_reset();
+    make_voqs(32, 16);
+    commits_on = 1;
+    egress_on  = 1;
+    repeat (8000) @(posedge clk);
+    drain("reset");
+
+    if (returns_seen == 0) fail("no VOQ returned credit");
+    $display("cells %0d status entries %0d returns %0d cycles %0d", cells, entries, returns_seen,
+             cycle);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

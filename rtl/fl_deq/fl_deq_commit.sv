@@ -1,0 +1,214 @@
+// ============================================================================
+// fl_deq_commit.sv : commit stream into the committed-tail tables
+// ============================================================================
+
+module fl_deq_commit #(
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    parameter type commit_t = fl_pkg::fl_commit_t,
+    localparam int Cards = CFG.cards,
+    localparam int CardIdxW = $clog2(Cards),
+    localparam int PcW = fl_pkg::PortW + fl_pkg::ClassW,
+    localparam int Voqs = Cards << PcW,
+    localparam int VoqIdxW = CardIdxW + PcW
+) (
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              commit_valid,
+    input  commit_t                                           commit,
+    // VOQ state in flops
+    input  logic                  [                 Voqs-1:0] has_data,
+    input  logic                  [fl_deq_pkg::SlotCount-1:0] slot_owned,
+    input  fl_pkg::fl_voq_t       [fl_deq_pkg::SlotCount-1:0] slot_voq,
+    // applied commit
+    output fl_deq_pkg::deq_cfwd_t                             cfwd,
+    output logic                                              set_data,
+    output logic                                              set_ready,
+    output logic                                              set_owed,
+    output logic                  [              VoqIdxW-1:0] set_index,
+    // read port for the head table, data a cycle later
+    input  logic                                              rd_valid,
+    input  logic                  [              VoqIdxW-1:0] rd_index,
+    output fl_deq_pkg::deq_tail_t                             rd_tail,
+    output fl_pkg::page_t                                     rd_restart
+);
+
+  import fl_deq_pkg::deq_tail_t;
+
+  localparam fl_pkg::word_idx_t FullWords = fl_pkg::word_idx_t'(fl_pkg::PayloadWords);
+
+  typedef logic [VoqIdxW-1:0] vidx_t;
+
+  function automatic vidx_t index_of(fl_pkg::fl_voq_t voq);
+    return {voq.dst[CardIdxW-1:0], voq.port, voq.cls};
+  endfunction
+
+  logic           [Voqs-1:0] init_q;
+  fl_pkg::count_t            cp_new;
+  deq_tail_t                 rd_tail_raw;
+
+  // ==========================================================================
+  // Stage 1: read the page count
+  // ==========================================================================
+
+  vidx_t                     in_index;
+  logic                      m_valid_q;
+  commit_t                   m_commit_q;
+  logic                      m_init_q;
+  fl_pkg::count_t            count_rdata;
+
+  assign in_index = index_of(commit.voq);
+
+  fl_ram_1r1w #(
+      .Depth(Voqs),
+      .Width(fl_pkg::CountW)
+  ) u_count (
+      .clk  (clk),
+      .we   (m_valid_q),
+      .waddr(index_of(m_commit_q.voq)),
+      .wdata(cp_new),
+      .re   (commit_valid && init_q[in_index]),
+      .raddr(in_index),
+      .rdata(count_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_valid_q <= 1'b0;
+    end else begin
+      m_valid_q <= commit_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_valid) begin
+      m_commit_q <= commit;
+      m_init_q   <= init_q[in_index];
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: add the new pages and write the tables
+  // ==========================================================================
+
+  vidx_t          m_index;
+  logic           last_valid_q;
+  vidx_t          last_index_q;
+  fl_pkg::count_t last_count_q;
+  fl_pkg::count_t cp_old;
+  deq_tail_t      tail_new;
+  logic           owned;
+
+  assign m_index = index_of(m_commit_q.voq);
+
+  // The previous commit's write lands on the edge of this one's read
+  always_comb begin
+    cp_old = m_init_q ? count_rdata : '0;
+    if (last_valid_q && last_index_q == m_index) begin
+      cp_old = last_count_q;
+    end
+  end
+
+  assign cp_new              = cp_old + fl_pkg::count_t'(m_commit_q.new_pages);
+  assign tail_new.cpages     = cp_new;
+  assign tail_new.tail_page  = m_commit_q.tail_page;
+  assign tail_new.tail_words = m_commit_q.tail_words;
+
+  always_comb begin
+    owned = 1'b0;
+    for (int s = 0; s < fl_deq_pkg::SlotCount; s++) begin
+      if (slot_owned[s] && slot_voq[s] == m_commit_q.voq) begin
+        owned = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+      init_q       <= '0;
+    end else begin
+      last_valid_q <= m_valid_q;
+      if (m_valid_q) begin
+        init_q[m_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_index_q <= m_index;
+    last_count_q <= cp_new;
+  end
+
+  fl_ram_1r1w #(
+      .Depth(Voqs),
+      .Width($bits(deq_tail_t))
+  ) u_tail (
+      .clk  (clk),
+      .we   (m_valid_q),
+      .waddr(m_index),
+      .wdata(tail_new),
+      .re   (rd_valid && init_q[rd_index]),
+      .raddr(rd_index),
+      .rdata(rd_tail_raw)
+  );
+
+  // The head of a VOQ that commits while empty and not held in a slot
+  fl_ram_1r1w #(
+      .Depth(Voqs),
+      .Width(fl_pkg::PageW)
+  ) u_restart (
+      .clk  (clk),
+      .we   (set_data),
+      .waddr(m_index),
+      .wdata(m_commit_q.first_page),
+      .re   (rd_valid && init_q[rd_index]),
+      .raddr(rd_index),
+      .rdata(rd_restart)
+  );
+
+  logic rd_init_q;
+
+  always_ff @(posedge clk) begin
+    rd_init_q <= init_q[rd_index];
+  end
+
+  assign rd_tail = rd_init_q ? rd_tail_raw : '0;
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  assign cfwd.valid = m_valid_q;
+  assign cfwd.voq = m_commit_q.voq;
+  assign cfwd.cp_old = cp_old;
+  assign cfwd.tail = tail_new;
+  assign cfwd.first_page = m_commit_q.first_page;
+  assign cfwd.new_page = m_commit_q.new_pages != '0;
+
+  assign set_index = m_index;
+  assign set_data = m_valid_q && !owned && !has_data[m_index];
+  assign set_ready = m_valid_q && !owned &&
+                     (!has_data[m_index] || cfwd.new_page || m_commit_q.tail_words == FullWords);
+  assign set_owed = set_data;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_card_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid |-> int'(commit.voq.dst) < Cards)
+  else $error("commit for a card past the configuration");
+
+  a_empty_commit_new_page :
+  assert property (@(posedge clk) disable iff (!rst_n) set_data |-> cfwd.new_page)
+  else $error("commit to an empty VOQ without a new page");
+
+  a_tail_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid |-> commit.tail_words != '0 && commit.tail_words <= FullWords)
+  else $error("commit with a tail word count out of range");
+`endif
+
+endmodule

@@ -1,0 +1,199 @@
+// ============================================================================
+// fl_deq_pick.sv : four subschedulers taking turns on one pipeline
+// ============================================================================
+
+module fl_deq_pick #(
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    localparam int Cards = CFG.cards,
+    localparam int CardIdxW = $clog2(Cards),
+    localparam int PcW = fl_pkg::PortW + fl_pkg::ClassW,
+    localparam int PerCard = 1 << PcW,
+    localparam int Voqs = Cards * PerCard,
+    localparam int VoqIdxW = CardIdxW + PcW
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic [  Cards-1:0]              dest_elig,
+    input  logic [  Cards-1:0]              dest_ok,
+    input  logic [  Cards-1:0][PerCard-1:0] elig,
+    input  logic [   Voqs-1:0]              ready,
+    input  logic [   Voqs-1:0]              credit,
+    input  logic [        2:0]              free_slots,
+    // pick in flight, masked from later picks
+    output logic                            mark_valid,
+    output logic [VoqIdxW-1:0]              mark_index,
+    output logic                            unmark_valid,
+    output logic [VoqIdxW-1:0]              unmark_index,
+    // accepted pick
+    output logic                            pick_valid,
+    output logic [VoqIdxW-1:0]              pick_index
+);
+
+  localparam int Subs = 4;
+  localparam int SubW = $clog2(Subs);
+
+  typedef logic [CardIdxW-1:0] card_idx_t;
+  typedef logic [PcW-1:0] pc_t;
+
+  // ==========================================================================
+  // Pointers, one set per subscheduler
+  // ==========================================================================
+
+  card_idx_t               dest_ptr_q [Subs];
+  pc_t                     pc_ptr_q   [Subs] [Cards];
+  logic      [   SubW-1:0] turn_q;
+
+  // ==========================================================================
+  // Pipeline registers
+  // ==========================================================================
+
+  logic                    s1_valid_q;
+  logic      [   SubW-1:0] s1_sub_q;
+  card_idx_t               s1_dest_q;
+  logic                    s2_valid_q;
+  logic      [   SubW-1:0] s2_sub_q;
+  card_idx_t               s2_dest_q;
+  logic      [PerCard-1:0] s2_row_q;
+  logic                    s3_valid_q;
+  logic      [   SubW-1:0] s3_sub_q;
+  card_idx_t               s3_dest_q;
+  pc_t                     s3_pc_q;
+
+  // ==========================================================================
+  // Stage 0: destination, round robin from the subscheduler's pointer
+  // ==========================================================================
+
+  logic      [        2:0] in_flight;
+  logic                    start;
+  logic      [  Cards-1:0] dest_upper;
+  logic                    dest_found;
+  card_idx_t               dest_pick;
+
+  assign in_flight = 3'(s1_valid_q) + 3'(s2_valid_q) + 3'(s3_valid_q);
+  assign start     = free_slots > in_flight;
+
+  always_comb begin
+    for (int d = 0; d < Cards; d++) begin
+      dest_upper[d] = dest_elig[d] && (card_idx_t'(d) >= dest_ptr_q[turn_q]);
+    end
+    dest_found = 1'b0;
+    dest_pick  = '0;
+    for (int d = Cards - 1; d >= 0; d--) begin
+      if (dest_elig[d]) begin
+        dest_found = 1'b1;
+        dest_pick  = card_idx_t'(d);
+      end
+    end
+    for (int d = Cards - 1; d >= 0; d--) begin
+      if (dest_upper[d]) begin
+        dest_pick = card_idx_t'(d);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: (port, class) within the destination
+  // ==========================================================================
+
+  logic [PerCard-1:0] row_masked;
+  logic [PerCard-1:0] row_upper;
+  logic               pc_found;
+  pc_t                pc_pick;
+  pc_t                pc_ptr;
+
+  assign pc_ptr = pc_ptr_q[s2_sub_q][s2_dest_q];
+
+  always_comb begin
+    row_masked = s2_row_q;
+    // the previous pick was marked after this row was read
+    if (s3_valid_q && s3_dest_q == s2_dest_q) begin
+      row_masked[s3_pc_q] = 1'b0;
+    end
+    for (int i = 0; i < PerCard; i++) begin
+      row_upper[i] = row_masked[i] && (pc_t'(i) >= pc_ptr);
+    end
+    pc_found = row_masked != '0;
+    pc_pick  = '0;
+    for (int i = PerCard - 1; i >= 0; i--) begin
+      if (row_masked[i]) begin
+        pc_pick = pc_t'(i);
+      end
+    end
+    for (int i = PerCard - 1; i >= 0; i--) begin
+      if (row_upper[i]) begin
+        pc_pick = pc_t'(i);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: check the pick against the current state
+  // ==========================================================================
+
+  logic [VoqIdxW-1:0] s3_index;
+  logic               s3_accept;
+
+  assign s3_index = {s3_dest_q, s3_pc_q};
+  assign s3_accept = s3_valid_q && ready[s3_index] && credit[s3_index] && dest_ok[s3_dest_q] &&
+                     (free_slots != '0);
+
+  assign mark_valid = s2_valid_q && pc_found;
+  assign mark_index = {s2_dest_q, pc_pick};
+  assign unmark_valid = s3_valid_q && !s3_accept;
+  assign unmark_index = s3_index;
+  assign pick_valid = s3_accept;
+  assign pick_index = s3_index;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q     <= '0;
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      for (int s = 0; s < Subs; s++) begin
+        dest_ptr_q[s] <= '0;
+        for (int d = 0; d < Cards; d++) begin
+          pc_ptr_q[s][d] <= '0;
+        end
+      end
+    end else begin
+      turn_q     <= turn_q + 1'b1;
+      s1_valid_q <= start && dest_found;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q && pc_found;
+
+      // pointers move only when the pick is taken
+      if (s3_accept) begin
+        dest_ptr_q[s3_sub_q] <= (int'(s3_dest_q) == Cards - 1) ? '0 : s3_dest_q + 1'b1;
+        pc_ptr_q[s3_sub_q][s3_dest_q] <= s3_pc_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_sub_q  <= turn_q;
+    s1_dest_q <= dest_pick;
+    s2_sub_q  <= s1_sub_q;
+    s2_dest_q <= s1_dest_q;
+    s2_row_q  <= elig[s1_dest_q];
+    s3_sub_q  <= s2_sub_q;
+    s3_dest_q <= s2_dest_q;
+    s3_pc_q   <= pc_pick;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_no_double_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_valid && s3_valid_q |-> mark_index != s3_index)
+  else $error("one VOQ picked twice in flight");
+`endif
+
+endmodule

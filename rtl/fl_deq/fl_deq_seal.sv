@@ -1,0 +1,160 @@
+// ============================================================================
+// fl_deq_seal.sv : seal timers for partial tail pages
+// ============================================================================
+
+module fl_deq_seal #(
+    // Sizes here follow the cell format, so the configuration goes unused
+    // verilator lint_off UNUSEDPARAM
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    // verilator lint_on UNUSEDPARAM
+    parameter type seal_req_t = fl_pkg::fl_seal_req_t,
+    parameter type seal_rsp_t = fl_pkg::fl_seal_rsp_t
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic            [15:0] seal_wait,
+    // parked VOQs waiting for their seal
+    input  logic                   park_valid,
+    output logic                   park_room,
+    input  fl_pkg::fl_voq_t        park_voq,
+    input  fl_pkg::page_t          park_page,
+    output fl_pkg::fl_voq_t        check_voq,
+    input  logic                   check_parked,
+    // toward fl_adm
+    output logic                   seal_req_valid,
+    input  logic                   seal_req_ready,
+    output seal_req_t              seal_req,
+    input  logic                   seal_rsp_valid,
+    input  seal_rsp_t              seal_rsp,
+    // answers into the head table
+    output logic                   op_valid,
+    input  logic                   op_grant,
+    output seal_rsp_t              op_rsp
+);
+
+  localparam int TimerDepth = 64;
+  localparam int Outstanding = 8;
+  localparam int OutW = $clog2(Outstanding + 1);
+
+  typedef struct packed {
+    fl_pkg::fl_voq_t voq;
+    fl_pkg::page_t   page;
+    logic [15:0]     due;
+  } timer_t;
+
+  logic      [    15:0] now_q;
+  timer_t               timer_in;
+  timer_t               timer_head;
+  logic                 timer_valid;
+  logic                 timer_pop;
+  logic                 due;
+  logic                 req_in_ready;
+  logic                 issue;
+  logic      [OutW-1:0] outstanding_q;
+  logic                 rsp_in_ready;
+  seal_req_t            req_in;
+  logic      [    15:0] wait_left;
+
+  // ==========================================================================
+  // Timers, in the order they were started
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  assign timer_in.voq  = park_voq;
+  assign timer_in.page = park_page;
+  assign timer_in.due  = now_q + seal_wait;
+
+  fl_fifo #(
+      .T    (timer_t),
+      .Depth(TimerDepth)
+  ) u_timers (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (park_valid),
+      .in_ready (park_room),
+      .in_data  (timer_in),
+      .out_valid(timer_valid),
+      .out_ready(timer_pop),
+      .out_data (timer_head),
+      .count    ()
+  );
+
+  // Due once now has reached the stamp in serial-number order
+  assign wait_left = timer_head.due - now_q;
+  assign due = (wait_left == '0) || wait_left[15];
+  assign check_voq = timer_head.voq;
+
+  // A VOQ that was unparked meanwhile needs no seal, so its timer is dropped
+  assign issue     = timer_valid && due && check_parked && req_in_ready &&
+                     (outstanding_q < OutW'(Outstanding));
+  assign timer_pop = timer_valid && due && (!check_parked || issue);
+
+  // ==========================================================================
+  // Requests and responses
+  // ==========================================================================
+
+  assign req_in.voq = timer_head.voq;
+  assign req_in.page = timer_head.page;
+
+  fl_skid #(
+      .T(seal_req_t)
+  ) u_req_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue),
+      .in_ready (req_in_ready),
+      .in_data  (req_in),
+      .out_valid(seal_req_valid),
+      .out_ready(seal_req_ready),
+      .out_data (seal_req)
+  );
+
+  fl_fifo #(
+      .T    (seal_rsp_t),
+      .Depth(Outstanding)
+  ) u_rsp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (seal_rsp_valid),
+      .in_ready (rsp_in_ready),
+      .in_data  (seal_rsp),
+      .out_valid(op_valid),
+      .out_ready(op_grant),
+      .out_data (op_rsp),
+      .count    ()
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else if (issue != (op_valid && op_grant)) begin
+      outstanding_q <= issue ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_rsp_room :
+  assert property (@(posedge clk) disable iff (!rst_n) seal_rsp_valid |-> rsp_in_ready)
+  else $error("seal response with no request outstanding");
+
+  a_outstanding_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= OutW'(Outstanding))
+  else $error("too many seals outstanding");
+
+  a_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n) park_valid |-> park_room)
+  else $error("park without timer room");
+`endif
+
+endmodule

@@ -1,0 +1,605 @@
+// ============================================================================
+// fl_deq_slot.sv : service slot holding one VOQ in flops
+// ============================================================================
+
+module fl_deq_slot #(
+    // Sizes here follow the cell format, so the configuration goes unused
+    // verilator lint_off UNUSEDPARAM
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    // verilator lint_on UNUSEDPARAM
+    parameter type meta_t = fl_pkg::fl_page_meta_t,
+    parameter type rd_req_t = fl_pkg::fl_rd_req_t
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    // allocation by the picks
+    input  logic                      alloc,
+    input  fl_pkg::fl_voq_t           alloc_voq,
+    output logic                      busy,
+    output logic                      owned,
+    output fl_pkg::fl_voq_t           voq,
+    // load from the head table
+    output logic                      load_req,
+    input  logic                      load_grant,
+    input  logic                      load_valid,
+    input  fl_deq_pkg::deq_head_t     load_head,
+    input  fl_deq_pkg::deq_tail_t     load_tail,
+    input  fl_pkg::page_t             load_restart,
+    // events for the VOQ while it is held
+    input  fl_deq_pkg::deq_cfwd_t     cfwd,
+    input  logic                      grant_fwd,
+    input  fl_pkg::count_t            grant_granted,
+    input  logic                      seal_fwd,
+    input  logic                      seal_ok,
+    input  fl_pkg::page_t             seal_page,
+    input  logic                      clear_valid,
+    input  fl_pkg::card_t             clear_card,
+    input  logic                      dest_ok,
+    // page metadata
+    output logic                      meta_req,
+    output fl_pkg::page_t             meta_page,
+    input  logic                      meta_grant,
+    input  logic                      meta_ret,
+    input  meta_t                     meta_data,
+    // cell decisions
+    output logic                      send_req,
+    output rd_req_t                   send_cell,
+    input  logic                      send_grant,
+    // write-back
+    output logic                      wb_req,
+    output fl_deq_pkg::deq_head_t     wb_head,
+    output logic                      wb_data,
+    output logic                      wb_ready,
+    output logic                      wb_credit,
+    output logic                      wb_owed,
+    output logic                      wb_park,
+    output fl_pkg::page_t             wb_park_page,
+    input  logic                      wb_grant,
+    // status of the held VOQ
+    output logic                      stat_req,
+    output fl_deq_pkg::deq_stat_raw_t stat_raw,
+    input  logic                      stat_grant
+);
+
+  import fl_deq_pkg::deq_head_t;
+  import fl_deq_pkg::deq_tail_t;
+
+  localparam int QueueDepth = 4;
+  localparam int QueuePtrW = $clog2(QueueDepth);
+  localparam int QueueCountW = QueuePtrW + 1;
+  localparam fl_pkg::word_idx_t FullWords = fl_pkg::word_idx_t'(fl_pkg::PayloadWords);
+
+  typedef enum logic [1:0] {
+    SLOT_FREE   = 2'd0,
+    SLOT_LOAD   = 2'd1,
+    SLOT_ACTIVE = 2'd2,
+    SLOT_LEAVE  = 2'd3
+  } slot_state_e;
+
+  typedef struct packed {
+    fl_pkg::page_t     page;
+    fl_pkg::word_idx_t first_off;
+    fl_pkg::word_idx_t fill;
+    logic              err;
+  } queued_page_t;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  slot_state_e                       state_q;
+  fl_pkg::fl_voq_t                   voq_q;
+  logic                              load_issued_q;
+
+  // events seen while the load is in flight
+  logic                              fwd_tail_valid_q;
+  deq_tail_t                         fwd_tail_q;
+  logic                              fwd_first_valid_q;
+  fl_pkg::page_t                     fwd_first_page_q;
+  fl_pkg::count_t                    fwd_first_cp_old_q;
+  logic                              fwd_recv_valid_q;
+  fl_pkg::count_t                    fwd_recv_q;
+  logic                              fwd_seal_valid_q;
+  logic                              fwd_seal_ok_q;
+  fl_pkg::page_t                     fwd_seal_page_q;
+  logic                              fwd_clear_q;
+
+  // credit
+  fl_pkg::count_t                    recv_q;
+  fl_pkg::count_t                    sent_q;
+  fl_pkg::count_t                    spent_q;
+  fl_pkg::count_t                    bal_q;
+  logic                              delta_valid_q;
+  fl_pkg::count_t                    delta_q;
+
+  // queue position
+  fl_pkg::count_t                    dpages_q;
+  fl_pkg::fcc_t                      fcc_q;
+  deq_tail_t                         tail_q;
+  logic                              sealed_q;
+
+  // page walk
+  fl_pkg::page_t                     fetch_page_q;
+  fl_pkg::count_t                    fetch_idx_q;
+  logic                              fetch_known_q;
+  logic                              wait_commit_q;
+  logic            [            1:0] pending_q;
+  queued_page_t                      queue_q            [QueueDepth];
+  logic            [ QueueDepth-1:0] queue_meta_q;
+  logic            [ QueueDepth-1:0] queue_link_q;
+  logic            [  QueuePtrW-1:0] head_ptr_q;
+  logic            [  QueuePtrW-1:0] tail_ptr_q;
+  logic            [  QueuePtrW-1:0] ret_ptr_q;
+  logic            [QueueCountW-1:0] count_q;
+
+  // status and leave
+  logic                              owed_q;
+  logic                              idle_leave_q;
+  logic                              unpark_q;
+
+  // ==========================================================================
+  // Event decode
+  // ==========================================================================
+
+  logic                              cmatch;
+  logic                              clear_hit;
+  logic                              held;
+
+  assign held      = state_q != SLOT_FREE;
+  assign cmatch    = cfwd.valid && held && (cfwd.voq == voq_q);
+  assign clear_hit = clear_valid && held && (clear_card == voq_q.dst);
+  assign busy      = held;
+  assign owned     = held;
+  assign voq       = voq_q;
+
+  // ==========================================================================
+  // Page walk and sends
+  // ==========================================================================
+
+  logic           active;
+  logic           leaving;
+  logic           space;
+  logic           fetch_tail;
+  logic           tail_complete;
+  logic           fetchable;
+  logic           chase;
+  fl_pkg::page_t  fetch_page_now;
+  logic           credit;
+  queued_page_t   head_entry;
+  fl_pkg::count_t dpages_next_send;
+  logic           send;
+  logic           issue;
+
+  assign active = state_q == SLOT_ACTIVE;
+  assign leaving = state_q == SLOT_LEAVE;
+  assign space = count_q < QueueCountW'(QueueDepth);
+  assign fetch_tail = (fetch_idx_q + 1'b1) == tail_q.cpages;
+  assign tail_complete = (tail_q.tail_words == FullWords) || sealed_q;
+  // The next link is used in the cycle it returns, so a chain of pages costs
+  // two cycles a page rather than three
+  assign chase = meta_ret && queue_link_q[ret_ptr_q];
+  assign fetch_page_now = chase ? meta_data.next : fetch_page_q;
+  assign fetchable = (fetch_known_q || chase) && (!fetch_tail || tail_complete);
+  assign credit = (bal_q != '0) || delta_valid_q;
+  assign head_entry = queue_q[head_ptr_q];
+  assign dpages_next_send = dpages_q + 1'b1;
+
+  assign meta_req = active && fetchable && space && credit && dest_ok;
+  assign meta_page = fetch_page_now;
+  assign issue = meta_req && meta_grant;
+
+  assign send_req = active && (count_q != '0) && queue_meta_q[head_ptr_q] && (bal_q != '0) &&
+                    dest_ok;
+  assign send = send_req && send_grant;
+
+  assign send_cell.page = head_entry.page;
+  assign send_cell.voq = voq_q;
+  assign send_cell.fcc = fcc_q;
+  assign send_cell.first_off = head_entry.first_off;
+  assign send_cell.fill = head_entry.fill;
+  assign send_cell.void_cell = head_entry.err;
+
+  // ==========================================================================
+  // Load merge
+  // ==========================================================================
+
+  logic           fwd_tail_valid_n;
+  deq_tail_t      fwd_tail_n;
+  logic           fwd_first_valid_n;
+  fl_pkg::page_t  fwd_first_page_n;
+  fl_pkg::count_t fwd_first_cp_old_n;
+  logic           fwd_recv_valid_n;
+  fl_pkg::count_t fwd_recv_n;
+  logic           fwd_seal_valid_n;
+  logic           fwd_seal_ok_n;
+  fl_pkg::page_t  fwd_seal_page_n;
+  logic           fwd_clear_n;
+
+  always_comb begin
+    fwd_tail_valid_n   = fwd_tail_valid_q || cmatch;
+    fwd_tail_n         = cmatch ? cfwd.tail : fwd_tail_q;
+    fwd_first_valid_n  = fwd_first_valid_q || cmatch;
+    fwd_first_page_n   = fwd_first_page_q;
+    fwd_first_cp_old_n = fwd_first_cp_old_q;
+    if (cmatch && !fwd_first_valid_q) begin
+      fwd_first_page_n   = cfwd.first_page;
+      fwd_first_cp_old_n = cfwd.cp_old;
+    end
+    fwd_recv_valid_n = fwd_recv_valid_q;
+    fwd_recv_n       = fwd_recv_q;
+    if (grant_fwd && (!fwd_recv_valid_q || fl_pkg::count_after(grant_granted, fwd_recv_q))) begin
+      fwd_recv_valid_n = 1'b1;
+      fwd_recv_n       = grant_granted;
+    end
+    fwd_seal_valid_n = fwd_seal_valid_q || seal_fwd;
+    fwd_seal_ok_n    = seal_fwd ? seal_ok : fwd_seal_ok_q;
+    fwd_seal_page_n  = seal_fwd ? seal_page : fwd_seal_page_q;
+    fwd_clear_n      = fwd_clear_q || clear_hit;
+    if (clear_hit) begin
+      fwd_recv_valid_n = 1'b0;
+    end
+  end
+
+  deq_tail_t      merge_tail;
+  logic           merge_newer;
+  fl_pkg::count_t merge_recv;
+  fl_pkg::count_t merge_bal;
+  logic           merge_known;
+  fl_pkg::page_t  merge_head;
+  logic           merge_sealed;
+  logic           merge_owed;
+
+  always_comb begin
+    merge_tail  = fwd_tail_valid_n ? fwd_tail_n : load_tail;
+    merge_newer = fwd_recv_valid_n && fl_pkg::count_after(fwd_recv_n, load_head.recv);
+    merge_recv  = merge_newer ? fwd_recv_n : load_head.recv;
+    merge_bal   = merge_newer ? (fwd_recv_n - load_head.spent) : (load_head.recv - load_head.spent);
+    merge_known = 1'b1;
+    merge_head  = load_head.head_page;
+    if (!load_head.head_valid) begin
+      if (fwd_first_valid_n) begin
+        merge_head = (fwd_first_cp_old_n == load_head.dpages) ? fwd_first_page_n : load_restart;
+      end else if (load_tail.cpages != load_head.dpages) begin
+        merge_head = load_restart;
+      end else begin
+        merge_known = 1'b0;
+      end
+    end
+    merge_sealed = fwd_seal_valid_n ?
+        (fwd_seal_ok_n && fwd_seal_page_n == merge_tail.tail_page) :
+        (load_head.seal_ok && load_head.seal_page == merge_tail.tail_page);
+    merge_owed = fwd_recv_valid_n || grant_fwd ||
+                 (fwd_first_valid_n && fwd_first_cp_old_n == load_head.dpages);
+  end
+
+  // ==========================================================================
+  // Write-back contents
+  // ==========================================================================
+
+  fl_pkg::count_t wb_cpages;
+  fl_pkg::count_t wb_qlen;
+  logic           wb_return;
+  logic           wb_unpark;
+  logic           wb_became_busy;
+
+  always_comb begin
+    wb_cpages = cmatch ? cfwd.tail.cpages : tail_q.cpages;
+    wb_qlen = wb_cpages - dpages_q;
+    wb_data = wb_qlen != '0;
+    wb_unpark = unpark_q || (cmatch && (cfwd.new_page || cfwd.tail.tail_words == FullWords));
+    wb_park = wb_data && idle_leave_q && !wb_unpark;
+    wb_return = !wb_data && (bal_q != '0);
+    wb_became_busy = cmatch && (cfwd.cp_old == dpages_q);
+    wb_ready = wb_data && !wb_park;
+    wb_credit = wb_data && (bal_q != '0);
+    wb_owed = owed_q || wb_return || wb_became_busy;
+    wb_park_page = cmatch ? cfwd.tail.tail_page : tail_q.tail_page;
+
+    wb_head.recv = recv_q;
+    wb_head.sent = sent_q;
+    wb_head.spent = wb_return ? recv_q : spent_q;
+    wb_head.dpages = dpages_q;
+    wb_head.fcc = fcc_q;
+    wb_head.seal_ok = sealed_q && !(cmatch && cfwd.new_page);
+    wb_head.seal_page = tail_q.tail_page;
+    wb_head.head_valid = 1'b1;
+    wb_head.head_page = head_entry.page;
+    if (count_q == '0) begin
+      if (fetch_known_q) begin
+        wb_head.head_page = fetch_page_q;
+      end else if (cmatch && cfwd.new_page && wait_commit_q) begin
+        wb_head.head_page = cfwd.first_page;
+      end else begin
+        wb_head.head_valid = 1'b0;
+      end
+    end
+  end
+
+  assign wb_req          = leaving && !delta_valid_q;
+
+  assign stat_req        = (active || leaving) && owed_q;
+  assign stat_raw.voq    = voq_q;
+  assign stat_raw.sent   = sent_q;
+  assign stat_raw.spent  = spent_q;
+  assign stat_raw.cpages = tail_q.cpages;
+  assign stat_raw.dpages = dpages_q;
+
+  assign load_req        = (state_q == SLOT_LOAD) && !load_issued_q;
+
+  // ==========================================================================
+  // Leave decision
+  // ==========================================================================
+
+  logic idle;
+  logic leave_now;
+
+  assign idle = (count_q == '0) && !(fetchable && space);
+  assign leave_now = active && (pending_q == '0) && !issue && !send &&
+                     (!credit || !dest_ok || idle);
+
+  // ==========================================================================
+  // State update
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q           <= SLOT_FREE;
+      load_issued_q     <= 1'b0;
+      fwd_tail_valid_q  <= 1'b0;
+      fwd_first_valid_q <= 1'b0;
+      fwd_recv_valid_q  <= 1'b0;
+      fwd_seal_valid_q  <= 1'b0;
+      fwd_clear_q       <= 1'b0;
+      delta_valid_q     <= 1'b0;
+      fetch_known_q     <= 1'b0;
+      wait_commit_q     <= 1'b0;
+      pending_q         <= '0;
+      queue_meta_q      <= '0;
+      queue_link_q      <= '0;
+      head_ptr_q        <= '0;
+      tail_ptr_q        <= '0;
+      ret_ptr_q         <= '0;
+      count_q           <= '0;
+      owed_q            <= 1'b0;
+      idle_leave_q      <= 1'b0;
+      unpark_q          <= 1'b0;
+      sealed_q          <= 1'b0;
+    end else begin
+      case (state_q)
+        SLOT_FREE: begin
+          if (alloc) begin
+            state_q           <= SLOT_LOAD;
+            load_issued_q     <= 1'b0;
+            fwd_tail_valid_q  <= 1'b0;
+            fwd_first_valid_q <= 1'b0;
+            fwd_recv_valid_q  <= 1'b0;
+            fwd_seal_valid_q  <= 1'b0;
+            fwd_clear_q       <= 1'b0;
+            owed_q            <= 1'b0;
+          end
+        end
+
+        SLOT_LOAD: begin
+          if (load_grant) begin
+            load_issued_q <= 1'b1;
+          end
+          fwd_tail_valid_q  <= fwd_tail_valid_n;
+          fwd_first_valid_q <= fwd_first_valid_n;
+          fwd_recv_valid_q  <= fwd_recv_valid_n;
+          fwd_seal_valid_q  <= fwd_seal_valid_n;
+          fwd_clear_q       <= fwd_clear_n;
+          if (load_valid) begin
+            state_q       <= SLOT_ACTIVE;
+            delta_valid_q <= 1'b0;
+            fetch_known_q <= merge_known;
+            wait_commit_q <= !merge_known;
+            pending_q     <= '0;
+            queue_meta_q  <= '0;
+            head_ptr_q    <= '0;
+            tail_ptr_q    <= '0;
+            ret_ptr_q     <= '0;
+            count_q       <= '0;
+            owed_q        <= owed_q || merge_owed;
+            idle_leave_q  <= 1'b0;
+            unpark_q      <= 1'b0;
+            sealed_q      <= merge_sealed;
+          end else if (grant_fwd) begin
+            owed_q <= 1'b1;
+          end
+        end
+
+        default: begin
+          // page walk
+          if (chase) begin
+            fetch_known_q <= 1'b1;
+          end
+          if (issue) begin
+            fetch_known_q <= 1'b0;
+            wait_commit_q <= fetch_tail;
+          end
+          if (cmatch && cfwd.new_page && (wait_commit_q || (issue && fetch_tail))) begin
+            fetch_known_q <= 1'b1;
+            wait_commit_q <= 1'b0;
+          end
+          if (cmatch && cfwd.new_page) begin
+            sealed_q <= 1'b0;
+          end else if (send && dpages_next_send == tail_q.cpages) begin
+            sealed_q <= 1'b0;
+          end else if (seal_fwd && seal_ok && seal_page == tail_q.tail_page) begin
+            sealed_q <= 1'b1;
+          end
+          if (issue != meta_ret) begin
+            pending_q <= issue ? pending_q + 1'b1 : pending_q - 1'b1;
+          end
+          // a read of a page that is not the tail brings the next link
+          if (issue) begin
+            tail_ptr_q               <= tail_ptr_q + 1'b1;
+            queue_link_q[tail_ptr_q] <= !fetch_tail;
+          end
+          if (meta_ret) begin
+            ret_ptr_q               <= ret_ptr_q + 1'b1;
+            queue_meta_q[ret_ptr_q] <= 1'b1;
+          end
+          if (send) begin
+            head_ptr_q               <= head_ptr_q + 1'b1;
+            queue_meta_q[head_ptr_q] <= 1'b0;
+          end
+          if (issue != send) begin
+            count_q <= issue ? count_q + 1'b1 : count_q - 1'b1;
+          end
+
+          // credit settles a cycle after a grant
+          delta_valid_q <= 1'b0;
+          if (grant_fwd && fl_pkg::count_after(grant_granted, recv_q)) begin
+            delta_valid_q <= 1'b1;
+          end
+          if (clear_hit) begin
+            delta_valid_q <= 1'b0;
+          end
+
+          // status triggers
+          if (stat_grant) begin
+            owed_q <= 1'b0;
+          end
+          if (grant_fwd || (cmatch && cfwd.cp_old == dpages_q)) begin
+            owed_q <= 1'b1;
+          end
+          if (send && (dpages_next_send == tail_q.cpages || (bal_q == 1 && !delta_valid_q))) begin
+            owed_q <= 1'b1;
+          end
+
+          // leave and write back
+          if (leaving && cmatch && (cfwd.new_page || cfwd.tail.tail_words == FullWords)) begin
+            unpark_q <= 1'b1;
+          end
+          if (leaving && seal_fwd && seal_ok) begin
+            unpark_q <= 1'b1;
+          end
+          if (leave_now) begin
+            state_q      <= SLOT_LEAVE;
+            idle_leave_q <= idle && credit && dest_ok;
+            unpark_q     <= 1'b0;
+          end
+          if (leaving && wb_grant) begin
+            state_q <= SLOT_FREE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Datapath registers, no reset
+  always_ff @(posedge clk) begin
+    case (state_q)
+      SLOT_FREE: begin
+        if (alloc) begin
+          voq_q <= alloc_voq;
+        end
+      end
+
+      SLOT_LOAD: begin
+        fwd_tail_q         <= fwd_tail_n;
+        fwd_first_page_q   <= fwd_first_page_n;
+        fwd_first_cp_old_q <= fwd_first_cp_old_n;
+        fwd_recv_q         <= fwd_recv_n;
+        fwd_seal_ok_q      <= fwd_seal_ok_n;
+        fwd_seal_page_q    <= fwd_seal_page_n;
+        if (load_valid) begin
+          recv_q       <= fwd_clear_n ? '0 : merge_recv;
+          sent_q       <= fwd_clear_n ? '0 : load_head.sent;
+          spent_q      <= fwd_clear_n ? '0 : load_head.spent;
+          bal_q        <= fwd_clear_n ? '0 : merge_bal;
+          dpages_q     <= load_head.dpages;
+          fcc_q        <= load_head.fcc;
+          tail_q       <= merge_tail;
+          fetch_page_q <= merge_head;
+          fetch_idx_q  <= load_head.dpages;
+        end
+      end
+
+      default: begin
+        if (cmatch) begin
+          tail_q <= cfwd.tail;
+        end
+        if (issue) begin
+          queue_q[tail_ptr_q].page <= fetch_page_now;
+          fetch_idx_q              <= fetch_idx_q + 1'b1;
+        end
+        if (meta_ret) begin
+          queue_q[ret_ptr_q].first_off <= meta_data.first_off;
+          queue_q[ret_ptr_q].fill      <= meta_data.fill;
+          queue_q[ret_ptr_q].err       <= meta_data.err;
+        end
+        if (chase) begin
+          fetch_page_q <= meta_data.next;
+        end
+        if (cmatch && cfwd.new_page && (wait_commit_q || (issue && fetch_tail))) begin
+          fetch_page_q <= cfwd.first_page;
+        end
+        if (send) begin
+          dpages_q <= dpages_next_send;
+          sent_q   <= sent_q + 1'b1;
+          fcc_q    <= fcc_q + 1'b1;
+        end
+        if (grant_fwd && fl_pkg::count_after(grant_granted, recv_q)) begin
+          recv_q  <= grant_granted;
+          delta_q <= grant_granted - recv_q;
+        end
+        spent_q <= spent_q + fl_pkg::count_t'(send);
+        bal_q   <= bal_q + (delta_valid_q ? delta_q : '0) - fl_pkg::count_t'(send);
+        if (clear_hit) begin
+          recv_q  <= '0;
+          sent_q  <= '0;
+          spent_q <= '0;
+          bal_q   <= '0;
+        end
+      end
+    endcase
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> state_q == SLOT_FREE)
+  else $error("slot allocated while held");
+
+  a_load_in_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid |-> state_q == SLOT_LOAD && load_issued_q)
+  else $error("load data for a slot not loading");
+
+  a_meta_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_ret |-> pending_q != '0)
+  else $error("metadata returned with no read in flight");
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= QueueCountW'(QueueDepth))
+  else $error("page queue overflow");
+
+  a_send_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) send |-> bal_q != '0)
+  else $error("cell sent without credit");
+
+  a_balance_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) active && !delta_valid_q && !$past(
+      clear_hit
+  ) |-> bal_q == recv_q - spent_q)
+  else $error("slot balance differs from recv - spent");
+
+  a_balance_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> !bal_q[fl_pkg::CountW-1])
+  else $error("slot balance negative");
+
+  a_leave_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) leaving |-> pending_q == '0)
+  else $error("slot left with metadata in flight");
+
+  a_send_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) send |-> dpages_q != tail_q.cpages)
+  else $error("cell sent past the committed tail");
+`endif
+
+endmodule

@@ -1,0 +1,490 @@
+// ============================================================================
+// fl_deq_table.sv : VOQ head and credit table, one operation a cycle
+// ============================================================================
+
+module fl_deq_table #(
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    parameter type grant_t = fl_pkg::fl_grant_t,
+    parameter type seal_rsp_t = fl_pkg::fl_seal_rsp_t,
+    localparam int Slots = fl_deq_pkg::SlotCount,
+    localparam int Cards = CFG.cards,
+    localparam int CardIdxW = $clog2(Cards),
+    localparam int PcW = fl_pkg::PortW + fl_pkg::ClassW,
+    localparam int Voqs = Cards << PcW,
+    localparam int VoqIdxW = CardIdxW + PcW
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    // slots
+    input  logic                      [  Slots-1:0] slot_owned,
+    input  fl_pkg::fl_voq_t           [  Slots-1:0] slot_voq,
+    input  logic                      [  Slots-1:0] wb_req,
+    input  fl_deq_pkg::deq_head_t     [  Slots-1:0] wb_head,
+    input  logic                      [  Slots-1:0] wb_data,
+    input  logic                      [  Slots-1:0] wb_ready,
+    input  logic                      [  Slots-1:0] wb_credit,
+    input  logic                      [  Slots-1:0] wb_owed,
+    input  logic                      [  Slots-1:0] wb_park,
+    input  fl_pkg::page_t             [  Slots-1:0] wb_park_page,
+    output logic                      [  Slots-1:0] wb_grant,
+    input  logic                      [  Slots-1:0] load_req,
+    output logic                      [  Slots-1:0] load_grant,
+    output logic                      [  Slots-1:0] load_valid,
+    output fl_deq_pkg::deq_head_t                   load_head,
+    output fl_deq_pkg::deq_tail_t                   load_tail,
+    output fl_pkg::page_t                           load_restart,
+    input  logic                      [  Slots-1:0] stat_req,
+    input  fl_deq_pkg::deq_stat_raw_t [  Slots-1:0] stat_raw,
+    output logic                      [  Slots-1:0] stat_grant,
+    output logic                      [  Slots-1:0] grant_fwd,
+    output logic                      [  Slots-1:0] seal_fwd,
+    // other requesters
+    input  logic                                    clear_valid,
+    input  logic                      [VoqIdxW-1:0] clear_index,
+    output logic                                    clear_take,
+    input  logic                                    seal_valid,
+    input  seal_rsp_t                               seal_rsp,
+    output logic                                    seal_take,
+    input  logic                                    grant_valid,
+    input  grant_t                                  grant,
+    output logic                                    grant_take,
+    input  logic                                    scan_valid,
+    input  logic                      [VoqIdxW-1:0] scan_index,
+    output logic                                    scan_take,
+    output logic                                    scan_done,
+    // VOQ state in flops
+    input  logic                      [   Voqs-1:0] has_data,
+    input  logic                      [   Voqs-1:0] busy,
+    input  logic                                    park_room,
+    // committed tail read port
+    output logic                                    tail_rd_valid,
+    output logic                      [VoqIdxW-1:0] tail_rd_index,
+    input  fl_deq_pkg::deq_tail_t                   tail_rd_tail,
+    input  fl_pkg::page_t                           tail_rd_restart,
+    // flop updates
+    output logic                                    wb_valid,
+    output logic                      [VoqIdxW-1:0] wb_index,
+    output logic                                    wb_set_data,
+    output logic                                    wb_set_ready,
+    output logic                                    wb_set_credit,
+    output logic                                    wb_set_owed,
+    output logic                                    park_valid,
+    output fl_pkg::fl_voq_t                         park_voq,
+    output fl_pkg::page_t                           park_page,
+    output logic                                    upd_valid,
+    output logic                      [VoqIdxW-1:0] upd_index,
+    output logic                                    upd_credit_valid,
+    output logic                                    upd_credit,
+    output logic                                    upd_ready,
+    output logic                                    upd_owed,
+    output logic                                    written_valid,
+    output logic                      [VoqIdxW-1:0] written_index,
+    input  logic                      [   Voqs-1:0] written,
+    // status entries
+    output logic                                    entry_valid,
+    input  logic                                    entry_ready,
+    output fl_deq_pkg::deq_status_t                 entry
+);
+
+  import fl_deq_pkg::deq_head_t;
+  import fl_deq_pkg::deq_tail_t;
+  import fl_deq_pkg::deq_stat_raw_t;
+
+  localparam int EntryDepth = 4;
+  localparam int EntryCountW = $clog2(EntryDepth + 1);
+
+  typedef logic [VoqIdxW-1:0] vidx_t;
+
+  typedef enum logic [2:0] {
+    OP_NONE  = 3'd0,
+    OP_WB    = 3'd1,
+    OP_CLEAR = 3'd2,
+    OP_SEAL  = 3'd3,
+    OP_LOAD  = 3'd4,
+    OP_GRANT = 3'd5,
+    OP_STAT  = 3'd6,
+    OP_SCAN  = 3'd7
+  } op_e;
+
+  typedef struct packed {
+    op_e                          kind;
+    vidx_t                        index;
+    fl_pkg::fl_voq_t              voq;
+    logic [fl_deq_pkg::SlotW-1:0] slot;
+    logic                         init;
+    fl_pkg::count_t               granted;
+    seal_rsp_t                    seal;
+    deq_head_t                    head;
+    deq_stat_raw_t                raw;
+  } op_t;
+
+  function automatic vidx_t index_of(fl_pkg::fl_voq_t voq);
+    return {voq.dst[CardIdxW-1:0], voq.port, voq.cls};
+  endfunction
+
+  function automatic fl_pkg::fl_voq_t voq_of(vidx_t index);
+    fl_pkg::fl_voq_t voq;
+    voq.dst  = fl_pkg::card_t'(index[VoqIdxW-1:PcW]);
+    voq.port = index[PcW-1:fl_pkg::ClassW];
+    voq.cls  = index[fl_pkg::ClassW-1:0];
+    return voq;
+  endfunction
+
+  // ==========================================================================
+  // Stage 0: one operation a cycle, write-backs first
+  // ==========================================================================
+
+  logic            [      EntryCountW-1:0] entry_count;
+  logic            [                  1:0] stat_in_flight;
+  logic                                    entry_room;
+  logic                                    wb_any;
+  logic                                    load_any;
+  logic                                    stat_any;
+  logic            [fl_deq_pkg::SlotW-1:0] wb_slot;
+  logic            [fl_deq_pkg::SlotW-1:0] load_slot;
+  logic            [fl_deq_pkg::SlotW-1:0] stat_slot;
+  fl_pkg::fl_voq_t                         grant_voq;
+  logic            [            Slots-1:0] grant_owner;
+  logic            [            Slots-1:0] seal_owner;
+  op_t                                     op;
+  logic                                    op_read;
+  logic                                    op_tail;
+  logic                                    s1_valid_q;
+  op_t                                     s1_q;
+  logic                                    s2_stat_q;
+
+  assign entry_room = (entry_count + EntryCountW'(stat_in_flight)) < EntryCountW'(EntryDepth);
+
+  always_comb begin
+    wb_any    = 1'b0;
+    load_any  = 1'b0;
+    stat_any  = 1'b0;
+    wb_slot   = '0;
+    load_slot = '0;
+    stat_slot = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (wb_req[s]) begin
+        wb_any  = 1'b1;
+        wb_slot = fl_deq_pkg::SlotW'(s);
+      end
+      if (load_req[s]) begin
+        load_any  = 1'b1;
+        load_slot = fl_deq_pkg::SlotW'(s);
+      end
+      if (stat_req[s]) begin
+        stat_any  = 1'b1;
+        stat_slot = fl_deq_pkg::SlotW'(s);
+      end
+    end
+  end
+
+  assign grant_voq.dst  = grant.card;
+  assign grant_voq.port = grant.port;
+  assign grant_voq.cls  = grant.cls;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      grant_owner[s] = slot_owned[s] && slot_voq[s] == grant_voq;
+      seal_owner[s]  = slot_owned[s] && slot_voq[s] == seal_rsp.voq;
+    end
+  end
+
+  always_comb begin
+    op         = '0;
+    op.kind    = OP_NONE;
+    clear_take = 1'b0;
+    seal_take  = 1'b0;
+    grant_take = 1'b0;
+    scan_take  = 1'b0;
+    wb_grant   = '0;
+    load_grant = '0;
+    stat_grant = '0;
+    grant_fwd  = '0;
+    seal_fwd   = '0;
+    if (wb_any) begin
+      op.kind           = OP_WB;
+      op.slot           = wb_slot;
+      op.voq            = slot_voq[wb_slot];
+      op.head           = wb_head[wb_slot];
+      wb_grant[wb_slot] = 1'b1;
+    end else if (clear_valid) begin
+      op.kind    = OP_CLEAR;
+      op.voq     = voq_of(clear_index);
+      clear_take = 1'b1;
+    end else if (seal_valid) begin
+      seal_take = 1'b1;
+      op.voq    = seal_rsp.voq;
+      op.seal   = seal_rsp;
+      if (seal_owner != '0) begin
+        seal_fwd = seal_owner;
+      end else begin
+        op.kind = OP_SEAL;
+      end
+    end else if (load_any) begin
+      op.kind               = OP_LOAD;
+      op.slot               = load_slot;
+      op.voq                = slot_voq[load_slot];
+      load_grant[load_slot] = 1'b1;
+    end else if (grant_valid) begin
+      grant_take = 1'b1;
+      op.voq     = grant_voq;
+      op.granted = grant.granted;
+      if (grant_owner != '0) begin
+        grant_fwd = grant_owner;
+      end else begin
+        op.kind = OP_GRANT;
+      end
+    end else if (stat_any && entry_room) begin
+      op.kind               = OP_STAT;
+      op.slot               = stat_slot;
+      op.voq                = slot_voq[stat_slot];
+      op.raw                = stat_raw[stat_slot];
+      stat_grant[stat_slot] = 1'b1;
+    end else if (scan_valid && entry_room) begin
+      scan_take = 1'b1;
+      op.voq    = voq_of(scan_index);
+      if (!busy[scan_index]) begin
+        op.kind = OP_SCAN;
+      end
+    end
+    op.index = index_of(op.voq);
+    op.init  = written[op.index];
+  end
+
+  assign scan_done     = scan_take && op.kind == OP_SCAN;
+
+  assign op_read       = op.kind inside {OP_CLEAR, OP_SEAL, OP_LOAD, OP_GRANT, OP_SCAN};
+  assign op_tail       = op.kind inside {OP_SEAL, OP_LOAD, OP_SCAN};
+  assign tail_rd_valid = op_tail;
+  assign tail_rd_index = op.index;
+
+  // Write-back effects on the flops land with the operation
+  assign wb_valid      = wb_any;
+  assign wb_index      = op.index;
+  assign wb_set_data   = wb_data[wb_slot];
+  assign wb_set_credit = wb_credit[wb_slot];
+  assign wb_set_owed   = wb_owed[wb_slot];
+  assign park_valid    = wb_any && wb_park[wb_slot] && park_room;
+  assign park_voq      = slot_voq[wb_slot];
+  assign park_page     = wb_park_page[wb_slot];
+
+  // A park with no timer room leaves the VOQ ready, so it is picked again
+  assign wb_set_ready  = wb_ready[wb_slot] || (wb_park[wb_slot] && !park_room);
+
+  // ==========================================================================
+  // Table
+  // ==========================================================================
+
+  deq_head_t rdata;
+  logic      s2_write_q;
+  vidx_t     s2_index_q;
+  deq_head_t s2_head_q;
+  logic      s3_write_q;
+  vidx_t     s3_index_q;
+  deq_head_t s3_head_q;
+
+  fl_ram_1r1w #(
+      .Depth(Voqs),
+      .Width($bits(deq_head_t))
+  ) u_head (
+      .clk  (clk),
+      .we   (s2_write_q),
+      .waddr(s2_index_q),
+      .wdata(s2_head_q),
+      .re   (op_read && op.init),
+      .raddr(op.index),
+      .rdata(rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= op.kind != OP_NONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_q <= op;
+  end
+
+  // ==========================================================================
+  // Stage 1: forward the two writes the read could not see, then modify
+  // ==========================================================================
+
+  deq_head_t     cur;
+  deq_head_t     next;
+  logic          write;
+  logic          after;
+  logic          pos_after;
+  logic          pos_keep;
+  logic          positive;
+  logic          seal_match;
+  deq_stat_raw_t raw;
+
+  always_comb begin
+    cur = s1_q.init ? rdata : '0;
+    if (s3_write_q && s3_index_q == s1_q.index) begin
+      cur = s3_head_q;
+    end
+    if (s2_write_q && s2_index_q == s1_q.index) begin
+      cur = s2_head_q;
+    end
+  end
+
+  assign after      = fl_pkg::count_after(s1_q.granted, cur.recv);
+  assign pos_after  = fl_pkg::count_after(s1_q.granted, cur.spent);
+  assign pos_keep   = fl_pkg::count_after(cur.recv, cur.spent);
+  assign positive   = after ? pos_after : pos_keep;
+  assign seal_match = s1_q.seal.page == tail_rd_tail.tail_page && tail_rd_tail.cpages != '0;
+
+  always_comb begin
+    next             = cur;
+    write            = 1'b0;
+    upd_credit_valid = 1'b0;
+    upd_credit       = 1'b0;
+    upd_ready        = 1'b0;
+    upd_owed         = 1'b0;
+    raw              = s1_q.raw;
+    case (s1_q.kind)
+      OP_WB: begin
+        next  = s1_q.head;
+        write = 1'b1;
+      end
+      OP_CLEAR: begin
+        next.recv  = '0;
+        next.sent  = '0;
+        next.spent = '0;
+        write      = 1'b1;
+      end
+      OP_SEAL: begin
+        if (seal_match) begin
+          next.seal_ok   = s1_q.seal.ok;
+          next.seal_page = s1_q.seal.page;
+          write          = 1'b1;
+          upd_ready      = 1'b1;
+        end
+      end
+      OP_GRANT: begin
+        next.recv        = after ? s1_q.granted : cur.recv;
+        write            = 1'b1;
+        upd_owed         = 1'b1;
+        upd_credit_valid = 1'b1;
+        // An empty VOQ hands a positive balance straight back
+        if (positive && !has_data[s1_q.index]) begin
+          next.spent = next.recv;
+        end else begin
+          upd_credit = positive;
+        end
+      end
+      OP_SCAN: begin
+        raw.voq    = s1_q.voq;
+        raw.sent   = cur.sent;
+        raw.spent  = cur.spent;
+        raw.cpages = tail_rd_tail.cpages;
+        raw.dpages = cur.dpages;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign upd_valid = s1_valid_q && (s1_q.kind inside {OP_SEAL, OP_GRANT});
+  assign upd_index = s1_q.index;
+
+  assign load_head    = cur;
+  assign load_tail    = tail_rd_tail;
+  assign load_restart = tail_rd_restart;
+
+  always_comb begin
+    load_valid = '0;
+    if (s1_valid_q && s1_q.kind == OP_LOAD) begin
+      load_valid[s1_q.slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_write_q <= 1'b0;
+      s3_write_q <= 1'b0;
+      s2_stat_q  <= 1'b0;
+    end else begin
+      s2_write_q <= s1_valid_q && write;
+      s3_write_q <= s2_write_q;
+      s2_stat_q  <= s1_valid_q && (s1_q.kind inside {OP_STAT, OP_SCAN});
+    end
+  end
+
+  deq_stat_raw_t s2_raw_q;
+
+  always_ff @(posedge clk) begin
+    s2_index_q <= s1_q.index;
+    s2_head_q  <= next;
+    s3_index_q <= s2_index_q;
+    s3_head_q  <= s2_head_q;
+    s2_raw_q   <= raw;
+  end
+
+  assign written_valid = s2_write_q;
+  assign written_index = s2_index_q;
+
+  // ==========================================================================
+  // Stage 2: status entry
+  // ==========================================================================
+
+  fl_deq_pkg::deq_status_t entry_in;
+
+  assign entry_in.dst = s2_raw_q.voq.dst;
+  assign entry_in.entry.etype = fl_pkg::ENTRY_STATUS;
+  assign entry_in.entry.port = s2_raw_q.voq.port;
+  assign entry_in.entry.cls = s2_raw_q.voq.cls;
+  assign entry_in.entry.a = s2_raw_q.sent + (s2_raw_q.cpages - s2_raw_q.dpages);
+  assign entry_in.entry.b = s2_raw_q.sent;
+  assign entry_in.entry.c = s2_raw_q.spent - s2_raw_q.sent;
+
+  assign stat_in_flight = 2'(s1_valid_q && (s1_q.kind inside {OP_STAT, OP_SCAN})) + 2'(s2_stat_q);
+
+  logic entry_in_ready;
+
+  fl_fifo #(
+      .T    (fl_deq_pkg::deq_status_t),
+      .Depth(EntryDepth)
+  ) u_entries (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s2_stat_q),
+      .in_ready (entry_in_ready),
+      .in_data  (entry_in),
+      .out_valid(entry_valid),
+      .out_ready(entry_ready),
+      .out_data (entry),
+      .count    (entry_count)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_entry_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_stat_q |-> entry_in_ready)
+  else $error("status entry queue overflow");
+
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_owner))
+  else $error("one VOQ held by two slots");
+
+  a_load_not_owned_elsewhere :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid_q && s1_q.kind == OP_GRANT |-> !positive || write)
+  else $error("grant not written");
+
+  a_sent_not_past_recv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid_q && s1_q.kind == OP_GRANT |-> !fl_pkg::count_after(
+      cur.spent, next.recv
+  ))
+  else $error("cells sent and returned exceed cells granted");
+`endif
+
+endmodule
