@@ -1,0 +1,1 @@
+dv/unit/fl_rx/tb_fl_rx.sv

@@ -1,0 +1,1 @@
+rtl/fl_rx/fl_rx.sv
