@@ -1,0 +1,1 @@
+dv/unit/fl_adm/tb_fl_adm.sv

@@ -1,0 +1,941 @@
+// ============================================================================
+// tb_fl_adm.sv : testbench of the buffer manager
+// ============================================================================
+
+module tb_fl_adm;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import fl_pkg::*;
+
+  localparam fl_cfg_t CFG = FL_CFG;
+  localparam int Pages = CFG.ext_pages;
+  localparam int PagePayloadWords = PayloadWords;
+  localparam longint WatchdogCycles = 400000;
+  localparam int MetaLatency = 2;
+
+  typedef logic [VoqW-1:0] voq_t;
+
+  // ==========================================================================
+  // Clock, reset, run control
+  // ==========================================================================
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  int     seed;
+  longint cycle = 0;
+  int     rate_size = 0;
+  int     errors_injected = 0;
+  int     seals_ok = 0;
+  int     seals_refused = 0;
+  int     pages_consumed = 0;
+  int     commits_seen = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL: watchdog expired at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  function automatic void fail(string reason);
+    $display("FAIL: %s (cycle %0d)", reason, cycle);
+    $fatal(1, reason);
+  endfunction
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  fl_regs_t            regs;
+  logic                rx_valid;
+  logic                rx_ready;
+  fl_rx_beat_t         rx;
+  logic          [1:0] wr_req_valid;
+  logic          [1:0] wr_req_ready;
+  fl_wr_req_t    [1:0] wr_req;
+  logic          [1:0] wr_rsp_valid;
+  logic          [1:0] wr_rsp_ready;
+  fl_wr_rsp_t    [1:0] wr_rsp;
+  logic                free_valid;
+  logic                free_ready;
+  page_t               free_page;
+  logic                commit_valid;
+  fl_commit_t          commit;
+  logic                meta_rd_valid;
+  page_t               meta_rd_page;
+  fl_page_meta_t       meta_rd_data;
+  logic                seal_req_valid;
+  logic                seal_req_ready;
+  fl_seal_req_t        seal_req;
+  logic                seal_rsp_valid;
+  fl_seal_rsp_t        seal_rsp;
+  fl_adm_stat_t        stat;
+
+  fl_adm #(
+      .CFG(CFG)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .regs          (regs),
+      .rx_valid      (rx_valid),
+      .rx_ready      (rx_ready),
+      .rx            (rx),
+      .wr_req_valid  (wr_req_valid),
+      .wr_req_ready  (wr_req_ready),
+      .wr_req        (wr_req),
+      .wr_rsp_valid  (wr_rsp_valid),
+      .wr_rsp_ready  (wr_rsp_ready),
+      .wr_rsp        (wr_rsp),
+      .free_valid    (free_valid),
+      .free_ready    (free_ready),
+      .free_page     (free_page),
+      .commit_valid  (commit_valid),
+      .commit        (commit),
+      .meta_rd_valid (meta_rd_valid),
+      .meta_rd_page  (meta_rd_page),
+      .meta_rd_data  (meta_rd_data),
+      .seal_req_valid(seal_req_valid),
+      .seal_req_ready(seal_req_ready),
+      .seal_req      (seal_req),
+      .seal_rsp_valid(seal_rsp_valid),
+      .seal_rsp      (seal_rsp),
+      .stat          (stat)
+  );
+
+  // ==========================================================================
+  // Reference model: VOQ byte streams and page accounting
+  // ==========================================================================
+
+  typedef struct {
+    logic [63:0] word;
+    bit          start;
+  } stream_word_t;
+
+  typedef struct {
+    voq_t voq;
+    int   len;
+    bit   err;
+    byte  data[];
+  } packet_t;
+
+  // per VOQ: expected words, page position and pages held
+  stream_word_t stream     [voq_t] [$];
+  int           model_pos  [voq_t];
+  int           model_alloc[voq_t];
+  int           model_freed[voq_t];
+  typedef struct {
+    voq_t voq;
+    int   words;
+  } admitted_t;
+
+  admitted_t admitted_order       [$];
+  int        predicted_admits = 0;
+
+  function automatic int record_words_of(int len);
+    return 1 + (len + 7) / 8;
+  endfunction
+
+  function automatic int held_pages(voq_t voq);
+    if (!model_alloc.exists(voq)) return 0;
+    return model_alloc[voq] - model_freed[voq];
+  endfunction
+
+  function automatic int class_pages(int cls);
+    int total = 0;
+    foreach (model_alloc[v]) begin
+      if (int'(v[ClassW-1:0]) == cls) total += held_pages(v);
+    end
+    return total;
+  endfunction
+
+  function automatic int pages_in_use();
+    int total = 0;
+    foreach (model_alloc[v]) total += held_pages(v);
+    return total;
+  endfunction
+
+  function automatic bit predict_admit(voq_t voq);
+    int cls = int'(voq[ClassW-1:0]);
+    return (held_pages(
+        voq
+    ) < int'(regs.adm_voq_limit[cls])) && (class_pages(
+        cls
+    ) < int'(regs.adm_pool_limit[cls])) && ((Pages - pages_in_use()) > int'(regs.adm_reserve));
+  endfunction
+
+  // Append an admitted packet's record to its VOQ stream
+  function automatic void model_append(packet_t pkt);
+    fl_delim_t    delim;
+    stream_word_t sw;
+    int           words;
+    delim    = make_delim(len_t'(pkt.len), pkt.err);
+    sw.word  = delim;
+    sw.start = 1'b1;
+    stream[pkt.voq].push_back(sw);
+    words = (pkt.len + 7) / 8;
+    for (int w = 0; w < words; w++) begin
+      sw.word  = '0;
+      sw.start = 1'b0;
+      for (int b = 0; b < 8; b++) begin
+        if (8 * w + b < pkt.len) sw.word[8*b+:8] = pkt.data[8*w+b];
+      end
+      stream[pkt.voq].push_back(sw);
+    end
+    admitted_order.push_back('{voq: pkt.voq, words: record_words_of(pkt.len)});
+    predicted_admits++;
+  endfunction
+
+  // Page accounting follows commits; a granted seal cuts the page there
+  function automatic void model_commit(voq_t voq, int words);
+    if (!model_alloc.exists(voq)) begin
+      model_alloc[voq] = 1;
+      model_freed[voq] = 0;
+      model_pos[voq]   = 0;
+    end
+    model_pos[voq] += words;
+    while (model_pos[voq] >= PagePayloadWords) begin
+      model_pos[voq] -= PagePayloadWords;
+      model_alloc[voq]++;
+    end
+  endfunction
+
+  function automatic void model_reset();
+    stream.delete();
+    model_pos.delete();
+    model_alloc.delete();
+    model_freed.delete();
+    admitted_order.delete();
+  endfunction
+
+  // ==========================================================================
+  // Line driver
+  // ==========================================================================
+
+  packet_t tx_queue                                                     [$];
+  packet_t tx_current;
+  bit      tx_busy = 0;
+  int      tx_offset = 0;
+  int      pack_mode = 0;  // 0 dense, 1 random gaps, 2 one start a beat
+  int      idle_percent = 0;
+  bit      predict_all = 1;
+  int      starts_accepted = 0;
+  bit      expect_drop_q                                                [$];
+
+  function automatic packet_t make_packet(voq_t voq, int len, bit err);
+    packet_t pkt;
+    pkt.voq  = voq;
+    pkt.len  = len;
+    pkt.err  = err;
+    pkt.data = new[len];
+    foreach (pkt.data[i]) pkt.data[i] = byte'($urandom);
+    return pkt;
+  endfunction
+
+  function automatic voq_t make_voq(int card, int port, int cls);
+    return {7'(card), 3'(port), 3'(cls)};
+  endfunction
+
+  fl_rx_beat_t next_beat;
+  bit          next_valid;
+  packet_t     next_starts[$];
+
+  // Build one beat from the packet queue
+  function automatic void build_beat();
+    next_beat  = '0;
+    next_valid = 0;
+    next_starts.delete();
+    if (($urandom % 100) < idle_percent) return;
+    for (int s = 0; s < 2; s++) begin
+      if (!tx_busy) begin
+        if (tx_queue.size() == 0) break;
+        if (s == 1 && pack_mode == 2) break;
+        if (s == 1 && pack_mode == 1 && ($urandom % 2)) break;
+        tx_current = tx_queue.pop_front();
+        tx_busy    = 1;
+        tx_offset  = 0;
+      end
+      begin
+        int n = tx_current.len - tx_offset;
+        if (n > SegBytes) n = SegBytes;
+        next_beat.seg[s].valid = 1'b1;
+        next_beat.seg[s].sop   = tx_offset == 0;
+        next_beat.seg[s].eop   = tx_offset + n == tx_current.len;
+        next_beat.seg[s].bytes = 7'(n);
+        next_beat.seg[s].err   = next_beat.seg[s].eop && tx_current.err;
+        next_beat.seg[s].user  = fl_user_t'(tx_current.voq);
+        for (int b = 0; b < SegBytes; b++) begin
+          next_beat.seg[s].data[8*b+:8] = (b < n) ? tx_current.data[tx_offset+b] : 8'($urandom);
+        end
+        if (tx_offset == 0) next_starts.push_back(tx_current);
+        tx_offset += n;
+        next_valid = 1;
+        if (tx_offset == tx_current.len) tx_busy = 0;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_valid <= 1'b0;
+    end else begin
+      if (rx_valid && rx_ready) begin
+        // arrival: the model decides admission in segment order
+        foreach (next_starts[i]) begin
+          bit admit;
+          admit = predict_all ? 1'b1 : predict_admit(next_starts[i].voq);
+          expect_drop_q.push_back(!admit);
+          if (admit) model_append(next_starts[i]);
+          starts_accepted++;
+        end
+      end
+      if (!rx_valid || rx_ready) begin
+        build_beat();
+        rx_valid <= next_valid;
+        rx       <= next_beat;
+      end
+    end
+  end
+
+  // Admission outcomes against the model, in segment order
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < 2; l++) begin
+        if (stat.admit[l] || stat.drop[l]) begin
+          if (expect_drop_q.size() == 0) fail("admission event without a packet");
+          if (expect_drop_q.pop_front() != stat.drop[l]) begin
+            fail($sformatf("admission decision differs from the model (drop=%0b)", stat.drop[l]));
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Memory responder: byte pages, in-order responses, injected errors
+  // ==========================================================================
+
+  byte mem                [int] [256];
+  bit  page_err           [int];
+  int  err_percent = 0;
+  int  ready_percent = 70;
+  int  rsp_delay_max = 20;
+
+  // A write becomes visible to the dequeue side only with its response
+  typedef struct {
+    fl_wr_rsp_t          rsp;
+    longint              due;
+    logic                half;
+    logic [MemBits-1:0]  data;
+    logic [MemBytes-1:0] strb;
+  } pending_rsp_t;
+
+  pending_rsp_t rsp_queue[2][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_req_ready <= '0;
+      wr_rsp_valid <= '0;
+      rsp_queue[0].delete();
+      rsp_queue[1].delete();
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (wr_req_valid[p] && wr_req_ready[p]) begin
+          pending_rsp_t pr;
+          int           base;
+          base = wr_req[p].half ? 128 : 0;
+          if (wr_req[p].page[0] != 1'(p)) fail("write on the wrong port");
+          if (!wr_req[p].last) fail("write burst longer than one beat without last");
+          for (int b = 0; b < MemBytes; b++) begin
+            if (wr_req[p].strb[b] && base + b >= 240) fail("write to page bytes 240 to 255");
+          end
+          pr.rsp.tag  = wr_req[p].tag;
+          pr.rsp.page = wr_req[p].page;
+          pr.rsp.err  = ($urandom % 1000) < err_percent;
+          pr.half     = wr_req[p].half;
+          pr.data     = wr_req[p].data;
+          pr.strb     = wr_req[p].strb;
+          pr.due      = cycle + 1 + ($urandom % (rsp_delay_max + 1));
+          if (rsp_queue[p].size() != 0 && rsp_queue[p][$].due > pr.due)
+            pr.due = rsp_queue[p][$].due;
+          rsp_queue[p].push_back(pr);
+        end
+        if (wr_rsp_valid[p] && wr_rsp_ready[p]) begin
+          pending_rsp_t pr;
+          int           page;
+          pr   = rsp_queue[p].pop_front();
+          page = int'(pr.rsp.page);
+          if (!mem.exists(page)) mem[page] = '{default: 0};
+          for (int b = 0; b < MemBytes; b++) begin
+            if (pr.strb[b]) mem[page][(pr.half?128 : 0)+b] = byte'(pr.data[8*b+:8]);
+          end
+          if (pr.rsp.err) begin
+            page_err[page] = 1;
+            errors_injected++;
+          end
+        end
+        wr_req_ready[p] <= ($urandom % 100) < ready_percent;
+      end
+      for (int p = 0; p < 2; p++) begin
+        int keep;
+        keep = (wr_rsp_valid[p] && !wr_rsp_ready[p]) ? 1 : 0;
+        if (keep == 0) begin
+          if (rsp_queue[p].size() != 0 && rsp_queue[p][0].due <= cycle) begin
+            wr_rsp_valid[p] <= 1'b1;
+            wr_rsp[p]       <= rsp_queue[p][0].rsp;
+          end else begin
+            wr_rsp_valid[p] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Dequeue stand-in: follows commits, reads metadata and pages, frees
+  // ==========================================================================
+
+  typedef struct {
+    int queued;
+    int head;
+    int tail_page;
+    int tail_words;
+    bit has_tail;
+    bit busy;
+    bit seal_pending;
+  } deq_voq_t;
+
+  deq_voq_t deq                   [voq_t];
+  int       sealed                [int];
+  int       committed_words       [int];
+  page_t    free_queue            [    $];
+  bit       consume_enable = 1;
+  int       seal_percent = 0;
+  int       free_gap_percent = 20;
+
+  typedef struct {
+    voq_t voq;
+    int   page;
+    int   due;
+  } meta_pending_t;
+
+  meta_pending_t meta_pipe        [$];
+  int            deq_tick = 0;
+  fl_seal_req_t  seal_pending_req;
+  bit            seal_active = 0;
+
+  function automatic bit page_sendable(voq_t v);
+    deq_voq_t d = deq[v];
+    if (d.queued == 0 || d.busy) return 0;
+    if (d.head != d.tail_page) return 1;
+    if (d.tail_words == PagePayloadWords) return 1;
+    return sealed.exists(d.head);
+  endfunction
+
+  // Check a page against the next words of its VOQ stream
+  function automatic void consume_page(voq_t v, int page, fl_page_meta_t meta);
+    int fill;
+    int first;
+    fill = sealed.exists(page) ? sealed[page] : PagePayloadWords;
+    if (int'(meta.fill) != fill) begin
+      fail($sformatf("page %0d fill %0d, expected %0d", page, meta.fill, fill));
+    end
+    if (stream[v].size() < fill) fail($sformatf("page %0d holds more words than were sent", page));
+    first = NoRecord;
+    if (!mem.exists(page)) fail($sformatf("page %0d was never written", page));
+    for (int w = 0; w < fill; w++) begin
+      logic [63:0] got;
+      for (int b = 0; b < 8; b++) got[8*b+:8] = mem[page][8*w+b];
+      if (got !== stream[v][w].word) begin
+        fail($sformatf(
+             "VOQ %0h page %0d word %0d is %h, expected %h", v, page, w, got, stream[v][w].word));
+      end
+      if (stream[v][w].start && first == NoRecord) first = w;
+    end
+    if (int'(meta.first_off) != first) begin
+      fail($sformatf("page %0d first_off %0d, expected %0d", page, meta.first_off, first));
+    end
+    if (meta.err != (page_err.exists(page) && page_err[page])) begin
+      fail($sformatf("page %0d err flag %0b differs from the write responses", page, meta.err));
+    end
+    repeat (fill) void'(stream[v].pop_front());
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      meta_rd_valid  <= 1'b0;
+      free_valid     <= 1'b0;
+      seal_req_valid <= 1'b0;
+      meta_pipe.delete();
+      free_queue.delete();
+      deq.delete();
+      sealed.delete();
+      committed_words.delete();
+      seal_active = 0;
+    end else begin
+
+      // commits in arrival order
+      if (commit_valid) begin
+        voq_t      v;
+        admitted_t expected;
+        v = voq_t'(commit.voq);
+        commits_seen++;
+        if (admitted_order.size() == 0) fail("commit without an admitted packet");
+        expected = admitted_order.pop_front();
+        if (expected.voq != v)
+          fail($sformatf("commit of VOQ %0h, expected VOQ %0h", v, expected.voq));
+        model_commit(v, expected.words);
+        if (!deq.exists(v)) deq[v] = '{default: 0};
+        if (commit.tail_words == 0 || int'(commit.tail_words) > PagePayloadWords) begin
+          fail("commit tail words out of range");
+        end
+        if (deq[v].queued == 0) deq[v].head = int'(commit.first_page);
+        deq[v].queued += int'(commit.new_pages);
+        deq[v].tail_page = int'(commit.tail_page);
+        deq[v].tail_words = int'(commit.tail_words);
+        deq[v].has_tail = 1;
+        committed_words[int'(commit.tail_page)] = int'(commit.tail_words);
+        if (sealed.exists(int'(commit.tail_page))) fail("commit into a sealed page");
+      end
+
+      // metadata returns
+      meta_rd_valid <= 1'b0;
+      deq_tick++;
+      if (meta_pipe.size() != 0 && meta_pipe[0].due == deq_tick) begin
+        meta_pending_t mp;
+        deq_voq_t      d;
+        mp = meta_pipe.pop_front();
+        d  = deq[mp.voq];
+        consume_page(mp.voq, mp.page, meta_rd_data);
+        pages_consumed++;
+        if (mp.page == d.tail_page) begin
+          if (d.queued != 1) fail("committed tail page sent with more pages queued");
+          deq[mp.voq].has_tail = 0;
+        end else begin
+          deq[mp.voq].head = int'(meta_rd_data.next);
+        end
+        deq[mp.voq].queued--;
+        deq[mp.voq].busy = 0;
+        model_freed[mp.voq]++;
+        sealed.delete(mp.page);
+        page_err.delete(mp.page);
+        free_queue.push_back(page_t'(mp.page));
+      end
+
+      // one metadata read a cycle
+      if (consume_enable) begin
+        foreach (deq[v]) begin
+          if (page_sendable(v)) begin
+            meta_pending_t mp;
+            mp.voq  = v;
+            mp.page = deq[v].head;
+            mp.due  = deq_tick + MetaLatency + 1;
+            meta_pipe.push_back(mp);
+            deq[v].busy = 1;
+            meta_rd_valid <= 1'b1;
+            meta_rd_page  <= page_t'(deq[v].head);
+            break;
+          end
+        end
+      end
+
+      // seal requests on partial committed tails
+      if (seal_req_valid && seal_req_ready) begin
+        seal_req_valid <= 1'b0;
+      end
+      if (!seal_active && seal_percent != 0 && ($urandom % 100) < seal_percent) begin
+        foreach (deq[v]) begin
+          if (deq[v].has_tail && deq[v].tail_words < PagePayloadWords && !sealed.exists(
+                  deq[v].tail_page
+              ) && ($urandom % 4) == 0) begin
+            seal_pending_req.voq  = fl_voq_t'(v);
+            seal_pending_req.page = page_t'(deq[v].tail_page);
+            seal_req_valid <= 1'b1;
+            seal_req       <= seal_pending_req;
+            seal_active = 1;
+            break;
+          end
+        end
+      end
+      if (seal_rsp_valid) begin
+        if (!seal_active) fail("seal response without a request");
+        if (seal_rsp.voq != seal_pending_req.voq || seal_rsp.page != seal_pending_req.page) begin
+          fail("seal response for another request");
+        end
+        if (seal_rsp.ok) begin
+          if (!committed_words.exists(
+                  int'(seal_rsp.page)
+              ) || committed_words[int'(seal_rsp.page)] != int'(seal_rsp.words)) begin
+            fail("seal granted with a word count other than the committed one");
+          end
+          sealed[int'(seal_rsp.page)] = int'(seal_rsp.words);
+          model_alloc[voq_t'(seal_rsp.voq)]++;
+          model_pos[voq_t'(seal_rsp.voq)] = 0;
+          seals_ok++;
+        end else begin
+          seals_refused++;
+        end
+        seal_active = 0;
+      end
+
+      // page returns
+      if (free_valid && free_ready) begin
+        void'(free_queue.pop_front());
+      end
+      if (!free_valid || free_ready) begin
+        if (free_queue.size() != 0 && ($urandom % 100) >= free_gap_percent) begin
+          free_valid <= 1'b1;
+          free_page  <= free_queue[0];
+        end else begin
+          free_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Debug trace
+  // ==========================================================================
+
+  bit trace = 0;
+  initial trace = $test$plusargs("trace");
+
+  // write beats per port, for the rate report
+  longint beats_written[2];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < 2; p++) beats_written[p] += longint'(wr_req_valid[p] && wr_req_ready[p]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      for (int l = 0; l < 2; l++) begin
+        if (dut.u_tail.end_valid[l]) begin
+          $display("%0d end lane %0d tag %0d voq %h first %0d tail %0d/%0d new %0d", cycle, l,
+                   dut.u_tail.end_tag[l], dut.u_tail.end_info[l].voq,
+                   dut.u_tail.end_info[l].first_page, dut.u_tail.end_info[l].tail_page,
+                   dut.u_tail.end_info[l].tail_words, dut.u_tail.end_info[l].new_pages);
+        end
+        if (dut.u_tail.tag_alloc[l]) begin
+          $display("%0d alloc %0d tag %0d voq %h", cycle, l, dut.u_tail.tag_next + l,
+                   dut.u_tail.tag_alloc_voq[l]);
+        end
+        if (dut.u_tail.plan[l].valid) begin
+          $display(
+              "%0d plan %0d page %0d word %0d count %0d spill %0d cmp %0b cross %0b held %0b done %0b acc %0b hld %0b",
+              cycle, l, dut.u_tail.plan[l].page, dut.u_tail.plan[l].word, dut.u_tail.plan[l].count,
+              dut.u_tail.plan[l].spill, dut.u_tail.plan[l].complete, dut.u_tail.plan[l].page_cross,
+              dut.u_tail.plan[l].to_held, dut.u_tail.plan[l].emit_done,
+              dut.u_tail.plan[l].emit_acc, dut.u_tail.plan[l].emit_held);
+        end
+      end
+      if (commit_valid) begin
+        $display("%0d commit voq %h first %0d tail %0d/%0d new %0d", cycle, commit.voq,
+                 commit.first_page, commit.tail_page, commit.tail_words, commit.new_pages);
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (wr_req_valid[p] && wr_req_ready[p]) begin
+          $display("%0d write %0d page %0d half %0d tag %0d strb %h", cycle, p, wr_req[p].page,
+                   wr_req[p].half, wr_req[p].tag, wr_req[p].strb);
+        end
+        if (wr_rsp_valid[p] && wr_rsp_ready[p]) begin
+          $display("%0d response %0d page %0d tag %0d err %0b", cycle, p, wr_rsp[p].page,
+                   wr_rsp[p].tag, wr_rsp[p].err);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  task automatic set_default_regs();
+    regs = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      regs.adm_voq_limit[c]  = (PageW + 1)'(4096);
+      regs.adm_pool_limit[c] = (PageW + 1)'(Pages);
+    end
+    regs.adm_reserve = (PageW + 1)'(80);
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_n = 1'b0;
+    model_reset();
+    tx_queue.delete();
+    tx_busy = 0;
+    expect_drop_q.delete();
+    page_err.delete();
+    repeat (cycles) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  task automatic wait_idle(int limit);
+    int waited = 0;
+    while (tx_queue.size() != 0 || tx_busy || rx_valid) begin
+      @(posedge clk);
+      if (++waited > limit) fail("line traffic did not drain");
+    end
+  endtask
+
+  // Seal and send every partial tail until all streams are empty
+  task automatic drain(int limit);
+    int waited = 0;
+    int saved = seal_percent;
+    seal_percent   = 100;
+    consume_enable = 1;
+    forever begin
+      bit left = 0;
+      foreach (stream[v]) if (stream[v].size() != 0) left = 1;
+      if (!left && admitted_order.size() == 0 && free_queue.size() == 0 && !free_valid &&
+          meta_pipe.size() == 0)
+        break;
+      @(posedge clk);
+      if (++waited > limit) begin
+        foreach (stream[v]) begin
+          if (stream[v].size() != 0) begin
+            $display("VOQ %0h: %0d words left, queued %0d head %0d tail %0d/%0d", v,
+                     stream[v].size(), deq[v].queued, deq[v].head, deq[v].tail_page,
+                     deq[v].tail_words);
+          end
+        end
+        fail($sformatf("drain did not finish, %0d commits owed", admitted_order.size()));
+      end
+    end
+    seal_percent = saved;
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Every VOQ used keeps exactly its empty tail page after a drain
+  task automatic check_pages(string where);
+    int used = 0;
+    foreach (model_alloc[v]) used++;
+    if (int'(stat.pages_used) != used) begin
+      fail(
+          $sformatf(
+          "%s: %0d pages in use, expected %0d (one tail page per VOQ)", where, stat.pages_used, used
+          ));
+    end
+    if (pages_in_use() != used) fail($sformatf("%s: model holds %0d pages", where, pages_in_use()));
+  endtask
+
+  task automatic random_traffic(int packets, int voqs, int min_len, int max_len);
+    for (int i = 0; i < packets; i++) begin
+      int   len;
+      voq_t v;
+      case ($urandom % 4)
+        0: len = min_len;
+        1: len = min_len + ($urandom % 64);
+        default: len = min_len + ($urandom % (max_len - min_len + 1));
+      endcase
+      if (len > max_len) len = max_len;
+      v = make_voq($urandom % voqs, ($urandom % 2) * 5, $urandom % NumClasses);
+      tx_queue.push_back(make_packet(v, len, ($urandom % 16) == 0));
+    end
+  endtask
+
+  // Packet lengths that walk the record start through every word offset
+  task automatic offset_walk(voq_t v);
+    for (int k = 0; k < 64; k++) begin
+      tx_queue.push_back(make_packet(v, 64 + (k % 31) * 8 + (k % 8), 1'b0));
+    end
+    tx_queue.push_back(make_packet(v, 9216, 1'b0));
+    for (int k = 0; k < 40; k++) begin
+      tx_queue.push_back(make_packet(v, 64 + 8 * k + 1, k[0]));
+    end
+  endtask
+
+  // One packet at a time against a threshold, decisions from the model
+  task automatic send_one(voq_t v, int len);
+    int waited = 0;
+    predict_all = 0;
+    tx_queue.push_back(make_packet(v, len, 1'b0));
+    wait_idle(2000);
+    while (admitted_order.size() != 0) begin
+      @(posedge clk);
+      if (++waited > 2000) fail("commit missing");
+    end
+    repeat (20) @(posedge clk);
+    if (expect_drop_q.size() != 0) fail("admission decision missing");
+  endtask
+
+  task automatic threshold_tests();
+    voq_t a = make_voq(3, 1, 2);
+    voq_t b = make_voq(4, 1, 2);
+    voq_t c = make_voq(5, 2, 6);
+    int   prior;
+
+    consume_enable = 0;
+    repeat (50) @(posedge clk);
+
+    // per-VOQ limit: 4 pages; fill to exactly the limit then one more
+    regs.adm_voq_limit[2] = (PageW + 1)'(held_pages(a) + 4);
+    for (int k = 0; k < 20; k++) send_one(a, 200);
+    if (held_pages(a) != int'(regs.adm_voq_limit[2])) fail("VOQ limit was not reached exactly");
+
+    // one under the limit: the next packet is admitted
+    regs.adm_voq_limit[2] = (PageW + 1)'(held_pages(a) + 1);
+    prior = predicted_admits;
+    send_one(a, 64);
+    if (predicted_admits != prior + 1) fail("one page under the VOQ limit was not tried");
+    while (held_pages(a) < int'(regs.adm_voq_limit[2])) send_one(a, 1500);
+    prior = predicted_admits;
+    send_one(a, 64);
+    if (predicted_admits != prior) fail("VOQ at its limit was not tried");
+    regs.adm_voq_limit[2]  = (PageW + 1)'(4096);
+
+    // class pool limit over two VOQs of one class
+    regs.adm_pool_limit[2] = (PageW + 1)'(class_pages(2) + 3);
+    for (int k = 0; k < 12; k++) send_one((k % 2) ? a : b, 200);
+    if (class_pages(2) != int'(regs.adm_pool_limit[2])) fail("pool limit was not reached exactly");
+    regs.adm_pool_limit[2] = (PageW + 1)'(Pages);
+
+    // hard reserve: free pages one above, then equal to the reserve
+    regs.adm_reserve = (PageW + 1)'(Pages - pages_in_use() - 2);
+    for (int k = 0; k < 10; k++) send_one(c, 200);
+    if (Pages - pages_in_use() != int'(regs.adm_reserve)) fail("reserve was not reached exactly");
+    regs.adm_reserve = (PageW + 1)'(80);
+
+    predict_all    = 1;
+    consume_enable = 1;
+  endtask
+
+  // Two starts in one beat to one VOQ, and to two VOQs of one bank
+  task automatic double_starts();
+    voq_t v = make_voq(9, 3, 1);
+    int   saved = pack_mode;
+    pack_mode = 0;
+    for (int k = 0; k < 200; k++) begin
+      tx_queue.push_back(make_packet(v, 64, k % 7 == 0));
+    end
+    for (int k = 0; k < 200; k++) begin
+      tx_queue.push_back(make_packet(make_voq(k % 3, 0, (k % 2) * 3), 64, 1'b0));
+    end
+    wait_idle(20000);
+    pack_mode = saved;
+  endtask
+
+  // Saturated line, memory always ready: accepted starts per cycle
+  task automatic rate_run(int size);
+    longint start_cycle;
+    int     start_count;
+    real    rate;
+    int     packets = (size <= 64) ? 12000 : 6000;
+    longint start_beats                           [2];
+    ready_percent    = 100;
+    rsp_delay_max    = 4;
+    err_percent      = 0;
+    free_gap_percent = 0;
+    pack_mode        = 0;
+    idle_percent     = 0;
+    for (int i = 0; i < packets; i++) begin
+      tx_queue.push_back(make_packet(make_voq($urandom % 16, $urandom % 2, $urandom % 8), size, 1'b0
+                         ));
+    end
+    repeat (500) @(posedge clk);
+    start_cycle = cycle;
+    start_count = starts_accepted;
+    start_beats = beats_written;
+    while (tx_queue.size() > 500) @(posedge clk);
+    rate = real'(starts_accepted - start_count) / real'(cycle - start_cycle);
+    $display("rate %0d B: %0.3f packet starts per cycle over %0d cycles", size, rate,
+             cycle - start_cycle);
+    $display("rate %0d B: write beats per cycle %0.3f on port 0, %0.3f on port 1", size,
+             real'(beats_written[0] - start_beats[0]) / real'(cycle - start_cycle),
+             real'(beats_written[1] - start_beats[1]) / real'(cycle - start_cycle));
+    wait_idle(100000);
+    drain(100000);
+    check_pages("after the rate run");
+    if (size == 64 && rate < 0.99) fail("64-byte rate under 0.99 starts per cycle");
+    if (size != 64 && rate < 400.0e9 / (real'(size + 20) * 8.0) / 600.0e6) begin
+      fail("rate under the 400 Gb/s line rate");
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    void'($value$plusargs("rate=%d", rate_size));
+    set_default_regs();
+    rx_valid       = 1'b0;
+    rx             = '0;
+    wr_req_ready   = '0;
+    wr_rsp_valid   = '0;
+    wr_rsp         = '0;
+    free_valid     = 1'b0;
+    free_page      = '0;
+    meta_rd_valid  = 1'b0;
+    meta_rd_page   = '0;
+    seal_req_valid = 1'b0;
+    seal_req       = '0;
+
+    do_reset(5);
+
+    if (rate_size != 0) begin
+      rate_run(rate_size);
+      $display("packets %0d, commits %0d, pages read %0d", starts_accepted, commits_seen,
+               pages_consumed);
+      $display("PASS");
+      $finish;
+    end
+
+    // records at every word offset, across beats and pages
+    pack_mode = 1;
+    offset_walk(make_voq(1, 0, 0));
+    offset_walk(make_voq(2, 7, 7));
+    wait_idle(50000);
+    drain(50000);
+    check_pages("after the offset walk");
+
+    // two starts in one beat
+    double_starts();
+    drain(50000);
+
+    // thresholds
+    threshold_tests();
+    drain(50000);
+    check_pages("after the thresholds");
+
+    // seals racing packet starts on a few VOQs
+    seal_percent = 60;
+    pack_mode    = 1;
+    for (int k = 0; k < 600; k++) begin
+      tx_queue.push_back(make_packet(make_voq(k % 2, 1, 4), 64 + ($urandom % 200), 1'b0));
+    end
+    wait_idle(60000);
+    drain(50000);
+    check_pages("after the seal race");
+
+    // random traffic with backpressure, write errors and seals
+    err_percent  = 10;
+    seal_percent = 5;
+    idle_percent = 10;
+    random_traffic(1500, 12, 64, 2000);
+    wait_idle(100000);
+    drain(100000);
+    check_pages("after random traffic");
+
+    // reset in mid-traffic, then a packet in the first cycle after reset
+    random_traffic(400, 12, 64, 600);
+    repeat (600) @(posedge clk);
+    do_reset(3);
+    tx_queue.push_back(make_packet(make_voq(6, 6, 6), 64, 1'b0));
+    random_traffic(800, 12, 64, 1500);
+    wait_idle(100000);
+    drain(100000);
+    check_pages("after reset in mid-traffic");
+
+    $display(
+        "packets %0d, commits %0d, pages read %0d, seals %0d granted %0d refused, %0d write errors",
+        starts_accepted, commits_seen, pages_consumed, seals_ok, seals_refused, errors_injected);
+    if (seals_ok == 0 || seals_refused == 0) fail("seal race did not exercise both outcomes");
+    if (errors_injected == 0) fail("no write error was injected");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,173 @@
+// ============================================================================
+// fl_adm_commit.sv : commit tags, write responses and commit order
+// ============================================================================
+
+module fl_adm_commit #(
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    parameter type commit_t = fl_pkg::fl_commit_t,
+    parameter type wr_rsp_t = fl_pkg::fl_wr_rsp_t
+) (
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    // tags taken at admitted packet starts, in order
+    input  logic                 [   fl_adm_pkg::Lanes-1:0]      tag_alloc,
+    input  fl_adm_pkg::voq_idx_t [   fl_adm_pkg::Lanes-1:0]      tag_alloc_voq,
+    output fl_pkg::commit_tag_t                                  tag_next,
+    output logic                 [    fl_pkg::CommitTagW:0]      tags_free,
+    output logic                 [fl_adm_pkg::TagCount-1:0]      tag_busy,
+    output fl_adm_pkg::voq_idx_t [fl_adm_pkg::TagCount-1:0]      tag_voq,
+    // memory beats issued per lane
+    input  logic                 [   fl_adm_pkg::Lanes-1:0]      beats_valid,
+    input  fl_pkg::commit_tag_t  [   fl_adm_pkg::Lanes-1:0]      beats_tag,
+    input  logic                 [   fl_adm_pkg::Lanes-1:0][1:0] beats_count,
+    // packet ends
+    input  logic                 [   fl_adm_pkg::Lanes-1:0]      end_valid,
+    input  fl_pkg::commit_tag_t  [   fl_adm_pkg::Lanes-1:0]      end_tag,
+    input  commit_t              [   fl_adm_pkg::Lanes-1:0]      end_info,
+    // write responses taken
+    input  logic                 [                     1:0]      rsp_fire,
+    input  wr_rsp_t              [                     1:0]      rsp,
+    // page table work still owed before a commit
+    input  logic                 [fl_adm_pkg::TagCount-1:0]      event_tags,
+    input  logic                                                 err_pending,
+    output logic                                                 commit_valid,
+    output commit_t                                              commit
+);
+
+  import fl_pkg::*;
+  import fl_adm_pkg::*;
+
+  localparam int TagW = CommitTagW;
+
+  // The commit carries page numbers of the configured external memory
+  if (CFG.ext_pages > (1 << PageW)) begin : g_size_check
+    $error("external pages past the page number width");
+  end
+
+  // ==========================================================================
+  // Tag ring
+  // ==========================================================================
+
+  logic        [      TagW:0]                   head_q;
+  logic        [      TagW:0]                   tail_q;
+  logic        [TagCount-1:0]                   busy_q;
+  logic        [TagCount-1:0]                   ended_q;
+  logic        [TagCount-1:0][OutstandingW-1:0] outstanding_q;
+  voq_idx_t    [TagCount-1:0]                   voq_q;
+  commit_t     [TagCount-1:0]                   info_q;
+  commit_tag_t                                  head_tag;
+  logic                                         head_ready;
+  logic        [      TagW:0]                   taken;
+
+  assign head_tag = head_q[TagW-1:0];
+  assign tag_next = tail_q[TagW-1:0];
+  assign tags_free = (TagW + 1)'(TagCount) - (tail_q - head_q);
+  assign tag_busy = busy_q;
+  assign tag_voq = voq_q;
+  assign taken = (TagW + 1)'(tag_alloc[0]) + (TagW + 1)'(tag_alloc[1]);
+
+  assign head_ready = busy_q[head_tag] && ended_q[head_tag] &&
+                      (outstanding_q[head_tag] == '0) && !event_tags[head_tag] && !err_pending;
+
+  // ==========================================================================
+  // Per-tag state
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q        <= '0;
+      tail_q        <= '0;
+      busy_q        <= '0;
+      ended_q       <= '0;
+      outstanding_q <= '0;
+      commit_valid  <= 1'b0;
+    end else begin
+      commit_valid <= head_ready;
+      if (head_ready) begin
+        head_q           <= head_q + (TagW + 1)'(1);
+        busy_q[head_tag] <= 1'b0;
+      end
+
+      tail_q <= tail_q + taken;
+      for (int l = 0; l < Lanes; l++) begin
+        if (tag_alloc[l]) begin
+          busy_q[tag_next+commit_tag_t'(l)]  <= 1'b1;
+          ended_q[tag_next+commit_tag_t'(l)] <= 1'b0;
+        end
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        if (end_valid[l]) begin
+          ended_q[end_tag[l]] <= 1'b1;
+        end
+      end
+
+      for (int t = 0; t < TagCount; t++) begin
+        int inc;
+        int dec;
+        inc = 0;
+        dec = 0;
+        for (int l = 0; l < Lanes; l++) begin
+          if (beats_valid[l] && (int'(beats_tag[l]) == t)) begin
+            inc += int'(beats_count[l]);
+          end
+        end
+        for (int p = 0; p < 2; p++) begin
+          if (rsp_fire[p] && (int'(rsp[p].tag) == t)) begin
+            dec += 1;
+          end
+        end
+        outstanding_q[t] <= outstanding_q[t] + OutstandingW'(inc) - OutstandingW'(dec);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_ready) begin
+      commit <= info_q[head_tag];
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      if (tag_alloc[l]) begin
+        voq_q[tag_next+commit_tag_t'(l)] <= tag_alloc_voq[l];
+      end
+      if (end_valid[l]) begin
+        info_q[end_tag[l]] <= end_info[l];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) (tail_q - head_q) <= (TagW + 1)'(TagCount))
+  else $error("more packets in flight than tags");
+
+  a_alloc_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_alloc[1] |-> tag_alloc[0])
+  else $error("tag requests not packed");
+
+  a_alloc_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) taken <= tags_free)
+  else $error("tag taken while none is free");
+
+  a_end_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid[0] |-> busy_q[end_tag[0]] || (tag_alloc[0] && end_tag[0] == tag_next))
+  else $error("packet end on a free tag");
+
+  for (genvar p = 0; p < 2; p++) begin : g_rsp
+    a_rsp_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_fire[p] |-> busy_q[rsp[p].tag] && outstanding_q[rsp[p].tag] != '0)
+    else $error("write response for a tag that owes none");
+  end
+
+  a_commit_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_ready |-> !ended_q[head_tag] || outstanding_q[head_tag] == '0)
+  else $error("commit with writes outstanding");
+`endif
+
+endmodule

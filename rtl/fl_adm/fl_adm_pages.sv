@@ -1,0 +1,452 @@
+// ============================================================================
+// fl_adm_pages.sv : free list, page tables and freed counts
+// ============================================================================
+
+module fl_adm_pages #(
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    parameter type meta_t = fl_pkg::fl_page_meta_t,
+    parameter type seal_rsp_t = fl_pkg::fl_seal_rsp_t
+) (
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    // pages returned by the read side
+    input  logic                                               free_valid,
+    output logic                                               free_ready,
+    input  fl_pkg::page_t                                      free_page,
+    // free page supply, oldest first
+    output logic                    [   fl_adm_pkg::Lanes-1:0] supply_valid,
+    output fl_pkg::page_t           [   fl_adm_pkg::Lanes-1:0] supply_page,
+    input  logic                    [                     1:0] supply_take,
+    // page table events
+    output logic                    [                     2:0] event_space,
+    input  logic                    [   fl_adm_pkg::Lanes-1:0] event_valid,
+    input  fl_adm_pkg::page_event_t [   fl_adm_pkg::Lanes-1:0] event_data,
+    output logic                    [fl_adm_pkg::TagCount-1:0] event_tags,
+    // pages named by write errors
+    input  logic                    [                     1:0] err_valid,
+    input  fl_pkg::page_t           [                     1:0] err_page,
+    output logic                                               err_room,
+    output logic                                               err_pending,
+    // returned pages toward the counters
+    output logic                                               page_freed,
+    output logic                                               class_freed_valid,
+    output fl_pkg::class_t                                     class_freed,
+    // freed page counts for admission
+    input  logic                    [   fl_adm_pkg::Lanes-1:0] freed_rd_en,
+    input  fl_adm_pkg::voq_idx_t    [   fl_adm_pkg::Lanes-1:0] freed_rd_voq,
+    output fl_adm_pkg::page_count_t [   fl_adm_pkg::Lanes-1:0] freed_rd_data,
+    // metadata read port
+    input  logic                                               meta_rd_valid,
+    input  fl_pkg::page_t                                      meta_rd_page,
+    output meta_t                                              meta_rd_data,
+    // seal responses
+    output logic                                               seal_rsp_valid,
+    output seal_rsp_t                                          seal_rsp
+);
+
+  import fl_pkg::*;
+  import fl_adm_pkg::*;
+
+  localparam int Pages = CFG.ext_pages;
+  localparam int PageIdxW = $clog2(Pages);
+  localparam int VoqIdxW = $clog2(CFG.voqs);
+  localparam int Copies = Lanes + 1;
+  localparam int EventDepth = 4;
+  localparam int ErrDepth = 4;
+  localparam int LinkW = $bits(link_t);
+
+  typedef logic [PageIdxW-1:0] page_addr_t;
+  typedef logic [VoqIdxW-1:0] voq_addr_t;
+
+  // ==========================================================================
+  // Free list: a counter after reset, then the FIFO of returned pages
+  // ==========================================================================
+
+  logic                              fifo_out_valid;
+  logic                              fifo_pop;
+  page_t                             fifo_out;
+  logic                              free_push;
+  logic        [$clog2(Pages+1)-1:0] fifo_count;
+  page_count_t                       counter_q;
+  logic                              counter_active;
+
+  assign free_push      = free_valid && free_ready;
+  assign counter_active = counter_q < PageCountW'(Pages);
+
+  fl_fifo #(
+      .T    (page_t),
+      .Depth(Pages)
+  ) u_free_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (free_valid),
+      .in_ready (free_ready),
+      .in_data  (free_page),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_pop),
+      .out_data (fifo_out),
+      .count    (fifo_count)
+  );
+
+  // ==========================================================================
+  // Supply pool of two pages
+  // ==========================================================================
+
+  logic  [Lanes-1:0] pool_valid_q;
+  page_t [Lanes-1:0] pool_page_q;
+  logic  [Lanes-1:0] pool_valid_d;
+  page_t [Lanes-1:0] pool_page_d;
+  logic              refill;
+  page_t             refill_page;
+  logic              err_pop;
+  page_t             err_head;
+  int                remain;
+
+  assign supply_valid = pool_valid_q;
+  assign supply_page  = pool_page_q;
+  assign refill_page  = counter_active ? page_t'(counter_q) : fifo_out;
+
+  always_comb begin
+    pool_valid_d = '0;
+    pool_page_d  = pool_page_q;
+    remain       = int'(pool_valid_q[0]) + int'(pool_valid_q[1]) - int'(supply_take);
+    if (supply_take == 2'd1) begin
+      pool_page_d[0] = pool_page_q[1];
+    end
+    for (int i = 0; i < Lanes; i++) begin
+      pool_valid_d[i] = i < remain;
+    end
+
+    // The error marks take the error table's write port first
+    refill = (remain < Lanes) && (counter_active || fifo_out_valid) && !err_pop;
+    if (refill) begin
+      pool_valid_d[remain] = 1'b1;
+      pool_page_d[remain]  = refill_page;
+    end
+  end
+
+  assign fifo_pop = refill && !counter_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_valid_q <= '0;
+      counter_q    <= '0;
+    end else begin
+      pool_valid_q <= pool_valid_d;
+      if (refill && counter_active) begin
+        counter_q <= counter_q + PageCountW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pool_page_q <= pool_page_d;
+  end
+
+  // ==========================================================================
+  // Page error bits: cleared as a page is handed out, set by write errors
+  // ==========================================================================
+
+  logic [1:0] err_push_count;
+  logic [2:0] err_count;
+  page_t [ErrDepth-1:0] err_entries;
+  logic [ErrDepth-1:0] err_occupied;
+
+  always_comb begin
+    err_push_count = '0;
+    for (int p = 0; p < 2; p++) begin
+      err_push_count = err_push_count + 2'(err_valid[p]);
+    end
+  end
+
+  page_t [1:0] err_push_data;
+  assign err_push_data[0] = err_valid[0] ? err_page[0] : err_page[1];
+  assign err_push_data[1] = err_page[1];
+
+  fl_adm_wq #(
+      .T     (page_t),
+      .Depth (ErrDepth),
+      .Pushes(2)
+  ) u_err_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_count(err_push_count),
+      .push_data (err_push_data),
+      .out_valid (err_pop),
+      .out_ready (1'b1),
+      .out_data  (err_head),
+      .count     (err_count),
+      .entries   (err_entries),
+      .occupied  (err_occupied)
+  );
+
+  assign err_room    = int'(err_count) <= ErrDepth - 2;
+  assign err_pending = err_count != '0;
+
+  logic err_bit;
+
+  fl_ram_1r1w #(
+      .Depth(Pages),
+      .Width(1)
+  ) u_err_bits (
+      .clk  (clk),
+      .we   (err_pop || refill),
+      .waddr(page_addr_t'(err_pop ? err_head : refill_page)),
+      .wdata(err_pop),
+      .re   (meta_rd_valid),
+      .raddr(page_addr_t'(meta_rd_page)),
+      .rdata(err_bit)
+  );
+
+  // ==========================================================================
+  // Page events: links, owners and seal responses in order
+  // ==========================================================================
+
+  logic                         event_out_valid;
+  page_event_t                  event_head;
+  logic        [           2:0] event_count;
+  logic        [           1:0] event_push_count;
+  page_event_t [EventDepth-1:0] event_entries;
+  logic        [EventDepth-1:0] event_occupied;
+
+  assign event_push_count = 2'(event_valid[0]) + 2'(event_valid[1]);
+
+  fl_adm_wq #(
+      .T     (page_event_t),
+      .Depth (EventDepth),
+      .Pushes(Lanes)
+  ) u_event_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_count(event_push_count),
+      .push_data (event_data),
+      .out_valid (event_out_valid),
+      .out_ready (1'b1),
+      .out_data  (event_head),
+      .count     (event_count),
+      .entries   (event_entries),
+      .occupied  (event_occupied)
+  );
+
+  assign event_space = 3'(EventDepth) - event_count;
+
+  always_comb begin
+    event_tags = '0;
+    for (int i = 0; i < EventDepth; i++) begin
+      if (event_occupied[i] && event_entries[i].has_tag) begin
+        event_tags[event_entries[i].tag] = 1'b1;
+      end
+    end
+  end
+
+  logic [LinkW-1:0] link_rdata;
+  logic [ VoqW-1:0] owner_rdata;
+
+  fl_ram_1r1w #(
+      .Depth(Pages),
+      .Width(LinkW)
+  ) u_links (
+      .clk  (clk),
+      .we   (event_out_valid && event_head.close),
+      .waddr(page_addr_t'(event_head.close_page)),
+      .wdata(event_head.link),
+      .re   (meta_rd_valid),
+      .raddr(page_addr_t'(meta_rd_page)),
+      .rdata(link_rdata)
+  );
+
+  // The response leaves a cycle after its link is written, so a metadata
+  // read issued on the response sees the new link
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seal_rsp_valid <= 1'b0;
+    end else begin
+      seal_rsp_valid <= event_out_valid && event_head.seal;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    seal_rsp <= seal_rsp_t'(event_head.seal_rsp);
+  end
+
+  // ==========================================================================
+  // Metadata read, two cycles
+  // ==========================================================================
+
+  logic  meta_stage_q;
+  link_t link_read;
+
+  assign link_read = link_t'(link_rdata);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_stage_q <= 1'b0;
+    end else begin
+      meta_stage_q <= meta_rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (meta_stage_q) begin
+      meta_rd_data.next      <= link_read.next;
+      meta_rd_data.first_off <= link_read.first_off;
+      meta_rd_data.fill      <= link_read.fill;
+      meta_rd_data.err       <= err_bit;
+    end
+  end
+
+  // ==========================================================================
+  // Returned pages: owner lookup and freed count update
+  // ==========================================================================
+
+  fl_ram_1r1w #(
+      .Depth(Pages),
+      .Width(VoqW)
+  ) u_owner (
+      .clk  (clk),
+      .we   (event_out_valid && event_head.own),
+      .waddr(page_addr_t'(event_head.own_page)),
+      .wdata(event_head.own_voq),
+      .re   (free_push),
+      .raddr(page_addr_t'(free_page)),
+      .rdata(owner_rdata)
+  );
+
+  logic                       lookup_q;
+  logic                       count_q;
+  voq_idx_t                   count_voq_q;
+  logic                       count_exists_q;
+  logic                       count_forward_q;
+  page_count_t                count_forward_value_q;
+  logic                       freed_we;
+  voq_idx_t                   freed_wvoq;
+  page_count_t                freed_wdata;
+  logic        [CFG.voqs-1:0] freed_valid_q;
+  voq_idx_t                   lookup_voq;
+  page_count_t                freed_rdata           [Copies];
+
+  assign lookup_voq = voq_idx_t'(owner_rdata);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_q      <= 1'b0;
+      count_q       <= 1'b0;
+      freed_valid_q <= '0;
+    end else begin
+      lookup_q <= free_push;
+      count_q  <= lookup_q;
+      if (freed_we) begin
+        freed_valid_q[voq_addr_t'(freed_wvoq)] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_q) begin
+      count_voq_q           <= lookup_voq;
+      count_exists_q        <= freed_valid_q[voq_addr_t'(lookup_voq)];
+      count_forward_q       <= freed_we && (freed_wvoq == lookup_voq);
+      count_forward_value_q <= freed_wdata;
+    end
+  end
+
+  assign freed_we = count_q;
+  assign freed_wvoq = count_voq_q;
+  assign freed_wdata = (count_forward_q ? count_forward_value_q :
+                        count_exists_q ? freed_rdata[Lanes] : '0) + PageCountW'(1);
+
+  assign page_freed = free_push;
+  assign class_freed_valid = count_q;
+  assign class_freed = class_t'(count_voq_q);
+
+  // one copy per admission lane and one for the update itself
+  for (genvar c = 0; c < Copies; c++) begin : g_freed
+    logic      re;
+    voq_addr_t raddr;
+
+    if (c < Lanes) begin : g_lane
+      assign raddr = voq_addr_t'(freed_rd_voq[c]);
+      assign re    = freed_rd_en[c] && freed_valid_q[raddr];
+    end else begin : g_update
+      assign raddr = voq_addr_t'(lookup_voq);
+      assign re    = lookup_q && freed_valid_q[raddr];
+    end
+
+    fl_ram_1r1w #(
+        .Depth(CFG.voqs),
+        .Width(PageCountW)
+    ) u_freed (
+        .clk  (clk),
+        .we   (freed_we),
+        .waddr(voq_addr_t'(freed_wvoq)),
+        .wdata(freed_wdata),
+        .re   (re),
+        .raddr(raddr),
+        .rdata(freed_rdata[c])
+    );
+
+    if (c < Lanes) begin : g_lane_out
+      logic exists_q;
+
+      always_ff @(posedge clk) begin
+        exists_q <= re;
+      end
+      assign freed_rd_data[c] = exists_q ? freed_rdata[c] : '0;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_supply_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) supply_valid[1] |-> supply_valid[0])
+  else $error("supply pool not packed");
+
+  a_take_available :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(supply_take) <= int'(supply_valid[0]) + int'(supply_valid[1]))
+  else $error("more pages taken than supplied");
+
+  a_event_tag_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_out_valid && event_head.has_tag |-> event_tags[event_head.tag])
+  else $error("pending event tag missing from the commit hold mask");
+
+  a_events_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(event_push_count) <= int'(event_space))
+  else $error("page event queue overflow");
+
+  a_events_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) event_valid[1] |-> event_valid[0])
+  else $error("page events not packed");
+
+  a_err_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      err_occupied
+  ) == int'(err_count) && (!err_pop || err_entries[u_err_queue.read_q] == err_head))
+  else $error("write error queue occupancy mismatch");
+
+  a_err_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(err_count) + int'(err_push_count) <= ErrDepth)
+  else $error("write error queue overflow");
+
+  a_free_ready_out_of_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid && !free_ready |=> free_valid && $stable(
+      free_page
+  ))
+  else $error("returned page changed before it was taken");
+
+  a_meta_page_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_rd_valid |-> int'(meta_rd_page) < Pages)
+  else $error("metadata read past the external pages");
+
+  a_free_page_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) free_push |-> int'(free_page) < Pages)
+  else $error("returned page past the external pages");
+`endif
+
+endmodule

@@ -1,0 +1,100 @@
+// ============================================================================
+// fl_adm_pkg.sv : buffer manager internal formats
+// ============================================================================
+
+package fl_adm_pkg;
+
+  import fl_pkg::*;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int TagCount = 1 << CommitTagW;
+  localparam int PageCountW = PageW + 1;
+  localparam int BeatWords = MemBits / WordBits;
+  localparam int LastBeatWords = PayloadWords - BeatWords;
+  localparam int SegWords = SegBits / WordBits;
+  localparam int LaneW = $clog2(BeatWords);
+  localparam int LaneWordsW = $clog2(SegWords + 2);
+  localparam int Lanes = 2;
+  localparam int OutstandingW = 8;
+  localparam int MaxEmits = 3;
+
+  typedef logic [PageCountW-1:0] page_count_t;
+  typedef logic [VoqW-1:0] voq_idx_t;
+  typedef logic [LaneWordsW-1:0] lane_words_t;
+
+  // ==========================================================================
+  // VOQ tail entry
+  // ==========================================================================
+
+  typedef struct packed {
+    page_t       page;
+    word_idx_t   word;
+    word_idx_t   first_off;
+    page_count_t allocated;
+    commit_tag_t last_tag;
+  } tail_t;
+
+  // ==========================================================================
+  // Page table events, written in order
+  // ==========================================================================
+
+  typedef struct packed {
+    page_t     next;
+    word_idx_t first_off;
+    word_idx_t fill;
+  } link_t;
+
+  typedef struct packed {
+    logic         close;
+    page_t        close_page;
+    link_t        link;
+    logic         own;
+    page_t        own_page;
+    voq_idx_t     own_voq;
+    logic         seal;
+    fl_seal_rsp_t seal_rsp;
+    logic         has_tag;
+    commit_tag_t  tag;
+  } page_event_t;
+
+  // ==========================================================================
+  // Write plan of one segment lane
+  // ==========================================================================
+
+  typedef struct packed {
+    logic               valid;
+    logic               sop;
+    logic               eop;
+    logic [SegBits-1:0] data;
+    logic [6:0]         bytes;
+    page_t              page;
+    word_idx_t          word;
+    page_t              next_page;
+    lane_words_t        count;
+    lane_words_t        spill;
+    logic               complete;
+    logic               page_cross;
+    logic               to_held;
+    logic               emit_done;
+    logic               emit_acc;
+    logic               emit_held;
+    commit_tag_t        tag;
+    fl_delim_t          delim;
+  } lane_plan_t;
+
+  // ==========================================================================
+  // Memory beat toward a port queue
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [MemBits-1:0]  data;
+    logic [MemBytes-1:0] strb;
+    page_t               page;
+    logic                half;
+    commit_tag_t         tag;
+  } beat_t;
+
+endpackage

@@ -1,0 +1,831 @@
+// ============================================================================
+// fl_adm_tail.sv : admission, VOQ tails and write planning
+// ============================================================================
+
+module fl_adm_tail #(
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    parameter type rx_t = fl_pkg::fl_rx_beat_t,
+    parameter type seal_req_t = fl_pkg::fl_seal_req_t,
+    parameter type commit_t = fl_pkg::fl_commit_t,
+    parameter int QueueCountW = 4
+) (
+    input  logic                                                                clk,
+    input  logic                                                                rst_n,
+    // Only the admission fields of the register struct are used here
+    // verilator lint_off UNUSEDSIGNAL
+    input  fl_pkg::fl_regs_t                                                    regs,
+    // verilator lint_on UNUSEDSIGNAL
+    // line segments and seal requests
+    input  logic                                                                beat_valid,
+    output logic                                                                beat_ready,
+    input  rx_t                                                                 beat,
+    input  logic                                                                seal_valid,
+    output logic                                                                seal_ready,
+    input  seal_req_t                                                           seal,
+    // freed page counts, one cycle after the read
+    output logic                    [   fl_adm_pkg::Lanes-1:0]                  freed_rd_en,
+    output fl_adm_pkg::voq_idx_t    [   fl_adm_pkg::Lanes-1:0]                  freed_rd_voq,
+    input  fl_adm_pkg::page_count_t [   fl_adm_pkg::Lanes-1:0]                  freed_rd_data,
+    // free page supply, oldest first
+    input  logic                    [   fl_adm_pkg::Lanes-1:0]                  supply_valid,
+    input  fl_pkg::page_t           [   fl_adm_pkg::Lanes-1:0]                  supply_page,
+    output logic                    [                     1:0]                  supply_take,
+    // page table events
+    input  logic                    [                     2:0]                  event_space,
+    output logic                    [   fl_adm_pkg::Lanes-1:0]                  event_valid,
+    output fl_adm_pkg::page_event_t [   fl_adm_pkg::Lanes-1:0]                  event_data,
+    // pages returned
+    input  logic                                                                page_freed,
+    input  logic                                                                class_freed_valid,
+    input  fl_pkg::class_t                                                      class_freed,
+    // commit tags
+    input  fl_pkg::commit_tag_t                                                 tag_next,
+    input  logic                    [    fl_pkg::CommitTagW:0]                  tags_free,
+    input  logic                    [fl_adm_pkg::TagCount-1:0]                  tag_busy,
+    input  fl_adm_pkg::voq_idx_t    [fl_adm_pkg::TagCount-1:0]                  tag_voq,
+    output logic                    [   fl_adm_pkg::Lanes-1:0]                  tag_alloc,
+    output fl_adm_pkg::voq_idx_t    [   fl_adm_pkg::Lanes-1:0]                  tag_alloc_voq,
+    output logic                    [   fl_adm_pkg::Lanes-1:0]                  beats_valid,
+    output fl_pkg::commit_tag_t     [   fl_adm_pkg::Lanes-1:0]                  beats_tag,
+    output logic                    [   fl_adm_pkg::Lanes-1:0][            1:0] beats_count,
+    output logic                    [   fl_adm_pkg::Lanes-1:0]                  end_valid,
+    output fl_pkg::commit_tag_t     [   fl_adm_pkg::Lanes-1:0]                  end_tag,
+    output commit_t                 [   fl_adm_pkg::Lanes-1:0]                  end_info,
+    // write plan
+    output fl_adm_pkg::lane_plan_t  [   fl_adm_pkg::Lanes-1:0]                  plan,
+    input  logic                    [                     1:0][QueueCountW-1:0] queue_space,
+    output fl_pkg::fl_adm_stat_t                                                stat
+);
+
+  import fl_pkg::*;
+  import fl_adm_pkg::*;
+
+  localparam int Banks = 2;
+  localparam int VoqIdxW = $clog2(CFG.voqs);
+  localparam int BankDepth = CFG.voqs / Banks;
+  localparam int BankAddrW = $clog2(BankDepth);
+  localparam int TailW = $bits(tail_t);
+
+  typedef logic [VoqIdxW-1:0] voq_addr_t;
+
+  // Bank by the parity of the index, so VOQs of one class spread over both
+  function automatic logic bank_of(voq_addr_t voq);
+    return ^voq;
+  endfunction
+
+  function automatic logic [BankAddrW-1:0] bank_addr(voq_addr_t voq);
+    return BankAddrW'(voq >> 1);
+  endfunction
+
+  function automatic voq_idx_t voq_of(fl_user_t user);
+    return {user.card, user.port, user.cls};
+  endfunction
+
+  // ==========================================================================
+  // Tail tables: two banks, one copy per lane for reads
+  // ==========================================================================
+
+  logic                     tail_we   [Banks];
+  voq_idx_t                 tail_wvoq [Banks];
+  tail_t                    tail_wdata[Banks];
+  logic                     tail_re   [Banks] [Lanes];
+  logic     [BankAddrW-1:0] tail_raddr[Banks] [Lanes];
+  tail_t                    tail_rdata[Banks] [Lanes];
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    for (genvar c = 0; c < Lanes; c++) begin : g_copy
+      logic [TailW-1:0] rdata;
+
+      fl_ram_1r1w #(
+          .Depth(BankDepth),
+          .Width(TailW)
+      ) u_tail (
+          .clk  (clk),
+          .we   (tail_we[b]),
+          .waddr(bank_addr(voq_addr_t'(tail_wvoq[b]))),
+          .wdata(tail_wdata[b]),
+          .re   (tail_re[b][c]),
+          .raddr(tail_raddr[b][c]),
+          .rdata(rdata)
+      );
+
+      assign tail_rdata[b][c] = tail_t'(rdata);
+    end
+  end
+
+  // Valid bits in flops, as the tables are never read before written
+  logic [CFG.voqs-1:0] voq_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      voq_valid_q <= '0;
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        if (tail_we[b]) begin
+          voq_valid_q[voq_addr_t'(tail_wvoq[b])] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: operation select and table reads
+  // ==========================================================================
+
+  logic                    s2_valid_q;
+  logic                    s2_seal_q;
+  seal_req_t               s2_seal_req_q;
+  rx_t                     s2_beat_q;
+  logic        [Lanes-1:0] s2_done_q;
+  voq_idx_t    [Lanes-1:0] s2_voq_q;
+  logic        [Lanes-1:0] s2_exists_q;
+  logic        [Lanes-1:0] s2_fresh_q;
+  tail_t       [Lanes-1:0] s2_tail_q;
+  logic        [Lanes-1:0] s2_freed_fresh_q;
+  page_count_t [Lanes-1:0] s2_freed_q;
+  logic                    seal_turn_q;
+
+  logic                    s2_finish;
+  logic                    s2_accept;
+  logic                    take_seal;
+  logic                    s1_take;
+  voq_idx_t    [Lanes-1:0] s1_voq;
+  logic        [Lanes-1:0] s1_lookup;
+  logic        [Lanes-1:0] done_d;
+
+  assign take_seal  = seal_valid && (!beat_valid || seal_turn_q);
+  assign s2_accept  = !s2_valid_q || s2_finish;
+  assign beat_ready = s2_accept && !take_seal;
+  assign seal_ready = s2_accept && take_seal;
+  assign s1_take    = s2_accept && (beat_valid || seal_valid);
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      s1_voq[l]    = voq_of(beat.seg[l].user);
+      s1_lookup[l] = beat.seg[l].valid && beat.seg[l].sop;
+    end
+    if (take_seal) begin
+      s1_voq[0]    = voq_idx_t'(seal.voq);
+      s1_lookup[0] = 1'b1;
+      s1_lookup[1] = 1'b0;
+    end
+  end
+
+  // Reads go out as the operation enters stage 2; a write in the same cycle
+  // is caught by the forward below because the table returns the old word.
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      for (int c = 0; c < Lanes; c++) begin
+        tail_re[b][c]    = 1'b0;
+        tail_raddr[b][c] = bank_addr(voq_addr_t'(s1_voq[c]));
+      end
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      tail_re[bank_of(voq_addr_t'(s1_voq[l]))][l] = s1_take && s1_lookup[l] &&
+          voq_valid_q[voq_addr_t'(s1_voq[l])];
+      freed_rd_en[l] = s1_take && s1_lookup[l];
+      freed_rd_voq[l] = s1_voq[l];
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2 state: the open packet and page counts
+  // ==========================================================================
+
+  logic                          pkt_active_q;
+  logic                          pkt_write_q;
+  voq_idx_t                      pkt_voq_q;
+  commit_tag_t                   pkt_tag_q;
+  page_t                         pkt_page_q;
+  word_idx_t                     pkt_word_q;
+  word_idx_t                     pkt_first_off_q;
+  page_count_t                   pkt_alloc_q;
+  len_t                          pkt_len_q;
+  logic         [           5:0] pkt_new_pages_q;
+  page_t                         pkt_first_page_q;
+  logic                          pkt_first_done_q;
+  page_count_t  [NumClasses-1:0] pool_q;
+  page_count_t                   in_use_q;
+
+  logic                          pkt_active;
+  logic                          pkt_write;
+  voq_idx_t                      pkt_voq;
+  commit_tag_t                   pkt_tag;
+  page_t                         pkt_page;
+  word_idx_t                     pkt_word;
+  word_idx_t                     pkt_first_off;
+  page_count_t                   pkt_alloc;
+  len_t                          pkt_len;
+  logic         [           5:0] pkt_new_pages;
+  page_t                         pkt_first_page;
+  logic                          pkt_first_done;
+  page_count_t  [NumClasses-1:0] pool;
+  page_count_t                   in_use;
+
+  // ==========================================================================
+  // Stage 2: lanes in segment order
+  // ==========================================================================
+
+  tail_t        [     Lanes-1:0] tail_base;
+  page_count_t  [     Lanes-1:0] freed_base;
+  logic         [     Lanes-1:0] lane_go;
+  int                            pages_used;
+  int                            events_used;
+  int                            tags_used;
+  int                            emits_used;
+  int                            port_used        [2];
+  fl_adm_stat_t                  stat_d;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      tail_base[l] = s2_fresh_q[l] ? tail_rdata[bank_of(voq_addr_t'(s2_voq_q[l]))][l] :
+          s2_tail_q[l];
+      freed_base[l] = s2_freed_fresh_q[l] ? freed_rd_data[l] : s2_freed_q[l];
+    end
+  end
+
+  always_comb begin
+    logic proceed;
+
+    pkt_active     = pkt_active_q;
+    pkt_write      = pkt_write_q;
+    pkt_voq        = pkt_voq_q;
+    pkt_tag        = pkt_tag_q;
+    pkt_page       = pkt_page_q;
+    pkt_word       = pkt_word_q;
+    pkt_first_off  = pkt_first_off_q;
+    pkt_alloc      = pkt_alloc_q;
+    pkt_len        = pkt_len_q;
+    pkt_new_pages  = pkt_new_pages_q;
+    pkt_first_page = pkt_first_page_q;
+    pkt_first_done = pkt_first_done_q;
+    pool           = pool_q;
+    in_use         = in_use_q;
+
+    pages_used     = 0;
+    events_used    = 0;
+    tags_used      = 0;
+    emits_used     = 0;
+    port_used[0]   = 0;
+    port_used[1]   = 0;
+    lane_go        = '0;
+    proceed        = s2_valid_q;
+
+    for (int b = 0; b < Banks; b++) begin
+      tail_we[b]    = 1'b0;
+      tail_wvoq[b]  = '0;
+      tail_wdata[b] = '0;
+    end
+    event_valid   = '0;
+    event_data    = '0;
+    tag_alloc     = '0;
+    tag_alloc_voq = '0;
+    beats_valid   = '0;
+    beats_tag     = '0;
+    beats_count   = '0;
+    end_valid     = '0;
+    end_tag       = '0;
+    end_info      = '0;
+    plan          = '0;
+    stat_d        = '0;
+
+    for (int l = 0; l < Lanes; l++) begin
+      // working copies, kept only if the lane proceeds
+      logic                         w_active;
+      logic                         w_write;
+      voq_idx_t                     w_voq;
+      commit_tag_t                  w_tag;
+      page_t                        w_page;
+      word_idx_t                    w_word;
+      word_idx_t                    w_first_off;
+      page_count_t                  w_alloc;
+      len_t                         w_len;
+      logic        [           5:0] w_new_pages;
+      page_t                        w_first_page;
+      logic                         w_first_done;
+      page_count_t [NumClasses-1:0] w_pool;
+      page_count_t                  w_in_use;
+      int                           need_pages;
+      int                           need_events;
+      int                           need_tags;
+      int                           need_port    [2];
+      logic                         write_tail;
+      voq_idx_t                     write_voq;
+      tail_t                        write_data;
+      logic                         has_event;
+      page_event_t                  lane_event;
+      lane_plan_t                   lane_plan;
+      logic                         lane_end;
+      commit_t                      lane_info;
+      logic                         lane_admit;
+      logic                         lane_drop;
+      class_t                       lane_cls;
+      logic                         fits;
+      fl_rx_seg_t                   seg;
+      tail_t                        tail;
+      logic                         tail_exists;
+      logic                         in_flight;
+      logic                         seal_ok;
+      page_count_t                  held;
+      page_count_t                  free_pages;
+      lane_words_t                  count;
+      lane_words_t                  room;
+      lane_words_t                  page_room;
+      logic                         complete;
+      logic                         page_cross;
+      lane_words_t                  spill;
+      page_t                        next_page;
+      page_t                        end_page;
+      word_idx_t                    end_word;
+      len_t                         length;
+      int                           beat_room;
+      int                           word_room;
+
+      w_active     = pkt_active;
+      w_write      = pkt_write;
+      w_voq        = pkt_voq;
+      w_tag        = pkt_tag;
+      w_page       = pkt_page;
+      w_word       = pkt_word;
+      w_first_off  = pkt_first_off;
+      w_alloc      = pkt_alloc;
+      w_len        = pkt_len;
+      w_new_pages  = pkt_new_pages;
+      w_first_page = pkt_first_page;
+      w_first_done = pkt_first_done;
+      w_pool       = pool;
+      w_in_use     = in_use;
+      need_pages   = 0;
+      need_events  = 0;
+      need_tags    = 0;
+      need_port[0] = 0;
+      need_port[1] = 0;
+      write_tail   = 1'b0;
+      write_voq    = '0;
+      write_data   = '0;
+      has_event    = 1'b0;
+      lane_event   = '0;
+      lane_plan    = '0;
+      lane_end     = 1'b0;
+      lane_info    = '0;
+      lane_admit   = 1'b0;
+      lane_drop    = 1'b0;
+      lane_cls     = '0;
+      seg          = s2_beat_q.seg[l];
+      in_flight    = 1'b0;
+      seal_ok      = 1'b0;
+      held         = '0;
+      free_pages   = '0;
+      count        = '0;
+      room         = '0;
+      page_room    = '0;
+      complete     = 1'b0;
+      page_cross   = 1'b0;
+      spill        = '0;
+      next_page    = '0;
+      end_page     = '0;
+      end_word     = '0;
+      length       = '0;
+      beat_room    = 0;
+      word_room    = 0;
+
+      // tail as read, or as lane 0 left it in this cycle
+      tail         = tail_base[l];
+      tail_exists  = s2_exists_q[l];
+      if (tail_we[bank_of(
+              voq_addr_t'(s2_voq_q[l])
+          )] && (tail_wvoq[bank_of(
+              voq_addr_t'(s2_voq_q[l])
+          )] == s2_voq_q[l])) begin
+        tail        = tail_wdata[bank_of(voq_addr_t'(s2_voq_q[l]))];
+        tail_exists = 1'b1;
+      end
+
+      if (s2_seal_q && (l == 0)) begin
+
+        // ------------------------------------------------------------------
+        // Seal request
+        // ------------------------------------------------------------------
+
+        in_flight = (tail_exists && tag_busy[tail.last_tag] && (tag_voq[tail.last_tag] == s2_voq_q[0])) ||
+                    (pkt_active && pkt_write && (pkt_voq == s2_voq_q[0]));
+        seal_ok = tail_exists && !in_flight && (tail.page == s2_seal_req_q.page) &&
+                  (tail.word != '0);
+        lane_cls = class_t'(s2_voq_q[0]);
+        need_events = 1;
+        has_event = 1'b1;
+        lane_event.seal = 1'b1;
+        lane_event.seal_rsp.voq = s2_seal_req_q.voq;
+        lane_event.seal_rsp.page = s2_seal_req_q.page;
+        lane_event.seal_rsp.ok = seal_ok;
+        lane_event.seal_rsp.words = seal_ok ? tail.word : '0;
+        if (seal_ok) begin
+          need_pages                = 1;
+          lane_event.close          = 1'b1;
+          lane_event.close_page     = tail.page;
+          lane_event.link.next      = supply_page[(pages_used>0)?1 : 0];
+          lane_event.link.first_off = tail.first_off;
+          lane_event.link.fill      = tail.word;
+          lane_event.own            = 1'b1;
+          lane_event.own_page       = supply_page[(pages_used>0)?1 : 0];
+          lane_event.own_voq        = s2_voq_q[0];
+          write_tail                = 1'b1;
+          write_voq                 = s2_voq_q[0];
+          write_data.page           = supply_page[(pages_used>0)?1 : 0];
+          write_data.word           = '0;
+          write_data.first_off      = NoRecord;
+          write_data.allocated      = tail.allocated + PageCountW'(1);
+          write_data.last_tag       = tail.last_tag;
+          w_pool[lane_cls]          = w_pool[lane_cls] + PageCountW'(1);
+          w_in_use                  = w_in_use + PageCountW'(1);
+        end
+
+      end else if (!s2_seal_q && seg.valid) begin
+
+        // ------------------------------------------------------------------
+        // Admission at the packet start
+        // ------------------------------------------------------------------
+
+        if (seg.sop) begin
+          lane_cls = seg.user.cls;
+          held = tail_exists ? tail.allocated - freed_base[l] : '0;
+          free_pages = PageCountW'(CFG.ext_pages) - w_in_use;
+          lane_admit = (held < regs.adm_voq_limit[lane_cls]) &&
+                       (w_pool[lane_cls] < regs.adm_pool_limit[lane_cls]) &&
+                       (free_pages > regs.adm_reserve);
+          lane_drop = !lane_admit;
+          w_active = 1'b1;
+          w_write = lane_admit;
+          w_voq = s2_voq_q[l];
+          w_len = '0;
+          w_new_pages = '0;
+          w_first_done = 1'b0;
+          if (lane_admit) begin
+            need_tags = 1;
+            w_tag     = commit_tag_t'(int'(tag_next) + tags_used);
+            if (tail_exists) begin
+              w_page      = tail.page;
+              w_word      = tail.word;
+              w_first_off = tail.first_off;
+              w_alloc     = tail.allocated;
+            end else begin
+              // first page of the VOQ
+              need_pages          = 1;
+              need_events         = 1;
+              has_event           = 1'b1;
+              lane_event.own      = 1'b1;
+              lane_event.own_page = supply_page[(pages_used>0)?1 : 0];
+              lane_event.own_voq  = s2_voq_q[l];
+              lane_event.has_tag  = 1'b1;
+              lane_event.tag      = w_tag;
+              w_page              = supply_page[(pages_used>0)?1 : 0];
+              w_word              = '0;
+              w_first_off         = NoRecord;
+              w_alloc             = PageCountW'(1);
+              w_pool[lane_cls]    = w_pool[lane_cls] + PageCountW'(1);
+              w_in_use            = w_in_use + PageCountW'(1);
+            end
+            if (w_first_off == NoRecord) begin
+              w_first_off = w_word;
+            end
+            w_first_page = w_page;
+          end
+        end
+
+        // ------------------------------------------------------------------
+        // Word placement of an admitted packet
+        // ------------------------------------------------------------------
+
+        if (w_active && w_write) begin
+          count = lane_words_t'(seg.sop) +
+                  (seg.eop ? lane_words_t'((seg.bytes + 7'd7) >> 3) : lane_words_t'(SegWords));
+          // rooms past the largest lane are clamped to fit the count width
+          begin
+            beat_room = (w_word[LaneW] ? LastBeatWords : BeatWords) - int'(w_word[LaneW-1:0]);
+            word_room = PayloadWords - int'(w_word);
+            room      = lane_words_t'((beat_room > SegWords + 1) ? SegWords + 2 : beat_room);
+            page_room = lane_words_t'((word_room > SegWords + 1) ? SegWords + 2 : word_room);
+          end
+          complete   = count >= room;
+          page_cross = count >= page_room;
+          spill      = complete ? count - room : '0;
+          next_page  = supply_page[(pages_used+need_pages>0)?1 : 0];
+          length     = w_len + len_t'(seg.bytes);
+
+          if (w_word == '0) begin
+            w_new_pages = w_new_pages + 6'd1;
+          end
+
+          if (page_cross) begin
+            if (count > page_room) begin
+              w_new_pages = w_new_pages + 6'd1;
+            end
+            need_pages                = need_pages + 1;
+            need_events               = need_events + 1;
+            has_event                 = 1'b1;
+            lane_event.close          = 1'b1;
+            lane_event.close_page     = w_page;
+            lane_event.link.next      = next_page;
+            lane_event.link.first_off = w_first_off;
+            lane_event.link.fill      = word_idx_t'(PayloadWords);
+            lane_event.own            = 1'b1;
+            lane_event.own_page       = next_page;
+            lane_event.own_voq        = w_voq;
+            lane_event.has_tag        = 1'b1;
+            lane_event.tag            = w_tag;
+            lane_cls                  = class_t'(w_voq);
+            w_pool[lane_cls]          = w_pool[lane_cls] + PageCountW'(1);
+            w_in_use                  = w_in_use + PageCountW'(1);
+            w_alloc                   = w_alloc + PageCountW'(1);
+            end_page                  = next_page;
+            end_word                  = word_idx_t'(count - page_room);
+          end else begin
+            end_page = w_page;
+            end_word = w_word + word_idx_t'(count);
+          end
+
+          lane_plan.valid      = 1'b1;
+          lane_plan.sop        = seg.sop;
+          lane_plan.eop        = seg.eop;
+          lane_plan.data       = seg.data;
+          lane_plan.bytes      = seg.bytes;
+          lane_plan.page       = w_page;
+          lane_plan.word       = w_word;
+          lane_plan.next_page  = next_page;
+          lane_plan.count      = count;
+          lane_plan.spill      = spill;
+          lane_plan.complete   = complete;
+          lane_plan.page_cross = page_cross;
+          lane_plan.to_held    = complete && !w_first_done;
+          lane_plan.emit_done  = complete && w_first_done;
+          lane_plan.tag        = w_tag;
+          lane_plan.delim      = make_delim(length, seg.err);
+
+          if (lane_plan.emit_done) begin
+            need_port[w_page[0]]++;
+          end
+          w_first_done = w_first_done || complete;
+
+          if (seg.eop) begin
+            lane_plan.emit_held = w_first_done;
+            lane_plan.emit_acc  = !complete || (spill != '0);
+            if (lane_plan.emit_held) begin
+              need_port[w_first_page[0]]++;
+            end
+            if (lane_plan.emit_acc) begin
+              need_port[(complete&&page_cross)?next_page[0] : w_page[0]]++;
+            end
+          end
+
+          if (page_cross) begin
+            w_first_off = NoRecord;
+          end
+          w_page = end_page;
+          w_word = end_word;
+          w_len  = length;
+
+          if (seg.eop) begin
+            write_tail = 1'b1;
+            write_voq = w_voq;
+            write_data.page = end_page;
+            write_data.word = end_word;
+            write_data.first_off = w_first_off;
+            write_data.allocated = w_alloc;
+            write_data.last_tag = w_tag;
+            lane_end = 1'b1;
+            lane_info.voq = fl_voq_t'(w_voq);
+            lane_info.first_page = w_first_page;
+            lane_info.tail_page = (page_cross && (spill == '0)) ? lane_plan.page : end_page;
+            lane_info.tail_words = (page_cross && (spill == '0)) ? word_idx_t'(PayloadWords) :
+                                                              end_word;
+            lane_info.new_pages = w_new_pages;
+          end
+        end
+
+        if (seg.eop) begin
+          w_active = 1'b0;
+          w_write  = 1'b0;
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Resources, then commit the lane
+      // ----------------------------------------------------------------------
+
+      fits = (pages_used + need_pages <= int'(supply_valid[0]) + int'(supply_valid[1])) &&
+             (events_used + need_events <= int'(event_space)) &&
+             (tags_used + need_tags <= int'(tags_free)) &&
+             (emits_used + need_port[0] + need_port[1] <= MaxEmits) &&
+             (port_used[0] + need_port[0] <= int'(queue_space[0])) &&
+             (port_used[1] + need_port[1] <= int'(queue_space[1]));
+
+      // One tail write per bank a cycle; a second lane of the same VOQ
+      // replaces the first lane's write
+      if (write_tail && tail_we[bank_of(
+              voq_addr_t'(write_voq)
+          )] && (tail_wvoq[bank_of(
+              voq_addr_t'(write_voq)
+          )] != write_voq)) begin
+        fits = 1'b0;
+      end
+
+      if (!s2_done_q[l]) begin
+        proceed = proceed && fits;
+      end
+      if (s2_valid_q && !s2_done_q[l] && proceed) begin
+        lane_go[l]     = 1'b1;
+        pkt_active     = w_active;
+        pkt_write      = w_write;
+        pkt_voq        = w_voq;
+        pkt_tag        = w_tag;
+        pkt_page       = w_page;
+        pkt_word       = w_word;
+        pkt_first_off  = w_first_off;
+        pkt_alloc      = w_alloc;
+        pkt_len        = w_len;
+        pkt_new_pages  = w_new_pages;
+        pkt_first_page = w_first_page;
+        pkt_first_done = w_first_done;
+        pool           = w_pool;
+        in_use         = w_in_use;
+
+        if (write_tail) begin
+          tail_we[bank_of(voq_addr_t'(write_voq))]    = 1'b1;
+          tail_wvoq[bank_of(voq_addr_t'(write_voq))]  = write_voq;
+          tail_wdata[bank_of(voq_addr_t'(write_voq))] = write_data;
+        end
+        if (has_event) begin
+          event_valid[events_used] = 1'b1;
+          event_data[events_used]  = lane_event;
+        end
+        if (need_tags != 0) begin
+          tag_alloc[tags_used]     = 1'b1;
+          tag_alloc_voq[tags_used] = w_voq;
+        end
+        plan[l]            = lane_plan;
+        beats_valid[l]     = lane_plan.valid;
+        beats_tag[l]       = w_tag;
+        beats_count[l]     = 2'(need_port[0] + need_port[1]);
+        end_valid[l]       = lane_end;
+        end_tag[l]         = w_tag;
+        end_info[l]        = lane_info;
+
+        stat_d.admit[l]    = lane_admit;
+        stat_d.drop[l]     = lane_drop;
+        stat_d.drop_cls[l] = lane_drop ? lane_cls : '0;
+
+        pages_used         = pages_used + need_pages;
+        events_used        = events_used + need_events;
+        tags_used          = tags_used + need_tags;
+        emits_used         = emits_used + need_port[0] + need_port[1];
+        port_used[0]       = port_used[0] + need_port[0];
+        port_used[1]       = port_used[1] + need_port[1];
+      end
+    end
+
+    supply_take = 2'(pages_used);
+    stat_d.pages_used = in_use;
+
+    // pages returned by the dequeue side
+    if (page_freed) begin
+      in_use = in_use - PageCountW'(1);
+    end
+    if (class_freed_valid) begin
+      pool[class_freed] = pool[class_freed] - PageCountW'(1);
+    end
+  end
+
+  always_comb begin
+    done_d    = s2_done_q | lane_go;
+    s2_finish = s2_valid_q && (done_d == '1);
+  end
+
+  // ==========================================================================
+  // Stage 2 registers
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q       <= 1'b0;
+      s2_seal_q        <= 1'b0;
+      s2_done_q        <= '0;
+      s2_fresh_q       <= '0;
+      s2_freed_fresh_q <= '0;
+      s2_exists_q      <= '0;
+      seal_turn_q      <= 1'b0;
+      pkt_active_q     <= 1'b0;
+      pkt_write_q      <= 1'b0;
+      pkt_first_done_q <= 1'b0;
+      pool_q           <= '0;
+      in_use_q         <= '0;
+      stat             <= '0;
+    end else begin
+      pkt_active_q     <= pkt_active;
+      pkt_write_q      <= pkt_write;
+      pkt_first_done_q <= pkt_first_done;
+      pool_q           <= pool;
+      in_use_q         <= in_use;
+      stat             <= stat_d;
+
+      if (seal_valid && beat_valid && s2_accept) begin
+        seal_turn_q <= !take_seal;
+      end
+
+      if (s1_take) begin
+        s2_valid_q <= 1'b1;
+        s2_seal_q  <= take_seal;
+        s2_done_q  <= '0;
+        for (int l = 0; l < Lanes; l++) begin
+          logic forwarded;
+          forwarded = tail_we[bank_of(voq_addr_t'(s1_voq[l]))] &&
+              (tail_wvoq[bank_of(voq_addr_t'(s1_voq[l]))] == s1_voq[l]);
+          s2_fresh_q[l]       <= !forwarded;
+          s2_exists_q[l]      <= forwarded || voq_valid_q[voq_addr_t'(s1_voq[l])];
+          s2_freed_fresh_q[l] <= 1'b1;
+        end
+      end else if (s2_valid_q) begin
+        s2_valid_q <= !s2_finish;
+        s2_done_q  <= done_d;
+        for (int l = 0; l < Lanes; l++) begin
+          if (tail_we[bank_of(
+                  voq_addr_t'(s2_voq_q[l])
+              )] && (tail_wvoq[bank_of(
+                  voq_addr_t'(s2_voq_q[l])
+              )] == s2_voq_q[l])) begin
+            s2_exists_q[l] <= 1'b1;
+          end
+          s2_fresh_q[l]       <= 1'b0;
+          s2_freed_fresh_q[l] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pkt_voq_q        <= pkt_voq;
+    pkt_tag_q        <= pkt_tag;
+    pkt_page_q       <= pkt_page;
+    pkt_word_q       <= pkt_word;
+    pkt_first_off_q  <= pkt_first_off;
+    pkt_alloc_q      <= pkt_alloc;
+    pkt_len_q        <= pkt_len;
+    pkt_new_pages_q  <= pkt_new_pages;
+    pkt_first_page_q <= pkt_first_page;
+
+    if (s1_take) begin
+      s2_beat_q     <= beat;
+      s2_seal_req_q <= seal;
+      for (int l = 0; l < Lanes; l++) begin
+        s2_voq_q[l]  <= s1_voq[l];
+        s2_tail_q[l] <= tail_wdata[bank_of(voq_addr_t'(s1_voq[l]))];
+      end
+    end else begin
+      for (int l = 0; l < Lanes; l++) begin
+        if (tail_we[bank_of(
+                voq_addr_t'(s2_voq_q[l])
+            )] && (tail_wvoq[bank_of(
+                voq_addr_t'(s2_voq_q[l])
+            )] == s2_voq_q[l])) begin
+          s2_tail_q[l] <= tail_wdata[bank_of(voq_addr_t'(s2_voq_q[l]))];
+        end else begin
+          s2_tail_q[l] <= tail_base[l];
+        end
+        s2_freed_q[l] <= freed_base[l];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_voq_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && !s2_seal_q && s2_beat_q.seg[0].valid && s2_beat_q.seg[0].sop |->
+      int'(s2_voq_q[0]) < CFG.voqs)
+  else $error("VOQ index past the configured VOQs");
+
+  a_no_sop_in_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_go[0] && !s2_seal_q && s2_beat_q.seg[0].valid && s2_beat_q.seg[0].sop |->
+      !pkt_active_q)
+  else $error("packet start while a packet is open");
+
+  a_in_use_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(in_use_q) <= CFG.ext_pages)
+  else $error("pages in use past the external pages");
+
+  a_finish_means_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_finish |-> s2_valid_q)
+  else $error("stage 2 finished without an operation");
+
+  a_seal_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seal_valid && !seal_ready |=> seal_valid && $stable(
+      seal
+  ))
+  else $error("seal request changed before it was taken");
+`endif
+
+endmodule
