@@ -171,3 +171,206 @@ because it is over 4,096 bits. This holds for the per-VOQ and per-page tables
 of fl_adm, the per-flow tables of fl_credit and the page and flow tables of
 fl_egq in the full build. Each of them needs its own stall rule, a banked
 structure in its unit or a smaller array before it can be laid out.
+
+4 Line receive (fl_rx)
+======================
+
+4.1 Operation
+-------------
+
+fl_rx checks the framing of the line receive stream segment by segment and
+hands fl_adm a stream in which every packet runs from a ``sop`` segment to an
+``eop`` segment. A beat enters through a skid buffer, so ``line_rx_ready``
+is a flop and is low only in reset or while fl_adm holds the output. Both
+segments of a beat are classified in one cycle, seg 0 first, and the
+segments that survive are packed into the output beat from segment 0 upward.
+
+The newest segment of an open packet is held back in a register until the
+next segment of the stream arrives, because a ``sop`` inside the packet turns
+that segment into the errored end of the packet. A segment that ends a packet
+is never held for this reason. With the held segment and two new ones, three
+segments can be due in one cycle. The first two leave and the third is held,
+and it leaves in the next cycle with or without new input. One beat a cycle is
+accepted at every packet size.
+
+4.2 Framing rules
+-----------------
+
+The following table gives the action for each kind of segment. A packet that
+reaches 144 segments (9,216 bytes) without ``eop`` is cut there.
+
+==============================  ==========================================  ===================
+Segment                         Action                                      Counter
+==============================  ==========================================  ===================
+``sop`` and ``eop`` with fewer  Dropped.                                    ``packet``,
+than 64 bytes                                                               ``malformed``
+``sop``, packet open            The open packet's newest segment becomes    ``packet``
+                                its ``eop`` with ``err``. The new packet
+                                starts.
+``sop``                         Starts a packet.                            ``packet``
+No ``sop``, packet open         Continues the packet, or ends it on
+                                ``eop``.
+No ``sop``, 144th segment       Ends the packet with ``err`` and 64 bytes.  ``truncated``
+without ``eop``                 The rest up to ``eop`` is discarded.
+No ``sop``, after a cut         Discarded up to and including ``eop``.
+No ``sop``, no packet open      Discarded.                                  ``malformed``
+==============================  ==========================================  ===================
+
+The counters are the pulses of ``fl_rx_stat_t``, bit ``i`` for input
+segment ``i``, one cycle after the beat is taken.
+
+4.3 Output stream
+-----------------
+
+Every output segment has ``bytes`` from 1 to 64, and every segment other
+than the last of its packet has 64. ``err`` is set only on an ``eop``
+segment. ``user`` is valid on ``sop`` segments. The data bytes past
+``bytes`` are not defined, and fl_adm zeroes them. An output beat never has
+segment 1 valid without segment 0.
+
+5 Buffer manager (fl_adm)
+=========================
+
+5.1 Pipeline
+------------
+
+fl_adm takes the rx stream and the seal requests through skid buffers and
+runs them through three stages. The following table lists them.
+
+=========  =================================================================
+Stage      Work
+=========  =================================================================
+1          Choose an rx beat or a seal request. Read the VOQ tail table and
+           the freed page count of each packet start.
+2          Per segment lane, in segment order: admission, commit tag, start
+           position, page allocation and linking, tail write-back at the
+           packet end, and the write plan of the lane.
+3          Place the lane's words into the current memory beat, complete
+           beats and push them to the queue of their port.
+Port       One queue of eight beats per AXI port, one beat a cycle out.
+=========  =================================================================
+
+A seal request takes a turn in stage 1 in place of an rx beat. When both
+wait, the two alternate, so neither is starved.
+
+Stage 2 processes lane 0 and then lane 1 in one cycle. Lane 1 waits for the
+next cycle when its resources run out after lane 0: free pages in the
+supply pool (two), room in the page event queue (four), commit tags,
+memory beats (three a cycle) and room in the port queues. It also waits when
+both lanes end packets of different VOQs whose tails sit in the same bank of
+the tail table. When lane 0 itself cannot go, the stage holds.
+
+5.2 Admission and page counts
+-----------------------------
+
+The pages held by a VOQ are its pages allocated minus its pages freed. The
+allocated count is kept in the VOQ's tail entry and counts every page taken
+for the VOQ, the empty tail page included. The freed count is kept per VOQ
+in its own table, updated when ``free`` returns a page, by way of a page
+owner table that maps each page to its VOQ. Pages per class and pages in use
+are counters in flops. A page returned on ``free`` leaves the pages in use at
+once and the VOQ and class counts three cycles later, and in that time it
+still counts as held.
+
+The second packet start of a beat is decided after the first one's pages are
+counted. The pages of a packet are counted as they are taken, so a packet
+admitted under a limit may take the VOQ or the class past it, and the next
+packet is dropped.
+
+5.3 Record placement
+--------------------
+
+The record of an admitted packet is written from the VOQ's tail position, the
+delimiter first. Each lane carries the words of one segment, nine with the
+delimiter, into the current memory beat (page words 0 to 15 or 16 to 29). A
+beat is written when the record leaves it or the packet ends, once, with
+strobes on the words the record wrote. The first beat of a record, which holds
+the delimiter, is kept in a register until the packet ends and is then written
+with the delimiter filled in. Bytes past the packet end in its last word are
+written as zero. Every write is a one-beat burst with ``last`` set and the
+record's commit tag. A memory beat that holds the end of one record and the
+start of the next is written twice, with disjoint strobes.
+
+When the record fills word 29 of a page, the next page is taken and linked
+at once, even if the packet ends there. A VOQ therefore always holds a tail
+page with room, which is empty after a page fill or a seal. The first page
+of a VOQ is taken at its first admitted packet.
+
+5.4 Page tables and free list
+-----------------------------
+
+After reset the pages are handed out from a counter, and pages returned on
+``free`` go into a FIFO of all pages that is used once the counter is
+through, so reset needs no sweep. A pool of two pages in flops feeds stage 2,
+refilled by one page a cycle.
+
+Stage 2 pushes one page event per lane into a queue that writes one event a
+cycle. An event carries the link and metadata of the page that was filled or
+sealed, the owner of the page that was taken and the seal response. The
+following table lists the arrays of the full build.
+
+====================  ================  ===================  ==========================
+Array                 Size              Access a cycle       Written by
+====================  ================  ===================  ==========================
+Tail table            4 x 4,096 x 49    1 read, 1 write      Stage 2, two banks by VOQ
+                                        each                 parity, one copy per lane
+Freed page counts     3 x 8,192 x 17    1 read, 1 write      Page returns, one copy per
+                                        each                 reader
+Page links            65,536 x 26       1 read, 1 write      Page events
+Page error bits       65,536 x 1        1 read, 1 write      Write errors, pages handed
+                                                             out
+Page owners           65,536 x 13       1 read, 1 write      Page events
+Free page FIFO        65,536 x 16       1 push, 1 pop        Page returns
+====================  ================  ===================  ==========================
+
+``meta_rd`` reads the link and error bit of a page and registers them, so
+``meta_rd_data`` follows two cycles later. A page's error bit is cleared when
+the page leaves the free list and set by a write response with ``err``. The
+error marks wait in a queue of four and take the error table's write port
+ahead of the free list. The write responses are held off while that queue
+cannot take two more.
+
+5.5 Commits
+-----------
+
+Each admitted packet takes one of 64 commit tags at its start. A tag counts
+the memory beats issued and not yet answered. The oldest tag commits when its
+packet has ended, every one of its beats is answered, no page event of its
+packet is still queued and no error mark is queued, so the links of the pages
+it fills and the error bits of the pages it wrote are in place first. One
+packet commits a cycle.
+
+5.6 Seals
+---------
+
+A seal request reads the VOQ's tail entry in stage 1 like a packet start. It
+is granted when the VOQ has a tail entry, the requested page is the tail
+page, the page holds at least one word, and no packet of the VOQ is admitted
+and not committed: the tag named in the tail entry is free or belongs to
+another VOQ, and the open packet is of another VOQ. On a grant the page's
+word count is frozen as its ``fill``, the next page is taken and linked, and
+the VOQ's next record starts on it. Granted and refused responses go through
+the page event queue in order, and each leaves one cycle after its event is
+written, so a metadata read issued on a grant sees the link.
+
+5.7 Throughput
+--------------
+
+The following table gives the rates measured by the unit testbench with the
+line offered two packet starts a beat and the memory always ready (write
+responses after one to five cycles).
+
+==========  ======================  ============================  ==============
+Packets     Starts per cycle        Write beats per cycle a port  Line rate
+==========  ======================  ============================  ==============
+64 B        1.00                    0.75, 0.75                    0.99
+257 B       0.40 (input saturated)  0.62, 0.63                    0.30
+==========  ======================  ============================  ==============
+
+At 64 bytes the rate is held at one packet a cycle by the commit stream, which
+carries one commit a cycle, and the 64 commit tags fill up behind it. A
+64-byte record takes nine words, and at the offsets the records fall on it
+touches 1.5 memory beats on average, which gives the 0.75 beats a cycle a
+port. Records of one VOQ that share a memory beat are written with one beat
+each, so back-to-back records of a single VOQ need the same bandwidth as
+records of different VOQs.
