@@ -395,6 +395,87 @@ package fl_pkg;
     logic [EgqPageW:0]               total_pages;
   } fl_egq_occ_t;
 
+  // ==========================================================================
+  // fl_reseq to fl_egq
+  // ==========================================================================
+
+  localparam int EgqBatchPkts = 4;
+  localparam int EgqPagesW    = 6;
+  localparam int EgqRefsW     = 3;
+
+  // Cell payload written into a buffer page on arrival
+  typedef struct packed {
+    logic [PayloadBits-1:0] payload;
+    port_t                  port;
+  } fl_egq_wr_t;
+
+  // One completed packet: its record starts at word `word` of `page`
+  typedef struct packed {
+    egq_page_t              page;
+    word_idx_t              word;
+    len_t                   len;
+    logic [EgqPagesW-1:0]   pages;
+  } fl_egq_pkt_t;
+
+  // One reassembly step of one flow, in flow order
+  typedef struct packed {
+    card_t                                src;
+    port_t                                port;
+    class_t                               cls;
+    logic                                 page_valid;
+    egq_page_t                            page;
+    logic [EgqRefsW-1:0]                  refs;
+    logic                                 link_valid;
+    egq_page_t                            link_prev;
+    logic [2:0]                           count;
+    fl_egq_pkt_t [EgqBatchPkts-1:0]       pkts;
+    logic                                 discard_valid;
+    egq_page_t                            discard_page;
+    logic [EgqPagesW-1:0]                 discard_pages;
+  } fl_egq_ev_t;
+
+  // Cell header fields that reassembly needs, kept per page in fl_reseq
+  typedef struct packed {
+    port_t                            port;
+    class_t                           cls;
+    fcc_t                             fcc;
+    word_idx_t                        first_off;
+    word_idx_t                        fill;
+    logic                             prev_valid;
+    port_t                            prev_port;
+    class_t                           prev_cls;
+    fcc_t                             prev_fcc;
+    logic                             void_cell;
+    fl_rec_start_t [MaxRecStarts-1:0] recs;
+  } fl_reseq_meta_t;
+
+  typedef enum logic [1:0] {
+    REL_CELL  = 2'd0,
+    REL_HOLE  = 2'd1,
+    REL_FREE  = 2'd2,
+    REL_CLEAR = 2'd3
+  } fl_reseq_rel_e;
+
+  // One sequence number leaving a window, in order per source
+  typedef struct packed {
+    fl_reseq_rel_e  kind;
+    card_t          src;
+    egq_page_t      page;
+    fl_reseq_meta_t meta;
+    logic           name_valid;
+    port_t          name_port;
+    class_t         name_cls;
+    fcc_t           name_fcc;
+  } fl_reseq_rel_t;
+
+  // Packet picked for transmission, inside fl_egq
+  typedef struct packed {
+    card_t       src;
+    port_t       port;
+    class_t      cls;
+    fl_egq_pkt_t pkt;
+  } fl_egq_job_t;
+
   // Peer state from the restart controller in fl_credit
   typedef struct packed {
     logic [MaxCards-1:0] up;
@@ -466,7 +547,7 @@ package fl_pkg;
     logic        timeout_valid;
     card_t       timeout_src;
     logic [10:0] timeout_cells;
-    logic        packet_discard;
+    logic [2:0]  packet_discard;
     logic [10:0] held_cells;
   } fl_reseq_stat_t;
 

@@ -1,0 +1,656 @@
+// ============================================================================
+// fl_egq_queue.sv : flow queues, flow lists and output scheduling
+// ============================================================================
+
+module fl_egq_queue #(
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    parameter type job_t = fl_pkg::fl_egq_job_t,
+    localparam int Pages = CFG.egq_pages,
+    localparam int PageIdxW = $clog2(Pages),
+    localparam int SrcW = $clog2(CFG.cards),
+    localparam int FlowW = SrcW + fl_pkg::PortW + fl_pkg::ClassW,
+    localparam int Flows = 1 << FlowW
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  fl_pkg::fl_regs_t                          regs,
+    // completed packets of one reassembly step
+    input  logic                                      enq_valid,
+    input  logic              [FlowW-1:0]             enq_flow,
+    input  fl_pkg::egq_page_t                         enq_batch,
+    input  logic              [2:0]                   enq_count,
+    input  fl_pkg::fl_egq_pkt_t [fl_pkg::EgqBatchPkts-1:0] enq_pkts,
+    // packets toward transmission
+    output logic                                      job_valid,
+    input  logic                                      job_ready,
+    output job_t                                      job,
+    input  logic              [fl_pkg::NumPorts-1:0]  tx_port_ready,
+    output logic              [fl_pkg::NumPorts-1:0]  port_busy
+);
+
+  import fl_pkg::*;
+
+  localparam int Lists = NumPorts * NumClasses;
+  localparam int ListW = PortW + ClassW;
+  localparam int SlotW = 2;
+  localparam int WireOverhead = 20;
+  localparam int DeficitW = 26;
+
+  typedef struct packed {
+    logic [2:0]                         count;
+    fl_egq_pkt_t [EgqBatchPkts-1:0]     pkts;
+  } batch_t;
+
+  typedef struct packed {
+    egq_page_t        batch;
+    logic [SlotW-1:0] index;
+  } head_t;
+
+  typedef enum logic [3:0] {
+    P_IDLE,
+    P_HEAD,
+    P_BATCH_REQ,
+    P_BATCH_DATA,
+    P_ACTIVE,
+    P_LINK_REQ,
+    P_LINK_DATA,
+    P_APPEND
+  } port_state_e;
+
+  typedef logic signed [DeficitW-1:0] deficit_t;
+
+  // --------------------------------------------------------------------------
+  // Declarations
+  // --------------------------------------------------------------------------
+
+  logic [Flows-1:0] member_q;
+
+  logic             e1_valid_q;
+  logic [FlowW-1:0] e1_flow_q;
+  egq_page_t        e1_batch_q;
+  batch_t           e1_data_q;
+  logic             last_valid_q;
+  logic [FlowW-1:0] last_flow_q;
+  egq_page_t        last_batch_q;
+  egq_page_t        tail_a_rdata;
+  egq_page_t        e1_tail;
+  logic             e1_member;
+  logic             e1_link;
+  logic             e1_append;
+
+  logic [Lists-1:0]            list_nonempty_q;
+  logic [Lists-1:0][FlowW-1:0] list_head_q;
+  logic [Lists-1:0][FlowW-1:0] list_tail_q;
+  logic                        pending_head_q;
+  logic [ListW-1:0]            pending_list_q;
+
+  logic                        append_valid;
+  logic [FlowW-1:0]            append_flow;
+  head_t                       append_head;
+  logic [ListW-1:0]            append_list;
+
+  logic                        pop_valid;
+  logic [NumPorts-1:0]         pop_req;
+  logic [NumPorts-1:0]         pop_grant;
+  logic [PortW-1:0]            pop_port;
+  logic [ListW-1:0]            pop_list;
+  logic [FlowW-1:0]            pop_flow;
+  logic                        pop_last;
+  logic [FlowW-1:0]            next_flow_rdata;
+  head_t                       head_rdata;
+  egq_page_t                   tail_b_rdata;
+
+  logic [NumPorts-1:0]         batch_req;
+  logic [NumPorts-1:0]         batch_grant;
+  logic [PortW-1:0]            batch_port;
+  logic                        batch_read;
+  batch_t                      batch_rdata;
+  logic [NumPorts-1:0]         link_req;
+  logic [NumPorts-1:0]         link_grant;
+  logic [PortW-1:0]            link_port;
+  logic                        link_read;
+  egq_page_t                   link_rdata;
+  logic [NumPorts-1:0]         reappend_req;
+  logic [NumPorts-1:0]         reappend_grant;
+  logic [PortW-1:0]            reappend_port;
+
+  port_state_e [NumPorts-1:0]      state_q;
+  logic [NumPorts-1:0][FlowW-1:0]  flow_q;
+  egq_page_t [NumPorts-1:0]        batch_q;
+  logic [NumPorts-1:0][2:0]        index_q;
+  batch_t [NumPorts-1:0]           data_q;
+  egq_page_t [NumPorts-1:0]        tail_q;
+  logic [NumPorts-1:0]             snooped_q;
+  logic [NumPorts-1:0][16:0]       bytes_q;
+  logic [NumPorts-1:0]             append_after_q;
+  logic [NumPorts-1:0]             snoop;
+
+  deficit_t [NumPorts-1:0][5:0]    class_deficit_q;
+  logic [NumPorts-1:0][2:0]        class_pointer_q;
+  logic [NumPorts-1:0]             class_round;
+  logic [NumPorts-1:0]             class_pick_valid;
+  logic [NumPorts-1:0][ClassW-1:0] class_pick;
+
+  deficit_t [NumPorts-1:0]         port_deficit_q;
+  logic [NumPorts-1:0]             port_ready;
+  logic [NumPorts-1:0]             port_eligible;
+  logic [NumPorts-1:0]             port_grant;
+  logic [PortW-1:0]                pick_port;
+  logic                            pick;
+  logic                            port_round;
+  fl_egq_pkt_t                     pick_pkt;
+
+  // ==========================================================================
+  // Intake: completed packets join their flow's batch chain
+  // ==========================================================================
+
+  fl_ram_1r1w #(
+      .Depth(Flows),
+      .Width(EgqPageW)
+  ) u_tail_a (
+      .clk  (clk),
+      .we   (e1_valid_q),
+      .waddr(e1_flow_q),
+      .wdata(e1_batch_q),
+      .re   (enq_valid && member_q[enq_flow]),
+      .raddr(enq_flow),
+      .rdata(tail_a_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e1_valid_q   <= 1'b0;
+      last_valid_q <= 1'b0;
+    end else begin
+      e1_valid_q   <= enq_valid;
+      last_valid_q <= e1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enq_valid) begin
+      e1_flow_q       <= enq_flow;
+      e1_batch_q      <= enq_batch;
+      e1_data_q.count <= enq_count;
+      e1_data_q.pkts  <= enq_pkts;
+    end
+    if (e1_valid_q) begin
+      last_flow_q  <= e1_flow_q;
+      last_batch_q <= e1_batch_q;
+    end
+  end
+
+  // The tail read in the cycle before missed the previous write
+  assign e1_tail   = (last_valid_q && last_flow_q == e1_flow_q) ? last_batch_q : tail_a_rdata;
+  assign e1_member = member_q[e1_flow_q];
+  assign e1_link   = e1_valid_q && e1_member;
+  assign e1_append = e1_valid_q && !e1_member;
+
+  fl_ram_1r1w #(
+      .Depth(Pages),
+      .Width($bits(batch_t))
+  ) u_batch (
+      .clk  (clk),
+      .we   (e1_valid_q),
+      .waddr(PageIdxW'(e1_batch_q)),
+      .wdata(e1_data_q),
+      .re   (batch_read),
+      .raddr(PageIdxW'(batch_q[batch_port])),
+      .rdata(batch_rdata)
+  );
+
+  fl_ram_1r1w #(
+      .Depth(Pages),
+      .Width(EgqPageW)
+  ) u_batch_link (
+      .clk  (clk),
+      .we   (e1_link),
+      .waddr(PageIdxW'(e1_tail)),
+      .wdata(e1_batch_q),
+      .re   (link_read),
+      .raddr(PageIdxW'(batch_q[link_port])),
+      .rdata(link_rdata)
+  );
+
+  // ==========================================================================
+  // Flow lists per (port, class)
+  // ==========================================================================
+
+  // Appends: a newly backlogged flow first, else a flow back from its visit
+  always_comb begin
+    append_valid = e1_append || (reappend_req != '0);
+    append_flow  = e1_flow_q;
+    append_head  = '{batch: e1_batch_q, index: '0};
+    if (!e1_append) begin
+      append_flow = flow_q[reappend_port];
+      append_head = '{batch: batch_q[reappend_port], index: SlotW'(index_q[reappend_port])};
+    end
+    append_list = ListW'(append_flow);
+  end
+
+  fl_rr_arb #(
+      .N(NumPorts)
+  ) u_reappend_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (reappend_req),
+      .accept     (!e1_append),
+      .grant      (reappend_grant),
+      .grant_index(reappend_port)
+  );
+
+  fl_ram_1r1w #(
+      .Depth(Flows),
+      .Width($bits(head_t))
+  ) u_flow_head (
+      .clk  (clk),
+      .we   (append_valid),
+      .waddr(append_flow),
+      .wdata(append_head),
+      .re   (pop_valid),
+      .raddr(pop_flow),
+      .rdata(head_rdata)
+  );
+
+  fl_ram_1r1w #(
+      .Depth(Flows),
+      .Width(EgqPageW)
+  ) u_tail_b (
+      .clk  (clk),
+      .we   (e1_valid_q),
+      .waddr(e1_flow_q),
+      .wdata(e1_batch_q),
+      .re   (pop_valid),
+      .raddr(pop_flow),
+      .rdata(tail_b_rdata)
+  );
+
+  fl_ram_1r1w #(
+      .Depth(Flows),
+      .Width(FlowW)
+  ) u_flow_next (
+      .clk  (clk),
+      .we   (append_valid && list_nonempty_q[append_list] &&
+             !(pop_valid && pop_list == append_list && pop_last)),
+      .waddr(list_tail_q[append_list]),
+      .wdata(append_flow),
+      .re   (pop_valid && !pop_last),
+      .raddr(pop_flow),
+      .rdata(next_flow_rdata)
+  );
+
+  // Pops: one a cycle, a list not popped again until its next head is read
+  fl_rr_arb #(
+      .N(NumPorts)
+  ) u_pop_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (pop_req),
+      .accept     (1'b1),
+      .grant      (pop_grant),
+      .grant_index(pop_port)
+  );
+
+  assign pop_valid = pop_req != '0;
+  assign pop_list  = {pop_port, class_pick[pop_port]};
+  assign pop_flow  = list_head_q[pop_list];
+  assign pop_last  = list_head_q[pop_list] == list_tail_q[pop_list];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_nonempty_q <= '0;
+      pending_head_q  <= 1'b0;
+    end else begin
+      pending_head_q <= pop_valid && !pop_last;
+      if (pop_valid && pop_last) begin
+        list_nonempty_q[pop_list] <= 1'b0;
+      end
+      if (append_valid) begin
+        list_nonempty_q[append_list] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_valid) begin
+      pending_list_q <= pop_list;
+    end
+    if (pending_head_q) begin
+      list_head_q[pending_list_q] <= next_flow_rdata;
+    end
+    if (append_valid) begin
+      list_tail_q[append_list] <= append_flow;
+      if (!list_nonempty_q[append_list] ||
+          (pop_valid && pop_list == append_list && pop_last)) begin
+        list_head_q[append_list] <= append_flow;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Flow membership: in a list or in a visit
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      member_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (pick && pick_port == PortW'(p) && state_q[p] == P_ACTIVE) begin
+          if (index_q[p] + 1'b1 >= data_q[p].count &&
+              batch_q[p] == (snoop[p] ? e1_batch_q : tail_q[p])) begin
+            member_q[flow_q[p]] <= 1'b0;
+          end
+        end
+      end
+      if (e1_append) begin
+        member_q[e1_flow_q] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Class choice per port: 7, then 6, then DRR over 0 to 5
+  // ==========================================================================
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      logic [NumClasses-1:0] ready;
+      logic [5:0]            positive;
+      logic                  found;
+      ready       = '0;
+      positive    = '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        ready[c] = list_nonempty_q[p*NumClasses+c] &&
+            !(pending_head_q && pending_list_q == ListW'(p * NumClasses + c));
+      end
+      for (int c = 0; c < 6; c++) begin
+        positive[c] = list_nonempty_q[p*NumClasses+c] && (class_deficit_q[p][c] > 0);
+      end
+      class_pick_valid[p] = 1'b0;
+      class_pick[p]       = '0;
+      class_round[p]      = 1'b0;
+      if (ready[7]) begin
+        class_pick_valid[p] = 1'b1;
+        class_pick[p]       = 3'd7;
+      end else if (ready[6]) begin
+        class_pick_valid[p] = 1'b1;
+        class_pick[p]       = 3'd6;
+      end else if (positive != '0) begin
+        found = 1'b0;
+        for (int k = 0; k < 6; k++) begin
+          int c;
+          c = (int'(class_pointer_q[p]) + k) % 6;
+          if (!found && positive[c]) begin
+            found               = 1'b1;
+            class_pick_valid[p] = ready[c];
+            class_pick[p]       = ClassW'(c);
+          end
+        end
+      end else if (list_nonempty_q[p*NumClasses+:6] != '0) begin
+        class_round[p] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      pop_req[p] = state_q[p] == P_IDLE && class_pick_valid[p];
+    end
+  end
+
+  // ==========================================================================
+  // Port DRR weighted by rate, one packet a cycle
+  // ==========================================================================
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      port_ready[p] = state_q[p] == P_ACTIVE && index_q[p] < data_q[p].count && tx_port_ready[p];
+      port_eligible[p] = port_ready[p] && port_deficit_q[p] > 0 && job_ready;
+    end
+  end
+
+  fl_rr_arb #(
+      .N(NumPorts)
+  ) u_port_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (port_eligible),
+      .accept     (1'b1),
+      .grant      (port_grant),
+      .grant_index(pick_port)
+  );
+
+  assign pick       = port_eligible != '0;
+  assign port_round = !pick && (port_ready != '0) && job_ready;
+  assign pick_pkt   = data_q[pick_port].pkts[index_q[pick_port][SlotW-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_deficit_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        deficit_t quantum;
+        deficit_t bound;
+        quantum = deficit_t'(regs.port_rate[p] >> 6);
+        bound   = quantum + deficit_t'(max_packet_bytes());
+        if (pick && pick_port == PortW'(p)) begin
+          port_deficit_q[p] <= port_deficit_q[p] - deficit_t'(pick_pkt.len) -
+              deficit_t'(WireOverhead);
+        end else if (port_round) begin
+          port_deficit_q[p] <= (port_deficit_q[p] + quantum > bound) ? bound :
+                                                                       port_deficit_q[p] + quantum;
+        end
+      end
+    end
+  end
+
+  function automatic int max_packet_bytes();
+    return CFG.max_packet;
+  endfunction
+
+  assign job_valid   = pick;
+  assign job.src     = card_t'(flow_q[pick_port] >> (PortW + ClassW));
+  assign job.port    = pick_port;
+  assign job.cls     = ClassW'(flow_q[pick_port]);
+  assign job.pkt     = pick_pkt;
+
+  // ==========================================================================
+  // RAM read ports shared by the ports
+  // ==========================================================================
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      batch_req[p]    = state_q[p] == P_BATCH_REQ;
+      link_req[p]     = state_q[p] == P_LINK_REQ;
+      reappend_req[p] = state_q[p] == P_APPEND;
+    end
+  end
+
+  fl_rr_arb #(
+      .N(NumPorts)
+  ) u_batch_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (batch_req),
+      .accept     (1'b1),
+      .grant      (batch_grant),
+      .grant_index(batch_port)
+  );
+
+  fl_rr_arb #(
+      .N(NumPorts)
+  ) u_link_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (link_req),
+      .accept     (1'b1),
+      .grant      (link_grant),
+      .grant_index(link_port)
+  );
+
+  assign batch_read = batch_req != '0;
+  assign link_read  = link_req != '0;
+
+  // ==========================================================================
+  // Port visits
+  // ==========================================================================
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      logic serving;
+      serving = state_q[p] != P_IDLE && flow_q[p] == e1_flow_q;
+      snoop[p] = e1_link && (serving || (pop_grant[p] && pop_flow == e1_flow_q));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= '{default: P_IDLE};
+      class_deficit_q <= '0;
+      class_pointer_q <= '0;
+      snooped_q       <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (snoop[p]) begin
+          snooped_q[p] <= 1'b1;
+        end
+
+        // class rounds and charges
+        if (state_q[p] == P_IDLE && class_round[p]) begin
+          for (int c = 0; c < 6; c++) begin
+            if (list_nonempty_q[p*NumClasses+c]) begin
+              class_deficit_q[p][c] <= class_deficit_q[p][c] +
+                  deficit_t'({regs.class_quantum[c], 8'd0}) -
+                  deficit_t'({regs.class_quantum[c], 4'd0});
+            end else begin
+              class_deficit_q[p][c] <= '0;
+            end
+          end
+        end
+        if (pick && pick_port == PortW'(p) && ClassW'(flow_q[p]) < 3'd6) begin
+          class_deficit_q[p][ClassW'(flow_q[p])] <=
+              class_deficit_q[p][ClassW'(flow_q[p])] - deficit_t'(pick_pkt.len);
+        end
+
+        case (state_q[p])
+          P_IDLE: begin
+            if (pop_grant[p]) begin
+              state_q[p]   <= P_HEAD;
+              snooped_q[p] <= snoop[p];
+              if (class_pick[p] < 3'd6) begin
+                class_pointer_q[p] <= class_pick[p];
+              end
+            end
+          end
+          P_HEAD:       state_q[p] <= P_BATCH_REQ;
+          P_BATCH_REQ:  if (batch_grant[p]) state_q[p] <= P_BATCH_DATA;
+          P_BATCH_DATA: state_q[p] <= P_ACTIVE;
+          P_ACTIVE: begin
+            if (pick && pick_port == PortW'(p)) begin
+              logic more_in_batch;
+              logic at_tail;
+              logic quantum_done;
+              more_in_batch = index_q[p] + 1'b1 < data_q[p].count;
+              at_tail       = batch_q[p] == (snoop[p] ? e1_batch_q : tail_q[p]);
+              quantum_done  = bytes_q[p] + 17'(pick_pkt.len) >= 17'(regs.flow_quantum);
+              if (!more_in_batch && at_tail) begin
+                state_q[p] <= P_IDLE;
+              end else if (quantum_done && more_in_batch) begin
+                state_q[p] <= P_APPEND;
+              end else if (!more_in_batch) begin
+                state_q[p] <= P_LINK_REQ;
+              end
+              append_after_q[p] <= quantum_done;
+            end
+          end
+          P_LINK_REQ:   if (link_grant[p]) state_q[p] <= P_LINK_DATA;
+          P_LINK_DATA:  state_q[p] <= append_after_q[p] ? P_APPEND : P_BATCH_REQ;
+          P_APPEND: begin
+            if (reappend_grant[p] && !e1_append) begin
+              state_q[p] <= P_IDLE;
+            end
+          end
+          default:      state_q[p] <= P_IDLE;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (snoop[p]) begin
+        tail_q[p] <= e1_batch_q;
+      end
+      case (state_q[p])
+        P_IDLE: begin
+          if (pop_grant[p]) begin
+            flow_q[p]  <= pop_flow;
+            bytes_q[p] <= '0;
+          end
+        end
+        P_HEAD: begin
+          batch_q[p] <= head_rdata.batch;
+          index_q[p] <= 3'(head_rdata.index);
+          if (!snooped_q[p] && !snoop[p]) begin
+            tail_q[p] <= tail_b_rdata;
+          end
+        end
+        P_BATCH_DATA: data_q[p] <= batch_rdata;
+        P_ACTIVE: begin
+          if (pick && pick_port == PortW'(p)) begin
+            index_q[p] <= index_q[p] + 1'b1;
+            bytes_q[p] <= bytes_q[p] + 17'(pick_pkt.len);
+          end
+        end
+        P_LINK_DATA: begin
+          batch_q[p] <= link_rdata;
+          index_q[p] <= '0;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      port_busy[p] = state_q[p] != P_IDLE || list_nonempty_q[p*NumClasses+:NumClasses] != '0;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_ready)
+  else $error("job offered without room");
+
+  a_batch_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid |-> enq_count != '0 && enq_count <= 3'(EgqBatchPkts))
+  else $error("batch of %0d packets", enq_count);
+
+  a_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid |-> list_nonempty_q[pop_list])
+  else $error("pop of an empty list");
+
+  a_pop_member :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid |-> member_q[pop_flow])
+  else $error("flow %0d in a list without membership", pop_flow);
+
+  a_active_has_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick |-> state_q[pick_port] == P_ACTIVE)
+  else $error("packet picked from a port without a visit");
+
+  a_one_pop_per_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid && pending_head_q |-> pop_list != pending_list_q)
+  else $error("list popped while its head is being read");
+`endif
+
+endmodule

@@ -1,0 +1,451 @@
+// ============================================================================
+// fl_reseq_flow.sv : per-flow reassembly and partial packet discard
+// ============================================================================
+
+module fl_reseq_flow #(
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    parameter type rel_t = fl_pkg::fl_reseq_rel_t,
+    parameter type ev_t = fl_pkg::fl_egq_ev_t,
+    parameter type open_t = fl_pkg::fl_open_t,
+    localparam int Sources = CFG.cards,
+    localparam int SrcW = $clog2(Sources)
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    // released sequence numbers in order per source
+    input  logic       rel_valid,
+    output logic       rel_ready,
+    input  rel_t       rel,
+    // reassembly steps toward fl_egq
+    output logic       ev_valid,
+    input  logic       ev_ready,
+    output ev_t        ev,
+    // open packet state toward fl_credit
+    output logic       open_valid,
+    output open_t      open,
+    output logic [2:0] packet_discard
+);
+
+  import fl_pkg::*;
+
+  localparam int FlowW = SrcW + PortW + ClassW;
+  localparam int Flows = 1 << FlowW;
+  localparam int EvDepth = 8;
+  localparam int FlowsPerSource = NumPorts * NumClasses;
+
+  typedef enum logic [1:0] {
+    OP_CELL  = 2'd0,
+    OP_LOSS  = 2'd1,
+    OP_RESET = 2'd2,
+    OP_FREE  = 2'd3
+  } op_e;
+
+  typedef struct packed {
+    fcc_t                 exp_fcc;
+    logic                 open;
+    logic                 skip;
+    logic [10:0]          rem;
+    egq_page_t            start_page;
+    word_idx_t            start_word;
+    len_t                 len;
+    logic [EgqPagesW-1:0] pages;
+    egq_page_t            tail_page;
+  } state_t;
+
+  typedef struct packed {
+    op_e              kind;
+    logic [FlowW-1:0] flow;
+    fcc_t             fcc;
+    egq_page_t        page;
+    fl_reseq_meta_t   meta;
+  } op_t;
+
+  // --------------------------------------------------------------------------
+  // Declarations
+  // --------------------------------------------------------------------------
+
+  logic [Sources-1:0] pending_hole_q;
+  logic               second_q;
+  logic [5:0]         clear_index_q;
+
+  logic               op_valid;
+  op_t                op;
+  logic               op_pop;
+  logic               room;
+  logic [$clog2(EvDepth+1)-1:0] ev_count;
+
+  logic [Flows-1:0]   fvalid_q;
+  logic               f1_valid_q;
+  op_t                f1_q;
+  state_t             state_rdata;
+  logic               last_valid_q;
+  logic [FlowW-1:0]   last_flow_q;
+  state_t             last_state_q;
+
+  logic               in_valid;
+  state_t             old_state;
+  state_t             new_state;
+  logic               new_valid;
+  ev_t                step;
+  logic               step_valid;
+  logic [2:0]         discards;
+
+  // ==========================================================================
+  // Operations from released sequence numbers
+  // ==========================================================================
+
+  function automatic logic [FlowW-1:0] flow_of(card_t src, port_t port, class_t cls);
+    return {src[SrcW-1:0], port, cls};
+  endfunction
+
+  assign room = 32'(ev_count) + 32'(f1_valid_q) < EvDepth - 1;
+
+  always_comb begin
+    logic named_cell;
+    op_valid   = 1'b0;
+    op_pop     = 1'b0;
+    op         = '0;
+    op.page    = rel.page;
+    op.meta    = rel.meta;
+    named_cell = pending_hole_q[rel.src[SrcW-1:0]] && rel.meta.prev_valid;
+    if (rel_valid && room) begin
+      case (rel.kind)
+        REL_CELL: begin
+          op_valid = 1'b1;
+          if (named_cell && !second_q) begin
+            // the hole before this cell belongs to the cell's previous flow
+            op.kind = OP_LOSS;
+            op.flow = flow_of(rel.src, rel.meta.prev_port, rel.meta.prev_cls);
+            op.fcc  = rel.meta.prev_fcc;
+          end else begin
+            op.kind = OP_CELL;
+            op.flow = flow_of(rel.src, rel.meta.port, rel.meta.cls);
+            op.fcc  = rel.meta.fcc;
+            op_pop  = 1'b1;
+          end
+        end
+        REL_HOLE: begin
+          op_valid = rel.name_valid;
+          op.kind  = OP_LOSS;
+          op.flow  = flow_of(rel.src, rel.name_port, rel.name_cls);
+          op.fcc   = rel.name_fcc;
+          op_pop   = 1'b1;
+        end
+        REL_FREE: begin
+          op_valid = 1'b1;
+          op.kind  = OP_FREE;
+          op.flow  = flow_of(rel.src, '0, '0);
+          op_pop   = 1'b1;
+        end
+        default: begin
+          op_valid = 1'b1;
+          op.kind  = OP_RESET;
+          op.flow  = {rel.src[SrcW-1:0], clear_index_q};
+          op_pop   = clear_index_q == 6'(FlowsPerSource - 1);
+        end
+      endcase
+    end
+  end
+
+  assign rel_ready = op_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_hole_q <= '0;
+      second_q       <= 1'b0;
+      clear_index_q  <= '0;
+    end else if (rel_valid && room) begin
+      case (rel.kind)
+        REL_CELL: begin
+          second_q <= op.kind == OP_LOSS;
+          if (op_pop) begin
+            pending_hole_q[rel.src[SrcW-1:0]] <= 1'b0;
+          end
+        end
+        REL_HOLE: pending_hole_q[rel.src[SrcW-1:0]] <= !rel.name_valid;
+        REL_CLEAR: begin
+          clear_index_q <= op_pop ? '0 : clear_index_q + 1'b1;
+          pending_hole_q[rel.src[SrcW-1:0]] <= 1'b0;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Flow state read-modify-write
+  // ==========================================================================
+
+  fl_ram_1r1w #(
+      .Depth(Flows),
+      .Width($bits(state_t))
+  ) u_state (
+      .clk  (clk),
+      .we   (f1_valid_q && f1_q.kind != OP_FREE && new_valid),
+      .waddr(f1_q.flow),
+      .wdata(new_state),
+      .re   (op_valid && op.kind != OP_FREE && fvalid_q[op.flow]),
+      .raddr(op.flow),
+      .rdata(state_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f1_valid_q   <= 1'b0;
+      last_valid_q <= 1'b0;
+      fvalid_q     <= '0;
+    end else begin
+      f1_valid_q   <= op_valid;
+      last_valid_q <= f1_valid_q && f1_q.kind != OP_FREE;
+      if (f1_valid_q && f1_q.kind != OP_FREE) begin
+        fvalid_q[f1_q.flow] <= new_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_valid) begin
+      f1_q <= op;
+    end
+    if (f1_valid_q) begin
+      last_flow_q  <= f1_q.flow;
+      last_state_q <= new_state;
+    end
+  end
+
+  // The read issued alongside the previous write missed it
+  always_comb begin
+    in_valid  = fvalid_q[f1_q.flow];
+    old_state = state_rdata;
+    if (last_valid_q && last_flow_q == f1_q.flow) begin
+      old_state = last_state_q;
+    end
+    if (!in_valid) begin
+      old_state      = '0;
+      old_state.skip = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // One reassembly step
+  // ==========================================================================
+
+  function automatic logic [10:0] record_words_of(len_t len);
+    return 11'((15'(len) + 15'd7) >> 3) + 11'd1;
+  endfunction
+
+  // Cells still needed for a number of words, at 30 words a cell
+  function automatic logic [5:0] cells_for(logic [10:0] words);
+    logic [27:0] product;
+    product = 28'(12'(words) + 12'd29) * 28'd2185;
+    return 6'(product >> 16);
+  endfunction
+
+  always_comb begin
+    logic                 gap;
+    logic                 discard_open;
+    logic                 cont;
+    logic                 still_open;
+    logic [2:0]           count;
+    logic [EgqRefsW-1:0]  refs;
+    fl_egq_pkt_t [EgqBatchPkts-1:0] pkts;
+    fl_reseq_meta_t       m;
+
+    m            = f1_q.meta;
+    new_state    = old_state;
+    new_valid    = 1'b1;
+    step         = '0;
+    step_valid   = 1'b0;
+    discards     = '0;
+    gap          = 1'b0;
+    discard_open = 1'b0;
+    cont         = 1'b0;
+    still_open   = 1'b0;
+    count        = '0;
+    refs         = '0;
+    pkts         = '0;
+
+    step.src  = card_t'(f1_q.flow >> (PortW + ClassW));
+    step.port = PortW'(f1_q.flow >> ClassW);
+    step.cls  = ClassW'(f1_q.flow);
+
+    case (f1_q.kind)
+      OP_CELL: begin
+        gap          = in_valid && m.fcc != old_state.exp_fcc;
+        discard_open = old_state.open && (gap || m.void_cell);
+        cont         = old_state.open && !gap && !m.void_cell;
+        new_state.exp_fcc = m.fcc + 1'b1;
+        new_state.open    = 1'b0;
+        new_state.skip    = 1'b0;
+
+        // the open record continues into this page
+        if (cont) begin
+          refs = refs + 1'b1;
+          if (old_state.rem <= 11'(m.fill)) begin
+            pkts[count] = '{page: old_state.start_page, word: old_state.start_word,
+                            len: old_state.len, pages: old_state.pages + 1'b1};
+            count = count + 1'b1;
+          end else begin
+            still_open          = 1'b1;
+            new_state.open      = 1'b1;
+            new_state.rem       = old_state.rem - 11'(m.fill);
+            new_state.pages     = old_state.pages + 1'b1;
+            new_state.tail_page = f1_q.page;
+          end
+        end
+
+        // records that start here
+        if (m.void_cell) begin
+          for (int i = 0; i < MaxRecStarts; i++) begin
+            discards = discards + 3'(m.recs[i].valid);
+          end
+          new_state.skip = 1'b1;
+        end else if (!still_open) begin
+          for (int i = 0; i < MaxRecStarts; i++) begin
+            logic [10:0] stop;
+            stop = 11'(m.recs[i].offset) + record_words_of(m.recs[i].len);
+            if (m.recs[i].valid) begin
+              if (stop <= 11'(m.fill)) begin
+                if (m.recs[i].err) begin
+                  discards = discards + 1'b1;
+                end else begin
+                  pkts[count] = '{page: f1_q.page, word: m.recs[i].offset, len: m.recs[i].len,
+                                  pages: EgqPagesW'(1)};
+                  count = count + 1'b1;
+                  refs  = refs + 1'b1;
+                end
+              end else if (m.recs[i].err) begin
+                discards       = discards + 1'b1;
+                new_state.skip = 1'b1;
+              end else begin
+                refs                 = refs + 1'b1;
+                new_state.open       = 1'b1;
+                new_state.rem        = stop - 11'(m.fill);
+                new_state.start_page = f1_q.page;
+                new_state.start_word = m.recs[i].offset;
+                new_state.len        = m.recs[i].len;
+                new_state.pages      = EgqPagesW'(1);
+                new_state.tail_page  = f1_q.page;
+              end
+            end
+          end
+          // nothing starts in a cell entered after a loss: skip it whole
+          if ((!in_valid || old_state.skip || gap) && m.first_off == NoRecord && !cont) begin
+            new_state.skip = 1'b1;
+          end
+        end
+
+        step_valid      = 1'b1;
+        step.page_valid = 1'b1;
+        step.page       = f1_q.page;
+        step.refs       = refs;
+        step.link_valid = cont;
+        step.link_prev  = old_state.tail_page;
+        step.count      = count;
+        step.pkts       = pkts;
+      end
+
+      OP_LOSS: begin
+        discard_open      = old_state.open;
+        new_state.open    = 1'b0;
+        new_state.skip    = 1'b1;
+        new_state.exp_fcc = f1_q.fcc + 1'b1;
+        step_valid        = discard_open;
+      end
+
+      OP_RESET: begin
+        discard_open = old_state.open;
+        new_valid    = 1'b0;
+        step_valid   = discard_open;
+      end
+
+      default: begin
+        step_valid      = 1'b1;
+        step.page_valid = 1'b1;
+        step.page       = f1_q.page;
+      end
+    endcase
+
+    if (discard_open) begin
+      discards           = discards + 1'b1;
+      step.discard_valid = 1'b1;
+      step.discard_page  = old_state.start_page;
+      step.discard_pages = old_state.pages;
+    end
+  end
+
+  fl_fifo #(
+      .T    (ev_t),
+      .Depth(EvDepth)
+  ) u_ev_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (f1_valid_q && step_valid),
+      .in_ready (),
+      .in_data  (step),
+      .out_valid(ev_valid),
+      .out_ready(ev_ready),
+      .out_data (ev),
+      .count    (ev_count)
+  );
+
+  // ==========================================================================
+  // Open packet events and discard count
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid     <= 1'b0;
+      packet_discard <= '0;
+    end else begin
+      logic       was_open;
+      logic       is_open;
+      logic [5:0] was_cells;
+      logic [5:0] is_cells;
+      was_open  = f1_q.kind != OP_FREE && in_valid && old_state.open;
+      is_open   = f1_q.kind != OP_FREE && new_valid && new_state.open;
+      was_cells = was_open ? cells_for(old_state.rem) : '0;
+      is_cells  = is_open ? cells_for(new_state.rem) : '0;
+      open_valid     <= f1_valid_q && (was_open != is_open || was_cells != is_cells);
+      packet_discard <= f1_valid_q ? discards : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f1_valid_q) begin
+      open.src       <= card_t'(f1_q.flow >> (PortW + ClassW));
+      open.port      <= PortW'(f1_q.flow >> ClassW);
+      open.cls       <= ClassW'(f1_q.flow);
+      open.open      <= f1_q.kind != OP_FREE && new_valid && new_state.open;
+      open.remaining <= (f1_q.kind != OP_FREE && new_valid && new_state.open) ?
+          cells_for(new_state.rem) : '0;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_ev_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f1_valid_q && step_valid |-> 32'(ev_count) < EvDepth)
+  else $error("reassembly step queue overflow");
+
+  a_batch_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f1_valid_q |-> step.count <= 3'(EgqBatchPkts))
+  else $error("more completed packets than a batch holds");
+
+  a_refs_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f1_valid_q |-> step.refs <= 3'd5)
+  else $error("page referenced by more records than fit");
+
+  a_open_pages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f1_valid_q && new_valid && new_state.open |-> new_state.pages != '0)
+  else $error("open packet without pages");
+`endif
+
+endmodule

@@ -1,0 +1,699 @@
+// ============================================================================
+// fl_reseq_win.sv : per-source windows, hole timing and in-order release
+// ============================================================================
+
+module fl_reseq_win #(
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    parameter type rcell_t = fl_pkg::fl_rcell_t,
+    parameter type seqinfo_t = fl_pkg::fl_seqinfo_t,
+    parameter type wr_t = fl_pkg::fl_egq_wr_t,
+    parameter type rel_t = fl_pkg::fl_reseq_rel_t,
+    localparam int Sources = CFG.cards,
+    localparam int SrcW = $clog2(Sources)
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  fl_pkg::fl_regs_t         regs,
+    input  fl_pkg::fl_peer_t         peer,
+    // cells from the links
+    input  logic                     rcell_valid,
+    output logic                     rcell_ready,
+    input  rcell_t                   rcell,
+    // next sequence numbers from control cells
+    input  logic                     seqinfo_valid,
+    output logic                     seqinfo_ready,
+    input  seqinfo_t                 seqinfo,
+    // cell writes into the egress buffer
+    output logic                     cw_valid,
+    input  logic                     cw_ready,
+    output wr_t                      cw,
+    input  fl_pkg::egq_page_t        cw_page,
+    // released sequence numbers
+    output logic                     rel_valid,
+    input  logic                     rel_ready,
+    output rel_t                     rel,
+    // retired sequence numbers
+    output logic                     retire_valid,
+    output fl_pkg::fl_retire_t       retire,
+    // events
+    output logic                     window_drop,
+    output logic                     timeout_valid,
+    output fl_pkg::card_t            timeout_src,
+    output logic              [10:0] held_cells
+);
+
+  import fl_pkg::*;
+
+  localparam int Window = CFG.reseq_window;
+  localparam int WinW = $clog2(Window);
+  localparam int MapBits = 64;
+  localparam int MapBitW = 6;
+  localparam int MapWords = Window / MapBits;
+  localparam int MapWordW = $clog2(MapWords);
+  localparam int TimeW = 17;
+  localparam int ScanGroups = 16;
+  localparam int ScanPer = (Sources + ScanGroups - 1) / ScanGroups;
+  localparam int RelDepth = 8;
+  localparam int Pages = CFG.egq_pages;
+  localparam int PageIdxW = $clog2(Pages);
+
+  typedef logic [MapBits-1:0] map_t;
+  typedef logic [TimeW-1:0] time_t;
+  typedef logic [SrcW-1:0] src_t;
+
+  typedef struct packed {
+    seq_t   next_seq;
+    logic   prev_valid;
+    port_t  prev_port;
+    class_t prev_cls;
+    fcc_t   prev_fcc;
+  } name_t;
+
+  // --------------------------------------------------------------------------
+  // Declarations
+  // --------------------------------------------------------------------------
+
+  seq_t                     head_q        [Sources];
+  seq_t                     front_q       [Sources];
+  logic [10:0]              held_q        [Sources];
+  map_t                     hbits_q       [Sources];
+  logic [Sources-1:0]       loading_q;
+  logic [MapWords-1:0]      wvalid_q      [Sources];
+  logic [Sources-1:0]       force_q;
+  seq_t                     target_q      [Sources];
+  logic [Sources-1:0]       flush_q;
+  logic [Sources-1:0]       expired_q;
+  logic [Sources-1:0]       name_set_q;
+  time_t                    now_q;
+  logic [10:0]              held_total_q;
+
+  logic                     a1_valid_q;
+  rcell_t                   a1_cell_q;
+  logic                     a1_first_q;
+  logic                     a1_read_q;
+  map_t                     a1_hold_q;
+  map_t                     map_a_rdata;
+  map_t                     a1_map;
+  src_t                     a1_src;
+  seq_t                     a1_seq;
+  seq_t                     a1_dist;
+  logic                     a1_up;
+  logic                     a1_behind;
+  logic                     a1_inwin;
+  logic                     a1_beyond;
+  logic                     a1_head_word;
+  logic                     a1_present;
+  logic                     a1_wait;
+  logic                     a1_commit;
+  logic                     a1_drop;
+  logic                     a1_advance;
+  logic                     take_cell;
+  src_t                     in_src;
+  logic [MapWordW-1:0]      in_word;
+
+  logic                     last_valid_q;
+  src_t                     last_src_q;
+  logic [MapWordW-1:0]      last_word_q;
+  map_t                     last_map_q;
+
+  logic                     front_move;
+  src_t                     front_src;
+  seq_t                     front_seq;
+  seq_t                     front_new;
+  logic                     front_hole;
+  logic [Sources-1:0]       htime_valid;
+  time_t                    htime         [Sources];
+  logic [Sources-1:0]       expo_busy;
+  logic                     take_seqinfo;
+  seq_t                     si_last;
+
+  logic [Sources-1:0]       cur_bit;
+  logic [Sources-1:0]       masked;
+  logic [Sources-1:0]       cell_ready;
+  logic [Sources-1:0]       hole_ready;
+  logic [Sources-1:0]       cell_grant;
+  logic [Sources-1:0]       hole_grant;
+  src_t                     cell_index;
+  src_t                     hole_index;
+  logic                     lock_valid_q;
+  src_t                     lock_src_q;
+  logic                     lock_hole;
+  logic                     lock_pick;
+  logic                     pick;
+  src_t                     pick_src;
+  logic                     pick_cell;
+  logic                     pick_flush;
+  logic                     pick_cross;
+  seq_t                     pick_seq;
+  logic [MapWordW-1:0]      load_word;
+  logic [Sources-1:0]       finish;
+  logic                     finish_any;
+  src_t                     finish_src;
+  logic                     rel_room;
+  logic [$clog2(RelDepth+1)-1:0] rel_count;
+
+  logic                     load_q;
+  src_t                     load_src_q;
+  logic                     load_map_q;
+  map_t                     map_b_rdata;
+
+  logic                     r1_valid_q;
+  fl_reseq_rel_e            r1_kind_q;
+  src_t                     r1_src_q;
+  seq_t                     r1_seq_q;
+  logic                     r1_name_q;
+  egq_page_t                slot_rdata;
+  name_t                    name_rdata;
+  logic                     r2_valid_q;
+  rel_t                     r2_q;
+  fl_reseq_meta_t           meta_rdata;
+  fl_reseq_meta_t           a1_meta;
+  rel_t                     rel_in;
+  logic [3:0]               scan_q;
+
+  // ==========================================================================
+  // Arrival: bitmap word read on entry, decision one cycle later
+  // ==========================================================================
+
+  assign take_cell = rcell_valid && rcell_ready;
+  assign in_src    = src_t'(rcell.hdr.src);
+  assign in_word   = MapWordW'(rcell.hdr.seq >> MapBitW);
+
+  fl_ram_1r1w #(
+      .Depth(Sources * MapWords),
+      .Width(MapBits)
+  ) u_map_a (
+      .clk  (clk),
+      .we   (a1_commit && !a1_head_word),
+      .waddr({a1_src, MapWordW'(a1_seq >> MapBitW)}),
+      .wdata(a1_map | (map_t'(1) << a1_seq[MapBitW-1:0])),
+      .re   (take_cell && wvalid_q[in_src][in_word]),
+      .raddr({in_src, in_word}),
+      .rdata(map_a_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a1_valid_q   <= 1'b0;
+      a1_first_q   <= 1'b0;
+      last_valid_q <= 1'b0;
+    end else begin
+      if (rcell_ready) begin
+        a1_valid_q <= rcell_valid;
+      end
+      a1_first_q   <= take_cell;
+      last_valid_q <= a1_commit && !a1_head_word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_cell) begin
+      a1_cell_q <= rcell;
+      a1_read_q <= wvalid_q[in_src][in_word];
+    end
+    if (a1_first_q) begin
+      a1_hold_q <= a1_map;
+    end
+    if (a1_commit && !a1_head_word) begin
+      last_src_q  <= a1_src;
+      last_word_q <= MapWordW'(a1_seq >> MapBitW);
+      last_map_q  <= a1_map | (map_t'(1) << a1_seq[MapBitW-1:0]);
+    end
+  end
+
+  // The read issued with the previous commit's write missed it
+  always_comb begin
+    a1_map = a1_hold_q;
+    if (a1_first_q) begin
+      if (last_valid_q && last_src_q == a1_src &&
+          last_word_q == MapWordW'(a1_seq >> MapBitW)) begin
+        a1_map = last_map_q;
+      end else begin
+        a1_map = a1_read_q ? map_a_rdata : '0;
+      end
+    end
+  end
+
+  assign a1_src       = src_t'(a1_cell_q.hdr.src);
+  assign a1_seq       = a1_cell_q.hdr.seq;
+  assign a1_dist      = a1_seq - head_q[a1_src];
+  assign a1_up        = peer.up[a1_cell_q.hdr.src] && !flush_q[a1_src];
+  assign a1_behind    = a1_dist[SeqW-1];
+  assign a1_inwin     = !a1_behind && (a1_dist < seq_t'(Window));
+  assign a1_beyond    = !a1_behind && !a1_inwin;
+  assign a1_head_word = (a1_seq >> MapBitW) == (head_q[a1_src] >> MapBitW);
+  assign a1_present   = a1_head_word ? hbits_q[a1_src][a1_seq[MapBitW-1:0]] :
+                                       a1_map[a1_seq[MapBitW-1:0]];
+
+  assign cw_valid = a1_valid_q && a1_up && a1_inwin && !a1_present && !a1_wait;
+  // A cell for the head word waits while that word is being loaded
+  assign a1_wait     = a1_head_word && loading_q[a1_src];
+  assign a1_commit   = cw_valid && cw_ready;
+  assign a1_drop     = a1_valid_q && (!a1_up || a1_behind || (a1_inwin && a1_present && !a1_wait));
+  assign a1_advance  = a1_commit || a1_drop;
+  assign rcell_ready = !a1_valid_q || a1_advance;
+  assign window_drop = a1_valid_q && a1_up && (a1_behind || (a1_inwin && a1_present && !a1_wait));
+
+  assign cw.payload = a1_cell_q.payload;
+  assign cw.port    = a1_cell_q.hdr.port;
+
+  always_comb begin
+    a1_meta.port       = a1_cell_q.hdr.port;
+    a1_meta.cls        = a1_cell_q.hdr.cls;
+    a1_meta.fcc        = a1_cell_q.hdr.fcc;
+    a1_meta.first_off  = a1_cell_q.hdr.first_off;
+    a1_meta.fill       = a1_cell_q.hdr.fill;
+    a1_meta.prev_valid = a1_cell_q.hdr.prev_valid;
+    a1_meta.prev_port  = a1_cell_q.hdr.prev_port;
+    a1_meta.prev_cls   = a1_cell_q.hdr.prev_cls;
+    a1_meta.prev_fcc   = a1_cell_q.hdr.prev_fcc;
+    a1_meta.void_cell  = a1_cell_q.hdr.void_cell;
+    a1_meta.recs       = a1_cell_q.recs;
+  end
+
+  fl_ram_1r1w #(
+      .Depth(Sources * Window),
+      .Width(EgqPageW)
+  ) u_slots (
+      .clk  (clk),
+      .we   (a1_commit),
+      .waddr({a1_src, WinW'(a1_seq)}),
+      .wdata(cw_page),
+      .re   (pick && pick_cell),
+      .raddr({pick_src, WinW'(pick_seq)}),
+      .rdata(slot_rdata)
+  );
+
+  fl_ram_1r1w #(
+      .Depth(Pages),
+      .Width($bits(fl_reseq_meta_t))
+  ) u_meta (
+      .clk  (clk),
+      .we   (a1_commit),
+      .waddr(PageIdxW'(cw_page)),
+      .wdata(a1_meta),
+      .re   (r1_valid_q && r1_kind_q == REL_CELL),
+      .raddr(PageIdxW'(slot_rdata)),
+      .rdata(meta_rdata)
+  );
+
+  // ==========================================================================
+  // Frontier and hole exposure times
+  // ==========================================================================
+
+  // A control cell's next sequence number moves the frontier like a cell
+  assign take_seqinfo  = seqinfo_valid && seqinfo_ready;
+  assign seqinfo_ready = !a1_commit;
+  assign si_last       = seqinfo.next_seq - 1'b1;
+
+  always_comb begin
+    seq_t dist_head;
+    seq_t dist_front;
+    front_src  = a1_commit ? a1_src : src_t'(seqinfo.src);
+    front_seq  = a1_commit ? a1_seq : si_last;
+    dist_head  = front_seq - head_q[front_src];
+    dist_front = front_seq - front_q[front_src];
+    front_move = (a1_commit || (take_seqinfo && peer.up[seqinfo.src] && !flush_q[front_src] &&
+                                dist_head < seq_t'(Window))) &&
+                 !dist_front[SeqW-1];
+    front_new  = front_seq + 1'b1;
+    // an arrival right at the frontier leaves no hole, a control cell always
+    front_hole = front_move && (!a1_commit || dist_front != '0);
+  end
+
+  fl_reseq_expo #(
+      .Sources(Sources),
+      .TimeW  (TimeW)
+  ) u_expo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now         (now_q),
+      .hole_timeout(regs.hole_timeout),
+      .move_valid  (front_hole),
+      .move_src    (front_src),
+      .move_end    (front_new),
+      .step_valid  (pick),
+      .step_src    (pick_src),
+      .step_head   (pick_seq + 1'b1),
+      .clear_valid (finish_any),
+      .clear_src   (finish_src),
+      .oldest_valid(htime_valid),
+      .oldest_time (htime),
+      .busy        (expo_busy)
+  );
+
+  fl_ram_1r1w #(
+      .Depth(Sources),
+      .Width($bits(name_t))
+  ) u_names (
+      .clk  (clk),
+      .we   (take_seqinfo),
+      .waddr(src_t'(seqinfo.src)),
+      .wdata({seqinfo.next_seq, seqinfo.prev_valid, seqinfo.prev_port, seqinfo.prev_cls,
+              seqinfo.prev_fcc}),
+      .re   (pick && !pick_cell && !flush_q[pick_src] && name_set_q[pick_src]),
+      .raddr(pick_src),
+      .rdata(name_rdata)
+  );
+
+  // ==========================================================================
+  // Release choice: the locked source, then expired holes, then cells
+  // ==========================================================================
+
+  assign rel_room = 32'(rel_count) + 32'(r1_valid_q) + 32'(r2_valid_q) < RelDepth - 1;
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      logic forcing;
+      cur_bit[s] = hbits_q[s][head_q[s][MapBitW-1:0]];
+      masked[s] = a1_valid_q && a1_src == src_t'(s) &&
+          (a1_seq == head_q[s] || (head_q[s][MapBitW-1:0] == '1 && a1_inwin));
+      forcing = force_q[s] && head_q[s] != target_q[s];
+      cell_ready[s] = rel_room && !loading_q[s] && !expo_busy[s] && !masked[s] && cur_bit[s];
+      hole_ready[s] = rel_room && !loading_q[s] && !expo_busy[s] && !masked[s] && !cur_bit[s] &&
+          (forcing || expired_q[s]);
+    end
+  end
+
+  fl_rr_arb #(
+      .N(Sources)
+  ) u_hole_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (hole_ready),
+      .accept     (!lock_pick),
+      .grant      (hole_grant),
+      .grant_index(hole_index)
+  );
+
+  fl_rr_arb #(
+      .N(Sources)
+  ) u_cell_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (cell_ready),
+      .accept     (!lock_pick && hole_ready == '0),
+      .grant      (cell_grant),
+      .grant_index(cell_index)
+  );
+
+  // The source of a declared hole keeps the release port, so the cell that
+  // names the lost flow follows at once and back-to-back holes expire together
+  always_comb begin
+    time_t age;
+    age       = now_q - htime[lock_src_q];
+    lock_hole = !cur_bit[lock_src_q] && htime_valid[lock_src_q] &&
+                age >= time_t'(regs.hole_timeout);
+    lock_pick = lock_valid_q && !finish_any && rel_room && !loading_q[lock_src_q] &&
+                !expo_busy[lock_src_q] &&
+                !masked[lock_src_q] && (cur_bit[lock_src_q] || lock_hole ||
+                                        hole_ready[lock_src_q]);
+  end
+
+  always_comb begin
+    finish     = '0;
+    finish_any = 1'b0;
+    finish_src = '0;
+    for (int s = Sources - 1; s >= 0; s--) begin
+      if (flush_q[s] && held_q[s] == '0 && !loading_q[s]) begin
+        finish[s]  = 1'b1;
+        finish_any = 1'b1;
+        finish_src = src_t'(s);
+      end
+    end
+    finish_any = finish_any && rel_room;
+  end
+
+  always_comb begin
+    pick     = 1'b0;
+    pick_src = '0;
+    if (finish_any) begin
+      pick     = 1'b0;
+      pick_src = finish_src;
+    end else if (lock_pick) begin
+      pick     = 1'b1;
+      pick_src = lock_src_q;
+    end else if (hole_ready != '0) begin
+      pick     = 1'b1;
+      pick_src = hole_index;
+    end else if (cell_ready != '0) begin
+      pick     = 1'b1;
+      pick_src = cell_index;
+    end
+    pick_cell  = cur_bit[pick_src];
+    pick_flush = flush_q[pick_src];
+    pick_seq   = head_q[pick_src];
+    pick_cross = head_q[pick_src][MapBitW-1:0] == '1;
+    load_word  = MapWordW'((head_q[pick_src] + 1'b1) >> MapBitW);
+  end
+
+  // ==========================================================================
+  // Per-source state
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < Sources; s++) begin
+        head_q[s]   <= '0;
+        front_q[s]  <= '0;
+        held_q[s]   <= '0;
+        hbits_q[s]  <= '0;
+        wvalid_q[s] <= '0;
+        target_q[s] <= '0;
+      end
+      loading_q     <= '0;
+      force_q       <= '0;
+      flush_q       <= '0;
+      expired_q     <= '0;
+      name_set_q    <= '0;
+      lock_valid_q  <= 1'b0;
+      lock_src_q    <= '0;
+      load_q        <= 1'b0;
+      scan_q        <= '0;
+      now_q         <= '0;
+      held_total_q  <= '0;
+    end else begin
+      now_q  <= now_q + 1'b1;
+      scan_q <= scan_q + 1'b1;
+      load_q <= pick && pick_cross;
+
+      // expiry scan, sixteen cycles per pass
+      for (int k = 0; k < ScanPer; k++) begin
+        int s;
+        s = int'(scan_q) + k * ScanGroups;
+        if (s < Sources) begin
+          time_t age;
+          age = now_q - htime[s];
+          expired_q[s] <= !cur_bit[s] && htime_valid[s] && !loading_q[s] &&
+              age >= time_t'(regs.hole_timeout);
+        end
+      end
+
+      // arrival
+      if (a1_commit) begin
+        held_q[a1_src] <= held_q[a1_src] + 1'b1;
+        if (a1_head_word) begin
+          hbits_q[a1_src][a1_seq[MapBitW-1:0]] <= 1'b1;
+        end else begin
+          wvalid_q[a1_src][MapWordW'(a1_seq>>MapBitW)] <= 1'b1;
+        end
+      end
+      if (a1_valid_q && a1_up && a1_beyond) begin
+        force_q[a1_src]  <= 1'b1;
+        target_q[a1_src] <= a1_seq - seq_t'(Window - 1);
+      end
+      if (take_seqinfo) begin
+        name_set_q[src_t'(seqinfo.src)] <= 1'b1;
+      end
+
+      // frontier
+      if (front_move) begin
+        front_q[front_src] <= front_new;
+      end
+
+      // release
+      if (pick) begin
+        head_q[pick_src]    <= head_q[pick_src] + 1'b1;
+        expired_q[pick_src] <= 1'b0;
+        if (pick_cell) begin
+          held_q[pick_src] <= held_q[pick_src] - 1'b1 + 11'(a1_commit && a1_src == pick_src);
+        end
+        if (force_q[pick_src] && head_q[pick_src] + 1'b1 == target_q[pick_src]) begin
+          force_q[pick_src] <= 1'b0;
+        end
+        if (pick_cross) begin
+          loading_q[pick_src]           <= 1'b1;
+          wvalid_q[pick_src][load_word] <= 1'b0;
+        end
+        lock_valid_q <= !pick_cell && !pick_flush;
+        lock_src_q   <= pick_src;
+      end else begin
+        lock_valid_q <= 1'b0;
+      end
+
+      // head word arrives from the bitmap and time tables
+      if (load_q) begin
+        loading_q[load_src_q] <= 1'b0;
+        hbits_q[load_src_q]   <= load_map_q ? map_b_rdata : '0;
+      end
+
+      // window cleared by a restart: free held cells, then start over at 0
+      if (peer.clear_valid) begin
+        flush_q[src_t'(peer.clear_card)]  <= 1'b1;
+        force_q[src_t'(peer.clear_card)]  <= 1'b1;
+        target_q[src_t'(peer.clear_card)] <= head_q[src_t'(peer.clear_card)] + seq_t'(Window);
+      end
+      if (finish_any) begin
+        flush_q[finish_src]       <= 1'b0;
+        force_q[finish_src]       <= 1'b0;
+        head_q[finish_src]        <= '0;
+        front_q[finish_src]       <= '0;
+        hbits_q[finish_src]       <= '0;
+        wvalid_q[finish_src]      <= '0;
+        expired_q[finish_src]     <= 1'b0;
+        name_set_q[finish_src]    <= 1'b0;
+      end
+
+      held_total_q <= held_total_q + 11'(a1_commit) - 11'(pick && pick_cell);
+    end
+  end
+
+  // Both bitmap copies take every write, so the head load has its own port
+  fl_ram_1r1w #(
+      .Depth(Sources * MapWords),
+      .Width(MapBits)
+  ) u_map_b (
+      .clk  (clk),
+      .we   (a1_commit && !a1_head_word),
+      .waddr({a1_src, MapWordW'(a1_seq >> MapBitW)}),
+      .wdata(a1_map | (map_t'(1) << a1_seq[MapBitW-1:0])),
+      .re   (pick && pick_cross && wvalid_q[pick_src][load_word]),
+      .raddr({pick_src, load_word}),
+      .rdata(map_b_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (pick && pick_cross) begin
+      load_src_q  <= pick_src;
+      load_map_q  <= wvalid_q[pick_src][load_word];
+    end
+  end
+
+  // ==========================================================================
+  // Release pipeline: slot, then page header fields
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_valid_q <= 1'b0;
+      r2_valid_q <= 1'b0;
+    end else begin
+      r1_valid_q <= finish_any || (pick && (!pick_flush || pick_cell));
+      r2_valid_q <= r1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish_any) begin
+      r1_kind_q <= REL_CLEAR;
+      r1_src_q  <= finish_src;
+      r1_name_q <= 1'b0;
+    end else if (pick) begin
+      r1_kind_q <= pick_flush ? REL_FREE : pick_cell ? REL_CELL : REL_HOLE;
+      r1_src_q  <= pick_src;
+      r1_seq_q  <= pick_seq;
+      r1_name_q <= !pick_cell && !pick_flush && name_set_q[pick_src];
+    end
+    if (r1_valid_q) begin
+      r2_q.kind       <= r1_kind_q;
+      r2_q.src        <= card_t'(r1_src_q);
+      r2_q.page       <= slot_rdata;
+      r2_q.name_valid <= r1_name_q && name_rdata.prev_valid &&
+                         name_rdata.next_seq == r1_seq_q + 1'b1;
+      r2_q.name_port  <= name_rdata.prev_port;
+      r2_q.name_cls   <= name_rdata.prev_cls;
+      r2_q.name_fcc   <= name_rdata.prev_fcc;
+    end
+  end
+
+  always_comb begin
+    rel_in      = r2_q;
+    rel_in.meta = meta_rdata;
+  end
+
+  fl_fifo #(
+      .T    (rel_t),
+      .Depth(RelDepth)
+  ) u_rel_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (r2_valid_q),
+      .in_ready (),
+      .in_data  (rel_in),
+      .out_valid(rel_valid),
+      .out_ready(rel_ready),
+      .out_data (rel),
+      .count    (rel_count)
+  );
+
+  // ==========================================================================
+  // Retire and counters
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_valid  <= 1'b0;
+      timeout_valid <= 1'b0;
+    end else begin
+      retire_valid  <= pick && !pick_flush;
+      timeout_valid <= pick && !pick_flush && !pick_cell;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      retire.src   <= card_t'(pick_src);
+      retire.count <= 11'd1;
+      timeout_src  <= card_t'(pick_src);
+    end
+  end
+
+  assign held_cells = held_total_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_rcell_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcell_valid && !rcell_ready |=> rcell_valid && $stable(rcell))
+  else $error("cell withdrawn or changed while waiting");
+
+  a_cw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cw_valid && !cw_ready |=> cw_valid && $stable(cw))
+  else $error("cell write changed while waiting");
+
+  a_rel_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r2_valid_q |-> 32'(rel_count) < RelDepth)
+  else $error("release queue overflow");
+
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a1_commit |-> held_q[a1_src] < 11'(Window))
+  else $error("window of source %0d holds more than its size", a1_src);
+
+  a_release_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick && pick_cell |-> held_q[pick_src] != '0)
+  else $error("cell released from an empty window");
+
+  a_data_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcell_valid |-> rcell.hdr.ctype == CELL_DATA)
+  else $error("non-data cell on the cell stream");
+`endif
+
+endmodule
