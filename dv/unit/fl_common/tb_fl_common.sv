@@ -247,10 +247,10 @@ module tb_fl_common;
   localparam int Ram1pDepths[Ram1pCount] = '{64, 512, 256, 4000, 64, 300, 100};
   localparam int Ram1pWidths[Ram1pCount] = '{32, 64, 256, 39, 512, 32, 300};
 
-  localparam int Ram2pCount = 9;
-  localparam int Ram2pDepths[Ram2pCount] = '{32, 128, 200, 40, 64, 100, 2048, 4096, 1024};
-  localparam int Ram2pWidths[Ram2pCount] = '{46, 64, 64, 100, 140, 64, 64, 64, 64};
-  localparam bit Ram2pBanks[Ram2pCount] = '{0, 0, 0, 0, 0, 0, 0, 0, 1};
+  localparam int Ram2pCount = 10;
+  localparam int Ram2pDepths[Ram2pCount] = '{32, 128, 200, 40, 64, 100, 2048, 4096, 1024, 64};
+  localparam int Ram2pWidths[Ram2pCount] = '{46, 64, 64, 100, 140, 64, 64, 64, 64, 128};
+  localparam bit Ram2pBanks[Ram2pCount] = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 0};
 
   int ram1p_operations[Ram1pCount];
   int ram2p_operations[Ram2pCount];
@@ -282,7 +282,7 @@ module tb_fl_common;
   // Elaboration stops here if a wrapper did not build the expected macros
   initial begin
     $display(
-        "macro widths: %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+        "macro widths: %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
         $bits(g_ram1p[1].u_check.u_dut.g_macros.g_row[3].g_col[0].g_128x64.u_macro.rd_out),
         $bits(g_ram1p[2].u_check.u_dut.g_macros.g_row[0].g_col[0].g_256x256.u_macro.rd_out),
         $bits(g_ram1p[3].u_check.u_dut.g_macros.g_row[1].g_col[0].g_2048x39.u_macro.rd_out),
@@ -292,7 +292,8 @@ module tb_fl_common;
         $bits(g_ram2p[4].u_check.u_dut.g_regfiles.g_row[1].g_col[3].g_32x46.u_macro.rdata_out),
         $bits(g_ram2p[6].u_check.u_dut.g_regfiles.g_row[15].g_col[0].g_128x64.u_macro.rdata_out),
         $bits(
-            g_ram2p[8].u_check.u_dut.g_banks.g_bank[1].u_bank.g_macros.g_row[3].g_col[0].g_128x64.u_macro.rd_out));
+            g_ram2p[8].u_check.u_dut.g_banks.g_bank[1].u_bank.g_macros.g_row[3].g_col[0].g_128x64.u_macro.rd_out),
+        $bits(g_ram2p[9].u_check.u_dut.g_regfiles.g_row[0].g_col[1].g_64x64.u_macro.rdata_out));
   end
 `endif
 
