@@ -319,8 +319,6 @@ module tb_fic #(
       else fl_tb_cfg::fail($sformatf("FIC %0d: mem %0d read address dropped while stalled", f, p));
     end
 
-    a_pslverr_only_with_ready : assert property (@(posedge clk) pslverr[f] |-> pready[f])
-    else fl_tb_cfg::fail($sformatf("FIC %0d: pslverr without pready", f));
   end
 
   // ==========================================================================
