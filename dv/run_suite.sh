@@ -21,7 +21,7 @@ limit=${TEST_TIMEOUT:-1800}
 rm -rf "$out"
 mkdir -p "$out/logs" "$out/results"
 
-mapfile -t tests < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$list")
+mapfile -t tests < <(sed -e 's/#.*//' -e 's/[[:space:]]*$//' -e '/^$/d' "$list")
 if [ "${#tests[@]}" -eq 0 ]; then
     echo "no tests in $list"
     exit 1
@@ -88,7 +88,7 @@ export BROKEN_KEYS
 
 for i in "${!tests[@]}"; do
     echo "$i ${tests[$i]}"
-done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+done | xargs -d '\n' -n 1 -P "$jobs" bash -c 'run_one $1' _
 
 # ----------------------------------------------------------------------------
 # Tally

@@ -117,7 +117,10 @@ run_row() {
     fi
     printf '%-18s %s  %s:%s  [%s]\n' "$verdict" "$id" "$file" "$line" "$test"
     echo "$verdict" > "$out/$id.verdict"
-    rm -rf "$copy"
+
+    # A killed row needs no second look, so only its log is kept
+    [ "$verdict" = killed ] && rm -rf "$copy"
+    return 0
 }
 export -f run_row
 export rows out limit waived root
