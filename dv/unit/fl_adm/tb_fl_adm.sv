@@ -11,7 +11,7 @@ module tb_fl_adm;
   localparam fl_cfg_t CFG = FL_CFG;
   localparam int Pages = CFG.ext_pages;
   localparam int PagePayloadWords = PayloadWords;
-  localparam longint WatchdogCycles = 400000;
+  localparam longint WatchdogCycles = 1000000;
   localparam int MetaLatency = 2;
 
   typedef logic [VoqW-1:0] voq_t;
@@ -134,6 +134,7 @@ module tb_fl_adm;
 
   admitted_t admitted_order       [$];
   int        predicted_admits = 0;
+  bit        offset_seen[PagePayloadWords];
 
   function automatic int record_words_of(int len);
     return 1 + (len + 7) / 8;
@@ -196,6 +197,7 @@ module tb_fl_adm;
       model_freed[voq] = 0;
       model_pos[voq]   = 0;
     end
+    offset_seen[model_pos[voq]] = 1'b1;
     model_pos[voq] += words;
     while (model_pos[voq] >= PagePayloadWords) begin
       model_pos[voq] -= PagePayloadWords;
@@ -875,6 +877,26 @@ module tb_fl_adm;
 
     do_reset(5);
 
+    // every page handed out once by the counter, then taken again from the FIFO
+    if ($test$plusargs("wrap")) begin
+      ready_percent    = 100;
+      rsp_delay_max    = 6;
+      free_gap_percent = 0;
+      pack_mode        = 0;
+      err_percent      = 2;
+      seal_percent     = 2;
+      while (pages_consumed < Pages + Pages / 4) begin
+        if (tx_queue.size() < 200) random_traffic(200, 32, 1000, 2000);
+        @(posedge clk);
+      end
+      wait_idle(200000);
+      drain(200000);
+      check_pages("after the free list wrapped");
+      $display("packets %0d, pages read %0d of %0d", starts_accepted, pages_consumed, Pages);
+      $display("PASS");
+      $finish;
+    end
+
     if (rate_size != 0) begin
       rate_run(rate_size);
       $display("packets %0d, commits %0d, pages read %0d", starts_accepted, commits_seen,
@@ -890,6 +912,9 @@ module tb_fl_adm;
     wait_idle(50000);
     drain(50000);
     check_pages("after the offset walk");
+    foreach (offset_seen[w]) begin
+      if (!offset_seen[w]) fail($sformatf("no record started at page word %0d", w));
+    end
 
     // two starts in one beat
     double_starts();
