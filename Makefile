@@ -17,7 +17,6 @@ TEST        ?=
 SEED        ?= 1
 ARGS        ?=
 THREADS     ?= 1
-TOP_THREADS ?= $(THREADS)
 LOG         ?=
 
 VERILATOR   ?= verilator
@@ -85,33 +84,21 @@ check-unit:
 	    echo "UNIT must name a folder of dv/unit with a files.f"; exit 1; fi
 
 # ----------------------------------------------------------------------------
-# Top-level testbench
+# Top-level testbench (one binary per FIC count, see dv/top/top.mk)
 # ----------------------------------------------------------------------------
 
-TOP_DIR := $(BUILD)/top
-TOP_BIN := $(TOP_DIR)/Vtb_fic
-TOP_LOG := $(if $(LOG),$(LOG),$(TOP_DIR)/$(TEST)_seed$(SEED).log)
+include dv/top/top.mk
 
 .PHONY: test top-build top-run
 ifeq ($(TEST),)
 test:
 	dv/run_suite.sh dv/tests.list
 else
-test: top-build
-	$(MAKE) --no-print-directory top-run
+test: top_run
 endif
 
-top-build:
-	@if [ ! -f dv/top/files.f ]; then echo "dv/top/files.f is missing"; exit 1; fi
-	@$(MAKE) --no-print-directory $(TOP_BIN)
-
-top-run:
-	$(call run_bench,$(TOP_BIN) +test=$(TEST) +seed=$(SEED) $(RUN_FLAGS) $(ARGS),$(TOP_LOG))
-
-$(TOP_BIN): $(SIM_SOURCES)
-	@mkdir -p $(TOP_DIR)
-	flock $(TOP_DIR).lock $(VERILATOR) $(SIM_FLAGS) --threads $(TOP_THREADS) -Mdir $(TOP_DIR) \
-	    -f $(FULL_LIST) -f dv/top/files.f --top tb_fic
+top-build: top_build
+top-run: top_run
 
 # ----------------------------------------------------------------------------
 # Lint of both shipped builds

@@ -94,10 +94,11 @@ APB write to a configuration register       Takes effect from the next cycle.
 
 ``rst_n`` resets all control state of the block. Memory contents are not
 cleared and are never read before they are written. While ``rst_n`` is low and
-for the two cycles of the reset synchronizer after it rises, no port accepts or
-starts a transfer: ``line_rx_ready``, ``line_tx_valid``, ``link_rx_ready``,
+for three cycles after it rises (two for the reset synchronizer and one for the
+units' registered ready signals to settle), no port accepts or starts a
+transfer: ``line_rx_ready``, ``line_tx_valid``, ``link_rx_ready``,
 ``link_tx_valid``, every memory ``valid`` and ``ready``, ``pready`` and
-``irq`` are low. From the third rising edge of ``clk`` after ``rst_n`` rises
+``irq`` are low. From the fourth rising edge of ``clk`` after ``rst_n`` rises
 the block accepts traffic, and an APB access or a line packet offered in that
 cycle completes normally. Links send idle cells from then on.
 

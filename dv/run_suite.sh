@@ -38,12 +38,18 @@ for unit in $(printf '%s\n' "${tests[@]}" | awk '$1 == "unit" { print $2 }' | so
         broken["unit:$unit"]=1
     fi
 done
-if printf '%s\n' "${tests[@]}" | awk '$1 == "top"' | grep -q .; then
-    if ! make --no-print-directory top-build > "$out/logs/build_top.log" 2>&1; then
-        echo "BUILD FAIL top (see $out/logs/build_top.log)"
-        broken["top:"]=1
+# One top-level binary per FIC count, built side by side
+declare -A top_pids=()
+for fics in $(printf '%s\n' "${tests[@]}" | awk '$1 == "top"' | grep -o '+fics=[0-9]*' | sort -u); do
+    make --no-print-directory top-build ARGS="$fics" > "$out/logs/build_top_${fics#+fics=}.log" 2>&1 &
+    top_pids[$fics]=$!
+done
+for fics in "${!top_pids[@]}"; do
+    if ! wait "${top_pids[$fics]}"; then
+        echo "BUILD FAIL top $fics (see $out/logs/build_top_${fics#+fics=}.log)"
+        broken["top:$fics"]=1
     fi
-fi
+done
 
 # ----------------------------------------------------------------------------
 # Run
@@ -58,7 +64,7 @@ run_one() {
     local verdict=FAIL start=$SECONDS
 
     local key="$kind:$name"
-    [ "$kind" = top ] && key="top:"
+    [ "$kind" = top ] && key="top:$(grep -o '+fics=[0-9]*' <<< "$args" | tail -n 1)"
     if grep -qxF -- "$key" <<< "$BROKEN_KEYS"; then
         echo "bench did not build" > "$log"
     else

@@ -248,16 +248,16 @@ module tb_fic #(
                  mem_awvalid[f] == '0 && mem_wvalid[f] == '0 && mem_arvalid[f] == '0 &&
                  mem_bready[f] == '0 && mem_rready[f] == '0 && !pready[f] && !irq[f];
 
-    a_reset_quiet : assert property (@(posedge clk) edges_since[f] < 2 |-> quiet)
-    else fl_tb_cfg::fail($sformatf("FIC %0d: a port is active in reset or in the two cycles after it", f));
+    a_reset_quiet : assert property (@(posedge clk) edges_since[f] < 3 |-> quiet)
+    else fl_tb_cfg::fail($sformatf("FIC %0d: a port is active in reset or in the three cycles after it", f));
 
-    a_rx_ready_third_edge : assert property (@(posedge clk) fic_rst_n[f] && edges_since[f] == 2 |-> line_rx_ready[f])
-    else fl_tb_cfg::fail($sformatf("FIC %0d: line_rx_ready low at the third edge after reset", f));
+    a_rx_ready_fourth_edge : assert property (@(posedge clk) fic_rst_n[f] && edges_since[f] == 3 |-> line_rx_ready[f])
+    else fl_tb_cfg::fail($sformatf("FIC %0d: line_rx_ready low at the fourth edge after reset", f));
 
-    a_link_rx_ready : assert property (@(posedge clk) edges_since[f] >= 2 |-> link_rx_ready[f] == '1)
+    a_link_rx_ready : assert property (@(posedge clk) edges_since[f] >= 3 |-> link_rx_ready[f] == '1)
     else fl_tb_cfg::fail($sformatf("FIC %0d: link_rx_ready low out of reset", f));
 
-    a_mem_rready : assert property (@(posedge clk) edges_since[f] >= 2 |-> mem_rready[f] == '1)
+    a_mem_rready : assert property (@(posedge clk) edges_since[f] >= 3 |-> mem_rready[f] == '1)
     else fl_tb_cfg::fail($sformatf("FIC %0d: mem_rready low out of reset", f));
 
     // Previous-cycle copies for the hold checks; the simulator's $stable
@@ -758,7 +758,7 @@ module tb_fic #(
 
   task automatic first_access(int f);
     logic [31:0] value;
-    // setup phase sampled at the third edge after reset
+    // setup phase sampled at the fourth edge after reset
     @(negedge clk);
     psel[f]    = 1'b1;
     penable[f] = 1'b0;

@@ -493,20 +493,29 @@ module fl_fic
   // Port gating in reset
   // ===========================================================================
 
-  // Units hold their own state in reset, but a FIFO's ready is high while it
-  // is empty, so every port-side handshake is forced low until the core is
-  // out of reset.
-  assign line_rx_ready = line_rx_ready_core & core_rst_n;
-  assign line_tx_valid = line_tx_valid_core & core_rst_n;
-  assign link_rx_ready = link_rx_ready_core & {8{core_rst_n}};
-  assign link_tx_valid = link_tx_valid_core & {8{core_rst_n}};
-  assign mem_awvalid   = mem_awvalid_core & {2{core_rst_n}};
-  assign mem_wvalid    = mem_wvalid_core & {2{core_rst_n}};
-  assign mem_bready    = mem_bready_core & {2{core_rst_n}};
-  assign mem_arvalid   = mem_arvalid_core & {2{core_rst_n}};
-  assign mem_rready    = mem_rready_core & {2{core_rst_n}};
-  assign pready        = pready_core & core_rst_n;
-  assign irq           = irq_core & core_rst_n;
+  // Units leave reset one cycle before the ports open, so every registered
+  // ready has settled by the time a transfer is allowed.
+  logic ports_open;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ports_open <= 1'b0;
+    end else begin
+      ports_open <= 1'b1;
+    end
+  end
+
+  assign line_rx_ready = line_rx_ready_core & ports_open;
+  assign line_tx_valid = line_tx_valid_core & ports_open;
+  assign link_rx_ready = link_rx_ready_core & {8{ports_open}};
+  assign link_tx_valid = link_tx_valid_core & {8{ports_open}};
+  assign mem_awvalid   = mem_awvalid_core & {2{ports_open}};
+  assign mem_wvalid    = mem_wvalid_core & {2{ports_open}};
+  assign mem_bready    = mem_bready_core & {2{ports_open}};
+  assign mem_arvalid   = mem_arvalid_core & {2{ports_open}};
+  assign mem_rready    = mem_rready_core & {2{ports_open}};
+  assign pready        = pready_core & ports_open;
+  assign irq           = irq_core & ports_open;
 
   // ===========================================================================
   // Assertions
@@ -514,15 +523,15 @@ module fl_fic
 
 `ifndef SYNTHESIS
   a_no_rx_in_reset :
-  assert property (@(posedge clk) !core_rst_n |-> !line_rx_ready)
+  assert property (@(posedge clk) !ports_open |-> !line_rx_ready)
   else $error("line receive ready in reset");
 
   a_no_link_tx_in_reset :
-  assert property (@(posedge clk) !core_rst_n |-> link_tx_valid == '0)
+  assert property (@(posedge clk) !ports_open |-> link_tx_valid == '0)
   else $error("link transmit in reset");
 
   a_no_mem_in_reset :
-  assert property (@(posedge clk) !core_rst_n |-> (mem_awvalid | mem_wvalid | mem_arvalid) == '0)
+  assert property (@(posedge clk) !ports_open |-> (mem_awvalid | mem_wvalid | mem_arvalid) == '0)
   else $error("memory request in reset");
 
   a_line_tx_hold :
