@@ -374,3 +374,169 @@ touches 1.5 memory beats on average, which gives the 0.75 beats a cycle a
 port. Records of one VOQ that share a memory beat are written with one beat
 each, so back-to-back records of a single VOQ need the same bandwidth as
 records of different VOQs.
+
+8 Fabric transmit (fl_spray)
+============================
+
+8.1 Pipeline
+------------
+
+fl_spray takes one cell a cycle and places it on one of eight link queues. The
+following table lists its stages.
+
+=========  ===================================================================
+Stage      Work
+=========  ===================================================================
+Input      A status or credit cell is taken ahead of a data cell, the two
+           control sources in round robin. Payload words past ``fill`` (data)
+           or past the entry count (control) are cleared. The cell enters a
+           two-entry skid buffer.
+Lookup     A cell taken back from a link has priority over a new cell. The
+           destination's bit of each link's reachability map and
+           ``peer.up`` are read into a register.
+Place      A new cell is stamped from its destination's sequence state. The
+           cell is pushed to the least backlogged eligible link, ties broken
+           round robin, or discarded (8.3).
+Link       Each link has a queue of two cells and a serializer that sends one
+           256-bit beat per accepted beat of the PCS, computing the header
+           check and the CRC-32 as the beats leave.
+=========  ===================================================================
+
+With two cells a link, one on the wire and one waiting, the eight links stay
+busy when one cell a cycle is offered. The unit testbench measures every link
+sending cells on all of its accepted beats (no idle cell) at 69 % PCS ready.
+
+8.2 Sequence state
+------------------
+
+Each card has, in flops, the next sequence number and the port, class and flow
+cell count of the last data cell sent to it, with their valid bit (29 bits a
+card). A data cell reads and updates its card's entry in the place stage, so
+back-to-back cells to one card need no forwarding. A control cell reads the
+entry without changing it. ``peer.clear_valid`` zeroes the entry of
+``clear_card``. A clear and a cell to the same card in one cycle are applied
+clear first, so the cell sees sequence 0 and no previous cell.
+
+8.3 Placement rules
+-------------------
+
+A link is usable for a cell when it is up, enabled in ``LINK_MASK`` and its
+map holds the destination. It is eligible when it is also free of flow
+control and its queue has room. The following table gives the outcome of a
+cell in the place stage.
+
+==========================================  =================================
+Case                                        Outcome
+==========================================  =================================
+New data cell to a card whose               Discarded without a sequence
+``peer.up`` bit is clear                    number. Not counted.
+Data cell with no usable link               Takes its sequence number (new
+                                            cell) and is discarded, counted in
+                                            ``UNREACH_DROP``.
+Control cell with no usable link            Discarded, not counted. The
+                                            protocol repeats its content.
+A usable link but none eligible             The cell waits, and the cells
+                                            behind it wait too.
+Otherwise                                   Placed on the eligible link with
+                                            the fewest queued cells.
+==========================================  =================================
+
+8.4 Link serializer
+-------------------
+
+At a cell boundary the serializer starts the head of its queue when the link
+is up, enabled, reaches the cell's destination and has no flow control.
+Otherwise it sends an idle cell. A head that the link can no longer carry (the
+link is down or disabled, or its map lost the destination) is taken back to
+the lookup stage with its header unchanged and placed again, so it keeps its
+sequence number. A head held only by flow control stays in its queue.
+
+When a link goes down while a cell is partly sent, that cell is abandoned and
+the link continues with idle cells from beat 0. The beat already in the
+output register keeps its handshake and leaves whenever the PCS takes it. The
+cells behind it are taken back and placed on other links.
+
+8.5 Reachability
+----------------
+
+A reachability update replaces the map of its link and restarts the link's
+age counter. A map is cleared when its counter reaches ``REACH_AGING`` cycles
+and whenever the link is down. A link going down in the cycle of an update
+wins. ``dst_reachable[c]`` is registered, one cycle behind the maps, and is
+zero for cards outside the build.
+
+9 Fabric receive (fl_frx)
+=========================
+
+9.1 Link receive
+----------------
+
+Each link registers its input beat and delineates cells from the header check.
+In HUNT every beat is tried. A correct header moves the link to PRESYNC with
+that beat as beat 0. In PRESYNC the header is checked every eight beats, one
+failure returns the link to HUNT (the next beat is the first tried again), and
+the sixth correct header after the one found in HUNT moves it to SYNC. That
+sixth cell is the first one accepted, so after a clean start the seventh cell
+of a link is the first delivered. In SYNC a cell whose header fails is dropped
+and counted in ``CRC_DROP``, and the seventh such cell in a row returns the
+link to HUNT (it is counted too). A link that is down is held in HUNT and its
+flow-control bit is cleared.
+
+An accepted cell is assembled over its eight beats while the CRC-32 is
+computed, and is dropped and counted if the CRC-32 fails. A good cell sets the
+link's flow-control bit. Idle cells end there. Data and control cells whose
+``dst`` is not ``card_id``, or whose ``src`` is outside the build, are
+dropped without a count. The rest enter a link queue of two cells.
+
+9.2 Merge and routing
+---------------------
+
+The link queues are merged in round robin, one cell a cycle, into a pipeline
+of four registers that all advance together. Reachability cells leave as
+``reach`` with the link index and control cells go to the splitter (9.4), both
+without waiting. Data cells are parsed (9.3) and leave as ``rcell``.
+``rcell_ready`` is the only thing that holds the pipeline. The links can bring
+one cell a cycle, so fl_reseq must take a cell every cycle on average. A
+link queue that overflows loses the cell, which an assertion reports.
+
+9.3 Record parser
+-----------------
+
+The parser locates at most four record starts in three stages. The first
+reads every payload word as a delimiter and computes where the record after it
+would start. The second and third follow those starts. The rules are as
+follows.
+
+* The first start is ``first_off`` when it is below ``fill``.
+* A record at word ``w`` with length ``len`` is followed by a start at
+  ``w + 1 + ceil(len / 8)`` when that is below ``fill``.
+* A delimiter whose check field or reserved bits are wrong is reported with
+  ``err`` set and its stored length, and the walk ends at it, because its
+  length cannot be trusted.
+* A void cell carries no record starts.
+
+9.4 Control cells
+-----------------
+
+A control cell puts its sequence information into a queue toward fl_reseq, its
+restart code (when not ``RESTART_NONE``) into a queue toward fl_credit, and its
+status and grant entries, as a cell, into the splitter queue. Entries past
+``fill`` or of another type are ignored. The splitter takes one status entry
+and one grant entry a cycle from the head cell. The following table lists the
+queues.
+
+=================  =======  =============================================
+Queue              Depth    Full
+=================  =======  =============================================
+Sequence info      8        The item is dropped.
+Restart            4        The item is dropped.
+Cells to split     2        The cell's entries are dropped.
+Status entries     64       The entry is dropped.
+Grant entries      64       The entry is dropped.
+=================  =======  =============================================
+
+Every dropped item and entry counts once in ``ENTRY_DROP``. Since a whole cell
+of entries can be dropped in one cycle and the counter takes one event a
+cycle, the count owed is kept (up to 65,535) and paid out one event a cycle,
+so ``ENTRY_DROP`` can trail the drops by as many cycles as entries were
+dropped.
