@@ -1,0 +1,921 @@
+// =============================================================================
+// tb_fl_spray.sv  Unit testbench of the fabric transmit unit
+// =============================================================================
+
+module tb_fl_spray;
+
+  import fl_pkg::*;
+  import fl_tb_cell_pkg::*;
+
+  localparam int Cards = FL_CFG.cards;
+  localparam int MaxCycles = 400_000;
+  localparam int ReadyPercent = 69;
+  localparam card_t OwnCard = 7'd33;
+
+  // ===========================================================================
+  // Clock, reset and design under test
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  fl_regs_t                             regs;
+  fl_peer_t                             peer;
+  logic           [         7:0]        link_up;
+  logic                                 dcell_valid;
+  logic                                 dcell_ready;
+  fl_dcell_t                            dcell;
+  logic                                 status_cell_valid;
+  logic                                 status_cell_ready;
+  fl_ctrl_cell_t                        status_cell;
+  logic                                 credit_cell_valid;
+  logic                                 credit_cell_ready;
+  fl_ctrl_cell_t                        credit_cell;
+  logic           [         7:0]        link_fc;
+  logic                                 reach_valid;
+  fl_reach_t                            reach;
+  logic           [MaxCards-1:0]        dst_reachable;
+  logic           [         7:0]        link_tx_valid;
+  logic           [         7:0]        link_tx_ready;
+  logic           [         7:0][255:0] link_tx_data;
+  fl_spray_stat_t                       stat;
+
+  fl_spray dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .card_id          (OwnCard),
+      .regs             (regs),
+      .peer             (peer),
+      .link_up          (link_up),
+      .dcell_valid      (dcell_valid),
+      .dcell_ready      (dcell_ready),
+      .dcell            (dcell),
+      .status_cell_valid(status_cell_valid),
+      .status_cell_ready(status_cell_ready),
+      .status_cell      (status_cell),
+      .credit_cell_valid(credit_cell_valid),
+      .credit_cell_ready(credit_cell_ready),
+      .credit_cell      (credit_cell),
+      .link_fc          (link_fc),
+      .reach_valid      (reach_valid),
+      .reach            (reach),
+      .dst_reachable    (dst_reachable),
+      .link_tx_valid    (link_tx_valid),
+      .link_tx_ready    (link_tx_ready),
+      .link_tx_data     (link_tx_data),
+      .stat             (stat)
+  );
+
+  // ===========================================================================
+  // Knobs set by the test sequence
+  // ===========================================================================
+
+  int unsigned             seed;
+  longint                  cycle;
+  int                      data_percent;
+  int                      ctrl_percent;
+  int                      dst_low;
+  int                      dst_high;
+  bit          [      7:0] ready_hold_low;
+  bit          [      7:0] ready_always;
+  bit          [Cards-1:0] bench_map      [NumLinks];
+  bit          [Cards-1:0] bench_up;
+  int                      reach_refresh;
+  bit                      reach_send_now;
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  typedef struct {
+    fl_hdr_t              hdr;
+    bit [PayloadBits-1:0] payload;
+  } expect_t;
+
+  typedef struct packed {
+    bit     valid;
+    port_t  port;
+    class_t cls;
+    fcc_t   fcc;
+  } prev_t;
+
+  seq_t                    next_seq         [   Cards];
+  prev_t                   prev             [   Cards];
+  expect_t                 expect_data      [int];
+  expect_t                 expect_ctrl      [int];
+  bit                      ctrl_may_drop    [int];
+  bit                      partial_seen     [int];
+  bit          [Cards-1:0] unreach_seen;
+  int unsigned             ctrl_tag;
+  int                      errors;
+
+  // counts since the last accounting
+  int                      unreach_count;
+  int                      data_stat_count;
+  int                      ctrl_stat_count;
+  int                      data_received;
+  int                      ctrl_received;
+  int                      down_events;
+  int                      partial_count;
+  longint                  data_accepted;
+  longint                  phase_accepted;
+
+  // link activity
+  longint                  beats_taken      [NumLinks];
+  longint                  busy_beats       [NumLinks];
+  longint                  ctrl_first_cycle;
+  bit                      fc_window;
+  longint                  fc_since;
+  int                      fc_violations;
+  longint                  last_reach       [NumLinks] [Cards];
+
+  function automatic void fail(string reason);
+    $display("FAIL: %s (cycle %0d)", reason, cycle);
+    errors++;
+    $fatal(1, "FAIL: %s", reason);
+  endfunction
+
+  function automatic int data_key(int dst, int seq);
+    return dst * (1 << SeqW) + seq;
+  endfunction
+
+  function automatic bit [PayloadBits-1:0] mask_words(bit [PayloadBits-1:0] payload, int words);
+    for (int w = 0; w < PayloadWords; w++) begin
+      if (w >= words) begin
+        payload[w*WordBits+:WordBits] = '0;
+      end
+    end
+    return payload;
+  endfunction
+
+  function automatic void model_reset();
+    for (int c = 0; c < Cards; c++) begin
+      next_seq[c] = '0;
+      prev[c]     = '0;
+    end
+    expect_data.delete();
+    expect_ctrl.delete();
+    ctrl_may_drop.delete();
+    partial_seen.delete();
+  endfunction
+
+  function automatic bit bench_reachable(int dst);
+    for (int l = 0; l < NumLinks; l++) begin
+      if (link_up[l] && regs.link_mask[l] && bench_map[l][dst]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void accept_data(fl_dcell_t item);
+    expect_t e;
+    int      dst;
+    int      key;
+    dst = item.voq.dst;
+    data_accepted++;
+    phase_accepted++;
+    if (!peer.up[dst]) begin
+      return;
+    end
+    e.hdr            = '0;
+    e.hdr.ctype      = CELL_DATA;
+    e.hdr.src        = OwnCard;
+    e.hdr.dst        = item.voq.dst;
+    e.hdr.seq        = next_seq[dst];
+    e.hdr.port       = item.voq.port;
+    e.hdr.cls        = item.voq.cls;
+    e.hdr.fcc        = item.fcc;
+    e.hdr.first_off  = item.first_off;
+    e.hdr.fill       = item.fill;
+    e.hdr.prev_port  = prev[dst].port;
+    e.hdr.prev_cls   = prev[dst].cls;
+    e.hdr.prev_fcc   = prev[dst].fcc;
+    e.hdr.prev_valid = prev[dst].valid;
+    e.hdr.void_cell  = item.void_cell;
+    e.payload        = mask_words(item.payload, item.fill);
+    key              = data_key(dst, next_seq[dst]);
+    if (expect_data.exists(key)) begin
+      fail($sformatf("sequence %0d to card %0d reused while still expected", next_seq[dst], dst));
+    end
+    expect_data[key] = e;
+    next_seq[dst]    = next_seq[dst] + 1'b1;
+    prev[dst]        = '{1'b1, item.voq.port, item.voq.cls, item.fcc};
+  endfunction
+
+  function automatic void accept_ctrl(fl_ctrl_cell_t item);
+    expect_t e;
+    int      dst;
+    int      tag;
+    dst              = item.dst;
+    tag              = int'(item.entries[0].a);
+    e.hdr            = '0;
+    e.hdr.ctype      = CELL_CTRL;
+    e.hdr.src        = OwnCard;
+    e.hdr.dst        = item.dst;
+    e.hdr.seq        = next_seq[dst];
+    e.hdr.fill       = item.count;
+    e.hdr.prev_port  = prev[dst].port;
+    e.hdr.prev_cls   = prev[dst].cls;
+    e.hdr.prev_fcc   = prev[dst].fcc;
+    e.hdr.prev_valid = prev[dst].valid;
+    e.hdr.restart    = item.restart;
+    e.payload        = mask_words(PayloadBits'(item.entries), item.count);
+    expect_ctrl[tag] = e;
+    if (!bench_reachable(dst)) begin
+      ctrl_may_drop[tag] = 1'b1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Stimulus generators
+  // ===========================================================================
+
+  function automatic fl_dcell_t make_dcell();
+    fl_dcell_t item;
+    item.voq.dst   = card_t'($urandom_range(dst_high, dst_low));
+    item.voq.port  = port_t'($urandom());
+    item.voq.cls   = class_t'($urandom());
+    item.fcc       = fcc_t'($urandom());
+    item.fill      = word_idx_t'($urandom_range(30, 1));
+    item.first_off = ($urandom_range(3) == 0) ? NoRecord : word_idx_t'($urandom_range(29));
+    item.void_cell = $urandom_range(31) == 0;
+    for (int w = 0; w < PayloadWords; w++) begin
+      item.payload[w*WordBits+:WordBits] = random_word();
+    end
+    return item;
+  endfunction
+
+  function automatic fl_ctrl_cell_t make_ctrl();
+    fl_ctrl_cell_t item;
+    item.dst     = card_t'($urandom_range(dst_high, dst_low));
+    item.count   = word_idx_t'($urandom_range(30, 1));
+    item.restart = restart_e'($urandom_range(2));
+    for (int e = 0; e < CtrlEntries; e++) begin
+      item.entries[e] = fl_entry_t'(random_word());
+    end
+    ctrl_tag++;
+    item.entries[0].a = count_t'(ctrl_tag);
+    return item;
+  endfunction
+
+  // ===========================================================================
+  // Link receivers: cells found by header check, as a plane would
+  // ===========================================================================
+
+  beat_bits_t rx_beats      [NumLinks] [$];
+  bit         resync_allowed[NumLinks];
+  bit         link_up_q     [NumLinks];
+
+  function automatic void take_cell(int l, cell_bits_t bits);
+    fl_hdr_t                   hdr;
+    bit      [PayloadBits-1:0] payload;
+    hdr     = fl_hdr_t'(bits[HeaderBits-1:0]);
+    payload = bits[HeaderBits+:PayloadBits];
+    if (hdr.ctype == CELL_IDLE) begin
+      fl_hdr_t rest;
+      rest     = hdr;
+      rest.hcs = '0;
+      if (payload != '0 || rest != '0) begin
+        fail($sformatf("idle cell on link %0d not zero", l));
+      end
+      return;
+    end
+    busy_beats[l] += BeatsPerCell;
+    if (hdr.src != OwnCard || hdr.fc || hdr.reserved != '0) begin
+      fail($sformatf("bad header fields on link %0d: %p", l, hdr));
+    end
+    if (!(bench_map[l][hdr.dst] || (last_reach[l][hdr.dst] + 64 > cycle))) begin
+      fail($sformatf(
+           "cell to card %0d on link %0d that does not reach it (last reached at %0d, map %0d, up %0d)",
+           hdr.dst,
+           l,
+           last_reach[l][hdr.dst],
+           dut.reach_map[l][hdr.dst],
+           link_up[l]
+           ));
+    end
+    if (fc_window && (cycle - fc_since > 64)) begin
+      fc_violations++;
+    end
+    if (hdr.ctype == CELL_DATA) begin
+      int      key;
+      expect_t e;
+      fl_hdr_t got;
+      key = data_key(hdr.dst, hdr.seq);
+      if (!expect_data.exists(key)) begin
+        fail($sformatf("unexpected data cell to card %0d seq %0d on link %0d", hdr.dst, hdr.seq, l
+             ));
+      end
+      e       = expect_data[key];
+      got     = hdr;
+      got.hcs = '0;
+      if (got != e.hdr) begin
+        fail($sformatf("data header mismatch seq %0d: got %p expected %p", hdr.seq, got, e.hdr));
+      end
+      if (payload != e.payload) begin
+        fail($sformatf("data payload mismatch to card %0d seq %0d", hdr.dst, hdr.seq));
+      end
+      expect_data.delete(key);
+      data_received++;
+    end else if (hdr.ctype == CELL_CTRL) begin
+      int        tag;
+      expect_t   e;
+      fl_hdr_t   got;
+      fl_entry_t first;
+      first = fl_entry_t'(payload[WordBits-1:0]);
+      tag   = int'(first.a);
+      if (!expect_ctrl.exists(tag)) begin
+        fail($sformatf("unexpected control cell tag %0d on link %0d", tag, l));
+      end
+      e       = expect_ctrl[tag];
+      got     = hdr;
+      got.hcs = '0;
+      if (got != e.hdr) begin
+        fail($sformatf("control header mismatch: got %p expected %p", got, e.hdr));
+      end
+      if (payload != e.payload) begin
+        fail($sformatf("control payload mismatch tag %0d", tag));
+      end
+      if (ctrl_first_cycle < 0) begin
+        ctrl_first_cycle = cycle;
+      end
+      expect_ctrl.delete(tag);
+      ctrl_received++;
+    end else begin
+      fail($sformatf("reachability cell sent on link %0d", l));
+    end
+  endfunction
+
+  function automatic void receive_beat(int l, beat_bits_t beat);
+    rx_beats[l].push_back(beat);
+    beats_taken[l]++;
+    forever begin
+      cell_bits_t bits;
+      if (rx_beats[l].size() == 0) begin
+        break;
+      end
+      if (!header_ok(rx_beats[l][0])) begin
+        if (!resync_allowed[l]) begin
+          fail($sformatf("link %0d lost cell alignment", l));
+        end
+        void'(rx_beats[l].pop_front());
+        continue;
+      end
+      if (rx_beats[l].size() < BeatsPerCell) begin
+        break;
+      end
+      for (int b = 0; b < BeatsPerCell; b++) begin
+        bits[b*LinkBits+:LinkBits] = rx_beats[l][b];
+      end
+      if (cell_ok(bits)) begin
+        for (int b = 0; b < BeatsPerCell; b++) begin
+          void'(rx_beats[l].pop_front());
+        end
+        resync_allowed[l] = 1'b0;
+        take_cell(l, bits);
+      end else if (resync_allowed[l]) begin
+        fl_hdr_t hdr;
+        hdr = fl_hdr_t'(bits[HeaderBits-1:0]);
+        if (hdr.ctype == CELL_DATA) begin
+          partial_seen[data_key(hdr.dst, hdr.seq)] = 1'b1;
+          partial_count++;
+        end else if (hdr.ctype == CELL_CTRL) begin
+          fl_entry_t first;
+          first = fl_entry_t'(bits[HeaderBits+:WordBits]);
+          partial_seen[-1-int'(first.a)] = 1'b1;
+          partial_count++;
+        end
+        void'(rx_beats[l].pop_front());
+      end else begin
+        fail($sformatf("cell with a bad CRC-32 on link %0d", l));
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Per-cycle driver and monitor
+  // ===========================================================================
+
+  int reach_link_next;
+  int reach_timer;
+
+  // Flops take their reset value at the first edge in reset, since the
+  // simulation starts with reset already low
+  int reset_edges;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    reset_edges <= rst_n ? 0 : reset_edges + 1;
+    if (!rst_n) begin
+      if (reset_edges > 0 && (link_tx_valid != '0 || dcell_ready || status_cell_ready || credit_cell_ready)) begin
+        fail("transfer offered during reset");
+      end
+    end else begin
+      // control ahead of data
+      if (dcell_ready && (status_cell_valid || credit_cell_valid)) begin
+        fail("data cell taken while a control cell was offered");
+      end
+
+      // accepted cells, at most one a cycle
+      if (dcell_valid && dcell_ready) begin
+        accept_data(dcell);
+      end
+      if (status_cell_valid && status_cell_ready) begin
+        accept_ctrl(status_cell);
+      end
+      if (credit_cell_valid && credit_cell_ready) begin
+        accept_ctrl(credit_cell);
+      end
+
+      // new offers, held until taken
+      if (!dcell_valid || dcell_ready) begin
+        dcell_valid <= $urandom_range(99) < data_percent;
+        dcell       <= make_dcell();
+      end
+      if (!status_cell_valid || status_cell_ready) begin
+        status_cell_valid <= $urandom_range(999) < ctrl_percent;
+        status_cell       <= make_ctrl();
+      end
+      if (!credit_cell_valid || credit_cell_ready) begin
+        credit_cell_valid <= $urandom_range(999) < ctrl_percent;
+        credit_cell       <= make_ctrl();
+      end
+
+      // links
+      for (int l = 0; l < NumLinks; l++) begin
+        if (link_tx_valid[l] && link_tx_ready[l]) begin
+          receive_beat(l, link_tx_data[l]);
+        end
+        if (link_up_q[l] && !link_up[l]) begin
+          resync_allowed[l] = 1'b1;
+          down_events++;
+        end
+        link_up_q[l] = link_up[l];
+        for (int c = 0; c < Cards; c++) begin
+          if (bench_map[l][c] && link_up[l]) begin
+            last_reach[l][c] = cycle;
+          end
+        end
+      end
+
+      for (int c = dst_low; c <= dst_high; c++) begin
+        if (!bench_reachable(c)) begin
+          unreach_seen[c] = 1'b1;
+        end
+      end
+
+      // events
+      unreach_count += int'(stat.unreachable_drop);
+      data_stat_count += int'(stat.data_cell);
+      ctrl_stat_count += int'(stat.ctrl_cell);
+
+      // reachability updates, one link a cycle
+      reach_valid <= 1'b0;
+      if (reach_link_next < NumLinks) begin
+        reach_valid     <= 1'b1;
+        reach.link      <= LinkIdxW'(reach_link_next);
+        reach.cards     <= MaxCards'(bench_map[reach_link_next]);
+        reach_link_next <= reach_link_next + 1;
+      end
+      if (reach_send_now || (reach_refresh > 0 && reach_timer >= reach_refresh)) begin
+        reach_timer <= 0;
+        reach_send_now <= 1'b0;
+        reach_link_next <= 0;
+      end else begin
+        reach_timer <= reach_timer + 1;
+      end
+    end
+
+    for (int l = 0; l < NumLinks; l++) begin
+      link_tx_ready[l] <= !ready_hold_low[l] &&
+          (ready_always[l] || ($urandom_range(99) < ReadyPercent));
+    end
+    if (cycle > MaxCycles) begin
+      fail("watchdog expired");
+    end
+  end
+
+  // ===========================================================================
+  // Test sequence helpers
+  // ===========================================================================
+
+  // Inputs change at the falling edge, clear of the flops' sampling
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic stop_offers();
+    data_percent = 0;
+    ctrl_percent = 0;
+    wait (!dcell_valid && !status_cell_valid && !credit_cell_valid);
+    wait_cycles(8);
+  endtask
+
+  task automatic send_reach();
+    reach_send_now = 1'b1;
+    wait_cycles(NumLinks + 4);
+  endtask
+
+  task automatic reach_all();
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l] = '1;
+    end
+    send_reach();
+  endtask
+
+  // Drain, then every cell accepted must have arrived, unless it was counted
+  // as unreachable or was the cell on the wire of a link that went down.
+  task automatic account(string name);
+    int missing_unexplained;
+    int partial_used;
+    ready_hold_low = '0;
+    link_fc = '0;
+    stop_offers();
+    wait_cycles(600);
+    missing_unexplained = 0;
+    partial_used = 0;
+    foreach (expect_data[key]) begin
+      if (partial_seen.exists(key)) begin
+        partial_used++;
+      end else begin
+        missing_unexplained++;
+      end
+    end
+    foreach (expect_ctrl[tag]) begin
+      if (partial_seen.exists(-1 - tag)) begin
+        partial_used++;
+      end else if (!ctrl_may_drop.exists(tag) && !unreach_seen[expect_ctrl[tag].hdr.dst]) begin
+        fail($sformatf("%s: control cell tag %0d never sent", name, tag));
+      end
+    end
+    if (missing_unexplained != unreach_count) begin
+      fail($sformatf(
+           "%s: %0d data cells missing, %0d counted unreachable",
+           name,
+           missing_unexplained,
+           unreach_count
+           ));
+    end
+    if (partial_count > down_events) begin
+      fail($sformatf(
+           "%s: %0d cells lost on the wire for %0d link downs", name, partial_count, down_events));
+    end
+    if (data_stat_count < data_received) begin
+      fail($sformatf(
+           "%s: data cell events %0d below cells seen %0d", name, data_stat_count, data_received));
+    end
+    if (ctrl_stat_count < ctrl_received) begin
+      fail($sformatf(
+           "%s: control cell events %0d below cells seen %0d", name, ctrl_stat_count, ctrl_received
+           ));
+    end
+    $display("%-22s data %6d ctrl %5d unreachable %4d partial %0d downs %0d", name, data_received,
+             ctrl_received, unreach_count, partial_count, down_events);
+    expect_data.delete();
+    expect_ctrl.delete();
+    ctrl_may_drop.delete();
+    partial_seen.delete();
+    unreach_seen    = '0;
+    unreach_count   = 0;
+    data_stat_count = 0;
+    ctrl_stat_count = 0;
+    data_received   = 0;
+    ctrl_received   = 0;
+    down_events     = 0;
+    partial_count   = 0;
+  endtask
+
+  task automatic do_reset(int cycles_low);
+    @(negedge clk);
+    rst_n = 1'b0;
+    model_reset();
+    data_percent = 0;
+    ctrl_percent = 0;
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l] = '0;
+    end
+    for (int l = 0; l < NumLinks; l++) begin
+      rx_beats[l].delete();
+      resync_allowed[l] = 1'b1;
+    end
+    dcell_valid       = 1'b0;
+    status_cell_valid = 1'b0;
+    credit_cell_valid = 1'b0;
+    reach_valid       = 1'b0;
+    repeat (cycles_low) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    if (fl_tb_check_selftest() == 0) begin
+      fail("reference checks fail their known answers");
+    end
+
+    cycle             = 0;
+    errors            = 0;
+    ctrl_tag          = 0;
+    ctrl_first_cycle  = -1;
+    regs              = '0;
+    regs.link_mask    = '1;
+    regs.reach_aging  = 20'd8192;
+    peer              = '0;
+    peer.up           = '1;
+    link_up           = '1;
+    link_fc           = '0;
+    data_percent      = 0;
+    ctrl_percent      = 0;
+    dst_low           = 0;
+    dst_high          = 15;
+    ready_hold_low    = '0;
+    ready_always      = '0;
+    reach_refresh     = 2000;
+    reach_send_now    = 1'b0;
+    reach_link_next   = NumLinks;
+    reach_timer       = 0;
+    dcell_valid       = 1'b0;
+    status_cell_valid = 1'b0;
+    credit_cell_valid = 1'b0;
+    reach_valid       = 1'b0;
+    reach             = '0;
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l]      = '0;
+      link_up_q[l]      = 1'b1;
+      resync_allowed[l] = 1'b0;
+      beats_taken[l]    = 0;
+      busy_beats[l]     = 0;
+      for (int c = 0; c < Cards; c++) begin
+        last_reach[l][c] = -1000;
+      end
+    end
+    bench_up = '1;
+    model_reset();
+    do_reset(5);
+
+    // first cycle after reset: an offer must wait for ready, never be lost
+    @(negedge clk);
+    reach_all();
+
+    // ---------------------------------------------------------------------
+    // Basic traffic with control cells
+    // ---------------------------------------------------------------------
+    data_percent = 60;
+    ctrl_percent = 50;
+    wait_cycles(3000);
+    account("basic");
+
+    // ---------------------------------------------------------------------
+    // Control cells ahead of data: links held, both kinds offered
+    // ---------------------------------------------------------------------
+    ready_hold_low = '1;
+    data_percent   = 100;
+    ctrl_percent   = 0;
+    wait_cycles(200);
+    ctrl_percent = 1000;
+    wait_cycles(100);
+    ready_hold_low = '0;
+    wait_cycles(400);
+    account("control first");
+
+    // ---------------------------------------------------------------------
+    // Flow control on every link at once
+    // ---------------------------------------------------------------------
+    data_percent = 80;
+    ctrl_percent = 100;
+    wait_cycles(500);
+    link_fc   = '1;
+    fc_since  = cycle;
+    fc_window = 1'b1;
+    wait_cycles(1500);
+    if (fc_violations != 0) begin
+      fail($sformatf("%0d cells started under flow control", fc_violations));
+    end
+    fc_window = 1'b0;
+    link_fc   = '0;
+    wait_cycles(500);
+    account("flow control");
+
+    // ---------------------------------------------------------------------
+    // Unreachable destination: discarded after taking a sequence number
+    // ---------------------------------------------------------------------
+    dst_low  = 9;
+    dst_high = 9;
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l][9] = 1'b0;
+    end
+    send_reach();
+    wait_cycles(4);
+    if (dst_reachable[9] || !dst_reachable[8]) begin
+      fail("dst_reachable does not follow the maps");
+    end
+    data_percent = 30;
+    ctrl_percent = 0;
+    wait_cycles(300);
+    stop_offers();
+    wait_cycles(50);
+    if (unreach_count == 0) begin
+      fail("no unreachable discard counted");
+    end
+    bench_map[5][9] = 1'b1;
+    send_reach();
+    data_percent = 30;
+    wait_cycles(300);
+    account("unreachable");
+    dst_low = 0;
+    dst_high = 15;
+
+    // ---------------------------------------------------------------------
+    // Reachability aging
+    // ---------------------------------------------------------------------
+    regs.reach_aging = 20'd400;
+    reach_refresh = 0;
+    reach_all();
+    data_percent = 40;
+    wait_cycles(200);
+    stop_offers();
+    wait_cycles(300);
+    if (dst_reachable != '0) begin
+      fail("reachability did not age out");
+    end
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l] = '0;
+    end
+    data_percent = 20;
+    wait_cycles(200);
+    account("aging");
+    regs.reach_aging = 20'd8192;
+    reach_refresh = 2000;
+    reach_all();
+
+    // ---------------------------------------------------------------------
+    // Link down with cells queued on it
+    // ---------------------------------------------------------------------
+    data_percent = 100;
+    ctrl_percent = 50;
+    wait_cycles(300);
+    ready_hold_low = 8'h08;
+    wait_cycles(100);
+    link_up[3]   = 1'b0;
+    bench_map[3] = '0;
+    stop_offers();
+    wait_cycles(300);
+    // the PCS of the dead link takes nothing, so only its partly sent cell
+    // may still be missing
+    if (expect_data.size() + expect_ctrl.size() > 1) begin
+      fail($sformatf(
+           "%0d cells of the dead link not sprayed again", expect_data.size() + expect_ctrl.size()
+           ));
+    end
+    ready_hold_low = '0;
+    data_percent   = 100;
+    ctrl_percent   = 50;
+    wait_cycles(600);
+    link_up[3]   = 1'b1;
+    bench_map[3] = '1;
+    send_reach();
+    wait_cycles(300);
+    link_up[6]   = 1'b0;
+    bench_map[6] = '0;
+    wait_cycles(300);
+    link_up[6] = 1'b1;
+    reach_all();
+    account("link down");
+
+    // ---------------------------------------------------------------------
+    // One cell a cycle offered: all links busy, numbers wrap past 16,383
+    // ---------------------------------------------------------------------
+    dst_low = 2;
+    dst_high = 2;
+    data_percent = 100;
+    ctrl_percent = 0;
+    phase_accepted = 0;
+    wait_cycles(2000);
+    for (int l = 0; l < NumLinks; l++) begin
+      beats_taken[l] = 0;
+      busy_beats[l]  = 0;
+    end
+    phase_accepted = 0;
+    wait_cycles(10000);
+    $display("accepted %0d cells in 10000 cycles", phase_accepted);
+    for (int l = 0; l < NumLinks; l++) begin
+      real share;
+      share = real'(busy_beats[l]) / real'(beats_taken[l]);
+      $display("link %0d busy share %0.3f of %0d beats", l, share, beats_taken[l]);
+      if (share < 0.97) begin
+        fail($sformatf("link %0d idle for %0.1f %% of its beats", l, 100.0 * (1.0 - share)));
+      end
+    end
+    wait (phase_accepted > 16600);
+    @(negedge clk);
+    account("full rate and wrap");
+
+    // ---------------------------------------------------------------------
+    // Restart of one peer: sequence from 0 with no previous cell
+    // ---------------------------------------------------------------------
+    @(negedge clk);
+    peer.clear_valid = 1'b1;
+    peer.clear_card  = 7'd2;
+    peer.up[2]       = 1'b0;
+    next_seq[2]      = '0;
+    prev[2]          = '0;
+    @(negedge clk);
+    peer.clear_valid = 1'b0;
+    data_percent     = 30;
+    ctrl_percent     = 100;
+    wait_cycles(300);
+    stop_offers();
+    peer.up[2]   = 1'b1;
+    data_percent = 30;
+    wait_cycles(300);
+    account("peer restart");
+
+    // ---------------------------------------------------------------------
+    // Reachability, masks and flow control changing under traffic
+    // ---------------------------------------------------------------------
+    dst_low = 0;
+    dst_high = 31;
+    regs.reach_aging = 20'd3000;
+    reach_refresh = 700;
+    data_percent = 70;
+    ctrl_percent = 30;
+    for (int round = 0; round < 40; round++) begin
+      int l;
+      l = $urandom_range(NumLinks - 1);
+      unique case ($urandom_range(
+          4
+      ))
+        0: begin
+          if (link_up[l]) begin
+            for (int c = 0; c < Cards; c++) begin
+              bench_map[l][c] = $urandom_range(3) != 0;
+            end
+            reach_send_now = 1'b1;
+          end
+        end
+        1: begin
+          link_fc = 8'($urandom()) & 8'($urandom());
+        end
+        2: begin
+          regs.link_mask = ~(8'(1 << $urandom_range(7)));
+        end
+        3: begin
+          link_up[l] = !link_up[l];
+          if (!link_up[l]) begin
+            bench_map[l] = '0;
+          end else begin
+            bench_map[l]   = '1;
+            reach_send_now = 1'b1;
+          end
+        end
+        default: begin
+          regs.link_mask = '1;
+          link_fc = '0;
+        end
+      endcase
+      wait_cycles($urandom_range(400, 100));
+    end
+    link_fc = '0;
+    regs.link_mask = '1;
+    link_up = '1;
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l] = '1;
+    end
+    reach_send_now = 1'b1;
+    wait_cycles(20);
+    account("changes under traffic");
+
+    // ---------------------------------------------------------------------
+    // Reset in mid-traffic
+    // ---------------------------------------------------------------------
+    data_percent = 90;
+    ctrl_percent = 50;
+    wait_cycles(1000);
+    do_reset(3);
+    data_percent    = 100;
+    unreach_count   = 0;
+    data_stat_count = 0;
+    ctrl_stat_count = 0;
+    data_received   = 0;
+    ctrl_received   = 0;
+    partial_count   = 0;
+    down_events     = 0;
+    reach_all();
+    data_percent = 90;
+    ctrl_percent = 50;
+    wait_cycles(2000);
+    account("after reset");
+
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
