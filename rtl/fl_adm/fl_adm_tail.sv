@@ -68,6 +68,25 @@ module fl_adm_tail #(
 
   typedef logic [VoqIdxW-1:0] voq_addr_t;
 
+  // Open packet and page counts after each lane, kept per lane so the lane
+  // decisions stay out of the next lane's data path
+  typedef struct packed {
+    logic        active;
+    logic        write;
+    voq_idx_t    voq;
+    logic        bank;
+    commit_tag_t tag;
+    page_t       page;
+    word_idx_t   word;
+    word_idx_t   first_off;
+    page_count_t alloc;
+    len_t        len;
+    logic [5:0]  new_pages;
+    page_t       first_page;
+    logic        first_done;
+    logic [1:0]  pages_used;
+  } run_t;
+
   // Bank by the parity of the index, so VOQs of one class spread over both
   function automatic logic bank_of(voq_addr_t voq);
     return ^voq;
@@ -192,64 +211,80 @@ module fl_adm_tail #(
   // Stage 2 state: the open packet and page counts
   // ==========================================================================
 
-  logic                          pkt_active_q;
-  logic                          pkt_write_q;
-  voq_idx_t                      pkt_voq_q;
-  commit_tag_t                   pkt_tag_q;
-  page_t                         pkt_page_q;
-  word_idx_t                     pkt_word_q;
-  word_idx_t                     pkt_first_off_q;
-  page_count_t                   pkt_alloc_q;
-  len_t                          pkt_len_q;
-  logic         [           5:0] pkt_new_pages_q;
-  page_t                         pkt_first_page_q;
-  logic                          pkt_first_done_q;
-  page_count_t  [NumClasses-1:0] pool_q;
-  page_count_t                   in_use_q;
+  logic                                          pkt_active_q;
+  logic                                          pkt_write_q;
+  voq_idx_t                                      pkt_voq_q;
+  logic                                          pkt_bank_q;
+  logic                                          pkt_bank;
+  logic         [     Lanes-1:0]                 s2_bank_q;
+  commit_tag_t                                   pkt_tag_q;
+  page_t                                         pkt_page_q;
+  word_idx_t                                     pkt_word_q;
+  word_idx_t                                     pkt_first_off_q;
+  page_count_t                                   pkt_alloc_q;
+  len_t                                          pkt_len_q;
+  logic         [           5:0]                 pkt_new_pages_q;
+  page_t                                         pkt_first_page_q;
+  logic                                          pkt_first_done_q;
+  page_count_t  [NumClasses-1:0]                 pool_q;
+  page_count_t                                   in_use_q;
 
-  logic                          pkt_active;
-  logic                          pkt_write;
-  voq_idx_t                      pkt_voq;
-  commit_tag_t                   pkt_tag;
-  page_t                         pkt_page;
-  word_idx_t                     pkt_word;
-  word_idx_t                     pkt_first_off;
-  page_count_t                   pkt_alloc;
-  len_t                          pkt_len;
-  logic         [           5:0] pkt_new_pages;
-  page_t                         pkt_first_page;
-  logic                          pkt_first_done;
-  page_count_t  [NumClasses-1:0] pool;
-  page_count_t                   in_use;
+  logic                                          pkt_active;
+  logic                                          pkt_write;
+  voq_idx_t                                      pkt_voq;
+  commit_tag_t                                   pkt_tag;
+  page_t                                         pkt_page;
+  word_idx_t                                     pkt_word;
+  word_idx_t                                     pkt_first_off;
+  page_count_t                                   pkt_alloc;
+  len_t                                          pkt_len;
+  logic         [           5:0]                 pkt_new_pages;
+  page_t                                         pkt_first_page;
+  logic                                          pkt_first_done;
+  page_count_t  [NumClasses-1:0]                 pool;
+  page_count_t                                   in_use;
 
   // ==========================================================================
   // Stage 2: lanes in segment order
   // ==========================================================================
 
-  tail_t        [     Lanes-1:0] tail_base;
-  page_count_t  [     Lanes-1:0] freed_base;
-  logic         [     Lanes-1:0] lane_go;
-  int                            pages_used;
-  int                            events_used;
-  int                            tags_used;
-  int                            emits_used;
-  int                            port_used        [2];
-  fl_adm_stat_t                  stat_d;
+  tail_t        [     Lanes-1:0]                 tail_base;
+  page_count_t  [     Lanes-1:0]                 freed_base;
+  logic         [     Lanes-1:0]                 lane_go;
+  int                                            pages_used;
+  int                                            events_used;
+  int                                            tags_used;
+  int                                            emits_used;
+  int                                            port_used        [2];
+  fl_adm_stat_t                                  stat_d;
+  fl_adm_stat_t                                  stat_d_q;
+  logic         [NumClasses-1:0]                 prior_class;
+  logic         [     Lanes-1:0]                 lane_alloc;
+  class_t       [     Lanes-1:0]                 lane_alloc_cls;
+  logic         [           1:0][NumClasses-1:0] pool_room;
+  logic         [           1:0]                 free_room;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      tail_base[l] = s2_fresh_q[l] ? tail_rdata[bank_of(voq_addr_t'(s2_voq_q[l]))][l] :
-          s2_tail_q[l];
+      tail_base[l]  = s2_fresh_q[l] ? tail_rdata[s2_bank_q[l]][l] : s2_tail_q[l];
       freed_base[l] = s2_freed_fresh_q[l] ? freed_rd_data[l] : s2_freed_q[l];
     end
   end
 
   always_comb begin
-    logic proceed;
+    logic     chain;
+    logic     forward_we;
+    logic     forward_bank;
+    voq_idx_t forward_voq;
+    tail_t    forward_data;
+    run_t     start;
+    run_t     snap         [Lanes];
+    run_t     final_state;
 
     pkt_active     = pkt_active_q;
     pkt_write      = pkt_write_q;
     pkt_voq        = pkt_voq_q;
+    pkt_bank       = pkt_bank_q;
     pkt_tag        = pkt_tag_q;
     pkt_page       = pkt_page_q;
     pkt_word       = pkt_word_q;
@@ -259,8 +294,9 @@ module fl_adm_tail #(
     pkt_new_pages  = pkt_new_pages_q;
     pkt_first_page = pkt_first_page_q;
     pkt_first_done = pkt_first_done_q;
-    pool           = pool_q;
-    in_use         = in_use_q;
+    prior_class    = '0;
+    lane_alloc     = '0;
+    lane_alloc_cls = '0;
 
     pages_used     = 0;
     events_used    = 0;
@@ -269,7 +305,11 @@ module fl_adm_tail #(
     port_used[0]   = 0;
     port_used[1]   = 0;
     lane_go        = '0;
-    proceed        = s2_valid_q;
+    chain          = s2_valid_q;
+    forward_we     = 1'b0;
+    forward_voq    = '0;
+    forward_bank   = 1'b0;
+    forward_data   = '0;
 
     for (int b = 0; b < Banks; b++) begin
       tail_we[b]    = 1'b0;
@@ -291,59 +331,59 @@ module fl_adm_tail #(
 
     for (int l = 0; l < Lanes; l++) begin
       // working copies, kept only if the lane proceeds
-      logic                         w_active;
-      logic                         w_write;
-      voq_idx_t                     w_voq;
-      commit_tag_t                  w_tag;
-      page_t                        w_page;
-      word_idx_t                    w_word;
-      word_idx_t                    w_first_off;
-      page_count_t                  w_alloc;
-      len_t                         w_len;
-      logic        [           5:0] w_new_pages;
-      page_t                        w_first_page;
-      logic                         w_first_done;
-      page_count_t [NumClasses-1:0] w_pool;
-      page_count_t                  w_in_use;
-      int                           need_pages;
-      int                           need_events;
-      int                           need_tags;
-      int                           need_port    [2];
-      logic                         write_tail;
-      voq_idx_t                     write_voq;
-      tail_t                        write_data;
-      logic                         has_event;
-      page_event_t                  lane_event;
-      lane_plan_t                   lane_plan;
-      logic                         lane_end;
-      commit_t                      lane_info;
-      logic                         lane_admit;
-      logic                         lane_drop;
-      class_t                       lane_cls;
-      logic                         fits;
-      fl_rx_seg_t                   seg;
-      tail_t                        tail;
-      logic                         tail_exists;
-      logic                         in_flight;
-      logic                         seal_ok;
-      page_count_t                  held;
-      page_count_t                  free_pages;
-      lane_words_t                  count;
-      lane_words_t                  room;
-      lane_words_t                  page_room;
-      logic                         complete;
-      logic                         page_cross;
-      lane_words_t                  spill;
-      page_t                        next_page;
-      page_t                        end_page;
-      word_idx_t                    end_word;
-      len_t                         length;
-      int                           beat_room;
-      int                           word_room;
+      logic              w_active;
+      logic              w_write;
+      voq_idx_t          w_voq;
+      commit_tag_t       w_tag;
+      page_t             w_page;
+      word_idx_t         w_word;
+      word_idx_t         w_first_off;
+      page_count_t       w_alloc;
+      len_t              w_len;
+      logic        [5:0] w_new_pages;
+      page_t             w_first_page;
+      logic              w_first_done;
+      int                need_pages;
+      int                need_events;
+      int                need_tags;
+      int                need_port    [2];
+      logic              write_tail;
+      voq_idx_t          write_voq;
+      logic              write_bank;
+      logic              w_bank;
+      tail_t             write_data;
+      logic              has_event;
+      page_event_t       lane_event;
+      lane_plan_t        lane_plan;
+      logic              lane_end;
+      commit_t           lane_info;
+      logic              lane_admit;
+      logic              lane_drop;
+      class_t            lane_cls;
+      logic              fits;
+      fl_rx_seg_t        seg;
+      tail_t             tail;
+      logic              tail_exists;
+      logic              in_flight;
+      logic              seal_ok;
+      page_count_t       held;
+      lane_words_t       count;
+      lane_words_t       room;
+      lane_words_t       page_room;
+      logic              complete;
+      logic              page_cross;
+      lane_words_t       spill;
+      page_t             next_page;
+      page_t             end_page;
+      word_idx_t         end_word;
+      len_t              length;
+      int                beat_room;
+      int                word_room;
 
       w_active     = pkt_active;
       w_write      = pkt_write;
       w_voq        = pkt_voq;
+      w_bank       = pkt_bank;
       w_tag        = pkt_tag;
       w_page       = pkt_page;
       w_word       = pkt_word;
@@ -353,8 +393,6 @@ module fl_adm_tail #(
       w_new_pages  = pkt_new_pages;
       w_first_page = pkt_first_page;
       w_first_done = pkt_first_done;
-      w_pool       = pool;
-      w_in_use     = in_use;
       need_pages   = 0;
       need_events  = 0;
       need_tags    = 0;
@@ -362,6 +400,7 @@ module fl_adm_tail #(
       need_port[1] = 0;
       write_tail   = 1'b0;
       write_voq    = '0;
+      write_bank   = 1'b0;
       write_data   = '0;
       has_event    = 1'b0;
       lane_event   = '0;
@@ -375,7 +414,6 @@ module fl_adm_tail #(
       in_flight    = 1'b0;
       seal_ok      = 1'b0;
       held         = '0;
-      free_pages   = '0;
       count        = '0;
       room         = '0;
       page_room    = '0;
@@ -392,12 +430,8 @@ module fl_adm_tail #(
       // tail as read, or as lane 0 left it in this cycle
       tail         = tail_base[l];
       tail_exists  = s2_exists_q[l];
-      if (tail_we[bank_of(
-              voq_addr_t'(s2_voq_q[l])
-          )] && (tail_wvoq[bank_of(
-              voq_addr_t'(s2_voq_q[l])
-          )] == s2_voq_q[l])) begin
-        tail        = tail_wdata[bank_of(voq_addr_t'(s2_voq_q[l]))];
+      if (forward_we && (forward_voq == s2_voq_q[l])) begin
+        tail        = forward_data;
         tail_exists = 1'b1;
       end
 
@@ -431,13 +465,12 @@ module fl_adm_tail #(
           lane_event.own_voq        = s2_voq_q[0];
           write_tail                = 1'b1;
           write_voq                 = s2_voq_q[0];
+          write_bank                = s2_bank_q[0];
           write_data.page           = supply_page[(pages_used>0)?1 : 0];
           write_data.word           = '0;
           write_data.first_off      = NoRecord;
           write_data.allocated      = tail.allocated + PageCountW'(1);
           write_data.last_tag       = tail.last_tag;
-          w_pool[lane_cls]          = w_pool[lane_cls] + PageCountW'(1);
-          w_in_use                  = w_in_use + PageCountW'(1);
         end
 
       end else if (!s2_seal_q && seg.valid) begin
@@ -449,14 +482,15 @@ module fl_adm_tail #(
         if (seg.sop) begin
           lane_cls = seg.user.cls;
           held = tail_exists ? tail.allocated - freed_base[l] : '0;
-          free_pages = PageCountW'(CFG.ext_pages) - w_in_use;
           lane_admit = (held < regs.adm_voq_limit[lane_cls]) &&
-                       (w_pool[lane_cls] < regs.adm_pool_limit[lane_cls]) &&
-                       (free_pages > regs.adm_reserve);
+                       (prior_class[lane_cls] ? pool_room[1][lane_cls] :
+                                                pool_room[0][lane_cls]) &&
+                       ((pages_used != 0) ? free_room[1] : free_room[0]);
           lane_drop = !lane_admit;
           w_active = 1'b1;
           w_write = lane_admit;
           w_voq = s2_voq_q[l];
+          w_bank = s2_bank_q[l];
           w_len = '0;
           w_new_pages = '0;
           w_first_done = 1'b0;
@@ -482,8 +516,6 @@ module fl_adm_tail #(
               w_word              = '0;
               w_first_off         = NoRecord;
               w_alloc             = PageCountW'(1);
-              w_pool[lane_cls]    = w_pool[lane_cls] + PageCountW'(1);
-              w_in_use            = w_in_use + PageCountW'(1);
             end
             if (w_first_off == NoRecord) begin
               w_first_off = w_word;
@@ -533,9 +565,6 @@ module fl_adm_tail #(
             lane_event.own_voq        = w_voq;
             lane_event.has_tag        = 1'b1;
             lane_event.tag            = w_tag;
-            lane_cls                  = class_t'(w_voq);
-            w_pool[lane_cls]          = w_pool[lane_cls] + PageCountW'(1);
-            w_in_use                  = w_in_use + PageCountW'(1);
             w_alloc                   = w_alloc + PageCountW'(1);
             end_page                  = next_page;
             end_word                  = word_idx_t'(count - page_room);
@@ -587,6 +616,7 @@ module fl_adm_tail #(
           if (seg.eop) begin
             write_tail = 1'b1;
             write_voq = w_voq;
+            write_bank = w_bank;
             write_data.page = end_page;
             write_data.word = end_word;
             write_data.first_off = w_first_off;
@@ -621,22 +651,27 @@ module fl_adm_tail #(
 
       // One tail write per bank a cycle; a second lane of the same VOQ
       // replaces the first lane's write
-      if (write_tail && tail_we[bank_of(
-              voq_addr_t'(write_voq)
-          )] && (tail_wvoq[bank_of(
-              voq_addr_t'(write_voq)
-          )] != write_voq)) begin
+      if (write_tail && forward_we &&
+          (write_bank == forward_bank) &&
+          (forward_voq != write_voq)) begin
         fits = 1'b0;
       end
 
+      // A lane goes only after the one before it, so it builds on that
+      // lane's results whether or not that lane goes
       if (!s2_done_q[l]) begin
-        proceed = proceed && fits;
-      end
-      if (s2_valid_q && !s2_done_q[l] && proceed) begin
-        lane_go[l]     = 1'b1;
+        lane_go[l] = chain && fits;
+        chain      = lane_go[l];
+        if (write_tail) begin
+          forward_we   = 1'b1;
+          forward_voq  = write_voq;
+          forward_bank = write_bank;
+          forward_data = write_data;
+        end
         pkt_active     = w_active;
         pkt_write      = w_write;
         pkt_voq        = w_voq;
+        pkt_bank       = w_bank;
         pkt_tag        = w_tag;
         pkt_page       = w_page;
         pkt_word       = w_word;
@@ -646,13 +681,27 @@ module fl_adm_tail #(
         pkt_new_pages  = w_new_pages;
         pkt_first_page = w_first_page;
         pkt_first_done = w_first_done;
-        pool           = w_pool;
-        in_use         = w_in_use;
+      end
+      snap[l].active     = pkt_active;
+      snap[l].write      = pkt_write;
+      snap[l].voq        = pkt_voq;
+      snap[l].bank       = pkt_bank;
+      snap[l].tag        = pkt_tag;
+      snap[l].page       = pkt_page;
+      snap[l].word       = pkt_word;
+      snap[l].first_off  = pkt_first_off;
+      snap[l].alloc      = pkt_alloc;
+      snap[l].len        = pkt_len;
+      snap[l].new_pages  = pkt_new_pages;
+      snap[l].first_page = pkt_first_page;
+      snap[l].first_done = pkt_first_done;
+      snap[l].pages_used = 2'(pages_used + (s2_done_q[l] ? 0 : need_pages));
 
+      if (lane_go[l]) begin
         if (write_tail) begin
-          tail_we[bank_of(voq_addr_t'(write_voq))]    = 1'b1;
-          tail_wvoq[bank_of(voq_addr_t'(write_voq))]  = write_voq;
-          tail_wdata[bank_of(voq_addr_t'(write_voq))] = write_data;
+          tail_we[write_bank]    = 1'b1;
+          tail_wvoq[write_bank]  = write_voq;
+          tail_wdata[write_bank] = write_data;
         end
         if (has_event) begin
           event_valid[events_used] = 1'b1;
@@ -673,26 +722,93 @@ module fl_adm_tail #(
         stat_d.admit[l]    = lane_admit;
         stat_d.drop[l]     = lane_drop;
         stat_d.drop_cls[l] = lane_drop ? lane_cls : '0;
+      end
 
-        pages_used         = pages_used + need_pages;
-        events_used        = events_used + need_events;
-        tags_used          = tags_used + need_tags;
-        emits_used         = emits_used + need_port[0] + need_port[1];
-        port_used[0]       = port_used[0] + need_port[0];
-        port_used[1]       = port_used[1] + need_port[1];
+      if (!s2_done_q[l]) begin
+        if (need_pages != 0) begin
+          prior_class[s2_seal_q?class_t'(s2_voq_q[0]) : class_t'(w_voq)] = 1'b1;
+        end
+        lane_alloc[l]     = lane_go[l] && (need_pages != 0);
+        lane_alloc_cls[l] = s2_seal_q ? class_t'(s2_voq_q[0]) : class_t'(w_voq);
+        pages_used        = pages_used + need_pages;
+        events_used       = events_used + need_events;
+        tags_used         = tags_used + need_tags;
+        emits_used        = emits_used + need_port[0] + need_port[1];
+        port_used[0]      = port_used[0] + need_port[0];
+        port_used[1]      = port_used[1] + need_port[1];
       end
     end
 
-    supply_take = 2'(pages_used);
-    stat_d.pages_used = in_use;
+    // state after the last lane that went
+    start.active     = pkt_active_q;
+    start.write      = pkt_write_q;
+    start.voq        = pkt_voq_q;
+    start.bank       = pkt_bank_q;
+    start.tag        = pkt_tag_q;
+    start.page       = pkt_page_q;
+    start.word       = pkt_word_q;
+    start.first_off  = pkt_first_off_q;
+    start.alloc      = pkt_alloc_q;
+    start.len        = pkt_len_q;
+    start.new_pages  = pkt_new_pages_q;
+    start.first_page = pkt_first_page_q;
+    start.first_done = pkt_first_done_q;
+    start.pages_used = '0;
+    final_state      = lane_go[1] ? snap[1] : lane_go[0] ? snap[0] : start;
 
-    // pages returned by the dequeue side
-    if (page_freed) begin
-      in_use = in_use - PageCountW'(1);
+    pkt_active       = final_state.active;
+    pkt_write        = final_state.write;
+    pkt_voq          = final_state.voq;
+    pkt_bank         = final_state.bank;
+    pkt_tag          = final_state.tag;
+    pkt_page         = final_state.page;
+    pkt_word         = final_state.word;
+    pkt_first_off    = final_state.first_off;
+    pkt_alloc        = final_state.alloc;
+    pkt_len          = final_state.len;
+    pkt_new_pages    = final_state.new_pages;
+    pkt_first_page   = final_state.first_page;
+    pkt_first_done   = final_state.first_done;
+    supply_take      = final_state.pages_used;
+  end
+
+  // ==========================================================================
+  // Page counts
+  // ==========================================================================
+
+  // Room under the pool limit and the reserve, for no page and for one page
+  // taken by an earlier lane of the cycle
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      pool_room[0][c] = pool_q[c] < regs.adm_pool_limit[c];
+      pool_room[1][c] = (pool_q[c] + PageCountW'(1)) < regs.adm_pool_limit[c];
     end
-    if (class_freed_valid) begin
-      pool[class_freed] = pool[class_freed] - PageCountW'(1);
+    free_room[0] = (in_use_q + regs.adm_reserve) < (PageCountW + 1)'(CFG.ext_pages);
+    free_room[1] = (in_use_q + regs.adm_reserve + PageCountW'(1)) <
+                   (PageCountW + 1)'(CFG.ext_pages);
+  end
+
+  always_comb begin
+    int taken;
+    taken = 0;
+    for (int l = 0; l < Lanes; l++) begin
+      taken += int'(lane_alloc[l]);
     end
+    for (int c = 0; c < NumClasses; c++) begin
+      int added;
+      added = 0;
+      for (int l = 0; l < Lanes; l++) begin
+        added += int'(lane_alloc[l] && (lane_alloc_cls[l] == class_t'(c)));
+      end
+      pool[c] = pool_q[c] + PageCountW'(added) -
+                PageCountW'(class_freed_valid && (class_freed == class_t'(c)));
+    end
+    in_use = in_use_q + PageCountW'(taken) - PageCountW'(page_freed);
+  end
+
+  always_comb begin
+    stat = stat_d_q;
+    stat.pages_used = in_use_q;
   end
 
   always_comb begin
@@ -718,14 +834,14 @@ module fl_adm_tail #(
       pkt_first_done_q <= 1'b0;
       pool_q           <= '0;
       in_use_q         <= '0;
-      stat             <= '0;
+      stat_d_q         <= '0;
     end else begin
       pkt_active_q     <= pkt_active;
       pkt_write_q      <= pkt_write;
       pkt_first_done_q <= pkt_first_done;
       pool_q           <= pool;
       in_use_q         <= in_use;
-      stat             <= stat_d;
+      stat_d_q         <= stat_d;
 
       if (seal_valid && beat_valid && s2_accept) begin
         seal_turn_q <= !take_seal;
@@ -747,11 +863,7 @@ module fl_adm_tail #(
         s2_valid_q <= !s2_finish;
         s2_done_q  <= done_d;
         for (int l = 0; l < Lanes; l++) begin
-          if (tail_we[bank_of(
-                  voq_addr_t'(s2_voq_q[l])
-              )] && (tail_wvoq[bank_of(
-                  voq_addr_t'(s2_voq_q[l])
-              )] == s2_voq_q[l])) begin
+          if (tail_we[s2_bank_q[l]] && (tail_wvoq[s2_bank_q[l]] == s2_voq_q[l])) begin
             s2_exists_q[l] <= 1'b1;
           end
           s2_fresh_q[l]       <= 1'b0;
@@ -763,6 +875,7 @@ module fl_adm_tail #(
 
   always_ff @(posedge clk) begin
     pkt_voq_q        <= pkt_voq;
+    pkt_bank_q       <= pkt_bank;
     pkt_tag_q        <= pkt_tag;
     pkt_page_q       <= pkt_page;
     pkt_word_q       <= pkt_word;
@@ -777,16 +890,13 @@ module fl_adm_tail #(
       s2_seal_req_q <= seal;
       for (int l = 0; l < Lanes; l++) begin
         s2_voq_q[l]  <= s1_voq[l];
+        s2_bank_q[l] <= bank_of(voq_addr_t'(s1_voq[l]));
         s2_tail_q[l] <= tail_wdata[bank_of(voq_addr_t'(s1_voq[l]))];
       end
     end else begin
       for (int l = 0; l < Lanes; l++) begin
-        if (tail_we[bank_of(
-                voq_addr_t'(s2_voq_q[l])
-            )] && (tail_wvoq[bank_of(
-                voq_addr_t'(s2_voq_q[l])
-            )] == s2_voq_q[l])) begin
-          s2_tail_q[l] <= tail_wdata[bank_of(voq_addr_t'(s2_voq_q[l]))];
+        if (tail_we[s2_bank_q[l]] && (tail_wvoq[s2_bank_q[l]] == s2_voq_q[l])) begin
+          s2_tail_q[l] <= tail_wdata[s2_bank_q[l]];
         end else begin
           s2_tail_q[l] <= tail_base[l];
         end

@@ -132,9 +132,9 @@ module tb_fl_adm;
     int   words;
   } admitted_t;
 
-  admitted_t admitted_order       [$];
+  admitted_t admitted_order       [               $];
   int        predicted_admits = 0;
-  bit        offset_seen[PagePayloadWords];
+  bit        offset_seen          [PagePayloadWords];
 
   function automatic int record_words_of(int len);
     return 1 + (len + 7) / 8;
