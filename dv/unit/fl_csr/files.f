@@ -1,0 +1,1 @@
+dv/unit/fl_csr/tb_fl_csr.sv

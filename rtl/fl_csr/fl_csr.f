@@ -1,0 +1,1 @@
+rtl/fl_csr/fl_csr.sv

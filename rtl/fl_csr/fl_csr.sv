@@ -1,0 +1,466 @@
+// =============================================================================
+// fl_csr.sv  APB4 registers, counters and interrupts
+// =============================================================================
+
+module fl_csr #(
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  fl_pkg::card_t                  card_id,
+    input  logic                           psel,
+    input  logic                           penable,
+    input  logic                           pwrite,
+    input  logic                    [15:0] paddr,
+    input  logic                    [31:0] pwdata,
+    input  logic                    [ 3:0] pstrb,
+    input  logic                    [ 2:0] pprot,
+    output logic                           pready,
+    output logic                    [31:0] prdata,
+    output logic                           pslverr,
+    output fl_pkg::fl_regs_t               regs,
+    input  fl_pkg::fl_rx_stat_t            rx_stat,
+    input  fl_pkg::fl_adm_stat_t           adm_stat,
+    input  fl_pkg::fl_mem_stat_t           mem_stat,
+    input  fl_pkg::fl_spray_stat_t         spray_stat,
+    input  fl_pkg::fl_frx_stat_t           frx_stat,
+    input  fl_pkg::fl_reseq_stat_t         reseq_stat,
+    input  fl_pkg::fl_egq_stat_t           egq_stat,
+    input  fl_pkg::fl_credit_stat_t        credit_stat,
+    output logic                           irq
+);
+
+  import fl_pkg::*;
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+
+  localparam logic [31:0] IdValue = 32'h464C_0100;
+  localparam int EgqScale = int'(CFG.egq_pages);
+
+  localparam logic [15:0] AddrId = 16'h0000;
+  localparam logic [15:0] AddrCard = 16'h0004;
+  localparam logic [15:0] AddrIrqStatus = 16'h0010;
+  localparam logic [15:0] AddrPeakReseq = 16'h10E0;
+  localparam logic [15:0] AddrPeakEgq = 16'h10E4;
+  localparam logic [15:0] AddrPeakAdm = 16'h10E8;
+
+  // Configuration registers, in the order of the map
+  localparam int CfgIrqEnable = 0;
+  localparam int CfgVoqLimit = 1;
+  localparam int CfgPoolLimit = 9;
+  localparam int CfgAdmReserve = 17;
+  localparam int CfgSealWait = 18;
+  localparam int CfgCtrlWait = 19;
+  localparam int CfgRefresh = 20;
+  localparam int CfgLinkMask = 21;
+  localparam int CfgReachAging = 22;
+  localparam int CfgLifetime = 23;
+  localparam int CfgHoleTimeout = 24;
+  localparam int CfgPortRate = 25;
+  localparam int CfgMargin = 33;
+  localparam int CfgEgqPort = 34;
+  localparam int CfgEgqGlobal = 35;
+  localparam int CfgEgqReserve = 36;
+  localparam int CfgActiveLimit = 37;
+  localparam int CfgClassQuantum = 38;
+  localparam int CfgFlowQuantum = 44;
+  localparam int NumCfg = 45;
+
+  typedef struct packed {
+    logic [15:0] addr;
+    logic [31:0] mask;
+    logic [31:0] reset;
+  } cfg_entry_t;
+
+  function automatic cfg_entry_t cfg_entry(int index);
+    cfg_entry_t e;
+    int k;
+    e = '0;
+    if (index == CfgIrqEnable) begin
+      e = '{16'h0014, 32'h0000_03FF, 32'd0};
+    end else if (index < CfgPoolLimit) begin
+      k = index - CfgVoqLimit;
+      e = '{16'h0100 + 16'(4 * k), 32'h0001_FFFF, 32'd4096};
+    end else if (index < CfgAdmReserve) begin
+      k = index - CfgPoolLimit;
+      e = '{16'h0120 + 16'(4 * k), 32'h0001_FFFF, CFG.ext_pages};
+    end else if (index == CfgAdmReserve) begin
+      e = '{16'h0140, 32'h0001_FFFF, 32'd80};
+    end else if (index == CfgSealWait) begin
+      e = '{16'h0144, 32'h0000_FFFF, 32'd32};
+    end else if (index == CfgCtrlWait) begin
+      e = '{16'h0148, 32'h0000_FFFF, 32'd64};
+    end else if (index == CfgRefresh) begin
+      e = '{16'h014C, 32'h000F_FFFF, 32'd4096};
+    end else if (index == CfgLinkMask) begin
+      e = '{16'h0150, 32'h0000_00FF, 32'h0000_00FF};
+    end else if (index == CfgReachAging) begin
+      e = '{16'h0154, 32'h000F_FFFF, 32'd8192};
+    end else if (index == CfgLifetime) begin
+      e = '{16'h0158, 32'h000F_FFFF, 32'd4096};
+    end else if (index == CfgHoleTimeout) begin
+      e = '{16'h015C, 32'h0000_FFFF, 32'd1024};
+    end else if (index < CfgMargin) begin
+      k = index - CfgPortRate;
+      e = '{16'h0160 + 16'(4 * k), 32'h00FF_FFFF, 32'd682667};
+    end else if (index == CfgMargin) begin
+      e = '{16'h0180, 32'h0000_003F, 32'd4};
+    end else if (index == CfgEgqPort) begin
+      e = '{16'h0184, 32'h0000_1FFF, 1024 * EgqScale / 4096};
+    end else if (index == CfgEgqGlobal) begin
+      e = '{16'h0188, 32'h0000_1FFF, 3584 * EgqScale / 4096};
+    end else if (index == CfgEgqReserve) begin
+      e = '{16'h018C, 32'h0000_1FFF, 256 * EgqScale / 4096};
+    end else if (index == CfgActiveLimit) begin
+      e = '{16'h0190, 32'h0000_07FF, 32'd12};
+    end else if (index < CfgFlowQuantum) begin
+      k = index - CfgClassQuantum;
+      e = '{16'h01A0 + 16'(4 * k), 32'h0000_FFFF, 32'd8};
+    end else begin
+      e = '{16'h01B8, 32'h0000_FFFF, 32'd9216};
+    end
+    return e;
+  endfunction
+
+  // Counters, in the order of the map
+  localparam int CntRxPackets = 0;
+  localparam int CntRxMalformed = 1;
+  localparam int CntRxTruncated = 2;
+  localparam int CntAdmDrop = 3;
+  localparam int CntMemWrErr = 11;
+  localparam int CntMemRdErr = 12;
+  localparam int CntCrcDrop = 13;
+  localparam int CntUnreach = 21;
+  localparam int CntEntryDrop = 22;
+  localparam int CntWindowDrop = 23;
+  localparam int CntTimeoutCells = 24;
+  localparam int CntDiscard = 25;
+  localparam int CntTxPackets = 26;
+  localparam int CntTxBytes = 34;
+  localparam int CntTxClass = 42;
+  localparam int CntDataCells = 50;
+  localparam int CntCtrlCells = 51;
+  localparam int NumCnt = 52;
+
+  function automatic logic [15:0] counter_addr(int index);
+    if (index < CntAdmDrop) begin
+      return 16'h1000 + 16'(4 * index);
+    end else if (index < CntMemWrErr) begin
+      return 16'h1010 + 16'(4 * (index - CntAdmDrop));
+    end else if (index < CntCrcDrop) begin
+      return 16'h1030 + 16'(4 * (index - CntMemWrErr));
+    end else if (index < CntUnreach) begin
+      return 16'h1040 + 16'(4 * (index - CntCrcDrop));
+    end else if (index < CntTxPackets) begin
+      return 16'h1060 + 16'(4 * (index - CntUnreach));
+    end else if (index < CntTxBytes) begin
+      return 16'h1080 + 16'(4 * (index - CntTxPackets));
+    end else if (index < CntTxClass) begin
+      return 16'h10A0 + 16'(4 * (index - CntTxBytes));
+    end else if (index < CntDataCells) begin
+      return 16'h10C0 + 16'(4 * (index - CntTxClass));
+    end
+    return 16'h10EC + 16'(4 * (index - CntDataCells));
+  endfunction
+
+  // ===========================================================================
+  // APB access: one wait state, read data sampled in the wait state
+  // ===========================================================================
+
+  logic        access;
+  logic        wait_q;
+  logic        complete;
+  logic        mapped;
+  logic [31:0] read_value;
+  logic [31:0] byte_mask;
+
+  assign access   = psel && penable;
+  assign complete = access && wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= 1'b0;
+    end else begin
+      wait_q <= access && !wait_q;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      byte_mask[8*b+:8] = {8{pstrb[b]}};
+    end
+  end
+
+  assign pready = wait_q && access;
+
+  // ===========================================================================
+  // Configuration registers
+  // ===========================================================================
+
+  logic [NumCfg-1:0][31:0] cfg_q;
+  logic [NumCfg-1:0]       cfg_hit;
+
+  always_comb begin
+    for (int i = 0; i < NumCfg; i++) begin
+      cfg_hit[i] = paddr == cfg_entry(i).addr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NumCfg; i++) begin
+        cfg_q[i] <= cfg_entry(i).reset;
+      end
+    end else if (complete && pwrite) begin
+      for (int i = 0; i < NumCfg; i++) begin
+        if (cfg_hit[i]) begin
+          cfg_q[i] <= ((cfg_q[i] & ~byte_mask) | (pwdata & byte_mask)) & cfg_entry(i).mask;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    regs = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      regs.adm_pool_limit[c] = (PageW + 1)'(cfg_q[CfgPoolLimit+c]);
+      regs.adm_voq_limit[c]  = (PageW + 1)'(cfg_q[CfgVoqLimit+c]);
+    end
+    regs.adm_reserve      = (PageW + 1)'(cfg_q[CfgAdmReserve]);
+    regs.seal_wait        = 16'(cfg_q[CfgSealWait]);
+    regs.ctrl_wait        = 16'(cfg_q[CfgCtrlWait]);
+    regs.refresh_interval = 20'(cfg_q[CfgRefresh]);
+    regs.link_mask        = NumLinks'(cfg_q[CfgLinkMask]);
+    regs.reach_aging      = 20'(cfg_q[CfgReachAging]);
+    regs.cell_lifetime    = 20'(cfg_q[CfgLifetime]);
+    regs.hole_timeout     = 16'(cfg_q[CfgHoleTimeout]);
+    for (int p = 0; p < NumPorts; p++) begin
+      regs.port_rate[p] = 24'(cfg_q[CfgPortRate+p]);
+    end
+    regs.credit_margin        = 6'(cfg_q[CfgMargin]);
+    regs.egq_port_limit       = (EgqPageW + 1)'(cfg_q[CfgEgqPort]);
+    regs.egq_global_limit     = (EgqPageW + 1)'(cfg_q[CfgEgqGlobal]);
+    regs.egq_complete_reserve = (EgqPageW + 1)'(cfg_q[CfgEgqReserve]);
+    regs.active_flow_limit    = 11'(cfg_q[CfgActiveLimit]);
+    for (int c = 0; c < 6; c++) begin
+      regs.class_quantum[c] = 16'(cfg_q[CfgClassQuantum+c]);
+    end
+    regs.flow_quantum = 16'(cfg_q[CfgFlowQuantum]);
+  end
+
+  // ===========================================================================
+  // Event counters
+  // ===========================================================================
+
+  localparam int IncW = 16;
+
+  logic [NumCnt-1:0][IncW-1:0] increment;
+  logic [NumCnt-1:0][    31:0] counter_q;
+  logic [NumCnt-1:0]           counter_hit;
+
+  // A field may carry two events in one cycle, and both are counted
+  always_comb begin
+    increment = '0;
+    increment[CntRxPackets] = IncW'(rx_stat.packet[0]) + IncW'(rx_stat.packet[1]);
+    increment[CntRxMalformed] = IncW'(rx_stat.malformed[0]) + IncW'(rx_stat.malformed[1]);
+    increment[CntRxTruncated] = IncW'(rx_stat.truncated[0]) + IncW'(rx_stat.truncated[1]);
+    for (int i = 0; i < 2; i++) begin
+      if (adm_stat.drop[i]) begin
+        increment[CntAdmDrop+int'(adm_stat.drop_cls[i])] += IncW'(1);
+      end
+    end
+    increment[CntMemWrErr] = IncW'(mem_stat.wr_err);
+    increment[CntMemRdErr] = IncW'(mem_stat.rd_err);
+    for (int l = 0; l < NumLinks; l++) begin
+      increment[CntCrcDrop+l] = IncW'(frx_stat.crc_drop[l]);
+    end
+    increment[CntUnreach]    = IncW'(spray_stat.unreachable_drop);
+    increment[CntEntryDrop]  = IncW'(frx_stat.entry_drop);
+    increment[CntWindowDrop] = IncW'(reseq_stat.window_drop);
+    increment[CntTimeoutCells] = reseq_stat.timeout_valid ? IncW'(reseq_stat.timeout_cells) : '0;
+    increment[CntDiscard] = IncW'(reseq_stat.packet_discard);
+    for (int i = 0; i < 2; i++) begin
+      if (egq_stat.tx[i].valid) begin
+        increment[CntTxPackets+int'(egq_stat.tx[i].port)] += IncW'(1);
+        increment[CntTxBytes+int'(egq_stat.tx[i].port)] += IncW'(egq_stat.tx[i].bytes);
+        increment[CntTxClass+int'(egq_stat.tx[i].cls)] += IncW'(1);
+      end
+    end
+    increment[CntDataCells] = IncW'(spray_stat.data_cell);
+    increment[CntCtrlCells] = IncW'(spray_stat.ctrl_cell);
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumCnt; i++) begin
+      counter_hit[i] = paddr == counter_addr(i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_q <= '0;
+    end else begin
+      for (int i = 0; i < NumCnt; i++) begin
+        counter_q[i] <= counter_q[i] + 32'(increment[i]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Peaks
+  // ===========================================================================
+
+  logic [31:0] peak_reseq_q;
+  logic [31:0] peak_egq_q;
+  logic [31:0] peak_adm_q;
+  logic        peak_write;
+
+  assign peak_write = complete && pwrite;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_reseq_q <= '0;
+      peak_egq_q   <= '0;
+      peak_adm_q   <= '0;
+    end else begin
+      if (peak_write && paddr == AddrPeakReseq) begin
+        peak_reseq_q <= '0;
+      end else if (32'(reseq_stat.held_cells) > peak_reseq_q) begin
+        peak_reseq_q <= 32'(reseq_stat.held_cells);
+      end
+      if (peak_write && paddr == AddrPeakEgq) begin
+        peak_egq_q <= '0;
+      end else if (32'(egq_stat.pages_used) > peak_egq_q) begin
+        peak_egq_q <= 32'(egq_stat.pages_used);
+      end
+      if (peak_write && paddr == AddrPeakAdm) begin
+        peak_adm_q <= '0;
+      end else if (32'(adm_stat.pages_used) > peak_adm_q) begin
+        peak_adm_q <= 32'(adm_stat.pages_used);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Interrupts
+  // ===========================================================================
+
+  localparam int IrqBits = 10;
+
+  logic [IrqBits-1:0] irq_event;
+  logic [IrqBits-1:0] irq_status_q;
+  logic [IrqBits-1:0] irq_clear;
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[0] = |adm_stat.drop;
+    irq_event[1] = |rx_stat.malformed;
+    irq_event[2] = |rx_stat.truncated;
+    irq_event[3] = |frx_stat.crc_drop;
+    irq_event[4] = reseq_stat.timeout_valid;
+    irq_event[5] = reseq_stat.window_drop;
+    irq_event[6] = mem_stat.wr_err;
+    irq_event[7] = mem_stat.rd_err;
+    irq_event[8] = spray_stat.unreachable_drop;
+    irq_event[9] = frx_stat.entry_drop;
+    irq_clear = (complete && pwrite && paddr == AddrIrqStatus) ? IrqBits'(pwdata & byte_mask) : '0;
+  end
+
+  // An event in the cycle of a clear keeps its bit set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq          <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+      irq          <= |(((irq_status_q & ~irq_clear) | irq_event) & IrqBits'(cfg_q[CfgIrqEnable]));
+    end
+  end
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+
+  always_comb begin
+    mapped     = 1'b0;
+    read_value = '0;
+    if (paddr == AddrId) begin
+      mapped     = 1'b1;
+      read_value = IdValue;
+    end
+    if (paddr == AddrCard) begin
+      mapped     = 1'b1;
+      read_value = 32'(card_id);
+    end
+    if (paddr == AddrIrqStatus) begin
+      mapped     = 1'b1;
+      read_value = 32'(irq_status_q);
+    end
+    for (int i = 0; i < NumCfg; i++) begin
+      if (cfg_hit[i]) begin
+        mapped     = 1'b1;
+        read_value = cfg_q[i];
+      end
+    end
+    for (int i = 0; i < NumCnt; i++) begin
+      if (counter_hit[i]) begin
+        mapped     = 1'b1;
+        read_value = counter_q[i];
+      end
+    end
+    if (paddr == AddrPeakReseq) begin
+      mapped     = 1'b1;
+      read_value = peak_reseq_q;
+    end
+    if (paddr == AddrPeakEgq) begin
+      mapped     = 1'b1;
+      read_value = peak_egq_q;
+    end
+    if (paddr == AddrPeakAdm) begin
+      mapped     = 1'b1;
+      read_value = peak_adm_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prdata  <= '0;
+      pslverr <= 1'b0;
+    end else if (access && !wait_q) begin
+      prdata  <= pwrite ? '0 : read_value;
+      pslverr <= !mapped;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_apb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ))
+  else $error("APB access changed before it completed");
+
+  a_apb_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
+  else $error("APB setup phase not followed by the access phase");
+
+  a_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !wait_q |=> pready)
+  else $error("APB access took more than one wait state");
+
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == |(irq_status_q & $past(
+      IrqBits'(cfg_q[CfgIrqEnable])
+  )))
+  else $error("irq out of step with status and enable");
+`endif
+
+endmodule
