@@ -104,12 +104,15 @@ module fl_adm_tail #(
   // Tail tables: two banks, one copy per lane for reads
   // ==========================================================================
 
-  logic                     tail_we   [Banks];
-  voq_idx_t                 tail_wvoq [Banks];
-  tail_t                    tail_wdata[Banks];
-  logic                     tail_re   [Banks] [Lanes];
-  logic     [BankAddrW-1:0] tail_raddr[Banks] [Lanes];
-  tail_t                    tail_rdata[Banks] [Lanes];
+  logic                     tail_we      [Banks];
+  logic                     table_we_q   [Banks];
+  voq_idx_t                 table_wvoq_q [Banks];
+  tail_t                    table_wdata_q[Banks];
+  voq_idx_t                 tail_wvoq    [Banks];
+  tail_t                    tail_wdata   [Banks];
+  logic                     tail_re      [Banks] [Lanes];
+  logic     [BankAddrW-1:0] tail_raddr   [Banks] [Lanes];
+  tail_t                    tail_rdata   [Banks] [Lanes];
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar c = 0; c < Lanes; c++) begin : g_copy
@@ -120,9 +123,9 @@ module fl_adm_tail #(
           .Width(TailW)
       ) u_tail (
           .clk  (clk),
-          .we   (tail_we[b]),
-          .waddr(bank_addr(voq_addr_t'(tail_wvoq[b]))),
-          .wdata(tail_wdata[b]),
+          .we   (table_we_q[b]),
+          .waddr(bank_addr(voq_addr_t'(table_wvoq_q[b]))),
+          .wdata(table_wdata_q[b]),
           .re   (tail_re[b][c]),
           .raddr(tail_raddr[b][c]),
           .rdata(rdata)
@@ -135,14 +138,29 @@ module fl_adm_tail #(
   // Valid bits in flops, as the tables are never read before written
   logic [CFG.voqs-1:0] voq_valid_q;
 
+  // Tail writes reach the tables a cycle after stage 2 decides them, to keep
+  // the table inputs off the lane logic; stage 1 forwards from both
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       voq_valid_q <= '0;
+      for (int b = 0; b < Banks; b++) begin
+        table_we_q[b] <= 1'b0;
+      end
     end else begin
       for (int b = 0; b < Banks; b++) begin
-        if (tail_we[b]) begin
-          voq_valid_q[voq_addr_t'(tail_wvoq[b])] <= 1'b1;
+        table_we_q[b] <= tail_we[b];
+        if (table_we_q[b]) begin
+          voq_valid_q[voq_addr_t'(table_wvoq_q[b])] <= 1'b1;
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Banks; b++) begin
+      if (tail_we[b]) begin
+        table_wvoq_q[b]  <= tail_wvoq[b];
+        table_wdata_q[b] <= tail_wdata[b];
       end
     end
   end
@@ -171,6 +189,9 @@ module fl_adm_tail #(
   voq_idx_t    [Lanes-1:0] s1_voq;
   logic        [Lanes-1:0] s1_lookup;
   logic        [Lanes-1:0] done_d;
+  logic        [Lanes-1:0] s1_bank;
+  logic        [Lanes-1:0] s1_decided;
+  logic        [Lanes-1:0] s1_pending;
 
   assign take_seal  = seal_valid && (!beat_valid || seal_turn_q);
   assign s2_accept  = !s2_valid_q || s2_finish;
@@ -200,8 +221,10 @@ module fl_adm_tail #(
       end
     end
     for (int l = 0; l < Lanes; l++) begin
-      tail_re[bank_of(voq_addr_t'(s1_voq[l]))][l] = s1_take && s1_lookup[l] &&
-          voq_valid_q[voq_addr_t'(s1_voq[l])];
+      s1_bank[l]    = bank_of(voq_addr_t'(s1_voq[l]));
+      s1_decided[l] = tail_we[s1_bank[l]] && (tail_wvoq[s1_bank[l]] == s1_voq[l]);
+      s1_pending[l] = table_we_q[s1_bank[l]] && (table_wvoq_q[s1_bank[l]] == s1_voq[l]);
+      tail_re[s1_bank[l]][l] = s1_take && s1_lookup[l] && voq_valid_q[voq_addr_t'(s1_voq[l])];
       freed_rd_en[l] = s1_take && s1_lookup[l];
       freed_rd_voq[l] = s1_voq[l];
     end
@@ -852,11 +875,8 @@ module fl_adm_tail #(
         s2_seal_q  <= take_seal;
         s2_done_q  <= '0;
         for (int l = 0; l < Lanes; l++) begin
-          logic forwarded;
-          forwarded = tail_we[bank_of(voq_addr_t'(s1_voq[l]))] &&
-              (tail_wvoq[bank_of(voq_addr_t'(s1_voq[l]))] == s1_voq[l]);
-          s2_fresh_q[l]       <= !forwarded;
-          s2_exists_q[l]      <= forwarded || voq_valid_q[voq_addr_t'(s1_voq[l])];
+          s2_fresh_q[l] <= !(s1_decided[l] || s1_pending[l]);
+          s2_exists_q[l] <= s1_decided[l] || s1_pending[l] || voq_valid_q[voq_addr_t'(s1_voq[l])];
           s2_freed_fresh_q[l] <= 1'b1;
         end
       end else if (s2_valid_q) begin
@@ -890,8 +910,8 @@ module fl_adm_tail #(
       s2_seal_req_q <= seal;
       for (int l = 0; l < Lanes; l++) begin
         s2_voq_q[l]  <= s1_voq[l];
-        s2_bank_q[l] <= bank_of(voq_addr_t'(s1_voq[l]));
-        s2_tail_q[l] <= tail_wdata[bank_of(voq_addr_t'(s1_voq[l]))];
+        s2_bank_q[l] <= s1_bank[l];
+        s2_tail_q[l] <= s1_decided[l] ? tail_wdata[s1_bank[l]] : table_wdata_q[s1_bank[l]];
       end
     end else begin
       for (int l = 0; l < Lanes; l++) begin
