@@ -403,8 +403,9 @@ Link       Each link has a queue of two cells and a serializer that sends one
 =========  ===================================================================
 
 With two cells a link, one on the wire and one waiting, the eight links stay
-busy when one cell a cycle is offered. The unit testbench measures every link
-sending cells on all of its accepted beats (no idle cell) at 69 % PCS ready.
+busy when one cell a cycle is offered. With one cell a cycle offered and the
+PCS ready on 69 % of beats, the unit testbench measures at least 99.9 % of the
+accepted beats of every link carrying cells rather than idle cells.
 
 8.2 Sequence state
 ------------------
@@ -531,8 +532,8 @@ Queue              Depth    Full
 Sequence info      8        The item is dropped.
 Restart            4        The item is dropped.
 Cells to split     2        The cell's entries are dropped.
-Status entries     64       The entry is dropped.
-Grant entries      64       The entry is dropped.
+Status entries     60       The entry is dropped.
+Grant entries      60       The entry is dropped.
 =================  =======  =============================================
 
 Every dropped item and entry counts once in ``ENTRY_DROP``. Since a whole cell
@@ -540,3 +541,181 @@ of entries can be dropped in one cycle and the counter takes one event a
 cycle, the count owed is kept (up to 65,535) and paid out one event a cycle,
 so ``ENTRY_DROP`` can trail the drops by as many cycles as entries were
 dropped.
+
+12 Credit scheduler (fl_credit)
+===============================
+
+12.1 Structure
+--------------
+
+fl_credit keeps the cumulative protocol state of every egress flow in one
+RAM of 72 bits a flow (``granted``, ``demand``, ``sent``, ``returned``) and
+the open-packet cell counts in a second RAM of 6 bits a flow. Three bitmaps
+of one bit a flow sit in flops, arranged per (port, class) as one vector of
+sources: eligible, holding credit, and open. The scheduler never searches the
+RAM. It picks from the bitmaps with a round-robin arbiter per (port, class)
+and reads the RAM only for the flow it picked. The unit is split into five
+modules, listed below.
+
+===================  ========================================================
+Module               Contents
+===================  ========================================================
+fl_credit_pick       Bitmaps, source arbiters, class choice, token buckets,
+                     active-flow counts, the pick register.
+fl_credit_flow       Read-modify-write pipeline, gates, reservations, port
+                     outstanding credit, grant entry FIFO.
+fl_credit_sweep      Init sweep, card clear sweep, refresh timer and sweep.
+fl_credit_peer       Restart handshake, peer timers, ``peer`` output.
+fl_credit_cells      Credit cell batching per source card.
+===================  ========================================================
+
+12.2 Pipeline
+-------------
+
+Every operation on a flow passes the same four stages, one a cycle, so the
+RAM sees at most one read and one write a cycle. The stages are listed below.
+
+=====  =====================================================================
+Stage  Work
+=====  =====================================================================
+R      Choose one operation: init, card clear, status or grant (alternating
+       when both wait), refresh. Read both RAMs.
+D1     Forward counts from D2, W and W1. Merge a status (each count kept if
+       newer in serial arithmetic). Compute outstanding credit and need.
+D2     Forward ``granted`` from W. Size the grant, apply the gates, commit.
+       Update the bitmaps, the reservations, the port totals and the
+       pointers.
+W      Write the flow record back.
+=====  =====================================================================
+
+A status changes only ``demand``, ``sent`` and ``returned``, and a grant only
+``granted``, so a grant and a status for one flow in the same or in
+neighbouring cycles are both applied, in the order they entered R. The
+counts other than ``granted`` are final when an operation leaves D1.
+``granted`` is final only after D2, and the one case D1 cannot see (a grant
+in D2 while the status is in D1) is repaired in D2 from the W register. A
+status that reports more cells sent and returned than were granted is
+dropped whole. Statuses and open events of a card that is not up are
+dropped.
+
+A port has one decision in flight from its pick to the cycle after W. Its
+token bucket, deficit counters and arbiter pointers therefore need no
+forwarding, and the pick after it sees the updated bitmaps. A port can take
+one grant every five cycles, 384 bytes a cycle with full grants.
+
+12.3 Grant decision
+-------------------
+
+A flow with outstanding credit ``out`` (``granted - sent - returned``) and
+need ``want`` (``demand - granted + returned``) is offered
+``min(8 - out, want)`` cells. With an open packet whose remaining cells
+exceed ``out``, the uncovered cells are ``remaining - out``. When they fit
+the offer, the grant is cut to exactly them and the source pointer of the
+(port, class) advances. Otherwise the full offer is granted and the pointer
+stays on the flow. fl_credit does not see the cells of a flow that are
+still in the fabric, so the uncovered count can include cells already on
+their way, and a flow may leave exhaustive service holding a few cells of
+its next packet.
+
+A grant commits when the card is up and all of the following hold:
+
+* the source reservation plus the grant is at most 1,024,
+* ``occ.port_pages[p]`` plus the port's outstanding credit plus the grant is
+  below ``EGQ_PORT_LIMIT``,
+* ``occ.total_pages`` plus all reservations plus the grant is below
+  ``EGQ_GLOBAL_LIMIT``, or below that plus ``EGQ_COMPLETE_RESERVE`` for a
+  grant that completes an open packet,
+* the flow is already active or the port has fewer active flows than
+  ``ACTIVE_FLOW_LIMIT``.
+
+A refused pick changes nothing and the port picks again. The picks are
+masked so that a refusal is rare: a source needs a reservation of at most
+1,016 cells, a port at its active limit picks only active flows, and a port
+picks only flows with an open packet while the global gate is closed or
+while an inactive flow waits for a place under the active limit. The last
+rule makes active flows without an open packet drain, so the waiting flow
+gets its place.
+
+The token bucket of a port gains ``PORT_RATE + PORT_RATE * CREDIT_MARGIN /
+64`` each cycle, is capped at two full grants (3,840 bytes), and is charged
+240 bytes a granted cell. A port may pick when it holds one full grant of
+tokens. Classes 7 and 6 are served strictly first. Classes 0 to 5 share by
+deficit round robin in cells: a class newly visited adds ``CLASS_QUANTUM``
+to its deficit, each grant subtracts its cells, the class is left when its
+deficit is not positive, and a class passed over with no request loses a
+positive deficit.
+
+12.4 Reservations and sweeps
+----------------------------
+
+The reservation of each source (``R_s``), the sum of all reservations and
+the outstanding credit of each port are registers updated in D2 by the
+grant and status deltas and by retire events. A retire larger than the
+reservation clamps it at zero and fires an assertion.
+
+After reset an init sweep writes every flow once (8,192 cycles in the full
+build). Statuses are dropped and restart events are held until it ends. A
+card clear writes the card's 64 flows through the pipeline, then zeroes its
+reservation and pulses ``peer.clear_valid``. The refresh sweep starts every
+``REFRESH_INTERVAL`` cycles, loads the credit bits of one source at a time
+and resends the grant entry of each flow with outstanding credit, so a
+sweep takes about one cycle per card and one per flow with credit.
+
+12.5 Restart controller
+-----------------------
+
+Each peer card has a phase, a time stamp and three flags (up, requesting,
+answer). A sweep visits one peer a cycle and checks its timer, so waits are
+measured in rounds of 128 cycles (16 in the reduced build) and rounded up,
+and every wait is at least its register value. The rules follow the
+protocol section of the specification. The decisions taken here are these.
+
+* After reset a card waits three cell lifetimes before it sends a request
+  and ignores acknowledgements in that time, because acknowledgements of a
+  previous life may still be in the fabric.
+* A card that answered a request marks the peer up only if it is not itself
+  waiting for an acknowledgement from that peer, so after a reset of both
+  cards neither sends data before both handshakes are done.
+* Requests go only to reachable peers, every refresh interval.
+* A peer that has been unreachable for one lifetime while up is marked down,
+  waits one more lifetime, is cleared and is then asked to restart once it
+  is reachable. Reachability is not watched during the grace window after
+  an acknowledgement.
+
+12.6 Credit cells
+-----------------
+
+Grant entries wait in four batch buffers, each holding up to 30 entries for
+one source card. A buffer leaves as a credit cell when it is full, when its
+first entry has waited ``CTRL_WAIT`` cycles, or when an entry for a fifth
+card needs a buffer. Handshake cells carry no entries and go ahead of
+batches. Entries and buffers for a card that is not up are dropped, because
+they would be stale once it comes back.
+
+12.7 Area notes
+---------------
+
+The three bitmaps take 24,576 flops in the full build and the 64 source
+arbiters 128 inputs each. Four bit selects of 8,192 to 1 read the open and
+credit bits of the flows that change in a cycle, to keep the active-flow
+counts exact.
+
+13 Registers (fl_csr)
+=====================
+
+The register block decodes the map of the specification's register section
+from two constant tables, one for configuration registers (address, mask,
+reset value) and one for counters. An access completes with one wait state.
+Read data and ``pslverr`` are registered in the first access cycle, so a
+counter read returns the count before that cycle's events and keeps them. A
+write takes effect at the edge that completes the access.
+
+Decisions taken here:
+
+* An address that is not listed, or not a multiple of four, completes with
+  ``pslverr``. Writes to read-only registers and counters complete without
+  an error and change nothing. ``pprot`` is ignored.
+* An interrupt event in the cycle of its W1C clear leaves its bit set.
+* Every stat field that carries two events a cycle is counted twice, and
+  ``RESEQ_TIMEOUT_CELLS`` adds the cell count of each timeout event.
+* ``fl_credit_stat_t`` has no register in the map and is not counted.

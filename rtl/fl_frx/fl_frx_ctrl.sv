@@ -33,7 +33,7 @@ module fl_frx_ctrl #(
 
   // Two cells' worth of entries per output, and room for a few control
   // cells waiting to be split
-  localparam int EntryDepth = 64;
+  localparam int EntryDepth = 2 * CtrlEntries;
   localparam int CellDepth = 2;
   localparam int RestartDepth = 4;
   localparam int SeqinfoDepth = 8;
@@ -254,6 +254,7 @@ module fl_frx_ctrl #(
   // event toward the counters is one pulse a cycle. The dropped entries are
   // therefore added here and paid out one pulse a cycle.
   drop_count_t dropped_now;
+  drop_count_t dropped_q;
   drop_count_t drop_owed_q;
   drop_count_t drop_owed_next;
   logic [DropBits:0] drop_sum;
@@ -275,14 +276,16 @@ module fl_frx_ctrl #(
     if (grant_take && !grant_queue_ready) begin
       dropped_now += drop_count_t'(1);
     end
-    drop_sum       = {1'b0, drop_owed_q} + {1'b0, dropped_now} - (DropBits + 1)'(drop_owed_q != '0);
+    drop_sum       = {1'b0, drop_owed_q} + {1'b0, dropped_q} - (DropBits + 1)'(drop_owed_q != '0);
     drop_owed_next = drop_sum[DropBits] ? '1 : drop_sum[DropBits-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      dropped_q   <= '0;
       drop_owed_q <= '0;
     end else begin
+      dropped_q   <= dropped_now;
       drop_owed_q <= drop_owed_next;
     end
   end

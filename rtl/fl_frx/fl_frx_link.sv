@@ -63,6 +63,9 @@ module fl_frx_link #(
   logic   [        31:0]               crc_tail;
   logic                                last_beat;
   logic                                crc_ok;
+  logic                                check_q;
+  logic                                crc_ok_q;
+  logic   [TailBits-1:0]               tail_q;
   cell_t                               assembled;
   logic                                good_cell;
   logic                                keep_cell;
@@ -203,9 +206,28 @@ module fl_frx_link #(
     end
   end
 
-  assign assembled = cell_t'({beat_q[TailBits-1:0], assembly_q});
+  // The CRC-32 verdict is registered with the last beat and the cell is
+  // queued a cycle later, which keeps the queue's write enables off the
+  // CRC tree. The next cell's first beat is written only at the end of that
+  // cycle, so the assembly is still whole.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q <= 1'b0;
+    end else begin
+      check_q <= link_up && beat_valid_q && last_beat && accept_q;
+    end
+  end
 
-  assign good_cell = link_up && beat_valid_q && last_beat && accept_q && crc_ok;
+  always_ff @(posedge clk) begin
+    if (beat_valid_q && last_beat) begin
+      crc_ok_q <= crc_ok;
+      tail_q   <= beat_q[TailBits-1:0];
+    end
+  end
+
+  assign assembled = cell_t'({tail_q, assembly_q});
+
+  assign good_cell = link_up && check_q && crc_ok_q;
 
   // Idle cells only carry flow control. Cells for another card, or from a
   // card outside the build, are not ours to take.

@@ -37,31 +37,28 @@ module fl_spray_link #(
 
   typedef logic [$clog2(BeatsPerCell)-1:0] beat_t;
 
-  logic                      head_valid;
-  logic                      head_pop;
-  logic                      head_reaches;
-  logic                      head_sendable;
-  logic                      sending_head;
-  logic                      start_head;
-  logic                      current_real;
-  logic                      load;
-  logic                      abort;
+  logic                               head_valid;
+  logic                               head_pop;
+  logic                               head_reaches;
+  logic                               head_sendable;
+  logic                               sending_head;
+  logic                               start_head;
+  logic                               current_real;
+  logic                               load;
+  logic                               abort;
 
-  beat_t                     beat_q;
-  logic                      real_q;
-  logic    [           31:0] crc_q;
-  logic                      out_valid_q;
-  logic    [   LinkBits-1:0] out_data_q;
+  beat_t                              beat_q;
+  logic                               real_q;
+  logic  [        31:0]               crc_q;
+  logic                               out_valid_q;
+  logic  [LinkBits-1:0]               out_data_q;
 
-  fl_hdr_t                   beat_hdr;
-  logic    [PayloadBits-1:0] beat_payload;
-  logic    [           15:0] hcs;
-  logic    [   BodyBits-1:0] body;
-  logic    [   LinkBits-1:0] beat_raw;
-  logic    [   LinkBits-1:0] beat_data;
-  logic    [           31:0] crc_base;
-  logic    [           31:0] crc_full;
-  logic    [           31:0] crc_tail;
+  logic  [         1:0][LinkBits-1:0] source_beat;
+  logic  [         1:0][LinkBits-1:0] source_data;
+  logic  [         1:0][        31:0] source_crc;
+  logic  [LinkBits-1:0]               beat_data;
+  logic  [        31:0]               crc_next;
+  logic  [        31:0]               crc_base;
 
   // ---------------------------------------------------------------------------
   // Cell queue
@@ -103,63 +100,70 @@ module fl_spray_link #(
       respray_pop;
 
   // ---------------------------------------------------------------------------
-  // Beat assembly
+  // Beats and CRC-32 of the head cell and of an idle cell
   // ---------------------------------------------------------------------------
 
-  // idle cell is all zero apart from its checks
-  always_comb begin
-    beat_hdr     = current_real ? head_cell.hdr : '0;
-    beat_payload = current_real ? head_cell.payload : '0;
-    beat_hdr.hcs = hcs;
-  end
-
-  fl_hcs16 u_hcs (
-      .hdr((current_real ? head_cell.hdr[CheckedBits-1:0] : '0)),
-      .hcs(hcs)
-  );
-
-  assign body = {beat_payload, beat_hdr};
-
-  always_comb begin
-    beat_raw = '0;
-    for (int b = 0; b < LastBeat; b++) begin
-      if (beat_q == beat_t'(b)) begin
-        beat_raw = body[b*LinkBits+:LinkBits];
-      end
-    end
-    if (beat_q == beat_t'(LastBeat)) begin
-      beat_raw[TailBits-1:0] = body[LastBeat*LinkBits+:TailBits];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // CRC-32 as the beats go
-  // ---------------------------------------------------------------------------
-
+  // Both are computed and the start decision only selects between them,
+  // which keeps the link choice off the path through the checks. Source 0
+  // is the idle cell, all zero apart from its checks, so it folds to
+  // constants and a CRC update from crc_q alone.
   assign crc_base = (beat_q == '0) ? CrcSeed : crc_q;
 
-  fl_crc32 #(
-      .Bytes(LinkBits / 8)
-  ) u_crc_beat (
-      .crc_in (crc_base),
-      .data   (beat_raw),
-      .crc_out(crc_full)
-  );
+  for (genvar s = 0; s < 2; s++) begin : g_source
+    fl_hdr_t                hdr;
+    logic    [        15:0] hcs;
+    logic    [BodyBits-1:0] body;
+    logic    [        31:0] crc_tail;
 
-  fl_crc32 #(
-      .Bytes(TailBits / 8)
-  ) u_crc_tail (
-      .crc_in (crc_q),
-      .data   (beat_raw[TailBits-1:0]),
-      .crc_out(crc_tail)
-  );
+    fl_hcs16 u_hcs (
+        .hdr((s == 1) ? head_cell.hdr[CheckedBits-1:0] : '0),
+        .hcs(hcs)
+    );
 
-  always_comb begin
-    beat_data = beat_raw;
-    if (beat_q == beat_t'(LastBeat)) begin
-      beat_data[LinkBits-1:TailBits] = ~crc_tail;
+    always_comb begin
+      hdr     = (s == 1) ? head_cell.hdr : '0;
+      hdr.hcs = hcs;
+      body    = {((s == 1) ? head_cell.payload : '0), hdr};
+    end
+
+    always_comb begin
+      source_beat[s] = '0;
+      for (int b = 0; b < LastBeat; b++) begin
+        if (beat_q == beat_t'(b)) begin
+          source_beat[s] = body[b*LinkBits+:LinkBits];
+        end
+      end
+      if (beat_q == beat_t'(LastBeat)) begin
+        source_beat[s][TailBits-1:0] = body[LastBeat*LinkBits+:TailBits];
+      end
+    end
+
+    fl_crc32 #(
+        .Bytes(LinkBits / 8)
+    ) u_crc_beat (
+        .crc_in (crc_base),
+        .data   (source_beat[s]),
+        .crc_out(source_crc[s])
+    );
+
+    fl_crc32 #(
+        .Bytes(TailBits / 8)
+    ) u_crc_tail (
+        .crc_in (crc_q),
+        .data   (source_beat[s][TailBits-1:0]),
+        .crc_out(crc_tail)
+    );
+
+    always_comb begin
+      source_data[s] = source_beat[s];
+      if (beat_q == beat_t'(LastBeat)) begin
+        source_data[s][LinkBits-1:TailBits] = ~crc_tail;
+      end
     end
   end
+
+  assign beat_data = current_real ? source_data[1] : source_data[0];
+  assign crc_next  = current_real ? source_crc[1] : source_crc[0];
 
   // ---------------------------------------------------------------------------
   // Serializer state and output register
@@ -178,7 +182,7 @@ module fl_spray_link #(
     end else if (load) begin
       beat_q      <= beat_q + beat_t'(1);
       real_q      <= current_real;
-      crc_q       <= crc_full;
+      crc_q       <= crc_next;
       out_valid_q <= 1'b1;
     end
   end
@@ -222,7 +226,7 @@ module fl_spray_link #(
 
   a_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load && !abort && (beat_q != '0) && !real_q |-> beat_raw == '0)
+      load && !abort && (beat_q != '0) && !real_q |-> source_beat[0] == '0 && !current_real)
   else $error("idle cell beat not zero");
 `endif
 
