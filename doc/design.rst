@@ -375,6 +375,283 @@ port. Records of one VOQ that share a memory beat are written with one beat
 each, so back-to-back records of a single VOQ need the same bandwidth as
 records of different VOQs.
 
+6 External memory ports (fl_mem)
+================================
+
+6.1 Writes
+----------
+
+Each AXI port has its own write channel. A request beat is taken when the
+address queue, the data queue and the response queue of its port all have
+room, so ``wr_req_ready`` is made of flops. The first beat of a burst pushes
+the address (``256 page + 128 half``, ``awlen`` 0 when the beat is ``last``,
+else 1) and the burst's ``{tag, page}`` into the response queue. Every beat
+pushes its data, strobes and ``wlast``. Address and data leave through their
+own two-entry queues, so a port issues one write beat a cycle.
+
+Write responses return in order under ID 0 and are paired with the head of the
+response queue. The queue holds 128 bursts (``reads_per_port``), which bounds
+the writes outstanding per port. ``bready`` follows the room in the skid
+buffer in front of ``wr_rsp``. ``err`` is set for SLVERR and DECERR. Both
+ports can report an error in one cycle, so the ``wr_err`` pulses pass through
+a counter that gives one pulse a cycle and saturates at 255.
+
+6.2 Reads
+---------
+
+A read request is taken when the port of its page (``page[0]``) has a free
+tag, room in its address queue, and a load under 128, the load being the
+reads in flight plus the pages of that port waiting to be freed.
+``rd_req_ready`` therefore depends on ``rd_req.page``, and one port without
+tags never holds up the other. Tags come from a counter after reset and then
+from a queue of returned tags. ``arid`` is the tag, ``araddr`` is
+``256 page`` and ``arlen`` is 1.
+
+``rready`` is high from the first cycle after reset. A beat without ``rlast``
+is written to the lower bank of its port's reorder buffer and the beat with
+``rlast`` to the upper bank, which keeps page bytes 128 to 239. Each bank takes
+at most one write and one read a cycle. The last beat marks the read complete
+and looks up its page, which is queued for ``free`` in the next cycle. The two
+ports' free queues are merged in turn.
+
+The following table lists the storage per port.
+
+=================  =========  =========  =======================================
+Array              Depth      Width      Access a cycle
+=================  =========  =========  =======================================
+Lower bank         128        1,024      R beat write, release read
+Upper bank         128        896        R beat write, release read
+Cell metadata      128        19         issue write, release read
+Page of each read  128        16         issue write, last-beat read
+Free pages         128        16         FIFO, one push and one pop
+=================  =========  =========  =======================================
+
+6.3 Release order
+-----------------
+
+Each of the 256 reads in flight has state in flops: busy, complete, error,
+waiting for its predecessor, tail of its VOQ, successor and VOQ. At issue the
+VOQ is matched against the busy tails, so the read finds the previous
+unreleased read of its VOQ on either port. The new read becomes the tail, and
+the predecessor records it as its successor. A read with no predecessor, or
+whose predecessor was released in the same cycle, waits for nothing.
+
+A head is a complete read that waits for no predecessor. One read is released
+a cycle. A follower register holds the successor of the last released read
+and goes first when it is complete, so a chain of one VOQ releases one read a
+cycle. Otherwise a two-level round robin picks a head among 16 groups of 16.
+A successor that the follower path did not take (its predecessor was released
+by the round robin, or it was linked in the release cycle) is moved into the
+follower one cycle later when the follower is free, and otherwise stops
+waiting and becomes a head.
+
+A released read passes through a register, reads the reorder buffer and the
+cell metadata, and enters a four-cell output queue. Reads are released only
+while the queue has room for every cell in flight, so ``dcell_ready`` never
+reaches the release logic. A tag returns to its pool one cycle after release,
+so the first write of a reused tag never meets the release read of its old
+contents. ``void_cell`` is the request's flag or an error response on either
+beat, and each cell with an error response gives one ``rd_err`` pulse when it
+is released.
+
+6.4 Results
+-----------
+
+The unit testbench (``dv/unit/fl_mem``) measured the following with an
+in-order memory of fixed latency and no backpressure.
+
+===========================================  ==============================
+Case                                         Result
+===========================================  ==============================
+One VOQ, pages alternating ports             0.99 cells a cycle
+16 VOQs, pages alternating ports             0.98 cells a cycle
+Reads outstanding, latency 300 to 700        128 on each port
+===========================================  ==============================
+
+7 Dequeue scheduler (fl_deq)
+============================
+
+7.1 State
+---------
+
+fl_deq keeps per-VOQ state in flops where many events meet and in tables
+where each table has one writer. The following table lists it. A VOQ index is
+``{card, port, class}`` sized from the configuration.
+
+==================  ========  ===================================  ======================
+State               Where     Contents                             Written by
+==================  ========  ===================================  ======================
+data                flops     pages queued                         commits, write-backs
+ready               flops     not parked for a seal                commits, seals,
+                                                                   write-backs
+credit              flops     positive balance                     grants, write-backs,
+                                                                   peer clear
+busy                flops     held by a slot or a pick in flight   picks, write-backs
+owed                flops     a status entry is due                every trigger, sweep
+written             flops     head table entry exists              head table
+Page count          table     pages committed (``cpages``)         commit pipeline
+Committed tail      table     ``cpages``, tail page, tail words    commit pipeline
+Restart page        table     head after the VOQ was empty         commit pipeline
+Head and credit     table     ``recv``, ``sent``, ``spent``,       head table pipeline
+                              ``dpages``, head page, ``fcc``,
+                              sealed page
+==================  ========  ===================================  ======================
+
+Counts are 18-bit and cumulative. ``spent`` is ``sent`` plus ``returned``,
+so the balance is ``recv - spent`` and a return is ``spent = recv`` with no
+adder. ``dpages`` counts the pages sent, so the queued pages are
+``cpages - dpages`` and ``demand`` is ``sent + cpages - dpages``. Reset clears
+the flops only. A table entry is read only after its ``written`` bit (or, for
+the commit tables, the first commit of the VOQ) is set, and reads as zero
+before.
+
+7.2 Picks
+---------
+
+Four subschedulers share one four-stage pick pipeline and enter it in turn,
+each with its own destination pointer and one (port, class) pointer per
+destination. Stage 0 picks a destination round robin from a registered vector
+of destinations that are up, reachable, not being cleared and hold an
+eligible VOQ (ready, credit, not busy). Stage 1 reads that destination's
+64-bit eligibility row. Stage 2 picks a (port, class) round robin from the
+row, masks out the previous cycle's pick, and sets the VOQ busy, so no other
+pick can choose it. Stage 3 checks that the VOQ is still ready and credited,
+the destination still usable and a slot free. It then allocates the lowest
+free slot and moves the subscheduler's pointers past the pick. Otherwise the
+busy bit is cleared and the pointers stay. A pick starts only while the free
+slots outnumber the picks in flight.
+
+7.3 Service slots
+-----------------
+
+Four slots hold a VOQ each in flops. A slot loads the VOQ's head and credit
+entry, its committed tail and its restart page in one table operation, and
+events for the VOQ that arrive meanwhile (commits, grants, seal answers, a
+peer clear) are merged into the loaded state. From the allocation on, commits and
+grants for the VOQ go to the slot and not to the tables.
+
+A slot walks the page chain with ``meta_rd``. It reads a page's metadata
+only when the page is complete: not the committed tail, or the tail with 30
+words, or the sealed tail. For a page that is not the tail the returned
+``next`` is read in the cycle it arrives, so a chain costs two cycles a page.
+After the tail the next page is the ``first_page`` of the VOQ's next commit.
+Up to four pages with their metadata are queued in the slot. One slot a cycle
+is granted a metadata read and one slot a cycle sends a cell, both round
+robin. A cell is sent when the oldest queued page has its metadata, the
+balance is positive and the destination is up and reachable. It carries the
+page's ``first_off``, ``fill`` and ``err`` (as ``void_cell``), and the VOQ's
+flow cell count, which then advances.
+
+A slot leaves when its balance is zero, its destination is not usable, or it
+has nothing to send or to read. Its write-back stores the head (the oldest
+queued page, else the next page to read, else none) and the credit
+counters, and sets the flops. An empty VOQ with a positive balance returns it
+in the write-back. A VOQ whose head is a partial tail is parked: ``ready`` is
+cleared and a seal timer starts.
+
+7.4 Head and credit table
+-------------------------
+
+The head and credit table takes one operation a cycle, in the priority order
+of the following table. Reads are issued in stage 0, the new entry is formed
+in stage 1 and written in stage 2. Stage 1 forwards the entries of the two
+operations ahead of it, whose writes the read could not see, so operations on
+one VOQ may follow each other in consecutive cycles.
+
+============  ===============================================================
+Operation     Effect
+============  ===============================================================
+Write-back    Stores a leaving slot's state. Flops updated in stage 0.
+Clear         One VOQ of a cleared card: ``recv``, ``sent``, ``spent`` zero.
+Seal          A seal answer for a VOQ not in a slot. If the page is still the
+              tail, stores the sealed page and sets ``ready``.
+Load          Delivers the entry, the committed tail and the restart page to
+              a slot.
+Grant         ``recv`` takes the grant when it is newer. A positive balance
+              sets ``credit``, or is returned at once when the VOQ is empty.
+              Marks a status entry owed.
+Slot status   Status entry from a slot's own counters.
+Scan          Status entry of an owed VOQ not in a slot.
+============  ===============================================================
+
+A grant or seal answer for a VOQ held by a slot is handed to the slot and uses
+no table operation. Grants wait in a four-entry queue, and a grant whose card
+is not up or is being cleared is dropped there.
+
+7.5 Commits
+-----------
+
+The commit pipeline reads the page count in the commit's cycle and adds
+``new_pages`` in the next, forwarding the previous commit's count when it
+is to the same VOQ. It writes the page count, the committed tail, and for a
+VOQ that was empty and is not in a slot the restart page, and sets ``data``,
+``ready`` and ``owed`` as needed. A commit to a VOQ in a slot is forwarded to
+the slot. A commit that adds a page or fills the tail clears a park.
+
+fl_deq reads the metadata of a tail page with 30 words as soon as a commit
+reports it, so fl_adm must have written that page's metadata by that commit.
+
+7.6 Seals
+---------
+
+A park pushes ``{VOQ, tail page, now + SEAL_WAIT}`` into a 64-entry timer
+queue. When the head timer is due and its VOQ is still parked, a seal request
+is sent. Up to eight seals are outstanding, and their answers wait in a queue
+for a table operation (or go to a slot). A VOQ that was unparked by a commit
+and parked again can leave an older timer behind, so a request may name a
+page that is no longer the tail. fl_adm refuses it and the answer changes
+nothing. When the timer queue is full, a VOQ is written back ready instead of
+parked and is picked again later.
+
+7.7 Status
+----------
+
+A status entry is owed when a VOQ turns backlogged (a commit to an empty VOQ),
+when it turns empty, when a send brings its balance to zero while pages
+remain, when it returns credit, and for every grant entry received, including
+one that changes nothing. Every ``REFRESH_INTERVAL`` cycles the owed bits of
+all backlogged VOQs are set. A slot keeps its own owed flag and sends its
+entry through a table operation. The owed bits of VOQs not in a slot are
+scanned one destination row at a time. Several triggers before an entry
+leaves give one entry with the latest counts. An entry whose card is not up is
+dropped, and the sweep repeats it once the card is up again.
+
+Entries are batched per card in four buffers of 30 entries. A buffer is
+closed when full, when its oldest entry has waited ``CTRL_WAIT`` cycles, or
+to make room when an entry finds no buffer. A card has one buffer at a time,
+so its status cells leave in the order of their entries. A buffer whose card
+goes down is dropped.
+
+7.8 Peer clear
+--------------
+
+``peer.clear_valid`` zeroes the credit of a slot holding a VOQ of the card
+at once and clears the card's 64 ``credit`` bits. The table is cleared one
+VOQ a cycle. Meanwhile picks and grants for that card are held off.
+
+7.9 Limits
+----------
+
+The following table lists the stated limits.
+
+===================================  ============================================
+Case                                 Limit
+===================================  ============================================
+One VOQ alone                        One cell every two cycles, because each
+                                     page link takes a two-cycle ``meta_rd``.
+Two or more VOQs                     One cell a cycle.
+Table operations                     One a cycle. A slot visit costs a load and
+                                     a write-back, so VOQs that send one cell a
+                                     visit take two operations a cell.
+Sweep of a VOQ in a slot             Waits for its write-back.
+Seal timers                          64 in flight. A full queue leaves the VOQ
+                                     ready.
+===================================  ============================================
+
+The unit testbench (``dv/unit/fl_deq``) measured 0.50 cells a cycle for one
+backlogged VOQ and 1.00 for eight. The longest wait for the status entry
+that answers a grant was under 300 cycles with backpressure on every stream.
+
 8 Fabric transmit (fl_spray)
 ============================
 
