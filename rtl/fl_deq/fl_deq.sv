@@ -208,6 +208,9 @@ module fl_deq #(
   deq_head_t                 load_head;
   deq_tail_t                 load_tail;
   fl_pkg::page_t             load_restart;
+  logic                      load_taken;
+  vidx_t                     load_index;
+  logic                      load_owed;
   logic          [Slots-1:0] grant_fwd;
   logic          [Slots-1:0] seal_fwd;
   logic          [Slots-1:0] slot_dest_ok;
@@ -255,6 +258,7 @@ module fl_deq #(
         .load_head    (load_head),
         .load_tail    (load_tail),
         .load_restart (load_restart),
+        .load_owed    (load_owed),
         .cfwd         (cfwd),
         .grant_fwd    (grant_fwd[s]),
         .grant_granted(grant_out.granted),
@@ -286,6 +290,9 @@ module fl_deq #(
         .stat_grant   (stat_grant[s])
     );
   end
+
+  // A status owed when the VOQ is loaded moves into the slot
+  assign load_owed = owed_q[load_index];
 
   // ==========================================================================
   // Cell decisions, one a cycle over the slots
@@ -599,6 +606,8 @@ module fl_deq #(
       .load_head       (load_head),
       .load_tail       (load_tail),
       .load_restart    (load_restart),
+      .load_taken      (load_taken),
+      .load_index      (load_index),
       .stat_req        (stat_req),
       .stat_raw        (stat_raw),
       .stat_grant      (stat_grant),
@@ -701,6 +710,9 @@ module fl_deq #(
       end
       if (scan_done) begin
         owed_q[scan_index] <= 1'b0;
+      end
+      if (load_taken) begin
+        owed_q[load_index] <= 1'b0;
       end
       if (wb_valid && wb_set_owed) begin
         owed_q[wb_index] <= 1'b1;

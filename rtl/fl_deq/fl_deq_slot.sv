@@ -25,6 +25,7 @@ module fl_deq_slot #(
     input  fl_deq_pkg::deq_head_t     load_head,
     input  fl_deq_pkg::deq_tail_t     load_tail,
     input  fl_pkg::page_t             load_restart,
+    input  logic                      load_owed,
     // events for the VOQ while it is held
     input  fl_deq_pkg::deq_cfwd_t     cfwd,
     input  logic                      grant_fwd,
@@ -268,7 +269,7 @@ module fl_deq_slot #(
     merge_sealed = fwd_seal_valid_n ?
         (fwd_seal_ok_n && fwd_seal_page_n == merge_tail.tail_page) :
         (load_head.seal_ok && load_head.seal_page == merge_tail.tail_page);
-    merge_owed = fwd_recv_valid_n || grant_fwd ||
+    merge_owed = load_owed || fwd_recv_valid_n || grant_fwd ||
                  (fwd_first_valid_n && fwd_first_cp_old_n == load_head.dpages);
   end
 

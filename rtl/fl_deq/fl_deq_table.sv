@@ -33,6 +33,8 @@ module fl_deq_table #(
     output fl_deq_pkg::deq_head_t                   load_head,
     output fl_deq_pkg::deq_tail_t                   load_tail,
     output fl_pkg::page_t                           load_restart,
+    output logic                                    load_taken,
+    output logic                      [VoqIdxW-1:0] load_index,
     input  logic                      [  Slots-1:0] stat_req,
     input  fl_deq_pkg::deq_stat_raw_t [  Slots-1:0] stat_raw,
     output logic                      [  Slots-1:0] stat_grant,
@@ -395,6 +397,9 @@ module fl_deq_table #(
   assign load_head    = cur;
   assign load_tail    = tail_rd_tail;
   assign load_restart = tail_rd_restart;
+
+  assign load_taken = s1_valid_q && s1_q.kind == OP_LOAD;
+  assign load_index = s1_q.index;
 
   always_comb begin
     load_valid = '0;

@@ -11,7 +11,7 @@ module tb_fl_deq;
   localparam int Cards = FL_CFG.cards;
   localparam longint Watchdog = 600000;
   localparam page_t NoPage = 16'hFFFF;
-  localparam int AnswerLimit = 3000;
+  localparam int AnswerLimit = 1000;
 
   // ==========================================================================
   // Bench model of one VOQ
@@ -115,10 +115,12 @@ module tb_fl_deq;
   int                           index_of                                        [fl_voq_t];
   voq_c                         all_voqs                                        [fl_voq_t];
   longint                       returns_seen;
+  longint                       max_answer;
   longint                       last_reach                                      [MaxCards];
   int                           pool                                            [       $];
   fl_page_meta_t                meta                                            [int];
   bit                           published                                       [int];
+  longint                       page_born                                       [int];
   fl_grant_t                    grant_q                                         [       $];
   fl_seal_req_t                 seal_q                                          [       $];
   longint                       seal_due                                        [       $];
@@ -172,6 +174,7 @@ module tb_fl_deq;
     p            = pool.pop_front();
     meta[p]      = '{next: NoPage, first_off: NoRecord, fill: '0, err: 1'b0};
     published[p] = 0;
+    page_born[p] = cycle;
     return p;
   endfunction
 
@@ -272,7 +275,7 @@ module tb_fl_deq;
           was_empty = q.sent_index == q.pages.size();
           commit       <= append(q, words, chance(2));
           commit_valid <= 1;
-          if (was_empty && q.answer_due < 0) q.answer_due = cycle;
+          if (was_empty && q.answer_due < 0 && peer.up[q.voq.dst]) q.answer_due = cycle;
         end
       end
 
@@ -351,6 +354,15 @@ module tb_fl_deq;
     if (chance(dup_pct)) grant_q.push_back(g);
   endtask
 
+  task automatic queue_grant_always(voq_c q);
+    fl_grant_t g;
+    g.card    = q.voq.dst;
+    g.port    = q.voq.port;
+    g.cls     = q.voq.cls;
+    g.granted = q.eg_granted;
+    grant_q.push_back(g);
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && egress_on && grant_q.size() < 8) begin
       if (chance(grant_pct)) begin
@@ -413,6 +425,15 @@ module tb_fl_deq;
       end
 
       if (seal_fired) begin
+        if (all_voqs.exists(
+                seal_req.voq
+            ) && int'(seal_req.page) == all_voqs[seal_req.voq].tail &&
+                cycle - page_born[int'(seal_req.page)] < longint'(regs.seal_wait))
+          fail($sformatf(
+               "seal of page %0d after %0d cycles, before the wait",
+               seal_req.page,
+               cycle - page_born[int'(seal_req.page)]
+               ));
         seal_q.push_back(seal_req);
         seal_due.push_back(cycle + 1 + $urandom_range(4));
       end
@@ -493,10 +514,12 @@ module tb_fl_deq;
                  q.st_c
                  ));
           if (q.st_seen && e.c != q.st_c) returns_seen++;
-          q.st_seen     = 1;
-          q.st_a        = e.a;
-          q.st_b        = e.b;
-          q.st_c        = e.c;
+          q.st_seen = 1;
+          q.st_a    = e.a;
+          q.st_b    = e.b;
+          q.st_c    = e.c;
+          if (q.answer_due >= 0 && cycle - q.answer_due > max_answer)
+            max_answer = cycle - q.answer_due;
           q.answer_due  = -1;
           q.eg_seen     = 1;
           q.eg_demand   = count_max(e.a, q.eg_demand);
@@ -589,6 +612,24 @@ module tb_fl_deq;
       @(posedge clk);
       if (cycle - start > 200000) fail($sformatf("%s: %0d pages never sent", name, backlog()));
     end
+    // with no further grants, every VOQ must hand back what it holds by itself
+    egress_on = 0;
+    repeat (1000) @(posedge clk);
+    for (int k = 0; k < nvoqs; k++) begin
+      voq_c q;
+      q = voqs[k];
+      if (q.st_seen && (q.st_b != q.sent || q.st_b + q.st_c != q.recv))
+        fail($sformatf(
+             "%s: VOQ %0d kept credit once empty: sent %0d/%0d returned %0d recv %0d",
+             name,
+             k,
+             q.st_b,
+             q.sent,
+             q.st_c,
+             q.recv
+             ));
+    end
+    egress_on = 1;
     repeat (3 * refresh_period + 4 * int'(regs.ctrl_wait) + 200) @(posedge clk);
     for (int k = 0; k < nvoqs; k++) begin
       voq_c q;
@@ -609,6 +650,46 @@ module tb_fl_deq;
     end
     $display("phase %-9s done: cells %0d entries %0d grants %0d seals %0d/%0d cycle %0d", name,
              cells, entries, grants_sent, seals_ok, seals_refused, cycle);
+  endtask
+
+  // Takes the card down, clears its credit state on both sides, brings it up
+  task automatic clear_card(card_t c);
+    fl_grant_t kept[$];
+    @(negedge clk);
+    peer.up[c] = 1'b0;
+    repeat (150) @(posedge clk);
+    foreach (all_voqs[v]) begin
+      if (v.dst == c) begin
+        voq_c q;
+        q             = all_voqs[v];
+        q.recv        = 0;
+        q.sent        = 0;
+        q.eg_granted  = 0;
+        q.eg_demand   = 0;
+        q.eg_sent     = 0;
+        q.eg_returned = 0;
+        q.eg_seen     = 0;
+        q.st_seen     = 0;
+        q.answer_due  = -1;
+      end
+    end
+    while (grant_q.size() > 0) begin
+      fl_grant_t g;
+      g = grant_q.pop_front();
+      if (g.card != c) kept.push_back(g);
+    end
+    grant_q = kept;
+    @(negedge clk);
+    peer.clear_valid = 1'b1;
+    peer.clear_card  = c;
+    @(negedge clk);
+    peer.clear_valid = 1'b0;
+    repeat (150) @(posedge clk);
+    @(negedge clk);
+    peer.up[c] = 1'b1;
+    // entries discarded while the card was down come back with the sweep
+    foreach (all_voqs[v]) if (v.dst == c) all_voqs[v].answer_due = -1;
+    $display("card %0d cleared at cycle %0d", c, cycle);
   endtask
 
   // Backlog first, then one burst of credit, and the cell rate measured
@@ -634,6 +715,17 @@ module tb_fl_deq;
     window_start = cycle;
     while (window_cells < pages / 2) @(posedge clk);
     rate = real'(window_cells) / real'(cycle - window_start);
+    if (n == 1) begin
+      // a refreshed grant for the VOQ held in a slot is answered at once
+      voq_c q;
+      q = voqs[0];
+      repeat (300) if (q.answer_due >= 0) @(posedge clk);
+      if (q.answer_due >= 0) fail("first grant not answered while the VOQ is held");
+      queue_grant_always(q);
+      while (q.answer_due < 0) @(posedge clk);
+      repeat (300) if (q.answer_due >= 0) @(posedge clk);
+      if (q.answer_due >= 0) fail("refreshed grant not answered while the VOQ is held");
+    end
     $display("phase %-9s rate %0.3f cells a cycle with %0d VOQs", name, rate, n);
     if (rate < floor) fail($sformatf("%s: rate %0.3f below %0.2f", name, rate, floor));
     egress_on = 1;
@@ -689,6 +781,25 @@ module tb_fl_deq;
     focus      = -1;
     drain("busy_slot");
 
+    // grants landing on VOQs that emptied meanwhile are handed back
+    begin
+      longint returns_before;
+      returns_before = returns_seen;
+      egress_on = 0;
+      for (int k = 0; k < nvoqs; k++) begin
+        voq_c q;
+        q = voqs[k];
+        if (!q.st_seen || q.sent_index != q.pages.size()) continue;
+        q.eg_granted = q.recv + count_t'(GrantCells);
+        queue_grant_always(q);
+      end
+      repeat (2000) @(posedge clk);
+      if (returns_seen == returns_before)
+        fail("credit that arrived after the VOQ emptied was kept");
+      egress_on = 1;
+      drain("in_flight");
+    end
+
     // small packets at low load: partial tails are sealed after their wait
     make_voqs(24, 16);
     knobs(8, 12, 60, 0, 0, 100, 100, 20);
@@ -716,6 +827,15 @@ module tb_fl_deq;
     end
     drain("reach");
 
+    // peer restart: credit state toward one card cleared while it is down
+    make_voqs(16, 4);
+    knobs(50, 60, 60, 0, 0, 80, 80, 5);
+    commits_on = 1;
+    repeat (3000) @(posedge clk);
+    clear_card(voqs[0].voq.dst);
+    repeat (3000) @(posedge clk);
+    drain("clear");
+
     // reset in mid-traffic, then an access in the first cycle after it
     make_voqs(32, 16);
     knobs(60, 80, 50, 5, 5, 70, 70, 10);
@@ -731,8 +851,8 @@ module tb_fl_deq;
     drain("reset");
 
     if (returns_seen == 0) fail("no VOQ returned credit");
-    $display("cells %0d status entries %0d returns %0d cycles %0d", cells, entries, returns_seen,
-             cycle);
+    $display("cells %0d status entries %0d returns %0d longest answer %0d cycles %0d", cells,
+             entries, returns_seen, max_answer, cycle);
     $display("PASS");
     $finish;
   end
