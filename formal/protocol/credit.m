@@ -1,0 +1,1006 @@
+-- ============================================================================
+-- credit.m
+-- Credit, status and restart exchange between two cards
+-- ============================================================================
+
+-- ----------------------------------------------------------------------------
+-- Sizes and switches
+-- ----------------------------------------------------------------------------
+-- Counts are cells. run.sh edits the constant lines of this block to build
+-- each configuration, so keep one constant a line.
+
+const
+  FLOWS           : 2;   -- flows each way, one egress port
+  SENDERS         : 1;   -- cards that enqueue data (1 = card 0 only)
+  MODULUS         : 16;  -- cumulative counter modulus
+  HALF            : 8;
+  STALE           : 4;   -- counter advance allowed under an entry in flight
+  NORMALIZE       : 1;   -- rotate each flow's counters to zero at the source
+  GRANT           : 2;   -- full grant
+  FLOW_CAP        : 3;   -- outstanding credit per flow
+  PACKET          : 3;   -- cells a packet can span
+  QUEUE_MAX       : 3;   -- queued cells per VOQ
+  ACTIVE_LIMIT    : 1;   -- active flows per port
+  WINDOW          : 4;   -- resequencing window
+  PORT_LIMIT      : 5;   -- port threshold
+  GLOBAL_LIMIT    : 5;   -- global threshold
+  BUFFER          : 6;   -- egress buffer, completion reserve included
+  CONTROL_SLOTS   : 2;   -- control entries in flight each way
+  DATA_SLOTS      : 2;   -- data cells in flight each way
+  LIFETIME        : 2;   -- fabric cell lifetime in ticks
+  RESETS          : 0;   -- card resets in one run
+  RESET_MASK      : 3;   -- cards that may reset, bit per card
+  LOSE_CONTROL    : 1;
+  DUPLICATE       : 1;
+  LOSE_DATA       : 1;
+  PAD_PAGES       : 2;   -- boundary at least every PAD_PAGES cells (fix)
+  STARVE_BOUND    : 6;   -- grants to others while a needy flow is idle
+  CHECK_STARVE    : 1;
+  CHECK_LIVE      : 1;
+  FIX_DROP_CONTROL: 1;   -- drop grants and status from a peer that is down
+  FIX_HOLDOFF     : 1;   -- silence and ignored acks for 3 lifetimes after reset
+  FIX_MARK_UP     : 1;   -- up only after both handshakes of a pair
+  FIX_ROTATION    : 1;   -- padded boundaries and completion-only grants
+  FIX_MARGIN      : 1;   -- restart timers one tick longer than their bound
+  FIX_WINDOW      : 1;   -- each repeated request restarts the window
+
+-- ----------------------------------------------------------------------------
+-- Types
+-- ----------------------------------------------------------------------------
+
+type
+  card_t    : 0..1;
+  flow_t    : 0..FLOWS-1;
+  count_t   : 0..MODULUS-1;
+  cont_t    : 0..PACKET-1;
+  age_t     : 0..LIFETIME;
+  timer_t   : 0..3*LIFETIME+1;
+  kind_t    : enum { GRANT_ENTRY, STATUS_ENTRY, REQUEST, ACK };
+
+  control_t : record
+    valid    : boolean;
+    kind     : kind_t;
+    flow     : flow_t;
+    granted  : count_t;
+    demand   : count_t;
+    sent     : count_t;
+    returned : count_t;
+    age      : age_t;
+  end;
+
+  data_t    : record
+    valid : boolean;
+    flow  : flow_t;
+    cont  : cont_t;      -- cells still owed by the packet open at its end
+    start : boolean;     -- the packet open before it ends inside it
+    age   : age_t;
+  end;
+
+  voq_t     : record
+    recv     : count_t;
+    sent     : count_t;
+    returned : count_t;
+    demand   : count_t;
+    cont     : cont_t;
+    run      : 0..PAD_PAGES;
+    pending  : boolean;  -- status owed
+  end;
+
+  egress_t  : record
+    granted  : count_t;
+    demand   : count_t;
+    sent     : count_t;
+    returned : count_t;
+    received : count_t;  -- cells retired for the flow
+    need     : cont_t;   -- cells still to arrive for the open packet
+    held     : 0..PACKET;
+    discard  : boolean;
+    starve   : 0..STARVE_BOUND+1;  -- ghost
+  end;
+
+  -- where absolute zero of a flow lies after rotation, by source card
+  zero_t    : record
+    sent     : count_t;
+    returned : count_t;
+  end;
+
+  card_state_t : record
+    voq        : array [flow_t] of voq_t;
+    flow       : array [flow_t] of egress_t;
+    pointer    : flow_t;
+    up         : boolean;
+    requesting : boolean;
+    quarantine : boolean;
+    timer      : timer_t;   -- quarantine
+    holdoff    : timer_t;   -- silence after reset
+    window     : timer_t;   -- repeated requests acknowledged only
+  end;
+
+-- ----------------------------------------------------------------------------
+-- State
+-- ----------------------------------------------------------------------------
+
+var
+  card        : array [card_t] of card_state_t;
+  zero        : array [card_t] of array [flow_t] of zero_t;
+  control     : array [card_t] of array [0..CONTROL_SLOTS-1] of control_t;
+  data        : array [card_t] of array [0..DATA_SLOTS-1] of data_t;
+  resets_left : 0..RESETS;
+
+-- ----------------------------------------------------------------------------
+-- Serial arithmetic
+-- ----------------------------------------------------------------------------
+
+function diff(a: count_t; b: count_t): count_t;
+begin
+  return (a + MODULUS - b) % MODULUS;
+end;
+
+function add(a: count_t; b: count_t): count_t;
+begin
+  return (a + b) % MODULUS;
+end;
+
+function newer(a: count_t; b: count_t): boolean;
+begin
+  return diff(a, b) != 0 & diff(a, b) < HALF;
+end;
+
+function newest(a: count_t; b: count_t): count_t;
+begin
+  if newer(a, b) then return a; else return b; endif;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Derived values
+-- ----------------------------------------------------------------------------
+
+function peer(c: card_t): card_t;
+begin
+  return 1 - c;
+end;
+
+function queued(c: card_t; f: flow_t): count_t;
+begin
+  return diff(card[c].voq[f].demand, card[c].voq[f].sent);
+end;
+
+function balance(c: card_t; f: flow_t): count_t;
+begin
+  return diff(card[c].voq[f].recv,
+              add(card[c].voq[f].sent, card[c].voq[f].returned));
+end;
+
+function outstanding(c: card_t; f: flow_t): count_t;
+begin
+  return diff(card[c].flow[f].granted,
+              add(card[c].flow[f].sent, card[c].flow[f].returned));
+end;
+
+function needy(c: card_t; f: flow_t): boolean;
+begin
+  return diff(card[c].flow[f].demand, card[c].flow[f].sent) > outstanding(c, f);
+end;
+
+function active(c: card_t; f: flow_t): boolean;
+begin
+  return card[c].flow[f].need > 0 | outstanding(c, f) > 0;
+end;
+
+function active_count(c: card_t): 0..FLOWS;
+var n: 0..FLOWS;
+begin
+  n := 0;
+  for f: flow_t do
+    if active(c, f) then n := n + 1; endif;
+  end;
+  return n;
+end;
+
+-- credit that still covers cells of the flow, from the egress view
+function coverage(c: card_t; f: flow_t): count_t;
+begin
+  return diff(card[c].flow[f].granted,
+              add(card[c].flow[f].returned, card[c].flow[f].received));
+end;
+
+function uncovered(c: card_t; f: flow_t): 0..PACKET;
+var covered: count_t;
+begin
+  covered := coverage(c, f);
+  if covered >= HALF | covered >= card[c].flow[f].need then
+    return 0;
+  else
+    return card[c].flow[f].need - covered;
+  endif;
+end;
+
+function open_packet(c: card_t; f: flow_t): boolean;
+begin
+  return uncovered(c, f) > 0;
+end;
+
+function pages(c: card_t): 0..BUFFER*2;
+var n: 0..BUFFER*2;
+begin
+  n := 0;
+  for f: flow_t do
+    n := n + card[c].flow[f].held;
+  end;
+  return n;
+end;
+
+function port_outstanding(c: card_t): 0..MODULUS*FLOWS;
+var n: 0..MODULUS*FLOWS;
+begin
+  n := 0;
+  for f: flow_t do
+    n := n + outstanding(c, f);
+  end;
+  return n;
+end;
+
+-- Cells that may still arrive from the peer. The retired count of the source
+-- is the sum of the flows' received counts.
+function reservation(c: card_t): count_t;
+var r: count_t;
+begin
+  r := 0;
+  for f: flow_t do
+    r := add(r, coverage(c, f));
+  end;
+  return r;
+end;
+
+function in_flight(c: card_t): 0..DATA_SLOTS;
+var n: 0..DATA_SLOTS;
+begin
+  n := 0;
+  for i: 0..DATA_SLOTS-1 do
+    if data[c][i].valid then n := n + 1; endif;
+  end;
+  return n;
+end;
+
+-- a flow of the port needs credit and cannot become active
+function waiting(c: card_t): boolean;
+begin
+  return exists f: flow_t do
+           needy(c, f) & !active(c, f) & active_count(c) >= ACTIVE_LIMIT
+         end;
+end;
+
+function grant_size(c: card_t; f: flow_t): 0..GRANT;
+begin
+  if open_packet(c, f) then
+    if uncovered(c, f) < GRANT then return uncovered(c, f); endif;
+    return GRANT;
+  endif;
+  if FIX_ROTATION = 1 & waiting(c) then return 0; endif;
+  return GRANT;
+end;
+
+function completes(c: card_t; f: flow_t): boolean;
+begin
+  return open_packet(c, f) & uncovered(c, f) <= GRANT;
+end;
+
+function eligible(c: card_t; f: flow_t): boolean;
+var g: 0..GRANT;
+begin
+  g := grant_size(c, f);
+  if g = 0 | !needy(c, f) then return false; endif;
+  if outstanding(c, f) + g > FLOW_CAP then return false; endif;
+  if !active(c, f) & active_count(c) >= ACTIVE_LIMIT then return false; endif;
+  if reservation(c) + g > WINDOW then return false; endif;
+  if pages(c) + port_outstanding(c) + g > PORT_LIMIT then return false; endif;
+  if completes(c, f) then
+    return pages(c) + reservation(c) + g <= BUFFER;
+  endif;
+  return pages(c) + reservation(c) + g <= GLOBAL_LIMIT;
+end;
+
+-- round robin from the pointer, which stays on a flow with an open packet
+function pick(c: card_t): 0..FLOWS;
+var f: flow_t;
+begin
+  f := card[c].pointer;
+  if open_packet(c, f) then
+    if eligible(c, f) then return f; endif;
+    return FLOWS;
+  endif;
+  for i: 0..FLOWS-1 do
+    f := (card[c].pointer + i) % FLOWS;
+    if eligible(c, f) then return f; endif;
+  end;
+  return FLOWS;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Channels
+-- ----------------------------------------------------------------------------
+
+function control_free(c: card_t): 0..CONTROL_SLOTS;
+begin
+  for i: 0..CONTROL_SLOTS-1 do
+    if !control[c][i].valid then return i; endif;
+  end;
+  return CONTROL_SLOTS;
+end;
+
+procedure clear_control(c: card_t; i: 0..CONTROL_SLOTS-1);
+begin
+  undefine control[c][i];
+  control[c][i].valid := false;
+end;
+
+procedure send_control(c: card_t; kind: kind_t; f: flow_t);
+var i: 0..CONTROL_SLOTS;
+begin
+  i := control_free(c);
+  if i = CONTROL_SLOTS then return; endif;
+  undefine control[c][i];
+  control[c][i].valid := true;
+  control[c][i].kind := kind;
+  control[c][i].age := 0;
+  if kind = GRANT_ENTRY then
+    control[c][i].flow := f;
+    control[c][i].granted := card[c].flow[f].granted;
+  elsif kind = STATUS_ENTRY then
+    control[c][i].flow := f;
+    control[c][i].demand := card[c].voq[f].demand;
+    control[c][i].sent := card[c].voq[f].sent;
+    control[c][i].returned := card[c].voq[f].returned;
+  endif;
+end;
+
+-- A counter may not run more than STALE ahead of an entry still in flight.
+-- This is the fabric lifetime expressed in counter steps.
+function stale_grant(c: card_t; f: flow_t; value: count_t): boolean;
+begin
+  return exists i: 0..CONTROL_SLOTS-1 do
+           control[c][i].valid & control[c][i].kind = GRANT_ENTRY &
+           control[c][i].flow = f &
+           diff(value, control[c][i].granted) > STALE
+         end;
+end;
+
+function stale_status(c: card_t; f: flow_t; demand: count_t; sent: count_t;
+                      returned: count_t): boolean;
+begin
+  return exists i: 0..CONTROL_SLOTS-1 do
+           control[c][i].valid & control[c][i].kind = STATUS_ENTRY &
+           control[c][i].flow = f &
+           (diff(demand, control[c][i].demand) > STALE |
+            diff(sent, control[c][i].sent) > STALE |
+            diff(returned, control[c][i].returned) > STALE)
+         end;
+end;
+
+procedure drop_data_head(c: card_t);
+begin
+  for i: 0..DATA_SLOTS-1 do
+    if i < DATA_SLOTS-1 then data[c][i] := data[c][i+1]; endif;
+  end;
+  undefine data[c][DATA_SLOTS-1];
+  data[c][DATA_SLOTS-1].valid := false;
+end;
+
+function data_free(c: card_t): 0..DATA_SLOTS;
+begin
+  for i: 0..DATA_SLOTS-1 do
+    if !data[c][i].valid then return i; endif;
+  end;
+  return DATA_SLOTS;
+end;
+
+function aged_out(): boolean;
+begin
+  return (exists c: card_t do exists i: 0..CONTROL_SLOTS-1 do
+            control[c][i].valid & control[c][i].age = LIFETIME end end) |
+         (exists c: card_t do exists i: 0..DATA_SLOTS-1 do
+            data[c][i].valid & data[c][i].age = LIFETIME end end);
+end;
+
+-- ----------------------------------------------------------------------------
+-- State clearing
+-- ----------------------------------------------------------------------------
+
+procedure clear_egress(c: card_t);
+var z: zero_t;
+begin
+  for f: flow_t do
+    z := zero[peer(c)][f];
+    card[c].flow[f].granted := add(z.sent, z.returned);
+    card[c].flow[f].demand := z.sent;
+    card[c].flow[f].sent := z.sent;
+    card[c].flow[f].returned := z.returned;
+    card[c].flow[f].received := z.sent;
+    card[c].flow[f].need := 0;
+    card[c].flow[f].held := 0;
+    card[c].flow[f].discard := true;
+    card[c].flow[f].starve := 0;
+  end;
+  card[c].pointer := 0;
+end;
+
+-- the queued cells stay, only the credit state restarts
+procedure clear_voq_credit(c: card_t);
+var z: zero_t;
+begin
+  for f: flow_t do
+    z := zero[c][f];
+    card[c].voq[f].demand := add(z.sent, queued(c, f));
+    card[c].voq[f].recv := add(z.sent, z.returned);
+    card[c].voq[f].sent := z.sent;
+    card[c].voq[f].returned := z.returned;
+    card[c].voq[f].pending := true;
+  end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Counter rotation
+-- ----------------------------------------------------------------------------
+-- Every rule and property reads the counters of a flow through differences
+-- that stay fixed when the sent family (sent, demand, received) moves by s,
+-- the returned family by r and the credit family (recv, granted) by s + r.
+-- Moving them so the source's sent and returned are zero, at both cards and
+-- in the entries in flight, gives an equivalent state. A clear writes the
+-- rotated zero, which is chosen freely at the first reset and forgotten once
+-- no further clear can happen.
+
+procedure rotate(c: card_t; f: flow_t);
+var s: count_t;
+    r: count_t;
+    g: count_t;
+    d: card_t;
+begin
+  s := card[c].voq[f].sent;
+  r := card[c].voq[f].returned;
+  if s = 0 & r = 0 then return; endif;
+  g := add(s, r);
+  d := peer(c);
+  card[c].voq[f].recv := diff(card[c].voq[f].recv, g);
+  card[c].voq[f].sent := 0;
+  card[c].voq[f].returned := 0;
+  card[c].voq[f].demand := diff(card[c].voq[f].demand, s);
+  card[d].flow[f].granted := diff(card[d].flow[f].granted, g);
+  card[d].flow[f].demand := diff(card[d].flow[f].demand, s);
+  card[d].flow[f].sent := diff(card[d].flow[f].sent, s);
+  card[d].flow[f].returned := diff(card[d].flow[f].returned, r);
+  card[d].flow[f].received := diff(card[d].flow[f].received, s);
+  if !isundefined(zero[c][f].sent) then
+    zero[c][f].sent := diff(zero[c][f].sent, s);
+    zero[c][f].returned := diff(zero[c][f].returned, r);
+  endif;
+  for i: 0..CONTROL_SLOTS-1 do
+    if control[c][i].valid & control[c][i].kind = STATUS_ENTRY &
+       control[c][i].flow = f then
+      control[c][i].demand := diff(control[c][i].demand, s);
+      control[c][i].sent := diff(control[c][i].sent, s);
+      control[c][i].returned := diff(control[c][i].returned, r);
+    endif;
+    if control[d][i].valid & control[d][i].kind = GRANT_ENTRY &
+       control[d][i].flow = f then
+      control[d][i].granted := diff(control[d][i].granted, g);
+    endif;
+  end;
+end;
+
+procedure normalize();
+begin
+  if NORMALIZE = 1 then
+    for c: card_t do
+      for f: flow_t do
+        rotate(c, f);
+      end;
+    end;
+  endif;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Start
+-- ----------------------------------------------------------------------------
+
+startstate "running"
+begin
+  for c: card_t do
+    for f: flow_t do
+      card[c].voq[f].recv := 0;
+      card[c].voq[f].sent := 0;
+      card[c].voq[f].returned := 0;
+      card[c].voq[f].demand := 0;
+      card[c].voq[f].cont := 0;
+      card[c].voq[f].run := 0;
+      card[c].voq[f].pending := false;
+    end;
+    for f: flow_t do
+      card[c].flow[f].granted := 0;
+      card[c].flow[f].demand := 0;
+      card[c].flow[f].sent := 0;
+      card[c].flow[f].returned := 0;
+      card[c].flow[f].received := 0;
+      card[c].flow[f].need := 0;
+      card[c].flow[f].held := 0;
+      card[c].flow[f].discard := false;
+      card[c].flow[f].starve := 0;
+    end;
+    card[c].pointer := 0;
+    card[c].up := true;
+    card[c].requesting := false;
+    card[c].quarantine := false;
+    card[c].timer := 0;
+    card[c].holdoff := 0;
+    card[c].window := 0;
+    for i: 0..CONTROL_SLOTS-1 do
+      clear_control(c, i);
+    end;
+    for i: 0..DATA_SLOTS-1 do
+      undefine data[c][i];
+      data[c][i].valid := false;
+    end;
+  end;
+  resets_left := RESETS;
+  undefine zero;
+  if NORMALIZE = 0 then
+    for x: card_t do
+      for f: flow_t do
+        zero[x][f].sent := 0;
+        zero[x][f].returned := 0;
+      end;
+    end;
+  endif;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Ingress
+-- ----------------------------------------------------------------------------
+
+ruleset c: card_t; f: flow_t do
+
+  rule "enqueue"
+    c < SENDERS & queued(c, f) < QUEUE_MAX &
+    !stale_status(c, f, add(card[c].voq[f].demand, 1), card[c].voq[f].sent,
+                  card[c].voq[f].returned)
+  ==>
+  begin
+    if queued(c, f) = 0 then card[c].voq[f].pending := true; endif;
+    card[c].voq[f].demand := add(card[c].voq[f].demand, 1);
+  end;
+
+  rule "return credit"
+    card[c].up & queued(c, f) = 0 & balance(c, f) > 0 &
+    !stale_status(c, f, card[c].voq[f].demand, card[c].voq[f].sent,
+                  add(card[c].voq[f].returned, balance(c, f)))
+  ==>
+  begin
+    card[c].voq[f].returned := add(card[c].voq[f].returned, balance(c, f));
+    card[c].voq[f].pending := true;
+    normalize();
+  end;
+
+  rule "send status"
+    card[c].up & control_free(c) < CONTROL_SLOTS &
+    (card[c].voq[f].pending | queued(c, f) > 0)
+  ==>
+  begin
+    send_control(c, STATUS_ENTRY, f);
+    card[c].voq[f].pending := false;
+  end;
+
+end;
+
+-- k is the cont of the cell sent: cells still owed by its last packet
+ruleset c: card_t; f: flow_t; k: cont_t do
+
+  rule "send data"
+    card[c].up & balance(c, f) > 0 & balance(c, f) < HALF & queued(c, f) > 0 &
+    data_free(c) < DATA_SLOTS &
+    (card[c].voq[f].cont >= 2 -> k = card[c].voq[f].cont - 1) &
+    k < queued(c, f) &
+    (FIX_ROTATION = 1 & card[c].voq[f].run >= PAD_PAGES - 1 &
+     card[c].voq[f].cont <= 1 -> k = 0) &
+    !stale_status(c, f, card[c].voq[f].demand, add(card[c].voq[f].sent, 1),
+                  card[c].voq[f].returned)
+  ==>
+  var i: 0..DATA_SLOTS;
+  begin
+    i := data_free(c);
+    undefine data[c][i];
+    data[c][i].valid := true;
+    data[c][i].flow := f;
+    data[c][i].cont := k;
+    data[c][i].start := card[c].voq[f].cont <= 1;
+    data[c][i].age := 0;
+    card[c].voq[f].sent := add(card[c].voq[f].sent, 1);
+    card[c].voq[f].cont := k;
+    if k = 0 then
+      card[c].voq[f].run := 0;
+    elsif card[c].voq[f].run < PAD_PAGES then
+      card[c].voq[f].run := card[c].voq[f].run + 1;
+    endif;
+    if queued(c, f) = 0 | balance(c, f) = 0 then
+      card[c].voq[f].pending := true;
+    endif;
+    normalize();
+  end;
+
+end;
+
+-- ----------------------------------------------------------------------------
+-- Egress credit scheduler
+-- ----------------------------------------------------------------------------
+
+ruleset c: card_t do
+
+  rule "grant"
+    card[c].up & pick(c) < FLOWS &
+    !stale_grant(c, pick(c), add(card[c].flow[pick(c)].granted,
+                                 grant_size(c, pick(c))))
+  ==>
+  var f: flow_t;
+      g: 0..GRANT;
+  begin
+    f := pick(c);
+    g := grant_size(c, f);
+    card[c].flow[f].granted := add(card[c].flow[f].granted, g);
+    if !open_packet(c, f) then
+      card[c].pointer := (f + 1) % FLOWS;
+    endif;
+    for h: flow_t do
+      if CHECK_STARVE = 1 & h != f & needy(c, h) & !active(c, h) then
+        if card[c].flow[h].starve <= STARVE_BOUND then
+          card[c].flow[h].starve := card[c].flow[h].starve + 1;
+        endif;
+      endif;
+    end;
+    card[c].flow[f].starve := 0;
+    send_control(c, GRANT_ENTRY, f);
+  end;
+
+end;
+
+ruleset c: card_t; f: flow_t do
+
+  rule "refresh grant"
+    card[c].up & outstanding(c, f) > 0 & control_free(c) < CONTROL_SLOTS
+  ==>
+  begin
+    send_control(c, GRANT_ENTRY, f);
+  end;
+
+end;
+
+-- ----------------------------------------------------------------------------
+-- Control delivery
+-- ----------------------------------------------------------------------------
+
+function accepts_control(d: card_t): boolean;
+begin
+  return card[d].up | FIX_DROP_CONTROL = 0;
+end;
+
+ruleset c: card_t; i: 0..CONTROL_SLOTS-1 do
+
+  rule "deliver control"
+    control[c][i].valid
+  ==>
+  var d: card_t;
+      m: control_t;
+      f: flow_t;
+  begin
+    d := peer(c);
+    m := control[c][i];
+    clear_control(c, i);
+    switch m.kind
+
+    case GRANT_ENTRY:
+      if accepts_control(d) then
+        f := m.flow;
+        card[d].voq[f].recv := newest(m.granted, card[d].voq[f].recv);
+        card[d].voq[f].pending := true;
+        assert (balance(d, f) <= FLOW_CAP) "grant leaves a balance over the flow cap";
+      endif;
+
+    case STATUS_ENTRY:
+      if accepts_control(d) then
+        f := m.flow;
+        card[d].flow[f].demand := newest(m.demand, card[d].flow[f].demand);
+        card[d].flow[f].sent := newest(m.sent, card[d].flow[f].sent);
+        card[d].flow[f].returned := newest(m.returned, card[d].flow[f].returned);
+        assert (outstanding(d, f) <= FLOW_CAP) "status reports more than was granted";
+        assert (diff(card[d].flow[f].demand, card[d].flow[f].sent) <= QUEUE_MAX)
+               "status reports demand behind sent";
+        if !needy(d, f) then card[d].flow[f].starve := 0; endif;
+      endif;
+
+    case REQUEST:
+      if card[d].quarantine then
+        -- repeat while draining
+      elsif card[d].window > 0 then
+        send_control(d, ACK, 0);
+        if FIX_WINDOW = 1 then
+          card[d].window := 2 * LIFETIME + FIX_MARGIN;
+        endif;
+      else
+        card[d].up := false;
+        card[d].quarantine := true;
+        card[d].timer := LIFETIME + FIX_MARGIN;
+      endif;
+
+    case ACK:
+      if FIX_MARK_UP = 1 & !card[d].requesting then
+        -- late acknowledgement of a finished handshake
+      elsif FIX_HOLDOFF = 1 & card[d].holdoff > 0 then
+        -- acknowledgement meant for the previous life
+      else
+        card[d].requesting := false;
+        if !card[d].quarantine then
+          card[d].up := true;
+        endif;
+      endif;
+
+    endswitch;
+  end;
+
+  rule "lose control"
+    LOSE_CONTROL = 1 & control[c][i].valid
+  ==>
+  begin
+    clear_control(c, i);
+  end;
+
+  rule "duplicate control"
+    DUPLICATE = 1 & control[c][i].valid & control_free(c) < CONTROL_SLOTS
+  ==>
+  var j: 0..CONTROL_SLOTS;
+  begin
+    j := control_free(c);
+    control[c][j] := control[c][i];
+  end;
+
+end;
+
+-- ----------------------------------------------------------------------------
+-- Data delivery
+-- ----------------------------------------------------------------------------
+-- The resequencer restores the order of each source, so the cells of one
+-- direction are delivered or lost from the head only.
+
+ruleset c: card_t do
+
+  rule "deliver data"
+    data[c][0].valid
+  ==>
+  var d: card_t;
+      m: data_t;
+      f: flow_t;
+  begin
+    d := peer(c);
+    m := data[c][0];
+    drop_data_head(c);
+    if card[d].up then
+      f := m.flow;
+      assert (coverage(d, f) >= 1 & coverage(d, f) < HALF)
+             "data cell beyond the credit granted";
+      card[d].flow[f].received := add(card[d].flow[f].received, 1);
+      if card[d].flow[f].discard then
+        if m.start then
+          card[d].flow[f].discard := false;
+          card[d].flow[f].need := m.cont;
+          card[d].flow[f].held := (m.cont > 0 ? 1 : 0);
+        endif;
+      elsif card[d].flow[f].need >= 2 then
+        assert (m.cont = card[d].flow[f].need - 1) "reassembly out of step";
+        card[d].flow[f].need := m.cont;
+        card[d].flow[f].held := card[d].flow[f].held + 1;
+      else
+        card[d].flow[f].need := m.cont;
+        card[d].flow[f].held := (m.cont > 0 ? 1 : 0);
+      endif;
+    endif;
+  end;
+
+  rule "lose data"
+    LOSE_DATA = 1 & data[c][0].valid
+  ==>
+  var d: card_t;
+      f: flow_t;
+  begin
+    d := peer(c);
+    f := data[c][0].flow;
+    drop_data_head(c);
+    if card[d].up then
+      card[d].flow[f].received := add(card[d].flow[f].received, 1);
+      card[d].flow[f].need := 0;
+      card[d].flow[f].held := 0;
+      card[d].flow[f].discard := true;
+    endif;
+  end;
+
+end;
+
+-- ----------------------------------------------------------------------------
+-- Restart
+-- ----------------------------------------------------------------------------
+
+ruleset c: card_t; zs: count_t; zr: count_t do
+
+  rule "reset"
+    resets_left > 0 & (RESET_MASK / (c + 1)) % 2 = 1 &
+    (isundefined(zero[0][0].sent) | (zs = 0 & zr = 0)) &
+    (NORMALIZE = 1 | (zs = 0 & zr = 0)) & zr % HALF = 0
+  ==>
+  begin
+    resets_left := resets_left - 1;
+    if isundefined(zero[0][0].sent) then
+      for x: card_t do
+        for f: flow_t do
+          if NORMALIZE = 1 & x < SENDERS then
+            zero[x][f].sent := zs;
+            zero[x][f].returned := zr;
+          else
+            zero[x][f].sent := 0;
+            zero[x][f].returned := 0;
+          endif;
+        end;
+      end;
+    endif;
+    for f: flow_t do
+      card[c].voq[f].recv := add(zero[c][f].sent, zero[c][f].returned);
+      card[c].voq[f].sent := zero[c][f].sent;
+      card[c].voq[f].returned := zero[c][f].returned;
+      card[c].voq[f].demand := zero[c][f].sent;
+      card[c].voq[f].cont := 0;
+      card[c].voq[f].run := 0;
+      card[c].voq[f].pending := false;
+    end;
+    clear_egress(c);
+    card[c].up := false;
+    card[c].requesting := true;
+    card[c].quarantine := false;
+    card[c].timer := 0;
+    card[c].holdoff := (FIX_HOLDOFF = 1 ? 3 * LIFETIME + FIX_MARGIN : 0);
+    card[c].window := 0;
+    normalize();
+  end;
+
+end;
+
+ruleset c: card_t do
+
+  rule "send request"
+    card[c].requesting & card[c].holdoff = 0 & control_free(c) < CONTROL_SLOTS
+  ==>
+  begin
+    send_control(c, REQUEST, 0);
+  end;
+
+  -- one lifetime after the first request nothing older is left in flight
+  rule "acknowledge"
+    card[c].quarantine & card[c].timer = 0
+  ==>
+  begin
+    clear_egress(c);
+    clear_voq_credit(c);
+    card[c].quarantine := false;
+    card[c].window := 2 * LIFETIME + FIX_MARGIN;
+    if FIX_MARK_UP = 0 | !card[c].requesting then
+      card[c].up := true;
+    endif;
+    send_control(c, ACK, 0);
+  end;
+
+end;
+
+rule "forget zero"
+  NORMALIZE = 1 & !isundefined(zero[0][0].sent) & resets_left = 0 &
+  forall c: card_t do
+    card[c].up & !card[c].requesting & card[c].window = 0 &
+    forall i: 0..CONTROL_SLOTS-1 do
+      !control[c][i].valid | control[c][i].kind = GRANT_ENTRY |
+      control[c][i].kind = STATUS_ENTRY
+    end
+  end
+==>
+begin
+  undefine zero;
+  for c: card_t do
+    for i: 0..CONTROL_SLOTS-1 do
+      if control[c][i].valid then control[c][i].age := 0; endif;
+    end;
+    for i: 0..DATA_SLOTS-1 do
+      if data[c][i].valid then data[c][i].age := 0; endif;
+    end;
+  end;
+end;
+
+-- Time only matters from the first reset until the last handshake settles.
+-- Entries in flight at the reset are then at their youngest, which is the
+-- worst case for how long they linger.
+rule "tick"
+  RESETS > 0 & !isundefined(zero[0][0].sent) & !aged_out()
+==>
+begin
+  for c: card_t do
+    for i: 0..CONTROL_SLOTS-1 do
+      if control[c][i].valid then control[c][i].age := control[c][i].age + 1; endif;
+    end;
+    for i: 0..DATA_SLOTS-1 do
+      if data[c][i].valid then data[c][i].age := data[c][i].age + 1; endif;
+    end;
+    if card[c].timer > 0 then card[c].timer := card[c].timer - 1; endif;
+    if card[c].holdoff > 0 then card[c].holdoff := card[c].holdoff - 1; endif;
+    if card[c].window > 0 then card[c].window := card[c].window - 1; endif;
+  end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Properties
+-- ----------------------------------------------------------------------------
+
+function both_up(c: card_t): boolean;
+begin
+  return card[c].up & card[peer(c)].up;
+end;
+
+function flow_in_flight(c: card_t; f: flow_t): 0..DATA_SLOTS;
+var n: 0..DATA_SLOTS;
+begin
+  n := 0;
+  for i: 0..DATA_SLOTS-1 do
+    if data[c][i].valid & data[c][i].flow = f then n := n + 1; endif;
+  end;
+  return n;
+end;
+
+-- c is the source, its peer the destination
+invariant "counters of both cards belong to one session"
+  forall c: card_t do forall f: flow_t do
+    both_up(c) ->
+      (diff(card[peer(c)].flow[f].granted,
+            add(card[c].voq[f].sent, card[c].voq[f].returned)) <= FLOW_CAP &
+       diff(card[peer(c)].flow[f].granted, card[c].voq[f].recv) <= FLOW_CAP &
+       diff(card[c].voq[f].sent, card[peer(c)].flow[f].sent) <= FLOW_CAP &
+       diff(card[c].voq[f].returned, card[peer(c)].flow[f].returned) <= FLOW_CAP &
+       diff(card[c].voq[f].demand, card[peer(c)].flow[f].demand) <=
+         QUEUE_MAX + FLOW_CAP &
+       diff(card[c].voq[f].sent, card[peer(c)].flow[f].received) =
+         flow_in_flight(c, f))
+  end end;
+
+invariant "outstanding credit within the flow cap"
+  forall c: card_t do forall f: flow_t do
+    card[c].up -> (outstanding(c, f) <= FLOW_CAP & balance(c, f) <= FLOW_CAP)
+  end end;
+
+invariant "reservation covers every cell in flight"
+  forall c: card_t do
+    both_up(c) ->
+      (reservation(peer(c)) <= WINDOW & in_flight(c) <= reservation(peer(c)))
+  end;
+
+invariant "egress buffer never overflows"
+  forall c: card_t do
+    card[c].up -> pages(c) + reservation(c) <= BUFFER
+  end;
+
+invariant "open packets bounded by the active limit"
+  forall c: card_t do
+    pages(c) <= ACTIVE_LIMIT * (PACKET - 1)
+  end;
+
+invariant "needy flow waits a bounded number of grants"
+  forall c: card_t do forall f: flow_t do
+    card[c].flow[f].starve <= STARVE_BOUND
+  end end;
+
+liveness "traffic drains and credit settles"
+  CHECK_LIVE = 0 |
+  forall c: card_t do
+    card[c].up & !card[c].requesting &
+    forall f: flow_t do
+      queued(c, f) = 0 & balance(c, f) = 0 & outstanding(c, f) = 0 &
+      card[c].flow[f].need = 0
+    end
+  end;

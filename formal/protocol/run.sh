@@ -1,0 +1,126 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh
+# Build and run the protocol models
+# ============================================================================
+set -u
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+work=${PROTOCOL_BUILD:-$root/build/protocol}
+limit=${PROTOCOL_LIMIT:-300}
+only=${1:-}
+mkdir -p "$work"
+
+for tool in rumur cc timeout; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "run.sh: $tool not found (the model checker is Debian package rumur)" >&2
+    exit 1
+  fi
+done
+
+failures=0
+report=()
+
+# ----------------------------------------------------------------------------
+# One configuration
+# ----------------------------------------------------------------------------
+# check NAME MODEL EXPECT [CONSTANT=VALUE ...]
+# EXPECT is "pass", or the property or assertion text that the run must
+# report. BOUND=n limits the search to n rules from the start state. A configuration with a rule reverted to its first wording must
+# still fail, so the model is known to see the fault the rule fixes.
+
+check() {
+  local name=$1 model=$2 expect=$3
+  shift 3
+  if [ -n "$only" ] && [ "$only" != "$name" ]; then
+    return
+  fi
+
+  local source="$work/$name.m"
+  cp "$here/$model" "$source"
+  local setting key value bound=0
+  for setting in "$@"; do
+    key=${setting%%=*}
+    value=${setting#*=}
+    if [ "$key" = BOUND ]; then
+      bound=$value
+      continue
+    fi
+    if ! grep -Eq "^  $key +: " "$source"; then
+      echo "run.sh: $name: no constant $key in $model" >&2
+      exit 1
+    fi
+    sed -i -E "s/^(  $key +: )[^;]+;/\1$value;/" "$source"
+  done
+
+  if ! rumur --quiet --deadlock-detection stuck --pack-state off --bound "$bound" \
+      --output "$work/$name.c" "$source" > "$work/$name.gen.log" 2>&1 ||
+     ! cc -O2 -mcx16 -o "$work/$name" "$work/$name.c" -lpthread \
+      > "$work/$name.cc.log" 2>&1; then
+    report+=("$name: BUILD FAILED")
+    failures=$((failures + 1))
+    return
+  fi
+
+  local start status seconds states verdict
+  start=$(date +%s)
+  timeout "$limit" "$work/$name" > "$work/$name.log" 2>&1
+  status=$?
+  seconds=$(( $(date +%s) - start ))
+  states=$(grep -Eo '^[[:space:]]*[0-9]+ states' "$work/$name.log" | tail -1 | tr -d ' a-z')
+
+  if [ "$status" -eq 124 ]; then
+    verdict="FAIL (over ${limit} s)"
+  elif [ "$expect" = pass ]; then
+    if [ "$status" -eq 0 ] && grep -q 'No error found' "$work/$name.log"; then
+      verdict=pass
+    else
+      verdict="FAIL ($(grep -m1 -E 'failed|Assertion|deadlock' "$work/$name.log" | sed 's/^[[:space:]]*//'))"
+    fi
+  else
+    if [ "$status" -ne 0 ] && grep -qF "$expect" "$work/$name.log"; then
+      verdict="pass (fails as expected: $expect)"
+    else
+      verdict="FAIL (expected: $expect)"
+    fi
+  fi
+
+  case $verdict in
+    FAIL*) failures=$((failures + 1)) ;;
+  esac
+  report+=("$(printf '%-24s %-10s %5s s  %s' "$name" "${states:-?}" "$seconds" "$verdict")")
+}
+
+# ----------------------------------------------------------------------------
+# Configurations
+# ----------------------------------------------------------------------------
+
+RESTART="FLOWS=1 QUEUE_MAX=1 FLOW_CAP=1 GRANT=1 PACKET=1 WINDOW=2 MODULUS=8
+HALF=4 STALE=1 DATA_SLOTS=1 LOSE_DATA=0 CHECK_STARVE=0 LIFETIME=1 RESETS=1"
+SCHEDULER="FLOWS=2 LOSE_CONTROL=0 DUPLICATE=0 LOSE_DATA=0 QUEUE_MAX=2 STALE=2"
+
+# messages with loss, duplication, reordering and wrap
+check credit            credit.m pass
+
+# two flows on one port with one active slot
+check scheduler         credit.m pass $SCHEDULER
+check starvation        credit.m "needy flow waits a bounded number of grants" \
+                        $SCHEDULER FIX_ROTATION=0
+
+# restart of either card in mid-traffic
+check restart_source    credit.m pass $RESTART RESET_MASK=1
+check restart_egress    credit.m pass $RESTART RESET_MASK=2
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+
+printf '%-24s %-10s %7s  %s\n' configuration states time result
+for line in "${report[@]}"; do
+  echo "$line"
+done
+if [ "$failures" -ne 0 ]; then
+  echo "run.sh: $failures configuration(s) failed" >&2
+  exit 1
+fi
