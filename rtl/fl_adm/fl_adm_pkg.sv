@@ -81,6 +81,7 @@ package fl_adm_pkg;
     logic               emit_done;
     logic               emit_acc;
     logic               emit_held;
+    logic               carry;
     commit_tag_t        tag;
     fl_delim_t          delim;
   } lane_plan_t;

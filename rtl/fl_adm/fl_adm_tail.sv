@@ -84,6 +84,7 @@ module fl_adm_tail #(
     logic [5:0]  new_pages;
     page_t       first_page;
     logic        first_done;
+    logic        first_carried;
     logic [1:0]  pages_used;
   } run_t;
 
@@ -249,6 +250,7 @@ module fl_adm_tail #(
   logic         [           5:0]                 pkt_new_pages_q;
   page_t                                         pkt_first_page_q;
   logic                                          pkt_first_done_q;
+  logic                                          pkt_first_carried_q;
   page_count_t  [NumClasses-1:0]                 pool_q;
   page_count_t                                   in_use_q;
 
@@ -264,6 +266,7 @@ module fl_adm_tail #(
   logic         [           5:0]                 pkt_new_pages;
   page_t                                         pkt_first_page;
   logic                                          pkt_first_done;
+  logic                                          pkt_first_carried;
   page_count_t  [NumClasses-1:0]                 pool;
   page_count_t                                   in_use;
 
@@ -278,7 +281,7 @@ module fl_adm_tail #(
   int                                            events_used;
   int                                            tags_used;
   int                                            emits_used;
-  int                                            port_used        [2];
+  int                                            port_used           [2];
   fl_adm_stat_t                                  stat_d;
   fl_adm_stat_t                                  stat_d_q;
   logic         [NumClasses-1:0]                 prior_class;
@@ -301,38 +304,41 @@ module fl_adm_tail #(
     voq_idx_t forward_voq;
     tail_t    forward_data;
     run_t     start;
-    run_t     snap         [Lanes];
+    run_t     snap           [Lanes];
     run_t     final_state;
+    logic     prior_emit_acc;
 
-    pkt_active     = pkt_active_q;
-    pkt_write      = pkt_write_q;
-    pkt_voq        = pkt_voq_q;
-    pkt_bank       = pkt_bank_q;
-    pkt_tag        = pkt_tag_q;
-    pkt_page       = pkt_page_q;
-    pkt_word       = pkt_word_q;
-    pkt_first_off  = pkt_first_off_q;
-    pkt_alloc      = pkt_alloc_q;
-    pkt_len        = pkt_len_q;
-    pkt_new_pages  = pkt_new_pages_q;
-    pkt_first_page = pkt_first_page_q;
-    pkt_first_done = pkt_first_done_q;
-    prior_class    = '0;
-    lane_alloc     = '0;
-    lane_alloc_cls = '0;
+    pkt_active        = pkt_active_q;
+    pkt_write         = pkt_write_q;
+    pkt_voq           = pkt_voq_q;
+    pkt_bank          = pkt_bank_q;
+    pkt_tag           = pkt_tag_q;
+    pkt_page          = pkt_page_q;
+    pkt_word          = pkt_word_q;
+    pkt_first_off     = pkt_first_off_q;
+    pkt_alloc         = pkt_alloc_q;
+    pkt_len           = pkt_len_q;
+    pkt_new_pages     = pkt_new_pages_q;
+    pkt_first_page    = pkt_first_page_q;
+    pkt_first_done    = pkt_first_done_q;
+    pkt_first_carried = pkt_first_carried_q;
+    prior_emit_acc    = 1'b0;
+    prior_class       = '0;
+    lane_alloc        = '0;
+    lane_alloc_cls    = '0;
 
-    pages_used     = 0;
-    events_used    = 0;
-    tags_used      = 0;
-    emits_used     = 0;
-    port_used[0]   = 0;
-    port_used[1]   = 0;
-    lane_go        = '0;
-    chain          = s2_valid_q;
-    forward_we     = 1'b0;
-    forward_voq    = '0;
-    forward_bank   = 1'b0;
-    forward_data   = '0;
+    pages_used        = 0;
+    events_used       = 0;
+    tags_used         = 0;
+    emits_used        = 0;
+    port_used[0]      = 0;
+    port_used[1]      = 0;
+    lane_go           = '0;
+    chain             = s2_valid_q;
+    forward_we        = 1'b0;
+    forward_voq       = '0;
+    forward_bank      = 1'b0;
+    forward_data      = '0;
 
     for (int b = 0; b < Banks; b++) begin
       tail_we[b]    = 1'b0;
@@ -366,10 +372,13 @@ module fl_adm_tail #(
       logic        [5:0] w_new_pages;
       page_t             w_first_page;
       logic              w_first_done;
+      logic              w_first_carried;
+      logic              carry;
+      int                tag_beats;
       int                need_pages;
       int                need_events;
       int                need_tags;
-      int                need_port    [2];
+      int                need_port       [2];
       logic              write_tail;
       voq_idx_t          write_voq;
       logic              write_bank;
@@ -403,56 +412,59 @@ module fl_adm_tail #(
       int                beat_room;
       int                word_room;
 
-      w_active     = pkt_active;
-      w_write      = pkt_write;
-      w_voq        = pkt_voq;
-      w_bank       = pkt_bank;
-      w_tag        = pkt_tag;
-      w_page       = pkt_page;
-      w_word       = pkt_word;
-      w_first_off  = pkt_first_off;
-      w_alloc      = pkt_alloc;
-      w_len        = pkt_len;
-      w_new_pages  = pkt_new_pages;
-      w_first_page = pkt_first_page;
-      w_first_done = pkt_first_done;
-      need_pages   = 0;
-      need_events  = 0;
-      need_tags    = 0;
-      need_port[0] = 0;
-      need_port[1] = 0;
-      write_tail   = 1'b0;
-      write_voq    = '0;
-      write_bank   = 1'b0;
-      write_data   = '0;
-      has_event    = 1'b0;
-      lane_event   = '0;
-      lane_plan    = '0;
-      lane_end     = 1'b0;
-      lane_info    = '0;
-      lane_admit   = 1'b0;
-      lane_drop    = 1'b0;
-      lane_cls     = '0;
-      seg          = s2_beat_q.seg[l];
-      in_flight    = 1'b0;
-      seal_ok      = 1'b0;
-      held         = '0;
-      count        = '0;
-      room         = '0;
-      page_room    = '0;
-      complete     = 1'b0;
-      page_cross   = 1'b0;
-      spill        = '0;
-      next_page    = '0;
-      end_page     = '0;
-      end_word     = '0;
-      length       = '0;
-      beat_room    = 0;
-      word_room    = 0;
+      w_active        = pkt_active;
+      w_write         = pkt_write;
+      w_voq           = pkt_voq;
+      w_bank          = pkt_bank;
+      w_tag           = pkt_tag;
+      w_page          = pkt_page;
+      w_word          = pkt_word;
+      w_first_off     = pkt_first_off;
+      w_alloc         = pkt_alloc;
+      w_len           = pkt_len;
+      w_new_pages     = pkt_new_pages;
+      w_first_page    = pkt_first_page;
+      w_first_done    = pkt_first_done;
+      w_first_carried = pkt_first_carried;
+      carry           = 1'b0;
+      tag_beats       = 0;
+      need_pages      = 0;
+      need_events     = 0;
+      need_tags       = 0;
+      need_port[0]    = 0;
+      need_port[1]    = 0;
+      write_tail      = 1'b0;
+      write_voq       = '0;
+      write_bank      = 1'b0;
+      write_data      = '0;
+      has_event       = 1'b0;
+      lane_event      = '0;
+      lane_plan       = '0;
+      lane_end        = 1'b0;
+      lane_info       = '0;
+      lane_admit      = 1'b0;
+      lane_drop       = 1'b0;
+      lane_cls        = '0;
+      seg             = s2_beat_q.seg[l];
+      in_flight       = 1'b0;
+      seal_ok         = 1'b0;
+      held            = '0;
+      count           = '0;
+      room            = '0;
+      page_room       = '0;
+      complete        = 1'b0;
+      page_cross      = 1'b0;
+      spill           = '0;
+      next_page       = '0;
+      end_page        = '0;
+      end_word        = '0;
+      length          = '0;
+      beat_room       = 0;
+      word_room       = 0;
 
       // tail as read, or as lane 0 left it in this cycle
-      tail         = tail_base[l];
-      tail_exists  = s2_exists_q[l];
+      tail            = tail_base[l];
+      tail_exists     = s2_exists_q[l];
       if (forward_we && (forward_voq == s2_voq_q[l])) begin
         tail        = forward_data;
         tail_exists = 1'b1;
@@ -517,9 +529,15 @@ module fl_adm_tail #(
           w_len = '0;
           w_new_pages = '0;
           w_first_done = 1'b0;
+          w_first_carried = 1'b0;
           if (lane_admit) begin
+            // The last beat of the record that ended in lane 0 becomes this
+            // record's first beat when both lie in one memory beat
+            carry           = (l == 1) && !s2_done_q[0] && prior_emit_acc && forward_we &&
+                (forward_voq == s2_voq_q[l]);
+            w_first_carried = carry;
             need_tags = 1;
-            w_tag     = commit_tag_t'(int'(tag_next) + tags_used);
+            w_tag = commit_tag_t'(int'(tag_next) + tags_used);
             if (tail_exists) begin
               w_page      = tail.page;
               w_word      = tail.word;
@@ -612,20 +630,25 @@ module fl_adm_tail #(
           lane_plan.emit_done  = complete && w_first_done;
           lane_plan.tag        = w_tag;
           lane_plan.delim      = make_delim(length, seg.err);
+          lane_plan.carry      = carry;
 
           if (lane_plan.emit_done) begin
             need_port[w_page[0]]++;
+            tag_beats++;
           end
           w_first_done = w_first_done || complete;
 
+          // A carried first beat is counted on the record it came from
           if (seg.eop) begin
             lane_plan.emit_held = w_first_done;
             lane_plan.emit_acc  = !complete || (spill != '0);
             if (lane_plan.emit_held) begin
               need_port[w_first_page[0]]++;
+              tag_beats += int'(!w_first_carried);
             end
             if (lane_plan.emit_acc) begin
               need_port[(complete&&page_cross)?next_page[0] : w_page[0]]++;
+              tag_beats += int'(!(w_first_carried && !w_first_done));
             end
           end
 
@@ -691,34 +714,36 @@ module fl_adm_tail #(
           forward_bank = write_bank;
           forward_data = write_data;
         end
-        pkt_active     = w_active;
-        pkt_write      = w_write;
-        pkt_voq        = w_voq;
-        pkt_bank       = w_bank;
-        pkt_tag        = w_tag;
-        pkt_page       = w_page;
-        pkt_word       = w_word;
-        pkt_first_off  = w_first_off;
-        pkt_alloc      = w_alloc;
-        pkt_len        = w_len;
-        pkt_new_pages  = w_new_pages;
-        pkt_first_page = w_first_page;
-        pkt_first_done = w_first_done;
+        pkt_active        = w_active;
+        pkt_write         = w_write;
+        pkt_voq           = w_voq;
+        pkt_bank          = w_bank;
+        pkt_tag           = w_tag;
+        pkt_page          = w_page;
+        pkt_word          = w_word;
+        pkt_first_off     = w_first_off;
+        pkt_alloc         = w_alloc;
+        pkt_len           = w_len;
+        pkt_new_pages     = w_new_pages;
+        pkt_first_page    = w_first_page;
+        pkt_first_done    = w_first_done;
+        pkt_first_carried = w_first_carried;
       end
-      snap[l].active     = pkt_active;
-      snap[l].write      = pkt_write;
-      snap[l].voq        = pkt_voq;
-      snap[l].bank       = pkt_bank;
-      snap[l].tag        = pkt_tag;
-      snap[l].page       = pkt_page;
-      snap[l].word       = pkt_word;
-      snap[l].first_off  = pkt_first_off;
-      snap[l].alloc      = pkt_alloc;
-      snap[l].len        = pkt_len;
-      snap[l].new_pages  = pkt_new_pages;
-      snap[l].first_page = pkt_first_page;
-      snap[l].first_done = pkt_first_done;
-      snap[l].pages_used = 2'(pages_used + (s2_done_q[l] ? 0 : need_pages));
+      snap[l].active        = pkt_active;
+      snap[l].write         = pkt_write;
+      snap[l].voq           = pkt_voq;
+      snap[l].bank          = pkt_bank;
+      snap[l].tag           = pkt_tag;
+      snap[l].page          = pkt_page;
+      snap[l].word          = pkt_word;
+      snap[l].first_off     = pkt_first_off;
+      snap[l].alloc         = pkt_alloc;
+      snap[l].len           = pkt_len;
+      snap[l].new_pages     = pkt_new_pages;
+      snap[l].first_page    = pkt_first_page;
+      snap[l].first_done    = pkt_first_done;
+      snap[l].first_carried = pkt_first_carried;
+      snap[l].pages_used    = 2'(pages_used + (s2_done_q[l] ? 0 : need_pages));
 
       if (lane_go[l]) begin
         if (write_tail) begin
@@ -734,10 +759,13 @@ module fl_adm_tail #(
           tag_alloc[tags_used]     = 1'b1;
           tag_alloc_voq[tags_used] = w_voq;
         end
-        plan[l]            = lane_plan;
-        beats_valid[l]     = lane_plan.valid;
-        beats_tag[l]       = w_tag;
-        beats_count[l]     = 2'(need_port[0] + need_port[1]);
+        plan[l]        = lane_plan;
+        beats_valid[l] = lane_plan.valid;
+        beats_tag[l]   = w_tag;
+        beats_count[l] = 2'(tag_beats);
+        if (carry) begin
+          plan[0].emit_acc = 1'b0;
+        end
         end_valid[l]       = lane_end;
         end_tag[l]         = w_tag;
         end_info[l]        = lane_info;
@@ -748,6 +776,7 @@ module fl_adm_tail #(
       end
 
       if (!s2_done_q[l]) begin
+        prior_emit_acc = lane_plan.valid && lane_plan.eop && lane_plan.emit_acc;
         if (need_pages != 0) begin
           prior_class[s2_seal_q?class_t'(s2_voq_q[0]) : class_t'(w_voq)] = 1'b1;
         end
@@ -763,36 +792,38 @@ module fl_adm_tail #(
     end
 
     // state after the last lane that went
-    start.active     = pkt_active_q;
-    start.write      = pkt_write_q;
-    start.voq        = pkt_voq_q;
-    start.bank       = pkt_bank_q;
-    start.tag        = pkt_tag_q;
-    start.page       = pkt_page_q;
-    start.word       = pkt_word_q;
-    start.first_off  = pkt_first_off_q;
-    start.alloc      = pkt_alloc_q;
-    start.len        = pkt_len_q;
-    start.new_pages  = pkt_new_pages_q;
-    start.first_page = pkt_first_page_q;
-    start.first_done = pkt_first_done_q;
-    start.pages_used = '0;
-    final_state      = lane_go[1] ? snap[1] : lane_go[0] ? snap[0] : start;
+    start.active        = pkt_active_q;
+    start.write         = pkt_write_q;
+    start.voq           = pkt_voq_q;
+    start.bank          = pkt_bank_q;
+    start.tag           = pkt_tag_q;
+    start.page          = pkt_page_q;
+    start.word          = pkt_word_q;
+    start.first_off     = pkt_first_off_q;
+    start.alloc         = pkt_alloc_q;
+    start.len           = pkt_len_q;
+    start.new_pages     = pkt_new_pages_q;
+    start.first_page    = pkt_first_page_q;
+    start.first_done    = pkt_first_done_q;
+    start.first_carried = pkt_first_carried_q;
+    start.pages_used    = '0;
+    final_state         = lane_go[1] ? snap[1] : lane_go[0] ? snap[0] : start;
 
-    pkt_active       = final_state.active;
-    pkt_write        = final_state.write;
-    pkt_voq          = final_state.voq;
-    pkt_bank         = final_state.bank;
-    pkt_tag          = final_state.tag;
-    pkt_page         = final_state.page;
-    pkt_word         = final_state.word;
-    pkt_first_off    = final_state.first_off;
-    pkt_alloc        = final_state.alloc;
-    pkt_len          = final_state.len;
-    pkt_new_pages    = final_state.new_pages;
-    pkt_first_page   = final_state.first_page;
-    pkt_first_done   = final_state.first_done;
-    supply_take      = final_state.pages_used;
+    pkt_active          = final_state.active;
+    pkt_write           = final_state.write;
+    pkt_voq             = final_state.voq;
+    pkt_bank            = final_state.bank;
+    pkt_tag             = final_state.tag;
+    pkt_page            = final_state.page;
+    pkt_word            = final_state.word;
+    pkt_first_off       = final_state.first_off;
+    pkt_alloc           = final_state.alloc;
+    pkt_len             = final_state.len;
+    pkt_new_pages       = final_state.new_pages;
+    pkt_first_page      = final_state.first_page;
+    pkt_first_done      = final_state.first_done;
+    pkt_first_carried   = final_state.first_carried;
+    supply_take         = final_state.pages_used;
   end
 
   // ==========================================================================
@@ -845,26 +876,28 @@ module fl_adm_tail #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q       <= 1'b0;
-      s2_seal_q        <= 1'b0;
-      s2_done_q        <= '0;
-      s2_fresh_q       <= '0;
-      s2_freed_fresh_q <= '0;
-      s2_exists_q      <= '0;
-      seal_turn_q      <= 1'b0;
-      pkt_active_q     <= 1'b0;
-      pkt_write_q      <= 1'b0;
-      pkt_first_done_q <= 1'b0;
-      pool_q           <= '0;
-      in_use_q         <= '0;
-      stat_d_q         <= '0;
+      s2_valid_q          <= 1'b0;
+      s2_seal_q           <= 1'b0;
+      s2_done_q           <= '0;
+      s2_fresh_q          <= '0;
+      s2_freed_fresh_q    <= '0;
+      s2_exists_q         <= '0;
+      seal_turn_q         <= 1'b0;
+      pkt_active_q        <= 1'b0;
+      pkt_write_q         <= 1'b0;
+      pkt_first_done_q    <= 1'b0;
+      pkt_first_carried_q <= 1'b0;
+      pool_q              <= '0;
+      in_use_q            <= '0;
+      stat_d_q            <= '0;
     end else begin
-      pkt_active_q     <= pkt_active;
-      pkt_write_q      <= pkt_write;
-      pkt_first_done_q <= pkt_first_done;
-      pool_q           <= pool;
-      in_use_q         <= in_use;
-      stat_d_q         <= stat_d;
+      pkt_active_q        <= pkt_active;
+      pkt_write_q         <= pkt_write;
+      pkt_first_done_q    <= pkt_first_done;
+      pkt_first_carried_q <= pkt_first_carried;
+      pool_q              <= pool;
+      in_use_q            <= in_use;
+      stat_d_q            <= stat_d;
 
       if (seal_valid && beat_valid && s2_accept) begin
         seal_turn_q <= !take_seal;

@@ -202,14 +202,16 @@ module fl_adm_write #(
           spill_mask[j]   = j < int'(plan_q[l].spill);
         end
 
-        // new record
+        // new record, unless the beat is carried in with its words and tag
         if (plan_q[l].sop) begin
-          acc_page_d  = plan_q[l].page;
-          acc_half_d  = plan_q[l].word[LaneW];
-          acc_data_d  = '0;
-          acc_mask_d  = '0;
+          if (!plan_q[l].carry) begin
+            acc_page_d = plan_q[l].page;
+            acc_half_d = plan_q[l].word[LaneW];
+            acc_data_d = '0;
+            acc_mask_d = '0;
+            acc_tag_d  = plan_q[l].tag;
+          end
           acc_delim_d = low;
-          acc_tag_d   = plan_q[l].tag;
         end
 
         for (int j = 0; j < BeatWords; j++) begin
@@ -235,6 +237,7 @@ module fl_adm_write #(
               make_beat(acc_page_d, acc_half_d, acc_data_d, acc_mask_d, acc_tag_d);
           acc_page_d = plan_q[l].page_cross ? plan_q[l].next_page : plan_q[l].page;
           acc_half_d = !plan_q[l].page_cross;
+          acc_tag_d = plan_q[l].tag;
           acc_mask_d = spill_mask;
           for (int j = 0; j < BeatWords; j++) begin
             acc_data_d[j] = spill_mask[j] ? (plan_q[l].page_cross ? shifted2[l][j] : rotated[l][j]) :
@@ -256,7 +259,9 @@ module fl_adm_write #(
           slot_beat[l*MaxEmits+2] =
               make_beat(acc_page_d, acc_half_d, acc_data_d, acc_mask_d, acc_tag_d);
           held_valid_d = 1'b0;
-          acc_mask_d = '0;
+          if (plan_q[l].emit_acc) begin
+            acc_mask_d = '0;
+          end
         end
       end
     end

@@ -25,6 +25,8 @@ module tb_fl_adm;
   int     seed;
   longint cycle = 0;
   int     rate_size = 0;
+  int     rate_voqs = 0;
+  bit     line_paced = 0;
   int     errors_injected = 0;
   int     seals_ok = 0;
   int     seals_refused = 0;
@@ -828,33 +830,69 @@ module tb_fl_adm;
     real    rate;
     int     packets = (size <= 64) ? 12000 : 6000;
     longint start_beats                           [2];
+    real    line_rate;
+    int     backlog;
     ready_percent    = 100;
     rsp_delay_max    = 4;
     err_percent      = 0;
     free_gap_percent = 0;
     pack_mode        = 0;
     idle_percent     = 0;
-    for (int i = 0; i < packets; i++) begin
-      tx_queue.push_back(make_packet(make_voq($urandom % 16, $urandom % 2, $urandom % 8), size, 1'b0
-                         ));
-    end
+    // offered all at once, or paced at the 400 Gb/s line rate
+    line_rate        = 400.0e9 / (real'(size + 20) * 8.0) / 600.0e6;
+    fork
+      begin
+        real credit = 0.0;
+        for (int i = 0; i < packets;) begin
+          if (line_paced) begin
+            @(posedge clk);
+            credit += line_rate;
+          end else begin
+            credit = 1.0;
+          end
+          while (credit >= 1.0 && i < packets) begin
+            if (rate_voqs == 1) begin
+              tx_queue.push_back(make_packet(make_voq(5, 3, 2), size, 1'b0));
+            end else begin
+              tx_queue.push_back(make_packet(
+                                 make_voq($urandom % 16, $urandom % 2, $urandom % 8), size, 1'b0));
+            end
+            credit -= 1.0;
+            i++;
+          end
+        end
+      end
+    join_none
     repeat (500) @(posedge clk);
     start_cycle = cycle;
     start_count = starts_accepted;
     start_beats = beats_written;
-    while (tx_queue.size() > 500) @(posedge clk);
+    backlog     = 0;
+    while (starts_accepted - start_count < packets - 1500) begin
+      @(posedge clk);
+      if (tx_queue.size() > backlog) backlog = tx_queue.size();
+    end
     rate = real'(starts_accepted - start_count) / real'(cycle - start_cycle);
     $display("rate %0d B: %0.3f packet starts per cycle over %0d cycles", size, rate,
              cycle - start_cycle);
+    if (line_paced) begin
+      $display("rate %0d B: offered at the line rate %0.3f, at most %0d packets waiting", size,
+               line_rate, backlog);
+    end
+    $display(
+        "rate %0d B: %0.2f write beats per packet", size,
+        real'(beats_written[0] + beats_written[1] - start_beats[0] - start_beats[1]) / real'(starts_accepted - start_count));
     $display("rate %0d B: write beats per cycle %0.3f on port 0, %0.3f on port 1", size,
              real'(beats_written[0] - start_beats[0]) / real'(cycle - start_cycle),
              real'(beats_written[1] - start_beats[1]) / real'(cycle - start_cycle));
     wait_idle(100000);
     drain(100000);
     check_pages("after the rate run");
-    if (size == 64 && rate < 0.99) fail("64-byte rate under 0.99 starts per cycle");
-    if (size != 64 && rate < 400.0e9 / (real'(size + 20) * 8.0) / 600.0e6) begin
-      fail("rate under the 400 Gb/s line rate");
+    if (line_paced) begin
+      if (backlog > 64) fail("packets pile up at the line rate");
+    end else begin
+      if (size == 64 && rate < 0.99) fail("64-byte rate under 0.99 starts per cycle");
+      if (size != 64 && rate < line_rate) fail("rate under the 400 Gb/s line rate");
     end
   endtask
 
@@ -862,6 +900,8 @@ module tb_fl_adm;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     void'($value$plusargs("rate=%d", rate_size));
+    void'($value$plusargs("voqs=%d", rate_voqs));
+    line_paced = $test$plusargs("line");
     set_default_regs();
     rx_valid       = 1'b0;
     rx             = '0;
