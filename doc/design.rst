@@ -253,12 +253,19 @@ Port       One queue of eight beats per AXI port, one beat a cycle out.
 A seal request takes a turn in stage 1 in place of an rx beat. When both
 wait, the two alternate, so neither is starved.
 
-Stage 2 processes lane 0 and then lane 1 in one cycle. Lane 1 waits for the
-next cycle when its resources run out after lane 0: free pages in the
-supply pool (two), room in the page event queue (four), commit tags,
-memory beats (three a cycle) and room in the port queues. It also waits when
-both lanes end packets of different VOQs whose tails sit in the same bank of
-the tail table. When lane 0 itself cannot go, the stage holds.
+Stage 2 processes lane 0 and then lane 1 in one cycle. Lane 1 is worked out
+from lane 0's results whether or not lane 0 goes, and goes only after it.
+Lane 1 waits for the next cycle when its resources run out after lane 0: free
+pages in the supply pool (two), room in the page event queue (four), commit
+tags, memory beats (three a cycle) and room in the port queues. It also waits
+when both lanes end packets of different VOQs whose tails sit in the same bank
+of the tail table. When lane 0 itself cannot go, the stage holds.
+
+The tail table is written one cycle after stage 2 decides a write, so it sees
+a read and a write per copy and bank each cycle. Stage 1 takes the entry from
+the write being decided or the write waiting for the table, the newer first,
+in place of the table's word. While an operation waits in stage 2, its copies
+of the entries follow stage 2's own writes.
 
 5.2 Admission and page counts
 -----------------------------
@@ -287,9 +294,15 @@ beat is written when the record leaves it or the packet ends, once, with
 strobes on the words the record wrote. The first beat of a record, which holds
 the delimiter, is kept in a register until the packet ends and is then written
 with the delimiter filled in. Bytes past the packet end in its last word are
-written as zero. Every write is a one-beat burst with ``last`` set and the
-record's commit tag. A memory beat that holds the end of one record and the
-start of the next is written twice, with disjoint strobes.
+written as zero. Every write is a one-beat burst with ``last`` set and a
+commit tag.
+
+When a packet ends in segment 0 and the next packet, of the same VOQ, starts
+in segment 1 of the same beat, the memory beat that holds the end of the first
+record becomes the first beat of the second and is written once, with the first
+packet's tag, when the second packet ends. The first packet then commits only
+after that write. Otherwise a memory beat shared by two records is written
+twice, with disjoint strobes.
 
 When the record fills word 29 of a page, the next page is taken and linked
 at once, even if the packet ends there. A VOQ therefore always holds a tail
@@ -357,23 +370,28 @@ written, so a metadata read issued on a grant sees the link.
 --------------
 
 The following table gives the rates measured by the unit testbench with the
-line offered two packet starts a beat and the memory always ready (write
-responses after one to five cycles).
+memory always ready (write responses after one to five cycles). The line is
+either offered two packet starts a beat without pause or paced at the
+400 Gb/s line rate, as a packet processor sends it.
 
-==========  ======================  ============================  ==============
-Packets     Starts per cycle        Write beats per cycle a port  Line rate
-==========  ======================  ============================  ==============
-64 B        1.00                    0.75, 0.75                    0.99
-257 B       0.40 (input saturated)  0.62, 0.63                    0.30
-==========  ======================  ============================  ==============
+==========  ==========================  ================  ==================
+Packets     Offered                     Starts per cycle  Write beats a port
+                                                          per cycle
+==========  ==========================  ================  ==================
+64 B        Without pause, 256 VOQs     1.00              0.75, 0.75
+64 B        Line rate, one VOQ          0.99              0.74, 0.74
+257 B       Without pause, 256 VOQs     0.40              0.62, 0.63
+257 B       Line rate, 256 VOQs         0.30              0.47, 0.47
+==========  ==========================  ================  ==================
 
 At 64 bytes the rate is held at one packet a cycle by the commit stream, which
-carries one commit a cycle, and the 64 commit tags fill up behind it. A
-64-byte record takes nine words, and at the offsets the records fall on it
-touches 1.5 memory beats on average, which gives the 0.75 beats a cycle a
-port. Records of one VOQ that share a memory beat are written with one beat
-each, so back-to-back records of a single VOQ need the same bandwidth as
-records of different VOQs.
+carries one commit a cycle, and the 64 commit tags fill up behind it. That is
+1 % above the line rate, and at the paced line rate no more than one packet
+waits at the line port. A 64-byte record takes nine words, and at the offsets
+the records fall on it touches 1.5 memory beats on average, which gives 0.75
+beats a cycle a port against one available. The merge of two records' shared
+beat needs both packets in one line beat, so it does not change these figures.
+At 257 bytes without pause the line port is the limit, at two segments a beat.
 
 6 External memory ports (fl_mem)
 ================================
