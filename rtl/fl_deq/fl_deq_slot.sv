@@ -277,16 +277,13 @@ module fl_deq_slot #(
   // Write-back contents
   // ==========================================================================
 
-  fl_pkg::count_t wb_cpages;
-  fl_pkg::count_t wb_qlen;
-  logic           wb_return;
-  logic           wb_unpark;
-  logic           wb_became_busy;
+  logic wb_return;
+  logic wb_unpark;
+  logic wb_became_busy;
 
   always_comb begin
-    wb_cpages = cmatch ? cfwd.tail.cpages : tail_q.cpages;
-    wb_qlen = wb_cpages - dpages_q;
-    wb_data = wb_qlen != '0;
+    // Compares only, so a commit in this cycle adds no adder to the path
+    wb_data = cmatch ? (cfwd.new_page || cfwd.cp_old != dpages_q) : (tail_q.cpages != dpages_q);
     wb_unpark = unpark_q || (cmatch && (cfwd.new_page || cfwd.tail.tail_words == FullWords));
     wb_park = wb_data && idle_leave_q && !wb_unpark;
     wb_return = !wb_data && (bal_q != '0);
