@@ -38,6 +38,27 @@ package fl_adm_pkg;
   } tail_t;
 
   // ==========================================================================
+  // Open packet on the line
+  // ==========================================================================
+
+  typedef struct packed {
+    logic        active;
+    logic        write;
+    voq_idx_t    voq;
+    logic        bank;
+    commit_tag_t tag;
+    page_t       page;
+    word_idx_t   word;
+    word_idx_t   first_off;
+    page_count_t alloc;
+    len_t        len;
+    logic [5:0]  new_pages;
+    page_t       first_page;
+    logic        first_done;
+    logic        first_carried;
+  } open_pkt_t;
+
+  // ==========================================================================
   // Page table events, written in order
   // ==========================================================================
 
