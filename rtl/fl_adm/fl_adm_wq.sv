@@ -23,7 +23,7 @@ module fl_adm_wq #(
 
   localparam int PtrW = $clog2(Depth);
 
-  T                  entry_q [Depth];
+  T     [ Depth-1:0] entry_q;
   logic [  PtrW-1:0] read_q;
   logic [  PtrW-1:0] write_q;
   logic [CountW-1:0] count_q;
@@ -72,10 +72,13 @@ module fl_adm_wq #(
   // Storage
   // ==========================================================================
 
+  // Each entry picks its own push, so the entries stay registers
   always_ff @(posedge clk) begin
-    for (int i = 0; i < Pushes; i++) begin
-      if (i < int'(push_count)) begin
-        entry_q[advance(write_q, i)] <= push_data[i];
+    for (int e = 0; e < Depth; e++) begin
+      for (int i = 0; i < Pushes; i++) begin
+        if ((i < int'(push_count)) && (int'(advance(write_q, i)) == e)) begin
+          entry_q[e] <= push_data[i];
+        end
       end
     end
   end
