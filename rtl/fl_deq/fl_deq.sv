@@ -551,9 +551,11 @@ module fl_deq #(
       sweep_q <= sweep ? '0 : sweep_q + 1'b1;
       if (!scan_valid || (scan_take && $countones(row_q) == 1)) begin
         row_valid_q <= dest_found;
-        row_dest_q  <= dest_pick;
-        row_q       <= owed_free[dest_pick*PerCard+:PerCard];
-        scan_ptr_q  <= (int'(dest_pick) == Cards - 1) ? '0 : dest_pick + 1'b1;
+        row_dest_q <= dest_pick;
+        // the VOQ scanned in this cycle still shows owed until the edge
+        row_q <= owed_free[dest_pick*PerCard+:PerCard] &
+                 ~((scan_take && dest_pick == row_dest_q) ? (PerCard'(1) << row_pick) : '0);
+        scan_ptr_q <= (int'(dest_pick) == Cards - 1) ? '0 : dest_pick + 1'b1;
       end else if (scan_take) begin
         row_q[row_pick] <= 1'b0;
       end

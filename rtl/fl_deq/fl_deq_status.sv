@@ -152,7 +152,8 @@ module fl_deq_status #(
             end else if ((take && take_index == BufW'(b) &&
                           count_q[b] == CountW'(Entries - 1)) ||
                          (age_q[b] >= ctrl_wait) ||
-                         (in_valid && !in_ready && force_any && force_index == BufW'(b))) begin
+                         (in_valid && peer_up[in_entry.dst] && !hit_any && !free_any && queued == '0 &&
+                          force_any && force_index == BufW'(b))) begin
               state_q[b] <= BUF_CLOSED;
             end
           end

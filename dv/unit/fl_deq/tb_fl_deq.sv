@@ -23,6 +23,7 @@ module tb_fl_deq;
     int sent_index = 0;  // next page the design must send
     int tail = 0;  // current tail page, -1 when none
     int tail_words = 0;
+    int spare = -1;  // next page, taken when the tail filled or was sealed
     bit sealed = 0;
     count_t committed = 0;  // pages committed, partial tail counted once
     fcc_t fcc = 0;
@@ -183,23 +184,25 @@ module tb_fl_deq;
     published[p] = 1;
   endfunction
 
-  // Appends one record of the given words and returns the commit
+  // Appends one record of the given words and returns the commit. A page that
+  // fills, or is sealed, gets its successor taken and linked at once, so no
+  // link is ever written into a page that may already have been sent.
   function automatic fl_commit_t append(voq_c v, int words, bit err);
     fl_commit_t c;
     int         first;
     int         fresh;
     fresh = 0;
-    if (v.tail < 0 || v.tail_words == PayloadWords || v.sealed) begin
-      int p;
-      p = new_page();
-      if (v.tail >= 0) begin
-        meta[v.tail].next = page_t'(p);
-        if (!v.sealed) publish(v.tail, PayloadWords);
-      end
-      v.pages.push_back(p);
-      v.tail       = p;
+    if (v.tail < 0) begin
+      v.tail = new_page();
+      v.tail_words = 0;
+      v.pages.push_back(v.tail);
+      fresh++;
+    end else if (v.tail_words == PayloadWords || v.sealed) begin
+      v.tail       = v.spare;
       v.tail_words = 0;
       v.sealed     = 0;
+      v.spare      = -1;
+      v.pages.push_back(v.tail);
       fresh++;
     end
     first = v.tail;
@@ -211,20 +214,22 @@ module tb_fl_deq;
       if (take > words) take = words;
       v.tail_words += take;
       words -= take;
-      if (words > 0) begin
+      if (v.tail_words == PayloadWords) begin
         int p;
         p = new_page();
         meta[v.tail].next = page_t'(p);
         publish(v.tail, PayloadWords);
-        v.pages.push_back(p);
-        v.tail       = p;
-        v.tail_words = 0;
-        if (err) meta[p].err = 1;
-        fresh++;
+        if (words > 0) begin
+          v.pages.push_back(p);
+          v.tail       = p;
+          v.tail_words = 0;
+          if (err) meta[p].err = 1;
+          fresh++;
+        end else begin
+          v.spare = p;
+        end
       end
     end
-    // a full tail is sendable, so its metadata is complete at this commit
-    if (v.tail_words == PayloadWords) publish(v.tail, PayloadWords);
     v.committed += count_t'(fresh);
     c.voq        = v.voq;
     c.first_page = page_t'(first);
@@ -238,7 +243,7 @@ module tb_fl_deq;
     int room;
     room = (v.tail < 0 || v.tail_words == PayloadWords || v.sealed) ? 0 :
            PayloadWords - v.tail_words;
-    return (words > room) ? (words - room + PayloadWords - 1) / PayloadWords : 0;
+    return (words > room) ? (words - room + PayloadWords - 1) / PayloadWords + 1 : 1;
   endfunction
 
   // ==========================================================================
@@ -305,9 +310,11 @@ module tb_fl_deq;
         if (int'(r.page) == q.tail && q.tail_words < PayloadWords && !q.sealed && !chance(
                 refuse_pct
             )) begin
-          a.ok     = 1;
-          a.words  = word_idx_t'(q.tail_words);
-          q.sealed = 1;
+          a.ok              = 1;
+          a.words           = word_idx_t'(q.tail_words);
+          q.sealed          = 1;
+          q.spare           = new_page();
+          meta[q.tail].next = page_t'(q.spare);
           publish(q.tail, q.tail_words);
           seals_ok++;
         end else begin
@@ -760,6 +767,13 @@ module tb_fl_deq;
 
     // one VOQ alone: each page link costs a two-cycle metadata read
     rate_phase("single", 1, 1, 300, 0.45);
+
+    // +single_target checks one VOQ alone against a cell every cycle
+    if ($test$plusargs("single_target")) begin
+      rate_phase("target", 1, 1, 300, 0.95);
+      $display("PASS");
+      $finish;
+    end
 
     // several VOQs share the slots and the metadata port
     rate_phase("spread", 8, 8, 600, 0.90);
