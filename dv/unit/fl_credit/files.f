@@ -1,0 +1,1 @@
+dv/unit/fl_credit/tb_fl_credit.sv

@@ -1,0 +1,1189 @@
+// =============================================================================
+// tb_fl_credit.sv  Credit scheduler testbench with ingress and egress models
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_fl_credit;
+
+  import fl_pkg::*;
+
+  localparam fl_cfg_t CFG = FL_CFG;
+  localparam int Cards = int'(CFG.cards);
+  localparam int Sources = 8;
+  localparam int Flows = 64;
+  localparam int Cap = GrantCells;
+  localparam int Window = int'(CFG.reseq_window);
+  localparam int CellPayload = 240;
+
+  // ===========================================================================
+  // Test settings
+  // ===========================================================================
+
+  string                          test_name;
+  int                             seed;
+  int                             errors;
+  int                             cycle;
+
+  int                             lifetime;
+  int                             refresh;
+  int                             control_delay;
+  int                             data_delay;
+  int                             loss_ppm;
+  int                             dup_ppm;
+  int                             ready_pct;
+  int                             drain_cells_per_100;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic                           clk;
+  logic                           rst_n;
+  fl_regs_t                       regs;
+  logic                           status_valid;
+  logic                           status_ready;
+  fl_status_t                     status;
+  logic                           restart_valid;
+  logic                           restart_ready;
+  fl_restart_t                    restart;
+  logic                           retire_valid;
+  fl_retire_t                     retire;
+  logic                           open_valid;
+  fl_open_t                       open;
+  fl_egq_occ_t                    occ;
+  logic            [MaxCards-1:0] card_reachable;
+  logic                           credit_cell_valid;
+  logic                           credit_cell_ready;
+  fl_ctrl_cell_t                  credit_cell;
+  fl_peer_t                       peer;
+  fl_credit_stat_t                stat;
+
+  fl_credit #(
+      .CFG(CFG)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .card_id          (7'd0),
+      .regs             (regs),
+      .status_valid     (status_valid),
+      .status_ready     (status_ready),
+      .status           (status),
+      .restart_valid    (restart_valid),
+      .restart_ready    (restart_ready),
+      .restart          (restart),
+      .retire_valid     (retire_valid),
+      .retire           (retire),
+      .open_valid       (open_valid),
+      .open             (open),
+      .occ              (occ),
+      .card_reachable   (card_reachable),
+      .credit_cell_valid(credit_cell_valid),
+      .credit_cell_ready(credit_cell_ready),
+      .credit_cell      (credit_cell),
+      .peer             (peer),
+      .stat             (stat)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  task automatic fail(string why);
+    $display("FAIL: %s (cycle %0d)", why, cycle);
+    errors++;
+    $fatal(1, "FAIL: %s", why);
+  endtask
+
+  function automatic int chance(int ppm);
+    return ($urandom % 1000000) < ppm;
+  endfunction
+
+  function automatic int count_newer(int a, int b);
+    int d;
+    d = (a - b) & ((1 << CountW) - 1);
+    return d != 0 && d < (1 << (CountW - 1));
+  endfunction
+
+  function automatic int cdiff(int a, int b);
+    return (a - b) & ((1 << CountW) - 1);
+  endfunction
+
+  // ===========================================================================
+  // Ingress model: one VOQ per (source, port, class) toward the DUT
+  // ===========================================================================
+
+  int present[Sources];  // card takes part
+  int voq_recv[Sources][Flows];
+  int voq_sent[Sources][Flows];
+  int voq_returned[Sources][Flows];
+  int voq_queued[Sources][Flows];
+  int voq_demand_total[Sources][Flows];  // cells ever enqueued, for the end check
+  int voq_packet_cells[Sources][Flows];  // packet size in cells
+  int voq_cell_index[Sources][Flows];  // cell within the current packet at send
+  int packet_sizes[Sources][Flows][$];  // queued packets in cells
+  int voq_endless[Sources][Flows];
+  int send_pointer[Sources];
+  int peer_view_up[Sources];  // the source counts the DUT as up
+  int peer_quarantine[Sources];  // cycles left before the source acks
+  int peer_requesting[Sources];  // the source restarted and waits for an ack
+
+  // egress side bookkeeping
+  int granted_cells[Sources][Flows];  // cells granted in total, from commits
+  int class_cells[NumPorts][NumClasses];
+  int source_cells[Sources];
+  int port_cells[NumPorts];
+  int view_sent[Sources][Flows];  // newest status values delivered
+  int view_returned[Sources][Flows];
+  int view_granted[Sources][Flows];  // last grant entry seen on the output
+  int retired[Sources];
+  int reservations[Sources];
+
+  function automatic int flow_index(int port, int cls);
+    return port * NumClasses + cls;
+  endfunction
+
+  function automatic int balance(int s, int f);
+    return cdiff(voq_recv[s][f], (voq_sent[s][f] + voq_returned[s][f]) & ((1 << CountW) - 1));
+  endfunction
+
+  // ===========================================================================
+  // Control channels with delay, loss, duplication and reordering
+  // ===========================================================================
+
+  typedef struct {
+    int         due;
+    fl_status_t value;
+  } status_msg_t;
+
+  typedef struct {
+    int       due;
+    int       src;
+    int flow;
+    int       granted;
+  } grant_msg_t;
+
+  typedef struct {
+    int          due;
+    fl_restart_t value;
+  } restart_msg_t;
+
+  typedef struct {
+    int due;
+    int src;
+    int flow;
+    int size;
+    int index;
+  } cell_msg_t;
+
+  status_msg_t  status_queue[$];
+  grant_msg_t   grant_queue[$];
+  restart_msg_t restart_queue[$];
+  cell_msg_t    cell_queue[$];
+  status_msg_t  status_pending[$];
+  restart_msg_t restart_pending[$];
+
+  function automatic int lossy_delay();
+    return control_delay + int'($urandom % 32);
+  endfunction
+
+  task automatic send_status(int s, int f);
+    fl_status_t  st;
+    status_msg_t m;
+    if (!peer_view_up[s]) return;
+    st.card     = card_t'(s);
+    st.port     = port_t'(f / NumClasses);
+    st.cls      = class_t'(f % NumClasses);
+    st.demand   = count_t'(voq_sent[s][f] + voq_queued[s][f]);
+    st.sent     = count_t'(voq_sent[s][f]);
+    st.returned = count_t'(voq_returned[s][f]);
+    if (chance(loss_ppm)) return;
+    m.due   = cycle + lossy_delay();
+    m.value = st;
+    status_queue.push_back(m);
+    if (chance(dup_ppm)) begin
+      m.due = cycle + lossy_delay() + 40;
+      status_queue.push_back(m);
+    end
+  endtask
+
+  task automatic send_restart(int s, restart_e code);
+    restart_msg_t m;
+    m.due        = cycle + control_delay;
+    m.value.card = card_t'(s);
+    m.value.code = code;
+    restart_queue.push_back(m);
+  endtask
+
+  // ===========================================================================
+  // Egress model: cells in flight, retire, open packets and occupancy
+  // ===========================================================================
+
+  int flow_arrived_index[Sources][Flows];  // cells of the open packet that arrived
+  int flow_open[Sources][Flows];
+  int port_partial[NumPorts];  // pages of packets not yet complete
+  int port_complete[NumPorts];  // pages of complete packets waiting to drain
+  int drain_credit[NumPorts];
+  int retire_backlog[Sources];
+  int retire_pointer;
+  int occ_bias;
+  fl_open_t open_queue[$];
+  fl_egq_occ_t occ_prev;
+
+  function automatic int total_pages();
+    int t;
+    t = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      t += port_partial[p] + port_complete[p];
+    end
+    return t;
+  endfunction
+
+  // Cells of a flow arrive in order. A cell that is not a packet start while
+  // no packet is open belongs to a packet cut by a clear and is discarded.
+  task automatic cell_arrives(int s, int f, int size, int index);
+    int p;
+    fl_open_t ev;
+    p = f / NumClasses;
+    if (!peer.up[s]) return;
+    retire_backlog[s]++;
+    ev.src  = card_t'(s);
+    ev.port = port_t'(p);
+    ev.cls  = class_t'(f % NumClasses);
+    if (index == 0 && size == 1) begin
+      port_complete[p]++;
+    end else if (index == 0) begin
+      flow_open[s][f] = 1;
+      flow_arrived_index[s][f] = 1;
+      port_partial[p]++;
+      ev.open = 1'b1;
+      ev.remaining = 6'(size - 1);
+      open_queue.push_back(ev);
+    end else if (flow_open[s][f]) begin
+      flow_arrived_index[s][f]++;
+      port_partial[p]++;
+      if (index == size - 1) begin
+        port_partial[p] -= flow_arrived_index[s][f];
+        port_complete[p] += flow_arrived_index[s][f];
+        flow_arrived_index[s][f] = 0;
+        flow_open[s][f] = 0;
+        ev.open = 1'b0;
+        ev.remaining = '0;
+      end else begin
+        ev.open = 1'b1;
+        ev.remaining = 6'(size - 1 - index);
+      end
+      open_queue.push_back(ev);
+    end else begin
+      port_complete[p]++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus helpers
+  // ===========================================================================
+
+  // Cells join the VOQ as whole packets of voq_packet_cells, the last one
+  // shorter when the count does not divide
+  task automatic add_cells(int s, int f, int cells);
+    int left;
+    left = cells;
+    while (left > 0) begin
+      int size;
+      size = (left < voq_packet_cells[s][f]) ? left : voq_packet_cells[s][f];
+      packet_sizes[s][f].push_back(size);
+      left -= size;
+    end
+    voq_queued[s][f] += cells;
+    voq_demand_total[s][f] += cells;
+  endtask
+
+  task automatic enqueue(int s, int f, int cells);
+    int was_empty;
+    was_empty = voq_queued[s][f] == 0;
+    add_cells(s, f, cells);
+    if (was_empty) send_status(s, f);
+  endtask
+
+  task automatic default_regs();
+    regs = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      regs.adm_voq_limit[c]  = 17'd4096;
+      regs.adm_pool_limit[c] = 17'(CFG.ext_pages);
+    end
+    regs.ctrl_wait        = 16'd32;
+    regs.refresh_interval = 20'(refresh);
+    regs.cell_lifetime    = 20'(lifetime);
+    regs.hole_timeout     = 16'd1024;
+    for (int p = 0; p < NumPorts; p++) begin
+      regs.port_rate[p] = 24'(48 << 16);
+    end
+    regs.credit_margin        = 6'd4;
+    regs.egq_port_limit       = 13'(1024 * CFG.egq_pages / 4096);
+    regs.egq_global_limit     = 13'(3584 * CFG.egq_pages / 4096);
+    regs.egq_complete_reserve = 13'(256 * CFG.egq_pages / 4096);
+    regs.active_flow_limit    = 11'd12;
+    for (int c = 0; c < 6; c++) begin
+      regs.class_quantum[c] = 16'd8;
+    end
+    regs.flow_quantum = 16'd9216;
+  endtask
+
+  task automatic clear_model();
+    for (int s = 0; s < Sources; s++) begin
+      for (int f = 0; f < Flows; f++) begin
+        voq_recv[s][f] = 0;
+        voq_sent[s][f] = 0;
+        voq_returned[s][f] = 0;
+        voq_queued[s][f] = 0;
+        voq_demand_total[s][f] = 0;
+        voq_packet_cells[s][f] = 1;
+        voq_cell_index[s][f] = 0;
+        packet_sizes[s][f].delete();
+        voq_endless[s][f] = 0;
+        granted_cells[s][f] = 0;
+        view_sent[s][f] = 0;
+        view_returned[s][f] = 0;
+        view_granted[s][f] = 0;
+        flow_arrived_index[s][f] = 0;
+        flow_open[s][f] = 0;
+      end
+      present[s] = 0;
+      send_pointer[s] = 0;
+      peer_view_up[s] = 0;
+      peer_quarantine[s] = -1;
+      peer_requesting[s] = 0;
+      retired[s] = 0;
+      reservations[s] = 0;
+      retire_backlog[s] = 0;
+      source_cells[s] = 0;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      port_partial[p] = 0;
+      port_complete[p] = 0;
+      drain_credit[p] = 0;
+      port_cells[p] = 0;
+      for (int c = 0; c < NumClasses; c++) class_cells[p][c] = 0;
+    end
+    status_queue.delete();
+    grant_queue.delete();
+    restart_queue.delete();
+    cell_queue.delete();
+    open_queue.delete();
+    status_pending.delete();
+    restart_pending.delete();
+    retire_pointer = 0;
+    occ_bias = 0;
+  endtask
+
+  // Restart the peer's view of one source: the source clears its VOQ credit
+  // state toward the DUT, as the protocol does on both sides.
+  task automatic source_clear(int s);
+    for (int f = 0; f < Flows; f++) begin
+      voq_recv[s][f] = 0;
+      voq_sent[s][f] = 0;
+      voq_returned[s][f] = 0;
+    end
+  endtask
+
+  // The DUT side of a clear or a reset: its view of the source starts at zero
+  task automatic egress_clear(int s);
+    for (int f = 0; f < Flows; f++) begin
+      granted_cells[s][f] = 0;
+      view_sent[s][f] = 0;
+      view_returned[s][f] = 0;
+      view_granted[s][f] = 0;
+      flow_arrived_index[s][f] = 0;
+      flow_open[s][f] = 0;
+    end
+    retired[s] = 0;
+    reservations[s] = 0;
+    retire_backlog[s] = 0;
+  endtask
+
+  // ===========================================================================
+  // One cycle of the models, run at the falling edge
+  // ===========================================================================
+
+  logic x_status;
+  logic x_restart;
+  logic x_cell;
+  fl_ctrl_cell_t x_cell_value;
+  fl_status_t x_status_value;
+  logic x_commit;
+  int x_commit_src;
+  int x_commit_flow;
+  int x_commit_cells;
+  int commits;
+  int ack_cells[Sources];
+  int request_cells[Sources];
+  int clear_pulses[Sources];
+  int last_clear_cycle[Sources];
+  int sweep_phase;
+
+  task automatic model_cycle();
+    // transfers of the last rising edge
+    if (x_status) begin
+      int s;
+      int f;
+      s = int'(x_status_value.card);
+      f = flow_index(int'(x_status_value.port), int'(x_status_value.cls));
+      if (peer.up[s] && s < Sources) begin
+        if (count_newer(int'(x_status_value.sent), view_sent[s][f]))
+          view_sent[s][f] = int'(x_status_value.sent);
+        if (count_newer(int'(x_status_value.returned), view_returned[s][f])) begin
+          reservations[s] -= cdiff(int'(x_status_value.returned), view_returned[s][f]);
+          view_returned[s][f] = int'(x_status_value.returned);
+        end
+      end
+      void'(status_pending.pop_front());
+    end
+    if (x_restart) begin
+      void'(restart_pending.pop_front());
+    end
+    if (x_commit) begin
+      int s;
+      int f;
+      s = x_commit_src;
+      f = x_commit_flow;
+      commits++;
+      granted_cells[s][f] += x_commit_cells;
+      class_cells[f/NumClasses][f%NumClasses] += x_commit_cells;
+      source_cells[s] += x_commit_cells;
+      port_cells[f/NumClasses] += x_commit_cells;
+      reservations[s] += x_commit_cells;
+    end
+    if (x_cell) begin
+      int d;
+      d = int'(x_cell_value.dst);
+      if (x_cell_value.restart == RESTART_REQUEST) begin
+        request_cells[d]++;
+        if (d < Sources && present[d] && peer_quarantine[d] < 0) begin
+          // the source drains its fabric, clears and acknowledges
+          peer_view_up[d] = 0;
+          peer_quarantine[d] = lifetime;
+        end
+      end else if (x_cell_value.restart == RESTART_ACK) begin
+        ack_cells[d]++;
+        if (d < Sources && peer_requesting[d]) begin
+          peer_requesting[d] = 0;
+          peer_view_up[d] = 1;
+        end
+      end
+      for (int i = 0; i < int'(x_cell_value.count); i++) begin
+        grant_msg_t g;
+        fl_entry_t  e;
+        e = x_cell_value.entries[i];
+        if (e.etype != ENTRY_GRANT) fail("credit cell carries an entry that is not a grant");
+        if (d >= Sources || !present[d]) fail("grant to a card that takes no part");
+        g.src = d;
+        g.flow = flow_index(int'(e.port), int'(e.cls));
+        g.granted = int'(e.a);
+        // the flow cap as seen from the status delivered so far
+        if (cdiff(
+                g.granted, (view_sent[d][g.flow] + view_returned[d][g.flow]) & ((1 << CountW) - 1)
+            ) > Cap && count_newer(
+                g.granted, view_granted[d][g.flow]
+            ))
+          fail($sformatf(
+               "grant of flow %0d.%0d leaves more than %0d cells outstanding", d, g.flow, Cap));
+        if (count_newer(g.granted, view_granted[d][g.flow])) view_granted[d][g.flow] = g.granted;
+        if (chance(loss_ppm)) continue;
+        g.due = cycle + lossy_delay();
+        grant_queue.push_back(g);
+        if (chance(dup_ppm)) begin
+          g.due = cycle + lossy_delay() + 60;
+          grant_queue.push_back(g);
+        end
+      end
+    end
+
+    // source restart timers
+    for (int s = 0; s < Sources; s++) begin
+      if (peer_quarantine[s] > 0) begin
+        peer_quarantine[s]--;
+      end else if (peer_quarantine[s] == 0) begin
+        peer_quarantine[s] = -1;
+        source_clear(s);
+        peer_view_up[s] = !peer_requesting[s];
+        send_restart(s, RESTART_ACK);
+        for (int f = 0; f < Flows; f++) begin
+          if (voq_queued[s][f] > 0) send_status(s, f);
+        end
+      end
+    end
+
+    // grant entries reach the ingress
+    for (int i = 0; i < grant_queue.size(); i++) begin
+      if (grant_queue[i].due <= cycle) begin
+        grant_msg_t g;
+        int s;
+        int f;
+        g = grant_queue[i];
+        grant_queue.delete(i);
+        i--;
+        s = g.src;
+        f = g.flow;
+        if (!peer_view_up[s]) continue;
+        if (count_newer(g.granted, voq_recv[s][f])) voq_recv[s][f] = g.granted;
+        if (balance(s, f) > Cap && balance(s, f) < (1 << (CountW - 1)))
+          fail($sformatf("ingress balance %0d of flow %0d.%0d above the cap", balance(s, f), s, f));
+        if (voq_queued[s][f] == 0 && balance(s, f) > 0 && balance(s, f) < (1 << (CountW - 1))) begin
+          voq_returned[s][f] = (voq_returned[s][f] + balance(s, f)) & ((1 << CountW) - 1);
+        end
+        send_status(s, f);
+      end
+    end
+
+    // each source sends at most one cell a cycle, round robin over its VOQs
+    for (int s = 0; s < Sources; s++) begin
+      if (!present[s] || !peer_view_up[s]) continue;
+      for (int k = 0; k < Flows; k++) begin
+        int f;
+        int b;
+        f = (send_pointer[s] + k) % Flows;
+        b = balance(s, f);
+        if (voq_queued[s][f] > 0 && b > 0 && b < (1 << (CountW - 1))) begin
+          cell_msg_t c;
+          voq_sent[s][f] = (voq_sent[s][f] + 1) & ((1 << CountW) - 1);
+          voq_queued[s][f]--;
+          c.size  = packet_sizes[s][f][0];
+          c.index = voq_cell_index[s][f];
+          voq_cell_index[s][f]++;
+          if (voq_cell_index[s][f] == c.size) begin
+            void'(packet_sizes[s][f].pop_front());
+            voq_cell_index[s][f] = 0;
+          end
+          if (voq_endless[s][f] && voq_queued[s][f] < 16) add_cells(s, f, 16);
+          c.due  = cycle + data_delay;
+          c.src  = s;
+          c.flow = f;
+          cell_queue.push_back(c);
+          if (voq_queued[s][f] == 0) begin
+            b = balance(s, f);
+            if (b > 0) voq_returned[s][f] = (voq_returned[s][f] + b) & ((1 << CountW) - 1);
+            send_status(s, f);
+          end else if (balance(s, f) == 0) begin
+            send_status(s, f);
+          end
+          send_pointer[s] = (f + 1) % Flows;
+          break;
+        end
+      end
+    end
+
+    // the ingress refresh sweep over backlogged VOQs
+    if (cycle % refresh == refresh / 2) begin
+      for (int s = 0; s < Sources; s++) begin
+        if (!present[s]) continue;
+        for (int f = 0; f < Flows; f++) begin
+          if (voq_queued[s][f] > 0) send_status(s, f);
+        end
+      end
+    end
+
+    // data cells arrive in order per source
+    while (cell_queue.size() > 0 && cell_queue[0].due <= cycle) begin
+      cell_msg_t c;
+      c = cell_queue.pop_front();
+      cell_arrives(c.src, c.flow, c.size, c.index);
+    end
+
+    // complete packets drain toward the line
+    for (int p = 0; p < NumPorts; p++) begin
+      drain_credit[p] += drain_cells_per_100;
+      while (drain_credit[p] >= 100 && port_complete[p] > 0) begin
+        drain_credit[p] -= 100;
+        port_complete[p]--;
+      end
+      if (port_complete[p] == 0 && drain_credit[p] > 100) drain_credit[p] = 100;
+    end
+
+    // status and restart messages due
+    for (int i = 0; i < status_queue.size(); i++) begin
+      if (status_queue[i].due <= cycle) begin
+        status_pending.push_back(status_queue[i]);
+        status_queue.delete(i);
+        i--;
+      end
+    end
+    for (int i = 0; i < restart_queue.size(); i++) begin
+      if (restart_queue[i].due <= cycle) begin
+        restart_pending.push_back(restart_queue[i]);
+        restart_queue.delete(i);
+        i--;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Input drive and transfer sampling
+  // ===========================================================================
+
+  task automatic drive_inputs();
+    status_valid = status_pending.size() > 0;
+    if (status_valid) status = status_pending[0].value;
+    restart_valid = restart_pending.size() > 0;
+    if (restart_valid) restart = restart_pending[0].value;
+
+    // retire events, one source a cycle
+    retire_valid = 1'b0;
+    retire = '0;
+    for (int k = 0; k < Sources; k++) begin
+      int s;
+      s = (retire_pointer + k) % Sources;
+      if (retire_backlog[s] > 0 && ($urandom % 4) != 0) begin
+        int n;
+        n = retire_backlog[s] > 1000 ? 1000 : retire_backlog[s];
+        retire_valid = 1'b1;
+        retire.src = card_t'(s);
+        retire.count = 11'(n);
+        retire_backlog[s] -= n;
+        retired[s] += n;
+        reservations[s] -= n;
+        retire_pointer = (s + 1) % Sources;
+        break;
+      end
+    end
+
+    open_valid = open_queue.size() > 0;
+    if (open_valid) open = open_queue.pop_front();
+
+    occ_prev = occ;
+    for (int p = 0; p < NumPorts; p++) begin
+      occ.port_pages[p] = 13'(port_partial[p] + port_complete[p] + occ_bias / NumPorts);
+    end
+    occ.total_pages   = 13'(total_pages() + occ_bias - occ_bias % NumPorts);
+
+    credit_cell_ready = ($urandom % 100) < ready_pct;
+  endtask
+
+  task automatic sample_transfers();
+    x_status       = status_valid && status_ready;
+    x_status_value = status;
+    x_restart      = restart_valid && restart_ready;
+    x_cell         = credit_cell_valid && credit_cell_ready;
+    x_cell_value   = credit_cell;
+    x_commit       = dut.u_flow.grant_commit;
+    x_commit_src   = int'(dut.u_flow.d2_src);
+    x_commit_flow  = int'(dut.u_flow.d2_port) * NumClasses + int'(dut.u_flow.d2_cls);
+    x_commit_cells = int'(dut.u_flow.grant_cells);
+    if (peer.clear_valid) begin
+      clear_pulses[int'(peer.clear_card)]++;
+      last_clear_cycle[int'(peer.clear_card)] = cycle;
+      if (int'(peer.clear_card) < Sources) egress_clear(int'(peer.clear_card));
+    end
+
+    // gates at the decision, against the model's own totals
+    if (x_commit) begin
+      int s;
+      int f;
+      int p;
+      int port_out;
+      int total_rsv;
+      s = x_commit_src;
+      f = x_commit_flow;
+      p = f / NumClasses;
+      if (s >= Sources || !present[s]) fail("grant to a card that takes no part");
+      if (reservations[s] + x_commit_cells > Window)
+        fail($sformatf(
+             "source %0d window: %0d reserved plus %0d", s, reservations[s], x_commit_cells));
+      port_out  = 0;
+      total_rsv = 0;
+      for (int k = 0; k < Sources; k++) begin
+        total_rsv += reservations[k];
+        for (int c = 0; c < NumClasses; c++) begin
+          int g;
+          g = flow_index(p, c);
+          port_out += granted_cells[k][g] - cdiff(
+              view_sent[k][g], 0
+          ) - cdiff(
+              view_returned[k][g], 0
+          );
+        end
+      end
+      if (int'(occ_prev.port_pages[p]) + port_out + x_commit_cells >= int'(regs.egq_port_limit))
+        fail($sformatf(
+             "port %0d gate: %0d pages, %0d outstanding, grant %0d",
+             p,
+             occ_prev.port_pages[p],
+             port_out,
+             x_commit_cells
+             ));
+      if (int'(occ_prev.total_pages) + total_rsv + x_commit_cells
+          >= int'(regs.egq_global_limit) + int'(regs.egq_complete_reserve))
+        fail("global gate and reserve exceeded");
+      if (granted_cells[s][f] + x_commit_cells - cdiff(
+              view_sent[s][f], 0
+          ) - cdiff(
+              view_returned[s][f], 0
+          ) > Cap)
+        fail("grant above the flow cap at the decision");
+    end
+  endtask
+
+  // ===========================================================================
+  // Clocking of the bench
+  // ===========================================================================
+
+  // The models run from one process only, so the simulator builds their code
+  // once; tests wait for it cycle by cycle.
+  event cycle_done;
+  bit   model_running;
+
+  always @(negedge clk) begin
+    if (model_running) begin
+      cycle++;
+      model_cycle();
+      drive_inputs();
+      #1;
+      sample_transfers();
+      ->cycle_done;
+    end
+  end
+
+  task automatic run_cycles(int n);
+    repeat (n) @(cycle_done);
+  endtask
+
+  // Everything in flight toward the DUT is dropped while it is in reset, so
+  // no stream changes under a pending transfer once it is out.
+  task automatic reset_dut(int cycles_low);
+    rst_n = 1'b0;
+    run_cycles(cycles_low);
+    for (int s = 0; s < Sources; s++) begin
+      peer_view_up[s] = 0;
+      source_clear(s);
+      egress_clear(s);
+    end
+    cell_queue.delete();
+    grant_queue.delete();
+    status_queue.delete();
+    status_pending.delete();
+    restart_queue.delete();
+    restart_pending.delete();
+    open_queue.delete();
+    for (int p = 0; p < NumPorts; p++) begin
+      port_partial[p]  = 0;
+      port_complete[p] = 0;
+    end
+    @(negedge clk);
+    #2;
+    rst_n = 1'b1;
+  endtask
+
+  // Bring up every present source: the DUT asks after its hold-off and the
+  // sources acknowledge.
+  task automatic bring_up();
+    int limit;
+    for (int s = 0; s < Sources; s++) begin
+      card_reachable[s] = present[s] != 0;
+      peer_requesting[s] = 0;
+      peer_view_up[s] = 0;
+    end
+    limit = 8192 + 4 * lifetime + 4 * refresh + 4000;
+    for (int i = 0; i < limit; i++) begin
+      int all_up;
+      run_cycles(1);
+      all_up = 1;
+      for (int s = 0; s < Sources; s++) begin
+        if (present[s] && !peer.up[s]) all_up = 0;
+        if (!present[s] && peer.up[s]) fail("card that takes no part marked up");
+      end
+      if (all_up) begin
+        $display("bring-up done at cycle %0d", cycle);
+        for (int s = 0; s < Sources; s++) peer_view_up[s] = present[s];
+        return;
+      end
+    end
+    fail("peers not up after the hold-off and one refresh");
+  endtask
+
+  // A source does the answering side of a restart when the DUT asks, so the
+  // ACK is sent by model_cycle(). Here the source only needs to be present.
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  task automatic check_share(string what, int value, int expected);
+    real ratio;
+    if (expected == 0) fail($sformatf("%s: nothing expected", what));
+    ratio = real'(value) / real'(expected);
+    $display("%s: %0d cells, expected %0d (%.3f)", what, value, expected, ratio);
+    if (ratio < 0.95 || ratio > 1.05) fail($sformatf("%s share off by more than 5%%", what));
+  endtask
+
+  task automatic settle_check(int budget);
+    int done;
+    for (int i = 0; i < budget; i++) begin
+      run_cycles(1);
+      done = 1;
+      for (int s = 0; s < Sources && done; s++) begin
+        if (!present[s]) continue;
+        for (int f = 0; f < Flows; f++) begin
+          if (voq_queued[s][f] != 0 || balance(
+                  s, f
+              ) != 0 || granted_cells[s][f] - cdiff(
+                  view_sent[s][f], 0
+              ) - cdiff(
+                  view_returned[s][f], 0
+              ) != 0) begin
+            done = 0;
+            break;
+          end
+        end
+      end
+      if (done && cell_queue.size() == 0 && grant_queue.size() == 0 && status_queue.size() == 0) begin
+        $display("settled %0d cycles after the last loss", i);
+        // the DUT must hold no outstanding credit either
+        run_cycles(64);
+        for (int p = 0; p < NumPorts; p++) begin
+          if (dut.u_flow.port_out_q[p] != 0)
+            fail($sformatf("port %0d still holds outstanding credit", p));
+        end
+        return;
+      end
+    end
+    for (int s = 0; s < Sources; s++) begin
+      for (int f = 0; f < Flows; f++) begin
+        if (present[s] && (voq_queued[s][f] != 0 || balance(s, f) != 0))
+          $display(
+              "flow %0d.%0d queued %0d balance %0d recv %0d granted %0d",
+              s,
+              f,
+              voq_queued[s][f],
+              balance(
+                  s, f
+              ),
+              voq_recv[s][f],
+              view_granted[s][f]
+          );
+      end
+    end
+    fail("lost control entries not repaired in time");
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  // Seven sources backlogged on port 2, class 0
+  task automatic test_fair();
+    int total;
+    for (int s = 0; s < 7; s++) present[s] = 1;
+    bring_up();
+    for (int s = 0; s < 7; s++) begin
+      voq_endless[s][flow_index(2, 0)] = 1;
+      enqueue(s, flow_index(2, 0), 32);
+    end
+    run_cycles(2000);
+    for (int s = 0; s < Sources; s++) source_cells[s] = 0;
+    port_cells[2] = 0;
+    run_cycles(40000);
+    total = 0;
+    for (int s = 0; s < 7; s++) total += source_cells[s];
+    for (int s = 0; s < 7; s++) check_share($sformatf("source %0d", s), source_cells[s], total / 7);
+    check_rate(2, 40000);
+  endtask
+
+  task automatic check_rate(int p, int cycles);
+    real bytes;
+    real limit;
+    bytes = real'(port_cells[p]) * CellPayload;
+    limit = (real'(regs.port_rate[p]) / 65536.0) * (1.0 + real'(regs.credit_margin) / 64.0) * cycles;
+    $display("port %0d: %.0f bytes granted, rate allows %.0f", p, bytes, limit);
+    if (bytes > limit + 2.0 * GrantCells * CellPayload) fail("port granted above its rate");
+    if (bytes < 0.97 * limit) fail("backlogged port granted below its rate");
+  endtask
+
+  // Strict priority for classes 7 and 6, deficit round robin below
+  task automatic test_priority();
+    int quantum[6] = '{8, 16, 24, 8, 32, 8};
+    int total;
+    int qsum;
+    for (int s = 0; s < 7; s++) present[s] = 1;
+    for (int c = 0; c < 6; c++) regs.class_quantum[c] = 16'(quantum[c]);
+    regs.active_flow_limit = 11'd64;
+    bring_up();
+    for (int s = 0; s < 7; s++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        voq_endless[s][flow_index(0, c)] = 1;
+        enqueue(s, flow_index(0, c), 32);
+      end
+    end
+    run_cycles(2000);
+    for (int c = 0; c < NumClasses; c++) class_cells[0][c] = 0;
+    port_cells[0] = 0;
+    run_cycles(10000);
+    total = 0;
+    for (int c = 0; c < NumClasses; c++) total += class_cells[0][c];
+    $display("class 7 took %0d of %0d cells", class_cells[0][7], total);
+    if (class_cells[0][7] < total * 95 / 100) fail("class 7 not served first");
+    check_rate(0, 10000);
+
+    // class 7 stops
+    for (int s = 0; s < 7; s++) voq_endless[s][flow_index(0, 7)] = 0;
+    run_cycles(3000);
+    for (int c = 0; c < NumClasses; c++) class_cells[0][c] = 0;
+    run_cycles(10000);
+    total = 0;
+    for (int c = 0; c < NumClasses; c++) total += class_cells[0][c];
+    $display("class 6 took %0d of %0d cells", class_cells[0][6], total);
+    if (class_cells[0][6] < total * 95 / 100) fail("class 6 not served ahead of 0 to 5");
+
+    // class 6 stops, deficit round robin over 0 to 5
+    for (int s = 0; s < 7; s++) voq_endless[s][flow_index(0, 6)] = 0;
+    run_cycles(3000);
+    for (int c = 0; c < NumClasses; c++) class_cells[0][c] = 0;
+    run_cycles(40000);
+    total = 0;
+    qsum  = 0;
+    for (int c = 0; c < 6; c++) begin
+      total += class_cells[0][c];
+      qsum += quantum[c];
+    end
+    for (int c = 0; c < 6; c++)
+      check_share($sformatf("class %0d", c), class_cells[0][c], total * quantum[c] / qsum);
+  endtask
+
+  // Many flows with open jumbo packets of 39 cells must all complete
+  task automatic test_jumbo();
+    int packets;
+    for (int s = 0; s < 7; s++) present[s] = 1;
+    drain_cells_per_100 = 60;
+    bring_up();
+    packets = 0;
+    for (int s = 0; s < 7; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          int f;
+          f = flow_index(p, c);
+          voq_packet_cells[s][f] = 39;
+          enqueue(s, f, 39 * 3);
+          packets += 3;
+        end
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) regs.port_rate[p] = 24'(200 << 16);
+    settle_check(400000);
+    for (int s = 0; s < 7; s++) begin
+      for (int f = 0; f < Flows; f++) begin
+        if (flow_open[s][f]) fail($sformatf("flow %0d.%0d left with an open packet", s, f));
+      end
+    end
+    $display("%0d jumbo packets completed", packets);
+  endtask
+
+  // Random traffic with lost, duplicated and reordered control entries
+  task automatic test_loss();
+    for (int s = 0; s < 6; s++) present[s] = 1;
+    bring_up();
+    loss_ppm = 50000;
+    dup_ppm  = 20000;
+    for (int i = 0; i < 30000; i++) begin
+      if (($urandom % 40) == 0) begin
+        int s;
+        int f;
+        s = $urandom % 6;
+        f = $urandom % Flows;
+        enqueue(s, f, 1 + $urandom % 20);
+      end
+      run_cycles(1);
+    end
+    // stop losing, then everything must settle within one refresh sweep
+    loss_ppm = 0;
+    dup_ppm  = 0;
+    settle_check(refresh + 3000);
+  endtask
+
+  // Restart handshake: request, quarantine, clear, ack, repeats, both sides
+  task automatic test_restart();
+    int start;
+    int acks;
+    for (int s = 0; s < 4; s++) present[s] = 1;
+    bring_up();
+    for (int s = 0; s < 4; s++) begin
+      voq_endless[s][flow_index(1, 3)] = 1;
+      enqueue(s, flow_index(1, 3), 32);
+    end
+    run_cycles(3000);
+
+    // source 2 restarts: it forgets everything and asks
+    peer_requesting[2] = 1;
+    peer_view_up[2] = 0;
+    source_clear(2);
+    start = cycle;
+    acks = ack_cells[2];
+    clear_pulses[2] = 0;
+    send_restart(2, RESTART_REQUEST);
+    while (peer.up[2] && cycle < start + control_delay + 50) run_cycles(1);
+    if (peer.up[2]) fail("source 2 still up after its restart request");
+    while (ack_cells[2] == acks && cycle < start + 4 * lifetime + 2000) begin
+      run_cycles(1);
+      if (x_commit && x_commit_src == 2) fail("grant to a source in quarantine");
+    end
+    if (ack_cells[2] == acks) fail("no acknowledgement to the restart request");
+    if (clear_pulses[2] != 1) fail("source 2 state not cleared exactly once");
+    if (last_clear_cycle[2] - start < lifetime) fail("clear before one cell lifetime");
+    run_cycles(20);
+    if (!peer.up[2]) fail("source 2 not up after the handshake");
+
+    // a repeated request inside the grace window is acknowledged, not cleared
+    acks = ack_cells[2];
+    send_restart(2, RESTART_REQUEST);
+    run_cycles(control_delay + 400);
+    if (ack_cells[2] != acks + 1) fail("repeated request not acknowledged");
+    if (clear_pulses[2] != 1) fail("repeated request cleared the state again");
+    if (!peer.up[2]) fail("repeated request took source 2 down");
+    run_cycles(3000);
+    if (source_cells[2] == 0) fail("source 2 got no credit after its restart");
+
+    // both sides restart at once: the DUT resets and source 1 asks as well
+    reset_dut(5);
+    clear_pulses[1] = 0;
+    peer_requesting[1] = 1;
+    send_restart(1, RESTART_REQUEST);
+    start = cycle;
+    while (!(peer.up[1] && peer.up[0]) && cycle < start + 8192 + 6 * lifetime + 4 * refresh + 4000) begin
+      run_cycles(1);
+    end
+    if (!peer.up[1] || !peer.up[0]) fail("handshake after a reset on both sides did not finish");
+    if (clear_pulses[1] == 0) fail("request during the restart not answered with a clear");
+    for (int s = 0; s < 4; s++) peer_view_up[s] = 1;
+    run_cycles(4000);
+    if (source_cells[1] == 0) fail("no credit after both sides restarted");
+  endtask
+
+  // A card that becomes unreachable is cleared, and asked to restart later
+  task automatic test_removed();
+    int start;
+    int requests;
+    for (int s = 0; s < 4; s++) present[s] = 1;
+    bring_up();
+    for (int s = 0; s < 4; s++) begin
+      voq_endless[s][flow_index(4, 1)] = 1;
+      enqueue(s, flow_index(4, 1), 32);
+    end
+    run_cycles(3000);
+    card_reachable[3] = 1'b0;
+    peer_view_up[3] = 0;
+    clear_pulses[3] = 0;
+    start = cycle;
+    while (peer.up[3] && cycle < start + 3 * lifetime + 1000) run_cycles(1);
+    if (peer.up[3]) fail("unreachable card still up");
+    if (cycle - start < lifetime) fail("unreachable card taken down before one lifetime");
+    while (clear_pulses[3] == 0 && cycle < start + 6 * lifetime + 1000) run_cycles(1);
+    if (clear_pulses[3] == 0) fail("unreachable card not cleared");
+    if (dut.u_flow.reserve_q[3] != 0) fail("reservation of a removed card kept");
+    requests = request_cells[3];
+    run_cycles(3 * refresh);
+    if (request_cells[3] != requests) fail("restart requested from an unreachable card");
+    card_reachable[3] = 1'b1;
+    while (request_cells[3] == requests && cycle < start + 10 * refresh) run_cycles(1);
+    if (request_cells[3] == requests) fail("no restart request once the card is back");
+    while (!peer.up[3] && cycle < start + 12 * refresh + 4 * lifetime) run_cycles(1);
+    if (!peer.up[3]) fail("card not up again after its restart");
+  endtask
+
+  // Random traffic with backpressure, losses and a reset in mid-traffic
+  task automatic test_random();
+    for (int s = 0; s < 8; s++) present[s] = 1;
+    bring_up();
+    loss_ppm = 20000;
+    dup_ppm  = 10000;
+    for (int phase = 0; phase < 2; phase++) begin
+      for (int i = 0; i < 15000; i++) begin
+        if (($urandom % 12) == 0) begin
+          int s;
+          int f;
+          s = $urandom % 8;
+          f = $urandom % Flows;
+          voq_packet_cells[s][f] = 1 + $urandom % 8;
+          enqueue(s, f, voq_packet_cells[s][f] * (1 + $urandom % 3));
+        end
+        occ_bias = (i / 3000) % 2 == 1 ? int'(regs.egq_global_limit) - 200 : 0;
+        run_cycles(1);
+      end
+      if (phase == 0) begin
+        // reset in mid-traffic: every source answers the new handshake
+        reset_dut(3 + $urandom % 10);
+        bring_up();
+      end
+    end
+    loss_ppm = 0;
+    dup_ppm  = 0;
+    occ_bias = 0;
+    settle_check(refresh + 20000);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "fair";
+    void'($urandom(seed));
+    errors              = 0;
+    cycle               = 0;
+    commits             = 0;
+    lifetime            = 300;
+    refresh             = 1500;
+    control_delay       = 40;
+    data_delay          = 60;
+    loss_ppm            = 0;
+    dup_ppm             = 0;
+    ready_pct           = 80;
+    drain_cells_per_100 = 100;
+    for (int s = 0; s < Sources; s++) begin
+      ack_cells[s] = 0;
+      request_cells[s] = 0;
+      clear_pulses[s] = 0;
+      last_clear_cycle[s] = 0;
+    end
+    clear_model();
+    card_reachable = '0;
+    occ = '0;
+    default_regs();
+    status_valid = 1'b0;
+    restart_valid = 1'b0;
+    retire_valid = 1'b0;
+    open_valid = 1'b0;
+    status = '0;
+    restart = '0;
+    retire = '0;
+    open = '0;
+    credit_cell_ready = 1'b0;
+    x_status = 0;
+    x_restart = 0;
+    x_cell = 0;
+    x_commit = 0;
+    model_running = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    model_running = 1'b1;
+    $display("test %s seed %0d", test_name, seed);
+    case (test_name)
+      "fair":     test_fair();
+      "priority": test_priority();
+      "jumbo":    test_jumbo();
+      "loss":     test_loss();
+      "restart":  test_restart();
+      "removed":  test_removed();
+      "random":   test_random();
+      default:    fail({"unknown test ", test_name});
+    endcase
+    $display("%0d grants committed, %0d cycles", commits, cycle);
+    if (errors == 0) $display("PASS");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(10 * 1500000);
+    $display("FAIL: watchdog");
+    $fatal(1, "watchdog");
+  end
+
+endmodule

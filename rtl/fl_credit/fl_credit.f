@@ -1,0 +1,6 @@
+rtl/fl_credit/fl_credit_pick.sv
+rtl/fl_credit/fl_credit_flow.sv
+rtl/fl_credit/fl_credit_sweep.sv
+rtl/fl_credit/fl_credit_peer.sv
+rtl/fl_credit/fl_credit_cells.sv
+rtl/fl_credit/fl_credit.sv

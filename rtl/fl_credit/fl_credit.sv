@@ -1,0 +1,315 @@
+// =============================================================================
+// fl_credit.sv  Egress credit scheduler and restart controller
+// =============================================================================
+
+module fl_credit #(
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    parameter type status_t = fl_pkg::fl_status_t,
+    parameter type restart_t = fl_pkg::fl_restart_t,
+    parameter type retire_t = fl_pkg::fl_retire_t,
+    parameter type open_t = fl_pkg::fl_open_t,
+    parameter type ctrl_cell_t = fl_pkg::fl_ctrl_cell_t
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  fl_pkg::card_t                                  card_id,
+    input  fl_pkg::fl_regs_t                               regs,
+    input  logic                                           status_valid,
+    output logic                                           status_ready,
+    input  status_t                                        status,
+    input  logic                                           restart_valid,
+    output logic                                           restart_ready,
+    input  restart_t                                       restart,
+    input  logic                                           retire_valid,
+    input  retire_t                                        retire,
+    input  logic                                           open_valid,
+    input  open_t                                          open,
+    input  fl_pkg::fl_egq_occ_t                            occ,
+    input  logic                    [fl_pkg::MaxCards-1:0] card_reachable,
+    output logic                                           credit_cell_valid,
+    input  logic                                           credit_cell_ready,
+    output ctrl_cell_t                                     credit_cell,
+    output fl_pkg::fl_peer_t                               peer,
+    output fl_pkg::fl_credit_stat_t                        stat
+);
+
+  import fl_pkg::*;
+
+  localparam int Cards = int'(CFG.cards);
+  localparam int SrcW = $clog2(Cards);
+  localparam int FlowW = SrcW + PortW + ClassW;
+  localparam int GrantW = 4;
+  localparam int ActiveW = 11;
+
+  // ===========================================================================
+  // Interconnect
+  // ===========================================================================
+
+  logic      [   Cards-1:0]              up;
+
+  logic      [   Cards-1:0]              source_ok;
+  logic      [NumPorts-1:0]              port_open;
+  logic                                  global_closed;
+  logic                                  update_valid;
+  logic      [   FlowW-1:0]              update_flow;
+  logic                                  update_eligible;
+  logic                                  update_credit;
+  logic                                  update_clear;
+  logic                                  commit_valid;
+  port_t                                 commit_port;
+  class_t                                commit_cls;
+  logic      [    SrcW-1:0]              commit_src;
+  logic      [  GrantW-1:0]              commit_cells;
+  logic                                  commit_advance;
+  logic      [NumPorts-1:0]              release_port;
+  logic                                  event_valid;
+  logic      [   FlowW-1:0]              event_flow;
+  logic                                  event_open;
+  logic      [   FlowW-1:0]              read_flow;
+  logic                                  read_open;
+  logic      [    SrcW-1:0]              row_src;
+  logic      [        63:0]              row_credit;
+  logic      [NumPorts-1:0][ActiveW-1:0] active_count;
+  logic                                  pick_valid;
+  logic                                  pick_take;
+  logic      [   FlowW-1:0]              pick_flow;
+  logic                                  pick_open;
+
+  logic                                  init_valid;
+  logic      [   FlowW-1:0]              init_flow;
+  logic                                  init_done;
+  logic                                  clear_req_valid;
+  logic                                  clear_req_ready;
+  logic      [    SrcW-1:0]              clear_req_card;
+  logic                                  clear_valid;
+  logic      [   FlowW-1:0]              clear_flow;
+  logic                                  clear_last;
+  logic                                  clear_take;
+  logic                                  clear_done;
+  logic                                  refresh_tick;
+  logic                                  refresh_valid;
+  logic      [   FlowW-1:0]              refresh_flow;
+  logic                                  refresh_take;
+
+  logic                                  entry_valid;
+  logic                                  entry_ready;
+  card_t                                 entry_card;
+  fl_entry_t                             entry;
+  logic                                  handshake_valid;
+  card_t                                 handshake_card;
+  restart_e                              handshake_code;
+  logic                                  handshake_take;
+
+  // ===========================================================================
+  // Units
+  // ===========================================================================
+
+  fl_credit_pick #(
+      .CFG(CFG)
+  ) u_pick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs           (regs),
+      .source_ok      (source_ok),
+      .port_open      (port_open),
+      .global_closed  (global_closed),
+      .update_valid   (update_valid),
+      .update_flow    (update_flow),
+      .update_eligible(update_eligible),
+      .update_credit  (update_credit),
+      .update_clear   (update_clear),
+      .commit_valid   (commit_valid),
+      .commit_port    (commit_port),
+      .commit_cls     (commit_cls),
+      .commit_src     (commit_src),
+      .commit_cells   (commit_cells),
+      .commit_advance (commit_advance),
+      .release_port   (release_port),
+      .open_valid     (event_valid),
+      .open_flow      (event_flow),
+      .open_set       (event_open),
+      .read_flow      (read_flow),
+      .read_open      (read_open),
+      .row_src        (row_src),
+      .row_credit     (row_credit),
+      .active_count   (active_count),
+      .pick_valid     (pick_valid),
+      .pick_take      (pick_take),
+      .pick_flow      (pick_flow),
+      .pick_open      (pick_open)
+  );
+
+  fl_credit_flow #(
+      .CFG     (CFG),
+      .status_t(status_t),
+      .retire_t(retire_t),
+      .open_t  (open_t)
+  ) u_flow (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs           (regs),
+      .occ            (occ),
+      .up             (up),
+      .status_valid   (status_valid),
+      .status_ready   (status_ready),
+      .status         (status),
+      .retire_valid   (retire_valid),
+      .retire         (retire),
+      .open_valid     (open_valid),
+      .open           (open),
+      .pick_valid     (pick_valid),
+      .pick_flow      (pick_flow),
+      .pick_open      (pick_open),
+      .pick_take      (pick_take),
+      .init_valid     (init_valid),
+      .init_flow      (init_flow),
+      .init_done      (init_done),
+      .clear_valid    (clear_valid),
+      .clear_flow     (clear_flow),
+      .clear_last     (clear_last),
+      .clear_take     (clear_take),
+      .clear_done     (clear_done),
+      .refresh_valid  (refresh_valid),
+      .refresh_flow   (refresh_flow),
+      .refresh_take   (refresh_take),
+      .source_ok      (source_ok),
+      .port_open      (port_open),
+      .global_closed  (global_closed),
+      .update_valid   (update_valid),
+      .update_flow    (update_flow),
+      .update_eligible(update_eligible),
+      .update_credit  (update_credit),
+      .update_clear   (update_clear),
+      .commit_valid   (commit_valid),
+      .commit_port    (commit_port),
+      .commit_cls     (commit_cls),
+      .commit_src     (commit_src),
+      .commit_cells   (commit_cells),
+      .commit_advance (commit_advance),
+      .release_port   (release_port),
+      .event_valid    (event_valid),
+      .event_flow     (event_flow),
+      .event_open     (event_open),
+      .read_flow      (read_flow),
+      .read_open      (read_open),
+      .active_count   (active_count),
+      .entry_valid    (entry_valid),
+      .entry_ready    (entry_ready),
+      .entry_card     (entry_card),
+      .entry          (entry)
+  );
+
+  fl_credit_sweep #(
+      .CFG(CFG)
+  ) u_sweep (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs           (regs),
+      .up             (up),
+      .row_src        (row_src),
+      .row_credit     (row_credit),
+      .init_valid     (init_valid),
+      .init_flow      (init_flow),
+      .init_done      (init_done),
+      .clear_req_valid(clear_req_valid),
+      .clear_req_ready(clear_req_ready),
+      .clear_req_card (clear_req_card),
+      .clear_valid    (clear_valid),
+      .clear_flow     (clear_flow),
+      .clear_last     (clear_last),
+      .clear_take     (clear_take),
+      .clear_done     (clear_done),
+      .refresh_tick   (refresh_tick),
+      .refresh_valid  (refresh_valid),
+      .refresh_flow   (refresh_flow),
+      .refresh_take   (refresh_take)
+  );
+
+  fl_credit_peer #(
+      .CFG      (CFG),
+      .restart_t(restart_t)
+  ) u_peer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs           (regs),
+      .init_done      (init_done),
+      .refresh_tick   (refresh_tick),
+      .restart_valid  (restart_valid),
+      .restart_ready  (restart_ready),
+      .restart        (restart),
+      .card_reachable (card_reachable),
+      .clear_req_valid(clear_req_valid),
+      .clear_req_ready(clear_req_ready),
+      .clear_req_card (clear_req_card),
+      .clear_done     (clear_done),
+      .clear_done_card(clear_flow[FlowW-1-:SrcW]),
+      .cell_valid     (handshake_valid),
+      .cell_card      (handshake_card),
+      .cell_code      (handshake_code),
+      .cell_take      (handshake_take),
+      .up             (up),
+      .peer           (peer)
+  );
+
+  fl_credit_cells #(
+      .CFG        (CFG),
+      .ctrl_cell_t(ctrl_cell_t)
+  ) u_cells (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs             (regs),
+      .up               (up),
+      .entry_valid      (entry_valid),
+      .entry_ready      (entry_ready),
+      .entry_card       (entry_card),
+      .entry            (entry),
+      .restart_valid    (handshake_valid),
+      .restart_card     (handshake_card),
+      .restart_code     (handshake_code),
+      .restart_take     (handshake_take),
+      .credit_cell_valid(credit_cell_valid),
+      .credit_cell_ready(credit_cell_ready),
+      .credit_cell      (credit_cell)
+  );
+
+  // ===========================================================================
+  // Statistics
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat <= '0;
+    end else begin
+      stat.grant     <= commit_valid;
+      stat.ctrl_cell <= credit_cell_valid && credit_cell_ready;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_credit_cell_dst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_cell_valid |-> int'(credit_cell.dst) < Cards)
+  else $error("credit cell to card %0d outside the build", credit_cell.dst);
+
+  a_no_grant_to_down_peer :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> up[commit_src])
+  else $error("grant to a card that is not up");
+
+  a_credit_bit_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid && !update_clear |->
+      (u_flow.d2_out_old != '0) == u_pick.credit_q[update_flow[ClassW+:PortW]]
+                                                  [update_flow[ClassW-1:0]]
+                                                  [update_flow[FlowW-1-:SrcW]])
+  else $error("credit bit out of step with the flow state");
+
+  a_card_id_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(card_id))
+  else $error("card number changed out of reset");
+`endif
+
+endmodule

@@ -1,0 +1,355 @@
+// =============================================================================
+// fl_credit_peer.sv  Restart handshake and peer state
+// =============================================================================
+
+module fl_credit_peer #(
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    parameter type restart_t = fl_pkg::fl_restart_t,
+    localparam int Cards = int'(CFG.cards),
+    localparam int SrcW = $clog2(Cards)
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input fl_pkg::fl_regs_t regs,
+    input logic             init_done,
+    input logic             refresh_tick,
+
+    input  logic     restart_valid,
+    output logic     restart_ready,
+    input  restart_t restart,
+
+    input logic [fl_pkg::MaxCards-1:0] card_reachable,
+
+    // card clear through the flow pipeline
+    output logic            clear_req_valid,
+    input  logic            clear_req_ready,
+    output logic [SrcW-1:0] clear_req_card,
+    input  logic            clear_done,
+    input  logic [SrcW-1:0] clear_done_card,
+
+    // handshake cells
+    output logic             cell_valid,
+    output fl_pkg::card_t    cell_card,
+    output fl_pkg::restart_e cell_code,
+    input  logic             cell_take,
+
+    output logic             [Cards-1:0] up,
+    output fl_pkg::fl_peer_t             peer
+);
+
+  import fl_pkg::*;
+
+  localparam int TimeW = 22;
+  localparam int Shift = SrcW;
+  localparam int TickW = TimeW - Shift + 1;
+
+  typedef enum logic [2:0] {
+    PH_NONE       = 3'd0,
+    PH_QUARANTINE = 3'd1,
+    PH_CLEAR_WAIT = 3'd2,
+    PH_CLEARING   = 3'd3,
+    PH_GRACE      = 3'd4,
+    PH_UNREACH    = 3'd5
+  } phase_e;
+
+  // ===========================================================================
+  // Time base
+  // ===========================================================================
+
+  logic [TimeW-1:0] now_q;
+  logic [TickW-1:0] tick_now;
+  logic [TickW-1:0] life_ticks_q;
+  logic [TickW-1:0] grace_ticks_q;
+  logic [TimeW-1:0] holdoff_end_q;
+  logic [TimeW-1:0] holdoff_count_q;
+  logic             holdoff_q;
+
+  assign tick_now = TickW'(now_q >> Shift);
+
+  // Waits are counted in sweep rounds and rounded up by two, so every wait is
+  // at least the register value in cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q         <= '0;
+      life_ticks_q  <= '0;
+      grace_ticks_q <= '0;
+      holdoff_end_q <= '0;
+    end else begin
+      now_q         <= now_q + TimeW'(1);
+      life_ticks_q  <= TickW'(regs.cell_lifetime >> Shift) + TickW'(2);
+      grace_ticks_q <= TickW'((TimeW'(regs.cell_lifetime) << 1) >> Shift) + TickW'(2);
+      holdoff_end_q <= TimeW'(regs.cell_lifetime) + (TimeW'(regs.cell_lifetime) << 1);
+    end
+  end
+
+  // Acknowledgements from before our own reset may still be in the fabric,
+  // so requests and acknowledgements wait three lifetimes after the init.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holdoff_count_q <= '0;
+      holdoff_q       <= 1'b1;
+    end else if (init_done && holdoff_q) begin
+      holdoff_count_q <= holdoff_count_q + TimeW'(1);
+      holdoff_q       <= holdoff_count_q + TimeW'(1) < holdoff_end_q;
+    end
+  end
+
+  // ===========================================================================
+  // Peer state
+  // ===========================================================================
+
+  phase_e [   Cards-1:0]            phase_q;
+  logic   [   Cards-1:0][TickW-1:0] stamp_q;
+  logic   [   Cards-1:0]            up_q;
+  logic   [   Cards-1:0]            requesting_q;
+  logic   [   Cards-1:0]            answer_q;
+  logic   [   Cards-1:0]            ack_pending_q;
+  logic   [   Cards-1:0]            request_pending_q;
+  logic   [    SrcW-1:0]            sweep_q;
+
+  logic   [   Cards-1:0]            cell_wanted;
+  logic   [   Cards-1:0]            cell_grant;
+  logic   [    SrcW-1:0]            cell_src;
+
+  logic                             event_take;
+  logic   [    SrcW-1:0]            event_card;
+  logic                             event_in_range;
+  logic   [   TickW-1:0]            sweep_elapsed;
+  logic                             sweep_reachable;
+  card_t                            sweep_card;
+  logic   [MaxCards-1:0]            up_wide;
+
+  assign event_in_range = int'(restart.card) < Cards;
+  assign event_card     = SrcW'(restart.card);
+  assign restart_ready  = init_done && !(clear_done && clear_done_card == event_card);
+  assign event_take     = restart_valid && restart_ready && event_in_range;
+
+  assign sweep_elapsed  = tick_now - stamp_q[sweep_q];
+  always_comb begin
+    sweep_card           = '0;
+    sweep_card[SrcW-1:0] = sweep_q;
+    sweep_reachable      = card_reachable[sweep_card];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= '0;
+    end else begin
+      sweep_q <= (sweep_q == SrcW'(Cards - 1)) ? '0 : sweep_q + SrcW'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q           <= {Cards{PH_NONE}};
+      stamp_q           <= '0;
+      up_q              <= '0;
+      requesting_q      <= '1;
+      answer_q          <= '0;
+      ack_pending_q     <= '0;
+      request_pending_q <= '0;
+    end else begin
+
+      // timers, one peer a cycle
+      if (!(event_take && event_card == sweep_q)
+          && !(clear_done && clear_done_card == sweep_q)) begin
+        case (phase_q[sweep_q])
+          PH_QUARANTINE: begin
+            if (sweep_elapsed >= life_ticks_q) begin
+              phase_q[sweep_q] <= PH_CLEAR_WAIT;
+            end
+          end
+          PH_GRACE: begin
+            if (sweep_elapsed >= grace_ticks_q) begin
+              phase_q[sweep_q] <= PH_NONE;
+            end
+          end
+          PH_NONE: begin
+            if (up_q[sweep_q] && !sweep_reachable) begin
+              phase_q[sweep_q] <= PH_UNREACH;
+              stamp_q[sweep_q] <= tick_now;
+            end
+          end
+          PH_UNREACH: begin
+            if (sweep_reachable) begin
+              phase_q[sweep_q] <= PH_NONE;
+            end else if (sweep_elapsed >= life_ticks_q) begin
+              // a card gone for a lifetime is cleared, then asked to restart
+              phase_q[sweep_q]      <= PH_QUARANTINE;
+              stamp_q[sweep_q]      <= tick_now;
+              up_q[sweep_q]         <= 1'b0;
+              requesting_q[sweep_q] <= 1'b1;
+              answer_q[sweep_q]     <= 1'b0;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      // clear start and completion
+      if (clear_req_valid && clear_req_ready) begin
+        phase_q[clear_req_card] <= PH_CLEARING;
+      end
+      if (clear_done) begin
+        up_q[clear_done_card] <= !requesting_q[clear_done_card];
+        if (answer_q[clear_done_card]) begin
+          phase_q[clear_done_card]       <= PH_GRACE;
+          stamp_q[clear_done_card]       <= tick_now;
+          ack_pending_q[clear_done_card] <= 1'b1;
+        end else begin
+          phase_q[clear_done_card] <= PH_NONE;
+        end
+      end
+
+      // restart requests and acknowledgements
+      if (event_take && restart.code == RESTART_REQUEST) begin
+        case (phase_q[event_card])
+          PH_QUARANTINE, PH_CLEAR_WAIT, PH_CLEARING: begin
+            answer_q[event_card] <= 1'b1;
+          end
+          PH_GRACE: begin
+            ack_pending_q[event_card] <= 1'b1;
+          end
+          default: begin
+            phase_q[event_card]  <= PH_QUARANTINE;
+            stamp_q[event_card]  <= tick_now;
+            up_q[event_card]     <= 1'b0;
+            answer_q[event_card] <= 1'b1;
+          end
+        endcase
+      end
+      if (event_take && restart.code == RESTART_ACK && requesting_q[event_card] && !holdoff_q) begin
+        requesting_q[event_card] <= 1'b0;
+        if (phase_q[event_card] != PH_QUARANTINE && phase_q[event_card] != PH_CLEAR_WAIT
+            && phase_q[event_card] != PH_CLEARING) begin
+          up_q[event_card] <= 1'b1;
+        end
+      end
+
+      // request cells every refresh interval to reachable peers
+      if (refresh_tick && !holdoff_q) begin
+        for (int s = 0; s < Cards; s++) begin
+          if (requesting_q[s] && card_reachable[s]) begin
+            request_pending_q[s] <= 1'b1;
+          end
+        end
+      end
+      if (cell_take) begin
+        if (cell_code == RESTART_ACK) begin
+          ack_pending_q[cell_src] <= 1'b0;
+        end else begin
+          request_pending_q[cell_src] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Clear requests
+  // ===========================================================================
+
+  logic [Cards-1:0] clear_wanted;
+  logic [Cards-1:0] clear_grant;
+  logic [ SrcW-1:0] clear_index;
+
+  always_comb begin
+    for (int s = 0; s < Cards; s++) begin
+      clear_wanted[s] = phase_q[s] == PH_CLEAR_WAIT;
+    end
+  end
+
+  fl_rr_arb #(
+      .N(Cards)
+  ) u_clear_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (clear_wanted),
+      .accept     (!clear_req_valid),
+      .grant      (clear_grant),
+      .grant_index(clear_index)
+  );
+
+  // held in a register so the request stays stable until it is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_req_valid <= 1'b0;
+      clear_req_card  <= '0;
+    end else if (!clear_req_valid) begin
+      clear_req_valid <= clear_grant != '0;
+      clear_req_card  <= clear_index;
+    end else if (clear_req_ready) begin
+      clear_req_valid <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Handshake cells
+  // ===========================================================================
+
+  assign cell_wanted = ack_pending_q | request_pending_q;
+
+  fl_rr_arb #(
+      .N(Cards)
+  ) u_cell_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (cell_wanted),
+      .accept     (cell_take),
+      .grant      (cell_grant),
+      .grant_index(cell_src)
+  );
+
+  assign cell_valid = cell_grant != '0;
+  assign cell_card  = card_t'(cell_src);
+  assign cell_code  = ack_pending_q[cell_src] ? RESTART_ACK : RESTART_REQUEST;
+
+  // ===========================================================================
+  // Peer outputs
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer <= '0;
+    end else begin
+      peer.up          <= up_wide;
+      peer.clear_valid <= clear_done;
+      peer.clear_card  <= card_t'(clear_done_card);
+    end
+  end
+
+  assign up = up_q;
+
+  always_comb begin
+    up_wide            = '0;
+    up_wide[Cards-1:0] = up_q;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_restart_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart_valid && !restart_ready |=> restart_valid && $stable(
+      restart
+  ))
+  else $error("restart event dropped or changed before it was taken");
+
+  a_clear_request_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_req_valid |-> phase_q[clear_req_card] == PH_CLEAR_WAIT)
+  else $error("clear requested for a card not waiting for it");
+
+  a_clear_done_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_done |-> phase_q[clear_done_card] == PH_CLEARING)
+  else $error("clear completed for a card not being cleared");
+
+  a_down_while_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_req_valid |-> !up_q[clear_req_card])
+  else $error("card cleared while up");
+`endif
+
+endmodule
