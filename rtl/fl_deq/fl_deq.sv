@@ -489,78 +489,28 @@ module fl_deq #(
   );
 
   // ==========================================================================
-  // Status scan: owed VOQs not held by a slot, one destination row at a time
+  // Status scan and refresh sweep
   // ==========================================================================
 
-  logic  [    Voqs-1:0] owed_free;
-  logic  [   Cards-1:0] owed_dest_q;
-  logic                 row_valid_q;
-  logic  [CardIdxW-1:0] row_dest_q;
-  logic  [ PerCard-1:0] row_q;
-  logic  [CardIdxW-1:0] scan_ptr_q;
-  logic                 scan_valid;
-  vidx_t                scan_index;
-  logic                 scan_take;
-  logic                 scan_done;
-  logic  [     PcW-1:0] row_pick;
-  logic                 dest_found;
-  logic  [CardIdxW-1:0] dest_pick;
-  logic  [        19:0] sweep_q;
-  logic                 sweep;
+  logic  scan_valid;
+  vidx_t scan_index;
+  logic  scan_take;
+  logic  scan_done;
+  logic  sweep;
 
-  assign owed_free = owed_q & ~busy_q;
-
-  always_comb begin
-    row_pick = '0;
-    for (int i = PerCard - 1; i >= 0; i--) begin
-      if (row_q[i]) begin
-        row_pick = PcW'(i);
-      end
-    end
-    dest_found = 1'b0;
-    dest_pick  = '0;
-    for (int d = Cards - 1; d >= 0; d--) begin
-      if (owed_dest_q[d]) begin
-        dest_found = 1'b1;
-        dest_pick  = CardIdxW'(d);
-      end
-    end
-    for (int d = Cards - 1; d >= 0; d--) begin
-      if (owed_dest_q[d] && CardIdxW'(d) >= scan_ptr_q) begin
-        dest_pick = CardIdxW'(d);
-      end
-    end
-  end
-
-  assign scan_valid = row_valid_q && (row_q != '0);
-  assign scan_index = {row_dest_q, row_pick};
-  assign sweep      = (regs.refresh_interval != '0) && (sweep_q >= regs.refresh_interval);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owed_dest_q <= '0;
-      row_valid_q <= 1'b0;
-      row_q       <= '0;
-      row_dest_q  <= '0;
-      scan_ptr_q  <= '0;
-      sweep_q     <= '0;
-    end else begin
-      for (int d = 0; d < Cards; d++) begin
-        owed_dest_q[d] <= owed_free[d*PerCard+:PerCard] != '0;
-      end
-      sweep_q <= sweep ? '0 : sweep_q + 1'b1;
-      if (!scan_valid || (scan_take && $countones(row_q) == 1)) begin
-        row_valid_q <= dest_found;
-        row_dest_q <= dest_pick;
-        // the VOQ scanned in this cycle still shows owed until the edge
-        row_q <= owed_free[dest_pick*PerCard+:PerCard] &
-                 ~((scan_take && dest_pick == row_dest_q) ? (PerCard'(1) << row_pick) : '0);
-        scan_ptr_q <= (int'(dest_pick) == Cards - 1) ? '0 : dest_pick + 1'b1;
-      end else if (scan_take) begin
-        row_q[row_pick] <= 1'b0;
-      end
-    end
-  end
+  fl_deq_scan #(
+      .CFG(CFG)
+  ) u_scan (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .refresh_interval(regs.refresh_interval),
+      .owed            (owed_q),
+      .busy            (busy_q),
+      .scan_valid      (scan_valid),
+      .scan_index      (scan_index),
+      .scan_take       (scan_take),
+      .sweep           (sweep)
+  );
 
   // ==========================================================================
   // Head and credit table
