@@ -25,6 +25,7 @@ rtl/fl_deq/fl_deq_pick.sv
 rtl/fl_deq/fl_deq_slot.sv
 rtl/fl_deq/fl_deq_seal.sv
 rtl/fl_deq/fl_deq_status.sv
+rtl/fl_deq/fl_deq_scan.sv
 rtl/fl_deq/fl_deq_table.sv
 rtl/fl_deq/fl_deq.sv
 rtl/fl_spray/fl_spray_reach.sv
