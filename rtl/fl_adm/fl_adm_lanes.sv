@@ -41,6 +41,10 @@ module fl_adm_lanes #(
     output logic [fl_adm_pkg::Lanes-1:0] lane_go,
     output logic [fl_adm_pkg::Lanes-1:0] lane_alloc,
     output fl_pkg::class_t [fl_adm_pkg::Lanes-1:0] lane_alloc_cls,
+    // tail writes of the lanes, valid whether or not the lane goes
+    output logic [fl_adm_pkg::Lanes-1:0] lane_write,
+    output fl_adm_pkg::voq_idx_t [fl_adm_pkg::Lanes-1:0] lane_write_voq,
+    output fl_adm_pkg::tail_t [fl_adm_pkg::Lanes-1:0] lane_write_data,
     output logic tail_we[Banks],
     output fl_adm_pkg::voq_idx_t tail_wvoq[Banks],
     output fl_adm_pkg::tail_t tail_wdata[Banks],
@@ -134,6 +138,9 @@ module fl_adm_lanes #(
     prior_emit_acc    = 1'b0;
     prior_class       = '0;
     lane_alloc        = '0;
+    lane_write        = '0;
+    lane_write_voq    = '0;
+    lane_write_data   = '0;
     lane_alloc_cls    = '0;
 
     pages_used        = 0;
@@ -514,8 +521,11 @@ module fl_adm_lanes #(
       // A lane goes only after the one before it, so it builds on that
       // lane's results whether or not that lane goes
       if (!s2_done[l]) begin
-        lane_go[l] = chain && fits;
-        chain      = lane_go[l];
+        lane_go[l]         = chain && fits;
+        chain              = lane_go[l];
+        lane_write[l]      = write_tail;
+        lane_write_voq[l]  = write_voq;
+        lane_write_data[l] = write_data;
         if (write_tail) begin
           forward_we   = 1'b1;
           forward_voq  = write_voq;
@@ -588,7 +598,7 @@ module fl_adm_lanes #(
         if (need_pages != 0) begin
           prior_class[s2_seal?class_t'(s2_voq[0]) : class_t'(w_voq)] = 1'b1;
         end
-        lane_alloc[l]     = lane_go[l] && (need_pages != 0);
+        lane_alloc[l]     = need_pages != 0;
         lane_alloc_cls[l] = s2_seal ? class_t'(s2_voq[0]) : class_t'(w_voq);
         pages_used        = pages_used + need_pages;
         events_used       = events_used + need_events;

@@ -151,29 +151,30 @@ module fl_adm_tail #(
   // Stage 1: operation select and table reads
   // ==========================================================================
 
-  logic                    s2_valid_q;
-  logic                    s2_seal_q;
-  seal_req_t               s2_seal_req_q;
-  rx_t                     s2_beat_q;
-  logic        [Lanes-1:0] s2_done_q;
-  voq_idx_t    [Lanes-1:0] s2_voq_q;
-  logic        [Lanes-1:0] s2_exists_q;
-  logic        [Lanes-1:0] s2_fresh_q;
-  tail_t       [Lanes-1:0] s2_tail_q;
-  logic        [Lanes-1:0] s2_freed_fresh_q;
-  page_count_t [Lanes-1:0] s2_freed_q;
-  logic                    seal_turn_q;
+  logic                               s2_valid_q;
+  logic                               s2_seal_q;
+  seal_req_t                          s2_seal_req_q;
+  rx_t                                s2_beat_q;
+  logic        [Lanes-1:0]            s2_done_q;
+  voq_idx_t    [Lanes-1:0]            s2_voq_q;
+  logic        [Lanes-1:0]            s2_exists_q;
+  logic        [Lanes-1:0]            s2_fresh_q;
+  tail_t       [Lanes-1:0]            s2_tail_q;
+  logic        [Lanes-1:0]            s2_freed_fresh_q;
+  page_count_t [Lanes-1:0]            s2_freed_q;
+  logic                               seal_turn_q;
 
-  logic                    s2_finish;
-  logic                    s2_accept;
-  logic                    take_seal;
-  logic                    s1_take;
-  voq_idx_t    [Lanes-1:0] s1_voq;
-  logic        [Lanes-1:0] s1_lookup;
-  logic        [Lanes-1:0] done_d;
-  logic        [Lanes-1:0] s1_bank;
-  logic        [Lanes-1:0] s1_decided;
-  logic        [Lanes-1:0] s1_pending;
+  logic                               s2_finish;
+  logic                               s2_accept;
+  logic                               take_seal;
+  logic                               s1_take;
+  voq_idx_t    [Lanes-1:0]            s1_voq;
+  logic        [Lanes-1:0]            s1_lookup;
+  logic        [Lanes-1:0]            done_d;
+  logic        [Lanes-1:0]            s1_bank;
+  logic        [Lanes-1:0]            s1_decided;
+  logic        [Lanes-1:0][Lanes-1:0] s1_hit;
+  logic        [Lanes-1:0]            s1_pending;
 
   assign take_seal  = seal_valid && (!beat_valid || seal_turn_q);
   assign s2_accept  = !s2_valid_q || s2_finish;
@@ -203,8 +204,11 @@ module fl_adm_tail #(
       end
     end
     for (int l = 0; l < Lanes; l++) begin
-      s1_bank[l]    = bank_of(voq_addr_t'(s1_voq[l]));
-      s1_decided[l] = tail_we[s1_bank[l]] && (tail_wvoq[s1_bank[l]] == s1_voq[l]);
+      s1_bank[l] = bank_of(voq_addr_t'(s1_voq[l]));
+      for (int k = 0; k < Lanes; k++) begin
+        s1_hit[l][k] = lane_write[k] && (lane_write_voq[k] == s1_voq[l]);
+      end
+      s1_decided[l] = (lane_go[0] && s1_hit[l][0]) || (lane_go[1] && s1_hit[l][1]);
       s1_pending[l] = table_we_q[s1_bank[l]] && (table_wvoq_q[s1_bank[l]] == s1_voq[l]);
       tail_re[s1_bank[l]][l] = s1_take && s1_lookup[l] && voq_valid_q[voq_addr_t'(s1_voq[l])];
       freed_rd_en[l] = s1_take && s1_lookup[l];
@@ -235,6 +239,10 @@ module fl_adm_tail #(
   fl_adm_stat_t                                  stat_d;
   fl_adm_stat_t                                  stat_d_q;
   logic         [     Lanes-1:0]                 lane_alloc;
+  logic         [     Lanes-1:0]                 lane_write;
+  voq_idx_t     [     Lanes-1:0]                 lane_write_voq;
+  tail_t        [     Lanes-1:0]                 lane_write_data;
+  logic         [     Lanes-1:0][     Lanes-1:0] s2_hit;
   class_t       [     Lanes-1:0]                 lane_alloc_cls;
   logic         [           1:0][NumClasses-1:0] pool_room;
   logic         [           1:0]                 free_room;
@@ -253,48 +261,51 @@ module fl_adm_tail #(
       .commit_t   (commit_t),
       .QueueCountW(QueueCountW)
   ) u_lanes (
-      .s2_valid      (s2_valid_q),
-      .s2_seal       (s2_seal_q),
-      .s2_seal_req   (s2_seal_req_q),
-      .s2_beat       (s2_beat_q),
-      .s2_done       (s2_done_q),
-      .s2_voq        (s2_voq_q),
-      .s2_bank       (s2_bank_q),
-      .s2_exists     (s2_exists_q),
-      .tail_base     (tail_base),
-      .freed_base    (freed_base),
-      .open_in       (open_q),
-      .open_out      (open_d),
-      .voq_limit     (regs.adm_voq_limit),
-      .pool_room     (pool_room),
-      .free_room     (free_room),
-      .supply_valid  (supply_valid),
-      .supply_page   (supply_page),
-      .supply_take   (supply_take),
-      .event_space   (event_space),
-      .tag_next      (tag_next),
-      .tags_free     (tags_free),
-      .tag_busy      (tag_busy),
-      .tag_voq       (tag_voq),
-      .queue_space   (queue_space),
-      .lane_go       (lane_go),
-      .lane_alloc    (lane_alloc),
-      .lane_alloc_cls(lane_alloc_cls),
-      .tail_we       (tail_we),
-      .tail_wvoq     (tail_wvoq),
-      .tail_wdata    (tail_wdata),
-      .event_valid   (event_valid),
-      .event_data    (event_data),
-      .tag_alloc     (tag_alloc),
-      .tag_alloc_voq (tag_alloc_voq),
-      .beats_valid   (beats_valid),
-      .beats_tag     (beats_tag),
-      .beats_count   (beats_count),
-      .end_valid     (end_valid),
-      .end_tag       (end_tag),
-      .end_info      (end_info),
-      .plan          (plan),
-      .stat_d        (stat_d)
+      .s2_valid       (s2_valid_q),
+      .s2_seal        (s2_seal_q),
+      .s2_seal_req    (s2_seal_req_q),
+      .s2_beat        (s2_beat_q),
+      .s2_done        (s2_done_q),
+      .s2_voq         (s2_voq_q),
+      .s2_bank        (s2_bank_q),
+      .s2_exists      (s2_exists_q),
+      .tail_base      (tail_base),
+      .freed_base     (freed_base),
+      .open_in        (open_q),
+      .open_out       (open_d),
+      .voq_limit      (regs.adm_voq_limit),
+      .pool_room      (pool_room),
+      .free_room      (free_room),
+      .supply_valid   (supply_valid),
+      .supply_page    (supply_page),
+      .supply_take    (supply_take),
+      .event_space    (event_space),
+      .tag_next       (tag_next),
+      .tags_free      (tags_free),
+      .tag_busy       (tag_busy),
+      .tag_voq        (tag_voq),
+      .queue_space    (queue_space),
+      .lane_go        (lane_go),
+      .lane_alloc     (lane_alloc),
+      .lane_alloc_cls (lane_alloc_cls),
+      .lane_write     (lane_write),
+      .lane_write_voq (lane_write_voq),
+      .lane_write_data(lane_write_data),
+      .tail_we        (tail_we),
+      .tail_wvoq      (tail_wvoq),
+      .tail_wdata     (tail_wdata),
+      .event_valid    (event_valid),
+      .event_data     (event_data),
+      .tag_alloc      (tag_alloc),
+      .tag_alloc_voq  (tag_alloc_voq),
+      .beats_valid    (beats_valid),
+      .beats_tag      (beats_tag),
+      .beats_count    (beats_count),
+      .end_valid      (end_valid),
+      .end_tag        (end_tag),
+      .end_info       (end_info),
+      .plan           (plan),
+      .stat_d         (stat_d)
   );
 
   // ==========================================================================
@@ -313,27 +324,36 @@ module fl_adm_tail #(
                    (PageCountW + 1)'(CFG.ext_pages);
   end
 
+  // The counts after lane 0 alone and after both lanes are formed beside
+  // the lane decisions, which then only select one
   always_comb begin
-    int taken;
-    taken = 0;
-    for (int l = 0; l < Lanes; l++) begin
-      taken += int'(lane_alloc[l]);
-    end
     for (int c = 0; c < NumClasses; c++) begin
-      int added;
-      added = 0;
-      for (int l = 0; l < Lanes; l++) begin
-        added += int'(lane_alloc[l] && (lane_alloc_cls[l] == class_t'(c)));
-      end
-      pool[c] = pool_q[c] + PageCountW'(added) -
-                PageCountW'(class_freed_valid && (class_freed == class_t'(c)));
+      page_count_t base;
+      logic        first;
+      logic        second;
+      base = pool_q[c] - PageCountW'(class_freed_valid && (class_freed == class_t'(c)));
+      first = lane_alloc[0] && !s2_done_q[0] && (lane_alloc_cls[0] == class_t'(c));
+      second = lane_alloc[1] && (lane_alloc_cls[1] == class_t'(c));
+      pool[c] = lane_go[1] ? base + PageCountW'(first) + PageCountW'(second) :
+                lane_go[0] ? base + PageCountW'(first) : base;
     end
-    in_use = in_use_q + PageCountW'(taken) - PageCountW'(page_freed);
+    in_use = in_use_q - PageCountW'(page_freed) +
+             (lane_go[1] ? PageCountW'(lane_alloc[0] && !s2_done_q[0]) + PageCountW'(lane_alloc[1]) :
+              lane_go[0] ? PageCountW'(lane_alloc[0]) : '0);
   end
 
   always_comb begin
     stat = stat_d_q;
     stat.pages_used = in_use_q;
+  end
+
+  // Writes of this cycle's lanes that hit the entries held in stage 2
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      for (int k = 0; k < Lanes; k++) begin
+        s2_hit[l][k] = lane_write[k] && !s2_done_q[k] && (lane_write_voq[k] == s2_voq_q[l]);
+      end
+    end
   end
 
   always_comb begin
@@ -381,7 +401,7 @@ module fl_adm_tail #(
         s2_valid_q <= !s2_finish;
         s2_done_q  <= done_d;
         for (int l = 0; l < Lanes; l++) begin
-          if (tail_we[s2_bank_q[l]] && (tail_wvoq[s2_bank_q[l]] == s2_voq_q[l])) begin
+          if ((lane_go[0] && s2_hit[l][0]) || (lane_go[1] && s2_hit[l][1])) begin
             s2_exists_q[l] <= 1'b1;
           end
           s2_fresh_q[l]       <= 1'b0;
@@ -398,12 +418,20 @@ module fl_adm_tail #(
       for (int l = 0; l < Lanes; l++) begin
         s2_voq_q[l]  <= s1_voq[l];
         s2_bank_q[l] <= s1_bank[l];
-        s2_tail_q[l] <= s1_decided[l] ? tail_wdata[s1_bank[l]] : table_wdata_q[s1_bank[l]];
+        if (lane_go[1] && s1_hit[l][1]) begin
+          s2_tail_q[l] <= lane_write_data[1];
+        end else if (lane_go[0] && s1_hit[l][0]) begin
+          s2_tail_q[l] <= lane_write_data[0];
+        end else begin
+          s2_tail_q[l] <= table_wdata_q[s1_bank[l]];
+        end
       end
     end else begin
       for (int l = 0; l < Lanes; l++) begin
-        if (tail_we[s2_bank_q[l]] && (tail_wvoq[s2_bank_q[l]] == s2_voq_q[l])) begin
-          s2_tail_q[l] <= tail_wdata[s2_bank_q[l]];
+        if (lane_go[1] && s2_hit[l][1]) begin
+          s2_tail_q[l] <= lane_write_data[1];
+        end else if (lane_go[0] && s2_hit[l][0]) begin
+          s2_tail_q[l] <= lane_write_data[0];
         end else begin
           s2_tail_q[l] <= tail_base[l];
         end
