@@ -52,10 +52,18 @@ module fl_egq_queue #(
     P_BATCH_REQ,
     P_BATCH_DATA,
     P_ACTIVE,
-    P_LINK_REQ,
-    P_LINK_DATA,
+    P_WAIT,
     P_APPEND
   } port_state_e;
+
+  typedef enum logic [2:0] {
+    F_IDLE,
+    F_LINK,
+    F_LINK_DATA,
+    F_BATCH,
+    F_BATCH_DATA,
+    F_READY
+  } fetch_state_e;
 
   typedef logic signed [DeficitW-1:0] deficit_t;
 
@@ -123,6 +131,11 @@ module fl_egq_queue #(
   logic [NumPorts-1:0]             snooped_q;
   logic [NumPorts-1:0][16:0]       bytes_q;
   logic [NumPorts-1:0]             append_after_q;
+  fetch_state_e [NumPorts-1:0]     fetch_q;
+  egq_page_t [NumPorts-1:0]        next_batch_q;
+  batch_t [NumPorts-1:0]           next_data_q;
+  logic [NumPorts-1:0]             swap;
+  egq_page_t                       batch_addr;
   logic [NumPorts-1:0]             snoop;
 
   deficit_t [NumPorts-1:0][5:0]    class_deficit_q;
@@ -195,7 +208,7 @@ module fl_egq_queue #(
       .waddr(PageIdxW'(e1_batch_q)),
       .wdata(e1_data_q),
       .re   (batch_read),
-      .raddr(PageIdxW'(batch_q[batch_port])),
+      .raddr(PageIdxW'(batch_addr)),
       .rdata(batch_rdata)
   );
 
@@ -421,8 +434,17 @@ module fl_egq_queue #(
       .grant_index(pick_port)
   );
 
-  assign pick       = port_eligible != '0;
-  assign port_round = !pick && (port_ready != '0) && job_ready;
+  // A new round starts only when no backlogged port has deficit left, so a
+  // port between two batches keeps its turn
+  always_comb begin
+    logic waiting;
+    waiting = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      waiting |= port_busy[p] && tx_port_ready[p] && port_deficit_q[p] > 0;
+    end
+    pick       = port_eligible != '0;
+    port_round = !pick && !waiting && (port_ready != '0) && job_ready;
+  end
   assign pick_pkt   = data_q[pick_port].pkts[index_q[pick_port][SlotW-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -432,14 +454,19 @@ module fl_egq_queue #(
       for (int p = 0; p < NumPorts; p++) begin
         deficit_t quantum;
         deficit_t bound;
-        quantum = deficit_t'(regs.port_rate[p] >> 6);
-        bound   = quantum + deficit_t'(max_packet_bytes());
+        quantum = deficit_t'(regs.port_rate[p][23:6]);
+        bound   = (quantum << 2) + deficit_t'(max_packet_bytes());
         if (pick && pick_port == PortW'(p)) begin
           port_deficit_q[p] <= port_deficit_q[p] - deficit_t'(pick_pkt.len) -
               deficit_t'(WireOverhead);
         end else if (port_round) begin
-          port_deficit_q[p] <= (port_deficit_q[p] + quantum > bound) ? bound :
-                                                                       port_deficit_q[p] + quantum;
+          // backlogged ports get a quantum, idle ones start the next round even
+          if (port_busy[p] && tx_port_ready[p]) begin
+            port_deficit_q[p] <= (port_deficit_q[p] + quantum > bound) ? bound :
+                                                                         port_deficit_q[p] + quantum;
+          end else if (!port_busy[p]) begin
+            port_deficit_q[p] <= '0;
+          end
         end
       end
     end
@@ -461,8 +488,8 @@ module fl_egq_queue #(
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      batch_req[p]    = state_q[p] == P_BATCH_REQ;
-      link_req[p]     = state_q[p] == P_LINK_REQ;
+      batch_req[p]    = state_q[p] == P_BATCH_REQ || fetch_q[p] == F_BATCH;
+      link_req[p]     = fetch_q[p] == F_LINK;
       reappend_req[p] = state_q[p] == P_APPEND;
     end
   end
@@ -491,6 +518,8 @@ module fl_egq_queue #(
 
   assign batch_read = batch_req != '0;
   assign link_read  = link_req != '0;
+  assign batch_addr = (state_q[batch_port] == P_BATCH_REQ) ? batch_q[batch_port] :
+                                                             next_batch_q[batch_port];
 
   // ==========================================================================
   // Port visits
@@ -499,14 +528,22 @@ module fl_egq_queue #(
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       logic serving;
-      serving = state_q[p] != P_IDLE && flow_q[p] == e1_flow_q;
+      logic more_in_batch;
+      serving  = state_q[p] != P_IDLE && flow_q[p] == e1_flow_q;
       snoop[p] = e1_link && (serving || (pop_grant[p] && pop_flow == e1_flow_q));
+
+      // the batch runs out with this packet and the next one is at hand
+      more_in_batch = index_q[p] + 1'b1 < data_q[p].count;
+      swap[p] = fetch_q[p] == F_READY &&
+          ((state_q[p] == P_WAIT) ||
+           (state_q[p] == P_ACTIVE && pick && pick_port == PortW'(p) && !more_in_batch));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q         <= '{default: P_IDLE};
+      fetch_q         <= '{default: F_IDLE};
       class_deficit_q <= '0;
       class_pointer_q <= '0;
       snooped_q       <= '0;
@@ -553,26 +590,46 @@ module fl_egq_queue #(
               logic quantum_done;
               more_in_batch = index_q[p] + 1'b1 < data_q[p].count;
               at_tail       = batch_q[p] == (snoop[p] ? e1_batch_q : tail_q[p]);
-              quantum_done  = bytes_q[p] + 17'(pick_pkt.len) >= 17'(regs.flow_quantum);
+              // a visit also ends when its class has spent its deficit
+              quantum_done  = bytes_q[p] + 17'(pick_pkt.len) >= 17'(regs.flow_quantum) ||
+                  (ClassW'(flow_q[p]) < 3'd6 &&
+                   class_deficit_q[p][ClassW'(flow_q[p])] <= deficit_t'(pick_pkt.len));
               if (!more_in_batch && at_tail) begin
                 state_q[p] <= P_IDLE;
-              end else if (quantum_done && more_in_batch) begin
+              end else if (quantum_done && (more_in_batch || swap[p])) begin
                 state_q[p] <= P_APPEND;
-              end else if (!more_in_batch) begin
-                state_q[p] <= P_LINK_REQ;
+              end else if (!more_in_batch && !swap[p]) begin
+                state_q[p] <= P_WAIT;
               end
               append_after_q[p] <= quantum_done;
             end
           end
-          P_LINK_REQ:   if (link_grant[p]) state_q[p] <= P_LINK_DATA;
-          P_LINK_DATA:  state_q[p] <= append_after_q[p] ? P_APPEND : P_BATCH_REQ;
+          P_WAIT: begin
+            if (swap[p]) begin
+              state_q[p] <= append_after_q[p] ? P_APPEND : P_ACTIVE;
+            end
+          end
           P_APPEND: begin
             if (reappend_grant[p] && !e1_append) begin
               state_q[p] <= P_IDLE;
             end
           end
-          default:      state_q[p] <= P_IDLE;
+          default: state_q[p] <= P_IDLE;
         endcase
+
+        // next batch of the flow, read while the current one is sent
+        if (swap[p] || !(state_q[p] inside {P_ACTIVE, P_WAIT})) begin
+          fetch_q[p] <= F_IDLE;
+        end else begin
+          case (fetch_q[p])
+            F_IDLE:       if (batch_q[p] != tail_q[p]) fetch_q[p] <= F_LINK;
+            F_LINK:       if (link_grant[p]) fetch_q[p] <= F_LINK_DATA;
+            F_LINK_DATA:  fetch_q[p] <= F_BATCH;
+            F_BATCH:      if (batch_grant[p]) fetch_q[p] <= F_BATCH_DATA;
+            F_BATCH_DATA: fetch_q[p] <= F_READY;
+            default:      ;
+          endcase
+        end
       end
     end
   end
@@ -581,6 +638,12 @@ module fl_egq_queue #(
     for (int p = 0; p < NumPorts; p++) begin
       if (snoop[p]) begin
         tail_q[p] <= e1_batch_q;
+      end
+      if (fetch_q[p] == F_LINK_DATA) begin
+        next_batch_q[p] <= link_rdata;
+      end
+      if (fetch_q[p] == F_BATCH_DATA) begin
+        next_data_q[p] <= batch_rdata;
       end
       case (state_q[p])
         P_IDLE: begin
@@ -603,12 +666,13 @@ module fl_egq_queue #(
             bytes_q[p] <= bytes_q[p] + 17'(pick_pkt.len);
           end
         end
-        P_LINK_DATA: begin
-          batch_q[p] <= link_rdata;
-          index_q[p] <= '0;
-        end
         default: ;
       endcase
+      if (swap[p]) begin
+        batch_q[p] <= next_batch_q[p];
+        data_q[p]  <= next_data_q[p];
+        index_q[p] <= '0;
+      end
     end
   end
 

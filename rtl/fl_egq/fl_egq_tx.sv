@@ -84,7 +84,6 @@ module fl_egq_tx #(
 
   logic                 fetch_active_q;
   job_t                 fetch_job_q;
-  logic                 fetch_hit_q;
   logic [EgqPagesW-1:0] fetch_index_q;
   egq_page_t            fetch_page_q;
   logic                 fetch_link_q;
@@ -95,6 +94,10 @@ module fl_egq_tx #(
   logic                 fetch_last;
   logic                 fetch_start;
   logic                 fetch_flush;
+  job_t                 fetch_job;
+  logic [EgqPagesW-1:0] fetch_index;
+  logic                 fetch_hit;
+  logic                 fetch_link;
   logic [PortW-1:0]     flush_port;
 
   logic [NumPorts-1:0]  tag_valid_q;
@@ -142,6 +145,7 @@ module fl_egq_tx #(
   logic                 starting;
   logic                 start_flush;
   logic                 do_flush;
+  logic                 flush_run;
   logic                 run;
   logic                 need_b;
   logic                 b_valid;
@@ -198,19 +202,36 @@ module fl_egq_tx #(
       .we   (link_valid),
       .waddr(PageIdxW'(link_prev)),
       .wdata(link_page),
-      .re   (fetch_step && !fetch_last),
+      .re   (fetch_link),
       .raddr(PageIdxW'(fetch_page)),
       .rdata(link_rdata)
   );
 
-  assign fetch_page = fetch_link_q ? link_rdata : fetch_page_q;
-  assign fetch_read = !(fetch_index_q == '0 && fetch_hit_q);
-  assign fetch_last = fetch_index_q + 1'b1 >= fetch_job_q.pkt.pages;
-  assign in_flight  = 3'(read_q) + 3'(data_q) + 3'(page_count_q);
-  assign fetch_step = fetch_active_q && (!fetch_read || in_flight < 3'(PageSlots));
+  // One read a cycle. A job's first page is not read when the port holds
+  // it, its second page comes with the job, later ones through the links.
+  always_comb begin
+    fetch_start = !fetch_active_q && fifo_job_valid && cmd_ready;
+    fetch_job   = fetch_active_q ? fetch_job_q : fifo_job;
+    fetch_hit   = tag_valid_q[fifo_job.port] && tag_page_q[fifo_job.port] == fifo_job.pkt.page;
+    if (fetch_active_q) begin
+      fetch_index = fetch_index_q;
+      fetch_page  = (fetch_index_q == EgqPagesW'(1)) ? fetch_job_q.pkt.next :
+                    fetch_link_q ? link_rdata : fetch_page_q;
+    end else if (fetch_hit && fifo_job.pkt.pages > EgqPagesW'(1)) begin
+      fetch_index = EgqPagesW'(1);
+      fetch_page  = fifo_job.pkt.next;
+    end else begin
+      fetch_index = '0;
+      fetch_page  = fifo_job.pkt.page;
+    end
+    fetch_read = fetch_active_q || !fetch_hit || fifo_job.pkt.pages > EgqPagesW'(1);
+    fetch_last = fetch_index + 1'b1 >= fetch_job.pkt.pages;
+    fetch_step = (fetch_active_q || fetch_start) && (!fetch_read || in_flight < 3'(PageSlots));
+    fetch_link = fetch_step && !fetch_last && fetch_index != '0;
+  end
 
-  assign fetch_start  = !fetch_active_q && fifo_job_valid && cmd_ready;
-  assign fifo_job_pop = fetch_start;
+  assign in_flight    = 3'(read_q) + 3'(data_q) + 3'(page_count_q);
+  assign fifo_job_pop = fetch_start && fetch_step;
 
   always_comb begin
     fetch_flush = 1'b0;
@@ -225,11 +246,11 @@ module fl_egq_tx #(
   end
 
   always_comb begin
-    cmd_push         = fetch_start || fetch_flush;
-    cmd_in.flush     = !fetch_start;
-    cmd_in.hit       = tag_valid_q[fifo_job.port] && tag_page_q[fifo_job.port] == fifo_job.pkt.page;
-    cmd_in.job       = fifo_job;
-    if (!fetch_start) begin
+    cmd_push     = fifo_job_pop || fetch_flush;
+    cmd_in.flush = !fifo_job_pop;
+    cmd_in.hit   = fetch_hit;
+    cmd_in.job   = fifo_job;
+    if (!fifo_job_pop) begin
       cmd_in.job.port = flush_port;
     end
   end
@@ -242,19 +263,14 @@ module fl_egq_tx #(
       read_q         <= 1'b0;
       data_q         <= 1'b0;
     end else begin
-      read_q <= fetch_step && fetch_read;
-      data_q <= read_q;
-      if (fetch_start) begin
-        fetch_active_q <= 1'b1;
-        fetch_link_q   <= 1'b0;
-      end else if (fetch_step) begin
+      read_q       <= fetch_step && fetch_read;
+      data_q       <= read_q;
+      fetch_link_q <= fetch_link;
+      if (fetch_step) begin
         fetch_active_q <= !fetch_last;
-        fetch_link_q   <= !fetch_last;
         if (fetch_last) begin
-          tag_valid_q[fetch_job_q.port] <= 1'b1;
+          tag_valid_q[fetch_job.port] <= 1'b1;
         end
-      end else if (fetch_link_q) begin
-        fetch_link_q <= 1'b0;
       end
       if (fetch_flush) begin
         tag_valid_q[flush_port] <= 1'b0;
@@ -263,20 +279,14 @@ module fl_egq_tx #(
   end
 
   always_ff @(posedge clk) begin
-    if (fetch_start) begin
-      fetch_job_q   <= fifo_job;
-      fetch_hit_q   <= cmd_in.hit;
-      fetch_index_q <= '0;
-      fetch_page_q  <= fifo_job.pkt.page;
-    end else begin
-      if (fetch_link_q) begin
-        fetch_page_q <= link_rdata;
-      end
-      if (fetch_step) begin
-        fetch_index_q <= fetch_index_q + 1'b1;
-        if (fetch_last) begin
-          tag_page_q[fetch_job_q.port] <= fetch_page;
-        end
+    if (fetch_link_q && !fetch_step) begin
+      fetch_page_q <= link_rdata;
+    end
+    if (fetch_step) begin
+      fetch_job_q   <= fetch_job;
+      fetch_index_q <= fetch_index + 1'b1;
+      if (fetch_last) begin
+        tag_page_q[fetch_job.port] <= fetch_page;
       end
     end
     if (fetch_step && fetch_read) begin
@@ -336,7 +346,7 @@ module fl_egq_tx #(
   // packets leave at one a cycle.
   assign starting    = !active_q && cmd_valid && !cmd.flush;
   assign start_flush = starting && !cmd.hit && reg_valid_q[cmd.job.port];
-  assign do_flush    = cmd_valid && !active_q && (cmd.flush || start_flush);
+  assign do_flush    = cmd_valid && !active_q && (cmd.flush || (start_flush && !flush_run));
 
   always_comb begin
     run_job        = cur_job_q;
@@ -396,7 +406,10 @@ module fl_egq_tx #(
     page_ok = (active_q || (page_count_q >= (PageSlotW + 1)'(!cmd.hit) && queued >= lead)) &&
               (!need_b || b_valid);
     seg_ok  = seg_count_q <= (SegSlotW + 1)'(SegSlots - 2);
-    run     = (active_q || (starting && !start_flush)) && page_ok && seg_ok;
+    // a miss frees the port's held page in the same cycle unless the packet
+    // also leaves its first page then, as one release fits a cycle
+    flush_run = start_flush && !shift;
+    run       = (active_q || (starting && (!start_flush || flush_run))) && page_ok && seg_ok;
   end
 
   assign window    = {{((WindowWords - 2 * PayloadWords) * WordBits) {1'b0}}, run_b, run_a};
@@ -434,7 +447,7 @@ module fl_egq_tx #(
     rel_valid = 1'b0;
     rel_page  = '0;
     rel_count = '0;
-    if (do_flush) begin
+    if (do_flush || (run && flush_run)) begin
       rel_valid = reg_valid_q[cmd.job.port];
       rel_page  = reg_page_q[cmd.job.port];
       rel_count = reg_count_q[cmd.job.port];
@@ -450,7 +463,7 @@ module fl_egq_tx #(
       active_q    <= 1'b0;
       reg_valid_q <= '0;
     end else begin
-      if (do_flush) begin
+      if (do_flush || (run && flush_run)) begin
         reg_valid_q[cmd.job.port] <= 1'b0;
       end
       if (run) begin

@@ -49,6 +49,7 @@ module fl_reseq_flow #(
     word_idx_t            start_word;
     len_t                 len;
     logic [EgqPagesW-1:0] pages;
+    egq_page_t            second_page;
     egq_page_t            tail_page;
   } state_t;
 
@@ -283,7 +284,9 @@ module fl_reseq_flow #(
           refs = refs + 1'b1;
           if (old_state.rem <= 11'(m.fill)) begin
             pkts[count] = '{page: old_state.start_page, word: old_state.start_word,
-                            len: old_state.len, pages: old_state.pages + 1'b1};
+                            len: old_state.len, pages: old_state.pages + 1'b1,
+                            next: (old_state.pages == EgqPagesW'(1)) ? f1_q.page :
+                                                                        old_state.second_page};
             count = count + 1'b1;
           end else begin
             still_open          = 1'b1;
@@ -291,6 +294,9 @@ module fl_reseq_flow #(
             new_state.rem       = old_state.rem - 11'(m.fill);
             new_state.pages     = old_state.pages + 1'b1;
             new_state.tail_page = f1_q.page;
+            if (old_state.pages == EgqPagesW'(1)) begin
+              new_state.second_page = f1_q.page;
+            end
           end
         end
 
@@ -309,8 +315,8 @@ module fl_reseq_flow #(
                 if (m.recs[i].err) begin
                   discards = discards + 1'b1;
                 end else begin
-                  pkts[count] = '{page: f1_q.page, word: m.recs[i].offset, len: m.recs[i].len,
-                                  pages: EgqPagesW'(1)};
+                  pkts[count] = '{page: f1_q.page, next: f1_q.page, word: m.recs[i].offset,
+                                  len: m.recs[i].len, pages: EgqPagesW'(1)};
                   count = count + 1'b1;
                   refs  = refs + 1'b1;
                 end

@@ -409,9 +409,11 @@ package fl_pkg;
     port_t                  port;
   } fl_egq_wr_t;
 
-  // One completed packet: its record starts at word `word` of `page`
+  // One completed packet: its record starts at word `word` of `page`, and
+  // `next` is its second page when it has one
   typedef struct packed {
     egq_page_t              page;
+    egq_page_t              next;
     word_idx_t              word;
     len_t                   len;
     logic [EgqPagesW-1:0]   pages;

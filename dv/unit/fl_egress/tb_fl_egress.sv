@@ -313,35 +313,33 @@ module tb_fl_egress;
 
   item_t items[$];
 
-  // Inputs change at the falling edge; a transfer is seen one edge later
-  bit rcell_took;
-  bit seqinfo_took;
-
-  always @(posedge clk) begin
-    rcell_took   <= rcell_valid && rcell_ready;
-    seqinfo_took <= seqinfo_valid && seqinfo_ready;
-  end
+  // Stimulus goes through a clocking block, so inputs change after the edge
+  // and ready is the value sampled at it
+  clocking cb @(posedge clk);
+    default input #1step output #0.2;
+    output rcell_valid, rcell, seqinfo_valid, seqinfo;
+    input rcell_ready, seqinfo_ready;
+  endclocking
 
   task automatic drive_items();
     foreach (items[i]) begin
-      @(negedge clk);
       while ($urandom_range(99) >= rate_percent) begin
-        @(negedge clk);
+        @(cb);
       end
       if (items[i].is_info) begin
-        seqinfo_valid = 1'b1;
-        seqinfo       = items[i].info;
+        cb.seqinfo_valid <= 1'b1;
+        cb.seqinfo       <= items[i].info;
         do begin
-          @(negedge clk);
-        end while (!seqinfo_took);
-        seqinfo_valid = 1'b0;
+          @(cb);
+        end while (!cb.seqinfo_ready);
+        cb.seqinfo_valid <= 1'b0;
       end else begin
-        rcell_valid = 1'b1;
-        rcell       = items[i].c.to_rcell();
+        cb.rcell_valid <= 1'b1;
+        cb.rcell       <= items[i].c.to_rcell();
         do begin
-          @(negedge clk);
-        end while (!rcell_took);
-        rcell_valid = 1'b0;
+          @(cb);
+        end while (!cb.rcell_ready);
+        cb.rcell_valid <= 1'b0;
       end
     end
     items.delete();
@@ -453,12 +451,12 @@ module tb_fl_egress;
     longint start;
     start = cycle;
     while (board.outstanding() != 0) begin
-      @(posedge clk);
+      @(cb);
       if (cycle - start > limit) begin
         fail($sformatf("%s: %0d packets never arrived", what, board.outstanding()));
       end
     end
-    repeat (HoleTimeout + 200) @(posedge clk);
+    repeat (HoleTimeout + 200) @(cb);
   endtask
 
   task automatic check_idle(string what);
@@ -476,12 +474,12 @@ module tb_fl_egress;
   endtask
 
   task automatic reset_block();
-    rst_n         <= 1'b0;
-    rcell_valid   = 1'b0;
-    seqinfo_valid = 1'b0;
-    repeat (5) @(posedge clk);
+    rst_n            <= 1'b0;
+    cb.rcell_valid   <= 1'b0;
+    cb.seqinfo_valid <= 1'b0;
+    repeat (5) @(cb);
     rst_n <= 1'b1;
-    @(posedge clk);
+    @(cb);
   endtask
 
   // ==========================================================================
@@ -502,13 +500,13 @@ module tb_fl_egress;
     rate_percent       = 70;
     tx_port_ready      = '1;
     tx_ready           = 1'b1;
-    rcell_valid        = 1'b0;
-    seqinfo_valid      = 1'b0;
+    cb.rcell_valid     <= 1'b0;
+    cb.seqinfo_valid   <= 1'b0;
     checking           = 1'b1;
     rst_n              = 1'b0;
-    repeat (4) @(posedge clk);
+    repeat (4) @(cb);
     rst_n <= 1'b1;
-    @(posedge clk);
+    @(cb);
 
     // ------------------------------------------------------------------------
     // 39-cell packet whose middle cell is lost, between two good ones
@@ -557,7 +555,7 @@ module tb_fl_egress;
     fork
       drive_items();
       begin
-        repeat (1500) @(posedge clk);
+        repeat (1500) @(cb);
       end
     join_any
     disable fork;

@@ -1,0 +1,709 @@
+// ============================================================================
+// tb_fl_egq.sv : egress queue, buffer and output scheduler
+// ============================================================================
+
+module tb_fl_egq;
+
+  import fl_pkg::*;
+  import fl_egress_tb_pkg::*;
+
+  localparam fl_cfg_t CFG = FL_CFG;
+  localparam longint Watchdog = 600000;
+
+  logic clk;
+  logic rst_n;
+
+  fl_regs_t      regs;
+  logic          cw_valid;
+  logic          cw_ready;
+  fl_egq_wr_t    cw;
+  egq_page_t     cw_page;
+  logic          ev_valid;
+  logic          ev_ready;
+  fl_egq_ev_t    ev;
+  logic          tx_valid;
+  logic          tx_ready;
+  fl_line_beat_t tx;
+  logic [7:0]    tx_port_ready;
+  fl_egq_occ_t   occ;
+  fl_egq_stat_t  stat;
+
+  longint      cycle;
+  int          seed;
+  bit          checking;
+  bit          random_ready;
+  int          tx_ready_percent;
+  int          port_ready_percent;
+  scoreboard_c board;
+
+  // per-port and per-class output record
+  longint      port_bytes[NumPorts];
+  longint      class_bytes[NumClasses];
+  int          packets_out;
+  int          two_start_beats;
+  longint      first_start;
+  longint      last_start;
+  int          class_order[$];
+
+  // ==========================================================================
+  // Unit under test
+  // ==========================================================================
+
+  fl_egq #(
+      .CFG(CFG)
+  ) u_egq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .regs         (regs),
+      .cw_valid     (cw_valid),
+      .cw_ready     (cw_ready),
+      .cw           (cw),
+      .cw_page      (cw_page),
+      .ev_valid     (ev_valid),
+      .ev_ready     (ev_ready),
+      .ev           (ev),
+      .tx_valid     (tx_valid),
+      .tx_ready     (tx_ready),
+      .tx           (tx),
+      .tx_port_ready(tx_port_ready),
+      .occ          (occ),
+      .stat         (stat)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("FAIL: watchdog at cycle %0d, %0d packets outstanding", cycle,
+               board.outstanding());
+      $fatal(1);
+    end
+  end
+
+  function automatic void fail(string why);
+    $display("FAIL: %s (cycle %0d)", why, cycle);
+    $fatal(1);
+  endfunction
+
+  // ==========================================================================
+  // Transmit sink
+  // ==========================================================================
+
+  byte cur_bytes[$];
+  bit  in_packet;
+  int  cur_src;
+  int  cur_port;
+  int  cur_cls;
+  bit  held_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet = 0;
+      held_beat = 0;
+      cur_bytes.delete();
+    end else begin
+      if (tx_valid && !held_beat) begin
+        for (int k = 0; k < 2; k++) begin
+          if (tx.seg[k].valid && tx.seg[k].sop && !tx_port_ready[tx.seg[k].user.port]) begin
+            fail($sformatf("packet offered on port %0d while it is not ready",
+                           tx.seg[k].user.port));
+          end
+        end
+      end
+      if (in_packet && !tx_valid) begin
+        fail("gap inside a packet on the transmit stream");
+      end
+      held_beat = tx_valid && !tx_ready;
+      if (tx_valid && tx_ready) begin
+        int starts;
+        starts = 0;
+        for (int k = 0; k < 2; k++) begin
+          fl_seg_t s;
+          s = tx.seg[k];
+          if (!s.valid) begin
+            if (in_packet && k == 0) begin
+              fail("empty segment inside a packet");
+            end
+            continue;
+          end
+          if (s.sop) begin
+            if (in_packet) begin
+              fail("start of packet inside a packet");
+            end
+            in_packet = 1;
+            starts++;
+            cur_src   = int'(s.user.card);
+            cur_port  = int'(s.user.port);
+            cur_cls   = int'(s.user.cls);
+            cur_bytes.delete();
+            if (packets_out == 0) begin
+              first_start = cycle;
+            end
+            last_start = cycle;
+            packets_out++;
+          end else if (!in_packet) begin
+            fail("segment outside a packet");
+          end
+          for (int b = 0; b < SegBytes; b++) begin
+            if (!s.eop || b < SegBytes - int'(s.empty)) begin
+              cur_bytes.push_back(s.data[b*8+:8]);
+            end
+          end
+          if (s.eop) begin
+            string why;
+            in_packet = 0;
+            port_bytes[cur_port] += cur_bytes.size();
+            class_bytes[cur_cls] += cur_bytes.size();
+            class_order.push_back(cur_cls);
+            if (checking && !board.check(cur_src, cur_port, cur_cls, cur_bytes, why)) begin
+              fail(why);
+            end
+          end
+        end
+        if (starts == 2) begin
+          two_start_beats++;
+        end
+      end
+    end
+  end
+
+  int n_hit, n_miss, n_flushcmd, n_pagewait;
+  int n_pick, n_nojobroom, n_run, n_fetch, n_fetch_credit, n_cmd, n_asm_idle, n_ready_ports, n_busy_flush;
+  always @(posedge clk) begin
+    if (rst_n && packets_out > 0 && packets_out < 8000) begin
+      n_pick         += u_egq.u_queue.pick;
+      n_nojobroom    += !u_egq.u_queue.job_ready;
+      n_run          += u_egq.u_tx.run;
+      n_fetch        += u_egq.u_tx.fetch_step;
+      n_fetch_credit += (u_egq.u_tx.fetch_active_q || u_egq.u_tx.fetch_start) && !u_egq.u_tx.fetch_step;
+      n_cmd          += u_egq.u_tx.cmd_valid && !u_egq.u_tx.run && !u_egq.u_tx.active_q;
+      n_busy_flush   += u_egq.u_tx.do_flush;
+      n_hit          += u_egq.u_tx.run && !u_egq.u_tx.active_q && u_egq.u_tx.cmd.hit;
+      n_miss         += u_egq.u_tx.run && !u_egq.u_tx.active_q && !u_egq.u_tx.cmd.hit;
+      n_flushcmd     += u_egq.u_tx.do_flush && u_egq.u_tx.cmd.flush;
+      n_pagewait     += u_egq.u_tx.starting && !u_egq.u_tx.start_flush && !u_egq.u_tx.run;
+      if ($test$plusargs("trace") && packets_out > 1000 && packets_out < 1040) begin
+        $display("%0d cmd %0d hit %0d flush %0d page %0d run %0d active %0d pages %0d fetch %0d/%0d read %0d job %0d cmdfifo %0d segs %0d needb %0d bvalid %0d off %0d words %0d",
+                 cycle, u_egq.u_tx.cmd_valid, u_egq.u_tx.cmd.hit, u_egq.u_tx.cmd.flush,
+                 u_egq.u_tx.cmd.job.pkt.page, u_egq.u_tx.run, u_egq.u_tx.active_q,
+                 u_egq.u_tx.page_count_q, u_egq.u_tx.fetch_step, u_egq.u_tx.fetch_page,
+                 u_egq.u_tx.fetch_read, u_egq.u_tx.fifo_job_valid, u_egq.u_tx.cmd_ready,
+                 u_egq.u_tx.seg_count_q, u_egq.u_tx.need_b, u_egq.u_tx.b_valid, u_egq.u_tx.run_off, u_egq.u_tx.run_words);
+      end
+      n_ready_ports  += $countones(u_egq.u_queue.port_ready);
+    end
+  end
+
+
+
+  int watch_page;
+  initial if (!$value$plusargs("watch=%d", watch_page)) watch_page = -1;
+  always @(posedge clk) begin
+    if (watch_page >= 0) begin
+      if (cw_valid && cw_ready && cw_page == watch_page) $display("%0d write page %0d port %0d", cycle, cw_page, cw.port);
+      if (ev_valid && ev_ready && ev.page_valid && ev.page == watch_page) $display("%0d step page %0d refs %0d count %0d flow %0d/%0d/%0d", cycle, ev.page, ev.refs, ev.count, ev.src, ev.port, ev.cls);
+      if (u_egq.free_valid && u_egq.free_page == watch_page) $display("%0d free page", cycle);
+      if (u_egq.rel_valid && u_egq.rel_page == watch_page) $display("%0d release count %0d", cycle, u_egq.rel_count);
+      if (ev_valid && ev_ready && ev.discard_valid && ev.discard_page == watch_page) $display("%0d walk from page %0d pages %0d", cycle, ev.discard_page, ev.discard_pages);
+      if (u_egq.u_free.grant_walk && u_egq.u_free.walker_page == watch_page) $display("%0d walker releases", cycle);
+    end
+  end
+
+  bit alternate_ready;
+
+  always @(posedge clk) begin
+    if (alternate_ready) begin
+      tx_ready <= !tx_ready;
+    end
+    if (random_ready) begin
+      tx_ready <= ($urandom_range(99) < tx_ready_percent);
+      for (int p = 0; p < NumPorts; p++) begin
+        if ($urandom_range(99) < 10) begin
+          tx_port_ready[p] <= ($urandom_range(99) < port_ready_percent);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bench reassembly: pages, references and completed packets per flow
+  // ==========================================================================
+
+  typedef struct {
+    bit        open;
+    int        rem;
+    egq_page_t start_page;
+    int        start_word;
+    int        len;
+    int        pages;
+    egq_page_t tail_page;
+    egq_page_t second_page;
+    bit        keep;
+  } flow_state_t;
+
+  flow_state_t state[int];
+  int          discard_percent;
+  int          write_stalls;
+  int          write_read_cycles;
+
+  always @(posedge clk) begin
+    if (cw_valid && !cw_ready) begin
+      write_stalls++;
+    end
+    if (cw_valid && cw_ready && u_egq.rd_valid) begin
+      write_read_cycles++;
+    end
+  end
+
+  // Stimulus goes through a clocking block, so inputs change after the edge
+  // and ready is the value sampled at it
+  clocking cb @(posedge clk);
+    default input #1step output #0.2;
+    output cw_valid, cw, ev_valid, ev;
+    input cw_ready, cw_page, ev_ready;
+  endclocking
+
+  task automatic write_cell(cell_c c, output egq_page_t page);
+    fl_egq_wr_t w;
+    for (int k = 0; k < PayloadWords; k++) begin
+      w.payload[k*64+:64] = c.words[k];
+    end
+    w.port      = port_t'(c.port);
+    cb.cw_valid <= 1'b1;
+    cb.cw       <= w;
+    do begin
+      @(cb);
+    end while (!cb.cw_ready);
+    page        = cb.cw_page;
+    cb.cw_valid <= 1'b0;
+  endtask
+
+  task automatic send_step(fl_egq_ev_t e);
+    cb.ev_valid <= 1'b1;
+    cb.ev       <= e;
+    do begin
+      @(cb);
+    end while (!cb.ev_ready);
+    cb.ev_valid <= 1'b0;
+  endtask
+
+  // One cell of a flow: write it, then hand over its reassembly step
+  task automatic cell_step(traffic_c t, cell_c c);
+    int          id;
+    egq_page_t   page;
+    fl_egq_ev_t  e;
+    fl_rcell_t   r;
+    flow_state_t st;
+    int          count;
+    int          refs;
+
+    write_cell(c, page);
+    id = t.flow_id(c.src, c.port, c.cls);
+    if (!state.exists(id)) begin
+      state[id] = '{default: 0};
+    end
+    st      = state[id];
+    r       = c.to_rcell();
+    e       = '0;
+    e.src   = card_t'(c.src);
+    e.port  = port_t'(c.port);
+    e.cls   = class_t'(c.cls);
+    count   = 0;
+    refs    = 0;
+    if (st.open) begin
+      refs++;
+      e.link_valid = 1'b1;
+      e.link_prev  = st.tail_page;
+      if (st.rem <= c.fill) begin
+        st.open = 0;
+        if (st.keep) begin
+          e.pkts[count] = '{page: st.start_page, word: word_idx_t'(st.start_word),
+                            len: len_t'(st.len), pages: EgqPagesW'(st.pages + 1),
+                            next: (st.pages == 1) ? page : st.second_page};
+          count++;
+        end else begin
+          e.discard_valid = 1'b1;
+          e.discard_page  = st.start_page;
+          e.discard_pages = EgqPagesW'(st.pages + 1);
+        end
+      end else begin
+        st.rem       = st.rem - c.fill;
+        if (st.pages == 1) begin
+          st.second_page = page;
+        end
+        st.pages     = st.pages + 1;
+        st.tail_page = page;
+      end
+    end
+    if (!st.open) begin
+      for (int i = 0; i < MaxRecStarts; i++) begin
+        if (r.recs[i].valid) begin
+          int stop;
+          stop = int'(r.recs[i].offset) + 1 + (int'(r.recs[i].len) + 7) / 8;
+          if (stop <= c.fill) begin
+            if (!c.touched[i + (c.first_off == 0 ? 0 : 1)].removed) begin
+              e.pkts[count] = '{page: page, next: page, word: r.recs[i].offset,
+                                len: r.recs[i].len, pages: EgqPagesW'(1)};
+              count++;
+              refs++;
+            end
+          end else begin
+            refs++;
+            st.open       = 1;
+            st.rem        = stop - c.fill;
+            st.start_page = page;
+            st.start_word = int'(r.recs[i].offset);
+            st.len        = int'(r.recs[i].len);
+            st.pages      = 1;
+            st.tail_page  = page;
+            st.keep       = !c.touched[$].removed;
+          end
+        end
+      end
+    end
+    state[id]    = st;
+    e.page_valid = 1'b1;
+    e.page       = page;
+    e.refs       = EgqRefsW'(refs);
+    e.count      = 3'(count);
+    send_step(e);
+  endtask
+
+  // Packets to flows; a few are marked for removal at the egress
+  function automatic traffic_c make_traffic(int ports, int flows_per_port, int packets,
+                                            int min_len, int max_len, int cls_mode);
+    traffic_c t;
+    t = new(8);
+    t.seal_percent = 3;
+    for (int n = 0; n < packets; n++) begin
+      int      port;
+      int      src;
+      int      cls;
+      packet_c p;
+      port = $urandom_range(ports - 1);
+      src  = $urandom_range(flows_per_port - 1);
+      cls  = (cls_mode < 0) ? $urandom_range(7) : cls_mode;
+      p    = t.add_packet(src, port, cls, $urandom_range(min_len, max_len), 0);
+      p.removed = $urandom_range(99) < discard_percent;
+    end
+    return t;
+  endfunction
+
+  task automatic feed(traffic_c t);
+    int ids[$];
+    foreach (t.flows[id]) begin
+      ids.push_back(id);
+    end
+    while (ids.size() != 0) begin
+      int    k;
+      cell_c c;
+      k = $urandom_range(ids.size() - 1);
+      // a flow sends until its open packet is complete, as the credit
+      // scheduler serves an open packet exhaustively
+      do begin
+        c = t.emit(t.flows[ids[k]].src, t.flows[ids[k]].port, t.flows[ids[k]].cls);
+        if (c != null) begin
+          cell_step(t, c);
+        end
+      end while (c != null && t.flows[ids[k]].word_in_record != 0);
+      if (c == null) begin
+        ids.delete(k);
+      end
+    end
+  endtask
+
+  // Flows of the higher classes first, so every visit starts with them queued
+  task automatic feed_by_class(traffic_c t);
+    for (int c = NumClasses - 1; c >= 0; c--) begin
+      foreach (t.flows[id]) begin
+        if (t.flows[id].cls == c) begin
+          cell_c x;
+          do begin
+            x = t.emit(t.flows[id].src, t.flows[id].port, t.flows[id].cls);
+            if (x != null) begin
+              cell_step(t, x);
+            end
+          end while (x != null);
+        end
+      end
+    end
+  endtask
+
+  task automatic wait_drained(string what, longint limit);
+    longint start;
+    start = cycle;
+    while (board.outstanding() != 0) begin
+      @(cb);
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: %0d packets never arrived", what, board.outstanding()));
+      end
+    end
+    repeat (200) @(cb);
+    if (occ.total_pages != '0) begin
+      fail($sformatf("%s: %0d pages still in use", what, occ.total_pages));
+    end
+  endtask
+
+  task automatic clear_counts();
+    foreach (port_bytes[p]) port_bytes[p] = 0;
+    foreach (class_bytes[c]) class_bytes[c] = 0;
+    packets_out     = 0;
+    two_start_beats = 0;
+    class_order.delete();
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+
+  initial begin
+    traffic_c t;
+    real      rate;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    board = new();
+    state.delete();
+    regs                  = '0;
+    regs.flow_quantum     = 16'd9216;
+    for (int p = 0; p < NumPorts; p++) begin
+      regs.port_rate[p] = 24'd682667;
+    end
+    for (int c = 0; c < 6; c++) begin
+      regs.class_quantum[c] = 16'd8;
+    end
+    cycle              = 0;
+    checking           = 1'b1;
+    random_ready       = 1'b0;
+    alternate_ready    = 1'b0;
+    tx_ready           = 1'b1;
+    tx_port_ready      = '0;
+    cb.cw_valid        <= 1'b0;
+    cb.ev_valid        <= 1'b0;
+    discard_percent    = 0;
+    tx_ready_percent   = 90;
+    port_ready_percent = 80;
+    rst_n              = 1'b0;
+    repeat (4) @(cb);
+    rst_n <= 1'b1;
+    @(cb);
+
+    // ------------------------------------------------------------------------
+    // 64-byte packets on all eight ports: packets a cycle at the output
+    // ------------------------------------------------------------------------
+    t = make_traffic(8, 2, 9000, 64, 64, 0);
+    t.seal_percent = 0;
+    board.load(t);
+    feed(t);
+    clear_counts();
+    tx_port_ready = '1;
+    wait_drained("64-byte", 40000);
+    rate = real'(packets_out) / real'(last_start - first_start + 1);
+    $display("64-byte packets: %0d in %0d cycles, %0.3f a cycle, %0d beats with two starts",
+             packets_out, last_start - first_start + 1, rate, two_start_beats);
+    $display("hit %0d miss %0d flushcmd %0d pagewait %0d", n_hit, n_miss, n_flushcmd, n_pagewait);
+    $display("pick %0d nojobroom %0d run %0d fetch %0d fetchcredit %0d cmdwait %0d flush %0d readyports %0d",
+             n_pick, n_nojobroom, n_run, n_fetch, n_fetch_credit, n_cmd, n_busy_flush, n_ready_ports);
+    if (rate < 0.99) begin
+      fail($sformatf("64-byte output %0.3f packets a cycle, below 0.99", rate));
+    end
+
+    // the line takes every other beat: two starts a beat keep the rate
+    t = make_traffic(8, 2, 6000, 64, 64, 0);
+    t.seal_percent = 0;
+    tx_port_ready = '0;
+    board.load(t);
+    feed(t);
+    clear_counts();
+    alternate_ready = 1'b1;
+    tx_port_ready   = '1;
+    wait_drained("64-byte alternate", 40000);
+    alternate_ready = 1'b0;
+    tx_ready        = 1'b1;
+    rate = real'(packets_out) / real'(last_start - first_start + 1);
+    $display("64-byte packets, line ready every other cycle: %0.3f a cycle, %0d beats with two starts",
+             rate, two_start_beats);
+    if (rate < 0.98 || two_start_beats < packets_out / 3) begin
+      fail($sformatf("two starts a beat: %0.3f packets a cycle, %0d beats with two", rate,
+                     two_start_beats));
+    end
+
+    // ------------------------------------------------------------------------
+    // Writes at one a cycle while the output reads: no write ever waits
+    // ------------------------------------------------------------------------
+    t = make_traffic(8, 4, 2500, 200, 1500, -1);
+    board.load(t);
+    tx_port_ready     = '1;
+    write_stalls      = 0;
+    write_read_cycles = 0;
+    feed(t);
+    wait_drained("write and read", 60000);
+    $display("writes in a cycle with a buffer read: %0d, write stalls %0d", write_read_cycles,
+             write_stalls);
+    if (write_read_cycles == 0 || write_stalls != 0) begin
+      fail("writes and reads did not proceed together");
+    end
+
+    // ------------------------------------------------------------------------
+    // Port DRR weighted by rate, all ports backlogged
+    // ------------------------------------------------------------------------
+    tx_port_ready = '0;
+    for (int p = 0; p < 4; p++) begin
+      regs.port_rate[p] = 24'(200000 * (p + 1));
+    end
+    t = make_traffic(4, 3, 800, 500, 1500, 0);
+    board.load(t);
+    feed(t);
+    clear_counts();
+    tx_port_ready = '1;
+    // shares measured while every port still has packets
+    repeat (2500) @(cb);
+    begin
+      longint total;
+      total = port_bytes[0] + port_bytes[1] + port_bytes[2] + port_bytes[3];
+      for (int p = 0; p < 4; p++) begin
+        real share;
+        real want;
+        share = real'(port_bytes[p]) / real'(total);
+        want  = real'(p + 1) / 10.0;
+        $display("port %0d: %0.3f of the bytes (%0d of %0d), rate share %0.3f", p, share,
+                 port_bytes[p], total, want);
+        if (share < want * 0.9 || share > want * 1.1) begin
+          fail($sformatf("port %0d share %0.3f against %0.3f", p, share, want));
+        end
+      end
+    end
+    wait_drained("port DRR", 60000);
+    for (int p = 0; p < NumPorts; p++) begin
+      regs.port_rate[p] = 24'd682667;
+    end
+
+    // ------------------------------------------------------------------------
+    // Classes: 7 before 6 before DRR over 0 to 5
+    // ------------------------------------------------------------------------
+    tx_port_ready = '0;
+    for (int c = 0; c < 6; c++) begin
+      regs.class_quantum[c] = 16'(4 * (c + 1));
+    end
+    t = make_traffic(1, 2, 1000, 64, 1500, -1);
+    board.load(t);
+    feed_by_class(t);
+    clear_counts();
+    tx_port_ready = '1;
+    repeat (1000) @(cb);
+    begin
+      longint total;
+      total = 0;
+      for (int c = 0; c < 6; c++) begin
+        total += class_bytes[c];
+      end
+      for (int c = 0; c < 6; c++) begin
+        $display("class %0d: %0d bytes", c, class_bytes[c]);
+      end
+      if (total != 0) begin
+        fail("classes 0 to 5 were served while class 6 or 7 had packets");
+      end
+    end
+    wait_drained("classes", 60000);
+    begin
+      int  seen7;
+      int  last7;
+      int  first6;
+      seen7  = 0;
+      last7  = -1;
+      first6 = -1;
+      foreach (class_order[i]) begin
+        if (class_order[i] == 7) last7 = i;
+        if (class_order[i] == 6 && first6 < 0) first6 = i;
+      end
+      if (first6 >= 0 && last7 > first6) begin
+        fail("a class 6 packet left before the last class 7 packet");
+      end
+    end
+    for (int c = 0; c < 6; c++) begin
+      regs.class_quantum[c] = 16'd8;
+    end
+
+    // Class DRR shares with only classes 0 to 5
+    tx_port_ready = '0;
+    for (int c = 0; c < 6; c++) begin
+      regs.class_quantum[c] = 16'(4 * (c + 1));
+    end
+    t = new(8);
+    for (int n = 0; n < 900; n++) begin
+      void'(t.add_packet($urandom_range(1), 2, n % 6, $urandom_range(300, 1500), 0));
+    end
+    board.load(t);
+    feed(t);
+    clear_counts();
+    tx_port_ready = '1;
+    repeat (2000) @(cb);
+    begin
+      longint total;
+      total = 0;
+      for (int c = 0; c < 6; c++) begin
+        total += class_bytes[c];
+      end
+      for (int c = 0; c < 6; c++) begin
+        real share;
+        real want;
+        share = real'(class_bytes[c]) / real'(total);
+        want  = real'(c + 1) / 21.0;
+        $display("class %0d: %0.3f of the bytes, quantum share %0.3f", c, share, want);
+        if (share < want * 0.8 || share > want * 1.2) begin
+          fail($sformatf("class %0d share %0.3f against %0.3f", c, share, want));
+        end
+      end
+    end
+    wait_drained("class DRR", 60000);
+    for (int c = 0; c < 6; c++) begin
+      regs.class_quantum[c] = 16'd8;
+    end
+
+    // ------------------------------------------------------------------------
+    // Random traffic, removals, port ready toggling, line backpressure
+    // ------------------------------------------------------------------------
+    random_ready    = 1'b1;
+    discard_percent = 5;
+    t = make_traffic(8, 6, 3000, 64, 9216, -1);
+    board.load(t);
+    feed(t);
+    wait_drained("random", 200000);
+
+    // ------------------------------------------------------------------------
+    // Reset in mid-traffic, then a clean run
+    // ------------------------------------------------------------------------
+    t = make_traffic(8, 4, 1500, 64, 4000, -1);
+    checking = 1'b0;
+    fork
+      feed(t);
+      repeat (2000) @(cb);
+    join_any
+    disable fork;
+    cb.cw_valid <= 1'b0;
+    cb.ev_valid <= 1'b0;
+    rst_n       <= 1'b0;
+    repeat (3) @(cb);
+    rst_n <= 1'b1;
+    @(cb);
+    if (occ.total_pages != '0) begin
+      fail("pages in use right after reset");
+    end
+    board.clear();
+    state.delete();
+    checking = 1'b1;
+    t = make_traffic(8, 4, 1500, 64, 9216, -1);
+    board.load(t);
+    feed(t);
+    wait_drained("after reset", 200000);
+
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
