@@ -85,6 +85,7 @@ module fl_deq #(
   fl_pkg::card_t                          clearing_card_q;
   logic          [Cards-1:0]              dest_ok;
   logic          [Cards-1:0]              dest_elig_q;
+  logic          [Cards-1:0]              up_q;
   logic          [Cards-1:0][PerCard-1:0] elig;
 
   always_comb begin
@@ -98,7 +99,9 @@ module fl_deq #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dest_elig_q <= '0;
+      up_q        <= '0;
     end else begin
+      up_q <= peer.up[Cards-1:0];
       for (int d = 0; d < Cards; d++) begin
         dest_elig_q[d] <= dest_ok[d] && (elig[d] != '0);
       end
@@ -659,6 +662,12 @@ module fl_deq #(
       // status, a new reason wins over a scan in the same cycle
       if (sweep) begin
         owed_q <= owed_q | data_q;
+      end
+      // entries dropped while a card was down are owed again when it comes up
+      for (int d = 0; d < Cards; d++) begin
+        if (peer.up[d] && !up_q[d]) begin
+          owed_q[d*PerCard+:PerCard] <= owed_q[d*PerCard+:PerCard] | data_q[d*PerCard+:PerCard];
+        end
       end
       if (scan_done) begin
         owed_q[scan_index] <= 1'b0;

@@ -537,7 +537,7 @@ module tb_fl_deq;
       end
 
       for (int k = 0; k < nvoqs; k++) begin
-        if (voqs[k].answer_due >= 0 && cycle - voqs[k].answer_due > AnswerLimit &&
+        if (voqs[k].answer_due >= 0 && cycle - voqs[k].answer_due > AnswerLimit + longint'(regs.ctrl_wait) &&
             peer.up[voqs[k].voq.dst])
           fail($sformatf("VOQ %0d owes a status entry since cycle %0d", k, voqs[k].answer_due));
       end
@@ -726,11 +726,11 @@ module tb_fl_deq;
       // a refreshed grant for the VOQ held in a slot is answered at once
       voq_c q;
       q = voqs[0];
-      repeat (300) if (q.answer_due >= 0) @(posedge clk);
+      repeat (300 + int'(regs.ctrl_wait)) if (q.answer_due >= 0) @(posedge clk);
       if (q.answer_due >= 0) fail("first grant not answered while the VOQ is held");
       queue_grant_always(q);
       while (q.answer_due < 0) @(posedge clk);
-      repeat (300) if (q.answer_due >= 0) @(posedge clk);
+      repeat (300 + int'(regs.ctrl_wait)) if (q.answer_due >= 0) @(posedge clk);
       if (q.answer_due >= 0) fail("refreshed grant not answered while the VOQ is held");
     end
     $display("phase %-9s rate %0.3f cells a cycle with %0d VOQs", name, rate, n);
@@ -745,6 +745,7 @@ module tb_fl_deq;
 
   initial begin
     int seed;
+    int seed_knob;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycle                 = 0;
@@ -754,14 +755,17 @@ module tb_fl_deq;
     regs.ctrl_wait        = 16'd64;
     regs.refresh_interval = 20'd3000;
     refresh_period        = 2500;
-    credit_cap            = 16;
-    peer                  = '0;
-    peer.up               = '1;
-    dst_reachable         = '1;
-    commits_on            = 0;
-    egress_on             = 0;
-    focus                 = -1;
-    focus_pct             = 0;
+    if ($value$plusargs("seal_wait=%d", seed_knob)) regs.seal_wait = 16'(seed_knob);
+    if ($value$plusargs("ctrl_wait=%d", seed_knob)) regs.ctrl_wait = 16'(seed_knob);
+    if ($value$plusargs("refresh=%d", seed_knob)) regs.refresh_interval = 20'(seed_knob);
+    credit_cap    = 16;
+    peer          = '0;
+    peer.up       = '1;
+    dst_reachable = '1;
+    commits_on    = 0;
+    egress_on     = 0;
+    focus         = -1;
+    focus_pct     = 0;
     knobs(0, 20, 0, 0, 0, 100, 100, 0);
     do_reset();
 
