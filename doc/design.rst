@@ -628,11 +628,12 @@ A status entry is owed when a VOQ turns backlogged (a commit to an empty VOQ),
 when it turns empty, when a send brings its balance to zero while pages
 remain, when it returns credit, and for every grant entry received, including
 one that changes nothing. Every ``REFRESH_INTERVAL`` cycles the owed bits of
-all backlogged VOQs are set. A slot keeps its own owed flag and sends its
+all backlogged VOQs are set (a value of 0 turns the sweep off). A slot keeps its own owed flag and sends its
 entry through a table operation. The owed bits of VOQs not in a slot are
 scanned one destination row at a time. Several triggers before an entry
 leaves give one entry with the latest counts. An entry whose card is not up is
-dropped, and the sweep repeats it once the card is up again.
+dropped, and when the card comes up again every backlogged VOQ toward it owes
+an entry.
 
 Entries are batched per card in four buffers of 30 entries. A buffer is
 closed when full, when its oldest entry has waited ``CTRL_WAIT`` cycles, or
