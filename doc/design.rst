@@ -932,6 +932,15 @@ while an inactive flow waits for a place under the active limit. The last
 rule makes active flows without an open packet drain, so the waiting flow
 gets its place.
 
+Open packets can only finish if the buffer holds every active flow's open
+packet at once. The limits must therefore keep ``ACTIVE_FLOW_LIMIT`` times
+38 cells (the most a 9,216-byte packet leaves open) below
+``EGQ_PORT_LIMIT``, and eight times that within ``EGQ_GLOBAL_LIMIT`` plus
+``EGQ_COMPLETE_RESERVE``. The reset values meet this in the full build
+(456 of 1,024 and 3,648 of 3,840). In the reduced build, whose limits are a
+quarter, ``ACTIVE_FLOW_LIMIT`` must be lowered to 2 before traffic of
+jumbo packets.
+
 The token bucket of a port gains ``PORT_RATE + PORT_RATE * CREDIT_MARGIN /
 64`` each cycle, is capped at two full grants (3,840 bytes), and is charged
 240 bytes a granted cell. A port may pick when it holds one full grant of
