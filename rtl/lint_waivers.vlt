@@ -25,3 +25,7 @@ split_var -module "fl_word_rotate" -var "level_data"
 // The package holds the constants of every unit and of both builds, and a
 // build or a lint of one module uses only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/fl_pkg.sv"
+
+// FIFO occupancy counts and the ready of queues sized never to fill are
+// optional outputs, left unconnected where nothing needs them
+lint_off -rule PINCONNECTEMPTY
