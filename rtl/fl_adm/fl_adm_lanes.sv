@@ -111,15 +111,17 @@ module fl_adm_lanes #(
   // ==========================================================================
 
   always_comb begin
-    logic     chain;
-    logic     forward_we;
-    logic     forward_bank;
-    voq_idx_t forward_voq;
-    tail_t    forward_data;
-    run_t     start;
-    run_t     snap           [Lanes];
-    run_t     final_state;
-    logic     prior_emit_acc;
+    logic        chain;
+    logic        forward_we;
+    logic        forward_bank;
+    voq_idx_t    forward_voq;
+    tail_t       forward_data;
+    run_t        start;
+    run_t        snap           [Lanes];
+    run_t        final_state;
+    logic        prior_emit_acc;
+    page_count_t prior_alloc;
+    logic        prior_cross;
 
     pkt_active        = open_in.active;
     pkt_write         = open_in.write;
@@ -136,6 +138,8 @@ module fl_adm_lanes #(
     pkt_first_done    = open_in.first_done;
     pkt_first_carried = open_in.first_carried;
     prior_emit_acc    = 1'b0;
+    prior_alloc       = '0;
+    prior_cross       = 1'b0;
     prior_class       = '0;
     lane_alloc        = '0;
     lane_write        = '0;
@@ -215,6 +219,9 @@ module fl_adm_lanes #(
       logic              in_flight;
       logic              seal_ok;
       page_count_t       held;
+      logic              forward_hit;
+      logic              voq_room;
+      page_count_t       start_alloc;
       lane_words_t       count;
       lane_words_t       room;
       lane_words_t       page_room;
@@ -265,6 +272,9 @@ module fl_adm_lanes #(
       in_flight       = 1'b0;
       seal_ok         = 1'b0;
       held            = '0;
+      forward_hit     = 1'b0;
+      voq_room        = 1'b0;
+      start_alloc     = '0;
       count           = '0;
       room            = '0;
       page_room       = '0;
@@ -281,7 +291,8 @@ module fl_adm_lanes #(
       // tail as read, or as lane 0 left it in this cycle
       tail            = tail_base[l];
       tail_exists     = s2_exists[l];
-      if (forward_we && (forward_voq == s2_voq[l])) begin
+      forward_hit     = forward_we && (forward_voq == s2_voq[l]);
+      if (forward_hit) begin
         tail        = forward_data;
         tail_exists = 1'b1;
       end
@@ -331,8 +342,17 @@ module fl_adm_lanes #(
 
         if (seg.sop) begin
           lane_cls = seg.user.cls;
-          held = tail_exists ? tail.allocated - freed_base[l] : '0;
-          lane_admit = (held < voq_limit[lane_cls]) &&
+          // Behind lane 0 of the same VOQ the count is taken from lane 0's
+          // start and page crossing, both ready before lane 0's write
+          if (forward_hit) begin
+            held = prior_alloc - freed_base[l];
+            voq_room  = prior_cross ? ((held + PageCountW'(1)) < voq_limit[lane_cls]) :
+                                      (held < voq_limit[lane_cls]);
+          end else begin
+            held     = tail_exists ? tail.allocated - freed_base[l] : '0;
+            voq_room = held < voq_limit[lane_cls];
+          end
+          lane_admit = voq_room &&
                        (prior_class[lane_cls] ? pool_room[1][lane_cls] :
                                                 pool_room[0][lane_cls]) &&
                        ((pages_used != 0) ? free_room[1] : free_room[0]);
@@ -385,6 +405,7 @@ module fl_adm_lanes #(
         // ------------------------------------------------------------------
 
         if (w_active && w_write) begin
+          start_alloc = w_alloc;
           count = lane_words_t'(seg.sop) +
                   (seg.eop ? lane_words_t'((seg.bytes + 7'd7) >> 3) : lane_words_t'(SegWords));
           // rooms past the largest lane are clamped to fit the count width
@@ -421,7 +442,7 @@ module fl_adm_lanes #(
             lane_event.own_voq        = w_voq;
             lane_event.has_tag        = 1'b1;
             lane_event.tag            = w_tag;
-            w_alloc                   = w_alloc + PageCountW'(1);
+            w_alloc                   = start_alloc + PageCountW'(1);
             end_page                  = next_page;
             end_word                  = word_idx_t'(count - page_room);
           end else begin
@@ -595,6 +616,8 @@ module fl_adm_lanes #(
 
       if (!s2_done[l]) begin
         prior_emit_acc = lane_plan.valid && lane_plan.eop && lane_plan.emit_acc;
+        prior_alloc    = start_alloc;
+        prior_cross    = page_cross;
         if (need_pages != 0) begin
           prior_class[s2_seal?class_t'(s2_voq[0]) : class_t'(w_voq)] = 1'b1;
         end
