@@ -170,6 +170,8 @@ module fl_reseq_win #(
   fl_reseq_meta_t           a1_meta;
   rel_t                     rel_in;
   logic [3:0]               scan_q;
+  logic                     recheck_q;
+  src_t                     recheck_src_q;
 
   // ==========================================================================
   // Arrival: bitmap word read on entry, decision one cycle later
@@ -470,6 +472,8 @@ module fl_reseq_win #(
       lock_src_q    <= '0;
       load_q        <= 1'b0;
       scan_q        <= '0;
+      recheck_q     <= 1'b0;
+      recheck_src_q <= '0;
       now_q         <= '0;
       held_total_q  <= '0;
     end else begin
@@ -477,7 +481,16 @@ module fl_reseq_win #(
       scan_q <= scan_q + 1'b1;
       load_q <= pick && pick_cross;
 
-      // expiry scan, sixteen cycles per pass
+      // expiry scan, sixteen cycles per pass, and the source released last
+      // cycle at once, so holes behind a burst of cells expire back to back
+      recheck_q     <= pick;
+      recheck_src_q <= pick_src;
+      if (recheck_q) begin
+        time_t age;
+        age = now_q - htime[recheck_src_q];
+        expired_q[recheck_src_q] <= !cur_bit[recheck_src_q] && htime_valid[recheck_src_q] &&
+            !loading_q[recheck_src_q] && age >= time_t'(regs.hole_timeout);
+      end
       for (int k = 0; k < ScanPer; k++) begin
         int s;
         s = int'(scan_q) + k * ScanGroups;

@@ -31,8 +31,14 @@ package fl_egress_tb_pkg;
       this.err  = err;
     endfunction
 
+    // Packet bytes from a hash of the packet key and the byte index
     function byte data(int i);
-      return byte'((key * 131) ^ (i * 7) ^ (i >> 8) ^ (key >> 5));
+      int unsigned x;
+      x = int'(key) * 32'h9E3779B1 ^ int'(i) * 32'h85EBCA6B;
+      x = x ^ (x >> 15);
+      x = x * 32'hC2B2AE35;
+      x = x ^ (x >> 13);
+      return byte'(x);
     endfunction
 
     function int record_words();
@@ -75,6 +81,7 @@ package fl_egress_tb_pkg;
     bit              void_cell;
     bit              lost;
     logic [63:0]     words[PayloadWords];
+    packet_c         word_packet[PayloadWords];
     packet_c         touched[$];
     longint          t;
     int              index;
@@ -170,7 +177,8 @@ package fl_egress_tb_pkg;
         if (c.touched.size() == 0 || c.touched[$] != p) begin
           c.touched.push_back(p);
         end
-        c.words[c.fill] = p.word(word_in_record);
+        c.words[c.fill]       = p.word(word_in_record);
+        c.word_packet[c.fill] = p;
         c.fill++;
         word_in_record++;
         if (word_in_record == p.record_words()) begin

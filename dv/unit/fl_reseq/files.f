@@ -1,0 +1,2 @@
+dv/unit/fl_egress/fl_egress_tb_pkg.sv
+dv/unit/fl_reseq/tb_fl_reseq.sv

@@ -1,0 +1,670 @@
+// ============================================================================
+// tb_fl_reseq.sv : resequencer and reassembly against a buffer model
+// ============================================================================
+
+module tb_fl_reseq;
+
+  import fl_pkg::*;
+  import fl_egress_tb_pkg::*;
+
+  localparam fl_cfg_t CFG = FL_CFG;
+  localparam int HoleTimeout = 400;
+  localparam int Pages = CFG.egq_pages;
+  localparam longint Watchdog = 500000;
+
+  logic clk;
+  logic rst_n;
+
+  fl_regs_t       regs;
+  fl_peer_t       peer;
+  logic           rcell_valid;
+  logic           rcell_ready;
+  fl_rcell_t      rcell;
+  logic           seqinfo_valid;
+  logic           seqinfo_ready;
+  fl_seqinfo_t    seqinfo;
+  logic           retire_valid;
+  fl_retire_t     retire;
+  logic           open_valid;
+  fl_open_t       open;
+  logic           cw_valid;
+  logic           cw_ready;
+  fl_egq_wr_t     cw;
+  egq_page_t      cw_page;
+  logic           ev_valid;
+  logic           ev_ready;
+  fl_egq_ev_t     ev;
+  fl_reseq_stat_t stat;
+
+  longint cycle;
+  int     seed;
+  int     retired[int];
+  int     discards;
+  int     window_drops;
+  int     timeouts;
+  int     cw_ready_percent;
+  int     ev_ready_percent;
+  int     rate_percent;
+  bit     checking;
+  longint discard_times[$];
+
+  // ==========================================================================
+  // Unit under test
+  // ==========================================================================
+
+  fl_reseq #(
+      .CFG(CFG)
+  ) u_reseq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .regs         (regs),
+      .peer         (peer),
+      .rcell_valid  (rcell_valid),
+      .rcell_ready  (rcell_ready),
+      .rcell        (rcell),
+      .seqinfo_valid(seqinfo_valid),
+      .seqinfo_ready(seqinfo_ready),
+      .seqinfo      (seqinfo),
+      .retire_valid (retire_valid),
+      .retire       (retire),
+      .open_valid   (open_valid),
+      .open         (open),
+      .cw_valid     (cw_valid),
+      .cw_ready     (cw_ready),
+      .cw           (cw),
+      .cw_page      (cw_page),
+      .ev_valid     (ev_valid),
+      .ev_ready     (ev_ready),
+      .ev           (ev),
+      .stat         (stat)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("FAIL: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  function automatic void fail(string why);
+    $display("FAIL: %s (cycle %0d)", why, cycle);
+    $fatal(1);
+  endfunction
+
+  // ==========================================================================
+  // Buffer model: pages, references, links, packets in flow order
+  // ==========================================================================
+
+  cell_c       by_payload[logic [PayloadBits-1:0]];
+  cell_c       page_cell[int];
+  int          page_refs[int];
+  int          page_next[int];
+  int          free_q[$];
+  int          open_state[int];
+  int          open_cells[int];
+  packet_c     expect_q[int][$];
+  int          delivered;
+
+  function automatic void reset_model();
+    free_q.delete();
+    for (int p = 0; p < Pages; p++) begin
+      free_q.push_back(p);
+    end
+    page_cell.delete();
+    page_refs.delete();
+    page_next.delete();
+    by_payload.delete();
+    open_state.delete();
+    open_cells.delete();
+    expect_q.delete();
+  endfunction
+
+  function automatic void release_page(int page, int count);
+    if (!page_refs.exists(page) || page_refs[page] < count) begin
+      fail($sformatf("page %0d released more often than it is referenced", page));
+    end
+    page_refs[page] -= count;
+    if (page_refs[page] == 0) begin
+      page_refs.delete(page);
+      page_cell.delete(page);
+      free_q.push_back(page);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cw_ready <= 1'b0;
+      ev_ready <= 1'b0;
+    end else begin
+      cw_ready <= ($urandom_range(99) < cw_ready_percent) && free_q.size() > 1;
+      ev_ready <= ($urandom_range(99) < ev_ready_percent);
+    end
+  end
+
+  assign cw_page = egq_page_t'(free_q.size() != 0 ? free_q[0] : 0);
+
+  // Cell writes: the page takes the cell whose payload was written
+  always @(posedge clk) begin
+    if (rst_n && cw_valid && cw_ready) begin
+      int page;
+      page = free_q.pop_front();
+      if (!by_payload.exists(cw.payload)) begin
+        fail("write of a payload that was never sent");
+      end
+      page_cell[page] = by_payload[cw.payload];
+      page_refs[page] = 0;
+    end
+  end
+
+  // Reassembly steps
+  always @(posedge clk) begin
+    if (rst_n && ev_valid && ev_ready) begin
+      int id;
+      id = (int'(ev.src) << 6) | (int'(ev.port) << 3) | int'(ev.cls);
+      if (ev.page_valid) begin
+        if (!page_cell.exists(int'(ev.page))) begin
+          fail($sformatf("step names page %0d that holds no cell", ev.page));
+        end
+        if (ev.link_valid) begin
+          page_next[int'(ev.link_prev)] = int'(ev.page);
+        end
+        page_refs[int'(ev.page)] = int'(ev.refs);
+      end
+      for (int k = 0; k < int'(ev.count); k++) begin
+        fl_egq_pkt_t pk;
+        cell_c       c;
+        packet_c     got;
+        packet_c     want;
+        int          pg;
+        pk  = ev.pkts[k];
+        if (!page_cell.exists(int'(pk.page))) begin
+          fail($sformatf("packet starts in page %0d that holds no cell", pk.page));
+        end
+        c   = page_cell[int'(pk.page)];
+        got = c.word_packet[int'(pk.word)];
+        if (checking) begin
+          if (!expect_q.exists(id) || expect_q[id].size() == 0) begin
+            fail($sformatf("flow %0d/%0d/%0d delivered packet %0d, none expected", ev.src,
+                           ev.port, ev.cls, got.index));
+          end
+          want = expect_q[id].pop_front();
+          if (got != want || int'(pk.len) != want.len) begin
+            fail($sformatf("flow %0d/%0d/%0d delivered packet %0d of %0d bytes, expected %0d",
+                           ev.src, ev.port, ev.cls, got.index, pk.len, want.index));
+          end
+        end
+        delivered++;
+        // the packet leaves at once: release every page it touches
+        pg = int'(pk.page);
+        for (int n = 0; n < int'(pk.pages); n++) begin
+          int nx;
+          if (n == 1 && pg != int'(pk.next)) begin
+            fail("second page of a packet differs from its link");
+          end
+          nx = page_next.exists(pg) ? page_next[pg] : -1;
+          release_page(pg, 1);
+          pg = nx;
+        end
+      end
+      if (ev.discard_valid) begin
+        int pg;
+        pg = int'(ev.discard_page);
+        for (int n = 0; n < int'(ev.discard_pages); n++) begin
+          int nx;
+          nx = page_next.exists(pg) ? page_next[pg] : -1;
+          release_page(pg, 1);
+          pg = nx;
+        end
+      end
+      if (ev.page_valid && ev.refs == '0) begin
+        page_refs[int'(ev.page)] = 0;
+        page_refs.delete(int'(ev.page));
+        page_cell.delete(int'(ev.page));
+        free_q.push_back(int'(ev.page));
+      end
+    end
+  end
+
+  bit trace;
+  initial trace = $test$plusargs("trace");
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (stat.timeout_valid) $display("%0d timeout src %0d head %0d", cycle, stat.timeout_src, u_reseq.u_win.head_q[stat.timeout_src]);
+      if (stat.window_drop) $display("%0d window drop seq %0d head %0d", cycle, u_reseq.u_win.a1_seq, u_reseq.u_win.head_q[u_reseq.u_win.a1_src]);
+      if (stat.packet_discard != 0) $display("%0d discard %0d", cycle, stat.packet_discard);
+      if (u_reseq.u_win.a1_valid_q && u_reseq.u_win.a1_beyond) $display("%0d beyond seq %0d head %0d", cycle, u_reseq.u_win.a1_seq, u_reseq.u_win.head_q[u_reseq.u_win.a1_src]);
+    end
+  end
+
+  // Counters and events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (retire_valid) begin
+        if (!retired.exists(int'(retire.src))) begin
+          retired[int'(retire.src)] = 0;
+        end
+        retired[int'(retire.src)] += int'(retire.count);
+      end
+      if (stat.packet_discard != '0) begin
+        repeat (int'(stat.packet_discard)) discard_times.push_back(cycle);
+      end
+      discards     += int'(stat.packet_discard);
+      window_drops += int'(stat.window_drop);
+      timeouts     += int'(stat.timeout_cells);
+      if (open_valid) begin
+        int id;
+        id = (int'(open.src) << 6) | (int'(open.port) << 3) | int'(open.cls);
+        if (open.remaining > 6'd40 || (open.open == (open.remaining == '0))) begin
+          fail($sformatf("open event with open %0d and %0d cells to come", open.open,
+                         open.remaining));
+        end
+        open_state[id] = open.open;
+        open_cells[id] = int'(open.remaining);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  clocking cb @(posedge clk);
+    default input #1step output #0.2;
+    output rcell_valid, rcell, seqinfo_valid, seqinfo;
+    input rcell_ready, seqinfo_ready;
+  endclocking
+
+  typedef struct {
+    bit          is_info;
+    cell_c       c;
+    fl_seqinfo_t info;
+  } item_t;
+
+  item_t  items[$];
+  longint seen_at[int];
+  int     expected_window_drops;
+
+  // The cycle at which item k reached the block
+  task automatic drive_items();
+    foreach (items[i]) begin
+      while ($urandom_range(99) >= rate_percent) begin
+        @(cb);
+      end
+      if (items[i].is_info) begin
+        cb.seqinfo_valid <= 1'b1;
+        cb.seqinfo       <= items[i].info;
+        do begin
+          @(cb);
+        end while (!cb.seqinfo_ready);
+        cb.seqinfo_valid <= 1'b0;
+      end else begin
+        cb.rcell_valid <= 1'b1;
+        cb.rcell       <= items[i].c.to_rcell();
+        do begin
+          @(cb);
+        end while (!cb.rcell_ready);
+        cb.rcell_valid <= 1'b0;
+      end
+      seen_at[i] = cycle;
+    end
+  endtask
+
+  traffic_c previous;
+
+  function automatic traffic_c new_traffic(int sources);
+    traffic_c t;
+    t = new(sources);
+    if (previous != null) begin
+      t.next_seq  = previous.next_seq;
+      t.last_cell = previous.last_cell;
+    end
+    previous = t;
+    return t;
+  endfunction
+
+  // Cells in send order with losses, voids, duplicates and stale copies
+  function automatic void build_items(traffic_c t, int skew, int lose_x10, int void_x10,
+                                      int dup_x10, bit info_at_end);
+    cell_c order[$];
+    cell_c dups[$];
+    items.delete();
+    order = t.cells;
+    foreach (order[i]) begin
+      if ($urandom_range(999) < lose_x10) begin
+        order[i].lost = 1'b1;
+      end else if ($urandom_range(999) < void_x10) begin
+        order[i].void_cell = 1'b1;
+      end
+    end
+    shuffle(order, skew, 4);
+    foreach (order[i]) begin
+      item_t it;
+      if (!order[i].lost) begin
+        logic [PayloadBits-1:0] key;
+        fl_rcell_t              r;
+        r   = order[i].to_rcell();
+        key = r.payload;
+        by_payload[key] = order[i];
+        it.is_info = 0;
+        it.c       = order[i];
+        items.push_back(it);
+        if ($urandom_range(999) < dup_x10) begin
+          dups.push_back(order[i]);
+        end
+      end
+      if (dups.size() != 0 && $urandom_range(99) < 3) begin
+        it.is_info = 0;
+        it.c       = dups.pop_front();
+        items.push_back(it);
+        expected_window_drops++;
+      end
+    end
+    foreach (dups[i]) begin
+      item_t it;
+      it.is_info = 0;
+      it.c       = dups[i];
+      items.push_back(it);
+      expected_window_drops++;
+    end
+    if (info_at_end) begin
+      foreach (t.next_seq[s]) begin
+        item_t it;
+        it.is_info = 1;
+        it.info    = t.seqinfo(s);
+        items.push_back(it);
+      end
+    end
+    t.mark_removed();
+    foreach (t.flows[id]) begin
+      foreach (t.flows[id].all[k]) begin
+        if (!t.flows[id].all[k].removed) begin
+          expect_q[id].push_back(t.flows[id].all[k]);
+        end
+      end
+    end
+  endfunction
+
+  function automatic int outstanding();
+    int n;
+    n = 0;
+    foreach (expect_q[id]) begin
+      n += expect_q[id].size();
+    end
+    return n;
+  endfunction
+
+  task automatic wait_drained(string what);
+    longint start;
+    start = cycle;
+    while (outstanding() != 0) begin
+      @(cb);
+      if (cycle - start > 100000) begin
+        fail($sformatf("%s: %0d packets never delivered", what, outstanding()));
+      end
+    end
+    repeat (HoleTimeout + 300) @(cb);
+    if (stat.held_cells != '0) begin
+      fail($sformatf("%s: %0d cells still held", what, stat.held_cells));
+    end
+    if (free_q.size() != Pages) begin
+      fail($sformatf("%s: %0d pages not returned", what, Pages - free_q.size()));
+    end
+    foreach (open_state[id]) begin
+      if (open_state[id] != 0) begin
+        fail($sformatf("%s: flow %0d still reported open", what, id));
+      end
+    end
+  endtask
+
+  // Removal times against the cycles the losses became visible
+  task automatic check_removal(string what, longint visible[$]);
+    if (discard_times.size() != visible.size()) begin
+      fail($sformatf("%s: %0d removals, expected %0d", what, discard_times.size(),
+                     visible.size()));
+    end
+    foreach (visible[k]) begin
+      longint delay;
+      delay = discard_times[k] - visible[k];
+      $display("%s: loss %0d removed %0d cycles after it became visible", what, k, delay);
+      if (delay > HoleTimeout + 32) begin
+        fail($sformatf("%s: removal %0d cycles after the loss became visible", what, delay));
+      end
+      if (delay < HoleTimeout - HoleTimeout / 8) begin
+        fail($sformatf("%s: removal only %0d cycles after the loss became visible", what,
+                       delay));
+      end
+    end
+    discard_times.delete();
+  endtask
+
+  // Item index of the cell with sequence number seq of source src
+  function automatic int item_of(int src, int seq);
+    foreach (items[i]) begin
+      if (!items[i].is_info && items[i].c.src == src && items[i].c.seq == seq) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+
+  initial begin
+    traffic_c t;
+    longint   visible[$];
+    int       lost_seq[$];
+    int       total_seq;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    regs              = '0;
+    regs.hole_timeout = 16'(HoleTimeout);
+    peer              = '0;
+    peer.up           = '1;
+    cycle             = 0;
+    checking          = 1'b1;
+    cw_ready_percent  = 100;
+    ev_ready_percent  = 100;
+    rate_percent      = 70;
+    cb.rcell_valid   <= 1'b0;
+    cb.seqinfo_valid <= 1'b0;
+    reset_model();
+    rst_n = 1'b0;
+    repeat (4) @(cb);
+    rst_n <= 1'b1;
+    @(cb);
+
+    // ------------------------------------------------------------------------
+    // Five jumbo packets of one source lose one cell each within a timeout
+    // ------------------------------------------------------------------------
+    t = new_traffic(8);
+    t.seal_percent = 0;
+    for (int n = 0; n < 7; n++) begin
+      void'(t.add_packet(3, 1, 2, 9216, 0));
+    end
+    t.emit_all(3, 1, 2);
+    foreach (t.cells[i]) begin
+      if (i == 20 || i == 59 || i == 98 || i == 137 || i == 176) begin
+        t.cells[i].lost = 1'b1;
+      end
+    end
+    build_items(t, 0, 0, 0, 0, 1);
+    drive_items();
+    visible.delete();
+    foreach (t.cells[i]) begin
+      if (t.cells[i].lost) begin
+        visible.push_back(seen_at[item_of(3, t.cells[i].seq + 1)]);
+      end
+    end
+    wait_drained("five losses");
+    check_removal("five losses", visible);
+
+    // ------------------------------------------------------------------------
+    // Two losses, and the 39-cell packet whose middle cell is lost
+    // ------------------------------------------------------------------------
+    t = new_traffic(8);
+    t.seal_percent = 0;
+    void'(t.add_packet(5, 0, 7, 700, 0));
+    void'(t.add_packet(5, 0, 7, 9216, 0));
+    void'(t.add_packet(5, 0, 7, 9216, 0));
+    void'(t.add_packet(5, 0, 7, 300, 0));
+    t.emit_all(5, 0, 7);
+    t.cells[22].lost = 1'b1;
+    t.cells[45].lost = 1'b1;
+    build_items(t, 0, 0, 0, 0, 1);
+    drive_items();
+    visible.delete();
+    visible.push_back(seen_at[item_of(5, t.cells[22].seq + 1)]);
+    visible.push_back(seen_at[item_of(5, t.cells[45].seq + 1)]);
+    wait_drained("two losses");
+    check_removal("two losses", visible);
+
+    // ------------------------------------------------------------------------
+    // Last cell of a burst to an idle card, exposed by a control cell
+    // ------------------------------------------------------------------------
+    t = new_traffic(8);
+    t.seal_percent = 0;
+    void'(t.add_packet(6, 4, 4, 200, 0));
+    void'(t.add_packet(6, 4, 4, 2000, 0));
+    t.emit_all(6, 4, 4);
+    t.cells[t.cells.size()-1].lost = 1'b1;
+    build_items(t, 0, 0, 0, 0, 1);
+    drive_items();
+    visible.delete();
+    visible.push_back(seen_at[items.size() - 1]);
+    wait_drained("trailing loss");
+    check_removal("trailing loss", visible);
+
+    // ------------------------------------------------------------------------
+    // Sequence numbers wrap across a hole
+    // ------------------------------------------------------------------------
+    t = new_traffic(8);
+    t.seal_percent = 10;
+    while (t.cells.size() < 16400) begin
+      void'(t.add_packet(2, 6, 1, $urandom_range(200, 3000), 0));
+      t.emit_all(2, 6, 1);
+    end
+    foreach (t.cells[i]) begin
+      if (i == 16383 || i == 16385 || i == 9000) begin
+        t.cells[i].lost = 1'b1;
+      end
+    end
+    timeouts = 0;
+    build_items(t, 6, 0, 0, 0, 1);
+    drive_items();
+    wait_drained("wrap");
+    if (timeouts != 3) begin
+      fail($sformatf("wrap: %0d sequence numbers declared lost, expected 3", timeouts));
+    end
+    $display("wrap: %0d cells through sequence number 16383 to 0, 3 lost and declared", t.cells.size());
+    discard_times.delete();
+
+    // ------------------------------------------------------------------------
+    // Random traffic: losses, voids, duplicates, stale copies, errored records,
+    // backpressure on both sides
+    // ------------------------------------------------------------------------
+    cw_ready_percent      = 90;
+    ev_ready_percent      = 80;
+    rate_percent          = 80;
+    window_drops          = 0;
+    expected_window_drops = 0;
+    timeouts              = 0;
+    t = new_traffic(12);
+    for (int n = 0; n < 2500; n++) begin
+      int src;
+      int port;
+      src  = $urandom_range(11);
+      port = $urandom_range(7);
+      void'(t.add_packet(src, port, (src + port) % 8, $urandom_range(64, 4000),
+                         $urandom_range(99) < 2));
+    end
+    begin
+      int ids[$];
+      foreach (t.flows[id]) ids.push_back(id);
+      while (ids.size() != 0) begin
+        int k;
+        k = $urandom_range(ids.size() - 1);
+        if (t.emit(t.flows[ids[k]].src, t.flows[ids[k]].port, t.flows[ids[k]].cls) == null) begin
+          ids.delete(k);
+        end
+      end
+    end
+    total_seq = t.cells.size();
+    build_items(t, 40, 8, 4, 15, 1);
+    begin
+      int lost;
+      lost = 0;
+      foreach (t.cells[i]) lost += t.cells[i].lost;
+      drive_items();
+      wait_drained("random");
+      if (window_drops != expected_window_drops) begin
+        fail($sformatf("window drops %0d, expected %0d", window_drops, expected_window_drops));
+      end
+      if (timeouts != lost) begin
+        fail($sformatf("%0d sequence numbers declared lost, %0d were", timeouts, lost));
+      end
+      $display("random: %0d cells, %0d lost, %0d duplicates, %0d packets delivered, %0d removed",
+               total_seq, lost, window_drops, delivered, discards);
+    end
+    foreach (previous.next_seq[s]) begin
+      int sent;
+      sent = 0;
+      // every sequence number sent since reset retires exactly once
+      if (retired.exists(s) && retired[s] != previous.next_seq[s] &&
+          retired[s] != previous.next_seq[s] + 16384) begin
+        fail($sformatf("source %0d retired %0d sequence numbers, %0d were sent", s, retired[s],
+                       previous.next_seq[s]));
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Reset in mid-traffic, then a clean run from sequence number 0
+    // ------------------------------------------------------------------------
+    t = new_traffic(6);
+    for (int n = 0; n < 600; n++) begin
+      void'(t.add_packet($urandom_range(5), $urandom_range(7), 3, $urandom_range(64, 2000), 0));
+    end
+    foreach (t.flows[id]) t.emit_all(t.flows[id].src, t.flows[id].port, t.flows[id].cls);
+    build_items(t, 10, 0, 0, 0, 0);
+    checking = 1'b0;
+    fork
+      drive_items();
+      repeat (800) @(cb);
+    join_any
+    disable fork;
+    cb.rcell_valid   <= 1'b0;
+    cb.seqinfo_valid <= 1'b0;
+    rst_n <= 1'b0;
+    repeat (3) @(cb);
+    reset_model();
+    retired.delete();
+    previous = null;
+    rst_n <= 1'b1;
+    @(cb);
+    checking = 1'b1;
+    t = new_traffic(6);
+    for (int n = 0; n < 800; n++) begin
+      void'(t.add_packet($urandom_range(5), $urandom_range(7), $urandom_range(7),
+                         $urandom_range(64, 5000), 0));
+    end
+    foreach (t.flows[id]) t.emit_all(t.flows[id].src, t.flows[id].port, t.flows[id].cls);
+    build_items(t, 20, 5, 3, 5, 1);
+    drive_items();
+    wait_drained("after reset");
+
+    $display("delivered %0d packets, %0d removed, %0d window drops, %0d timeouts", delivered,
+             discards, window_drops, timeouts);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
