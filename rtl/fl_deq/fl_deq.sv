@@ -57,6 +57,10 @@ module fl_deq #(
   localparam int Voqs = Cards * PerCard;
   localparam int VoqIdxW = CardIdxW + PcW;
 
+  // Cycles from meta_rd_valid to meta_rd_data, fixed by fl_adm. A single VOQ
+  // sends one cell every MetaLatency cycles, since each link is read in turn.
+  localparam int MetaLatency = 2;
+
   typedef logic [VoqIdxW-1:0] vidx_t;
 
   function automatic vidx_t index_of(fl_pkg::fl_voq_t voq);
@@ -344,11 +348,11 @@ module fl_deq #(
   // Metadata reads, one a cycle over the slots
   // ==========================================================================
 
-  logic [SlotW-1:0] meta_turn_q;
-  logic [SlotW-1:0] meta_pick;
-  logic             meta_any;
-  logic [      1:0] ret_valid_q;
-  logic [SlotW-1:0] ret_slot_q  [2];
+  logic [      SlotW-1:0] meta_turn_q;
+  logic [      SlotW-1:0] meta_pick;
+  logic                   meta_any;
+  logic [MetaLatency-1:0] ret_valid_q;
+  logic [      SlotW-1:0] ret_slot_q  [MetaLatency];
 
   always_comb begin
     meta_any  = 1'b0;
@@ -362,7 +366,7 @@ module fl_deq #(
     meta_grant = '0;
     meta_grant[meta_pick] = meta_any;
     meta_ret = '0;
-    meta_ret[ret_slot_q[1]] = ret_valid_q[1];
+    meta_ret[ret_slot_q[MetaLatency-1]] = ret_valid_q[MetaLatency-1];
   end
 
   assign meta_rd_valid = meta_any;
@@ -376,13 +380,15 @@ module fl_deq #(
       if (meta_any) begin
         meta_turn_q <= meta_pick + 1'b1;
       end
-      ret_valid_q <= {ret_valid_q[0], meta_any};
+      ret_valid_q <= MetaLatency'({ret_valid_q, meta_any});
     end
   end
 
   always_ff @(posedge clk) begin
     ret_slot_q[0] <= meta_pick;
-    ret_slot_q[1] <= ret_slot_q[0];
+    for (int i = 1; i < MetaLatency; i++) begin
+      ret_slot_q[i] <= ret_slot_q[i-1];
+    end
   end
 
   // ==========================================================================
