@@ -658,6 +658,8 @@ Case                                 Limit
 ===================================  ============================================
 One VOQ alone                        One cell every two cycles, because each
                                      page link takes a two-cycle ``meta_rd``.
+                                     With a one-cycle ``meta_rd``
+                                     (``MetaLatency`` 1) it is one a cycle.
 Two or more VOQs                     One cell a cycle.
 Table operations                     One a cycle. A slot visit costs a load and
                                      a write-back, so VOQs that send one cell a
