@@ -627,6 +627,61 @@ module tb_fl_reseq;
     end
 
     // ------------------------------------------------------------------------
+    // Restart of one peer: its held cells are freed without retiring, its open
+    // packets are dropped, and its numbering starts again at 0
+    // ------------------------------------------------------------------------
+    begin
+      int retired_before;
+      int lost_cells;
+      t = new_traffic(12);
+      t.seal_percent = 0;
+      void'(t.add_packet(7, 2, 3, 9216, 0));
+      void'(t.add_packet(7, 5, 0, 4000, 0));
+      foreach (t.flows[id]) t.emit_all(t.flows[id].src, t.flows[id].port, t.flows[id].cls);
+      // a hole early on keeps the rest of the burst held
+      t.cells[3].lost = 1'b1;
+      build_items(t, 0, 0, 0, 0, 0);
+      expect_q.delete();
+      retired_before = retired.exists(7) ? retired[7] : 0;
+      drive_items();
+      repeat (20) @(cb);
+      if (stat.held_cells == '0) begin
+        fail("restart: the burst should be held behind its hole");
+      end
+      peer.up[7] = 1'b0;
+      repeat (10) @(cb);
+      peer.clear_valid = 1'b1;
+      peer.clear_card  = card_t'(7);
+      @(cb);
+      peer.clear_valid = 1'b0;
+      repeat (1200) @(cb);
+      peer.up[7] = 1'b1;
+      if (stat.held_cells != '0) begin
+        fail($sformatf("restart: %0d cells still held after the clear", stat.held_cells));
+      end
+      if (free_q.size() != Pages) begin
+        fail($sformatf("restart: %0d pages not freed", Pages - free_q.size()));
+      end
+      if ((retired.exists(7) ? retired[7] : 0) != retired_before + 3) begin
+        fail($sformatf("restart: %0d sequence numbers retired, expected the 3 before the hole",
+                       retired[7] - retired_before));
+      end
+      // the peer starts again at sequence number 0
+      previous.next_seq.delete(7);
+      previous.last_cell.delete(7);
+      t = new_traffic(12);
+      for (int n = 0; n < 40; n++) begin
+        void'(t.add_packet(7, $urandom_range(7), 1, $urandom_range(64, 3000), 0));
+      end
+      foreach (t.flows[id]) t.emit_all(t.flows[id].src, t.flows[id].port, t.flows[id].cls);
+      build_items(t, 8, 0, 0, 0, 1);
+      drive_items();
+      wait_drained("after restart");
+      $display("restart: held cells freed, %0d packets delivered from sequence number 0",
+               delivered);
+    end
+
+    // ------------------------------------------------------------------------
     // Reset in mid-traffic, then a clean run from sequence number 0
     // ------------------------------------------------------------------------
     t = new_traffic(6);
