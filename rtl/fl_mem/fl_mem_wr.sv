@@ -214,6 +214,14 @@ module fl_mem_wr #(
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> pend_valid)
   else $error("write response with no burst outstanding");
 
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ) && $stable(
+      bid
+  ))
+  else $error("write response changed before it was taken");
+
   a_b_id_zero :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> bid == '0)
   else $error("write response with a nonzero ID");
