@@ -777,6 +777,16 @@ module fl_credit_flow #(
                      + ((d2_src == retire_src) ? int'(reserve_delta) : 0))
   else $error("retire of more cells than reserved for source %0d", retire.src);
 
+  a_port_credit_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(port_out_q[d2_port]) + int'(port_delta) >= 0)
+  else $error("outstanding credit of port %0d below zero", d2_port);
+
+  a_total_reserve_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear_done |-> int'(total_q) >= int'(reserve_q[d2_src]))
+  else $error("reservation of a source above the total");
+
   a_one_issue_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !event_valid)
   else $error("open event applied during the init sweep");

@@ -324,10 +324,17 @@ module fl_credit_pick #(
   logic   [Ports-1:0]                               class_new_visit;
   logic   [Ports-1:0][DrrClasses-1:0]               class_skipped;
 
+  // The pointer only holds 0 to 5, so every read below selects by compare
+  logic   [Ports-1:0]                               pointer_positive;
+
   always_comb begin
     for (int p = 0; p < Ports; p++) begin
+      pointer_positive[p] = 1'b0;
       for (int k = 0; k < DrrClasses; k++) begin
         deficit_positive[p][k] = !deficit_q[p][k][DeficitW-1] && (deficit_q[p][k] != '0);
+        if (drr_pointer_q[p] == 3'(k)) begin
+          pointer_positive[p] = deficit_positive[p][k];
+        end
       end
     end
   end
@@ -350,7 +357,7 @@ module fl_credit_pick #(
       end else if (class_any_q[p][6]) begin
         class_found[p]  = 1'b1;
         class_choice[p] = 3'd6;
-      end else if (class_any_q[p][pointer] && deficit_positive[p][pointer]) begin
+      end else if (class_any_q[p][pointer] && pointer_positive[p]) begin
         class_found[p]  = 1'b1;
         class_choice[p] = pointer;
       end else begin
@@ -368,7 +375,11 @@ module fl_credit_pick #(
           end
         end
         // the pointer class keeps a debt while it still has requests
-        class_skipped[p][pointer] = !class_any_q[p][pointer];
+        for (int d = 0; d < DrrClasses; d++) begin
+          if (pointer == 3'(d)) begin
+            class_skipped[p][d] = !class_any_q[p][d];
+          end
+        end
       end
     end
   end
@@ -457,11 +468,16 @@ module fl_credit_pick #(
       end
       if (pending_new_visit_q[commit_port]) begin
         drr_pointer_q[commit_port] <= commit_cls;
-        deficit_q[commit_port][commit_cls] <= deficit_q[commit_port][commit_cls]
-            + DeficitW'(regs.class_quantum[commit_cls]) - DeficitW'(commit_cells);
-      end else begin
-        deficit_q[commit_port][commit_cls] <= deficit_q[commit_port][commit_cls]
-            - DeficitW'(commit_cells);
+      end
+      for (int k = 0; k < DrrClasses; k++) begin
+        if (commit_cls == 3'(k)) begin
+          if (pending_new_visit_q[commit_port]) begin
+            deficit_q[commit_port][k] <= deficit_q[commit_port][k]
+                + DeficitW'(regs.class_quantum[k]) - DeficitW'(commit_cells);
+          end else begin
+            deficit_q[commit_port][k] <= deficit_q[commit_port][k] - DeficitW'(commit_cells);
+          end
+        end
       end
     end
   end

@@ -951,6 +951,8 @@ module tb_fl_credit;
     int packets;
     for (int s = 0; s < 7; s++) present[s] = 1;
     drain_cells_per_100 = 60;
+    // the reduced buffer holds only two open jumbo packets per port and class
+    if (CFG.egq_pages < 4096) regs.active_flow_limit = 11'd2;
     bring_up();
     packets = 0;
     for (int s = 0; s < 7; s++) begin
