@@ -8,25 +8,25 @@ module fl_egq #(
     parameter type wr_t = fl_pkg::fl_egq_wr_t,
     parameter type ev_t = fl_pkg::fl_egq_ev_t
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  fl_pkg::fl_regs_t      regs,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  fl_pkg::fl_regs_t           regs,
     // cell writes from fl_reseq, page returned in the transfer cycle
-    input  logic                  cw_valid,
-    output logic                  cw_ready,
-    input  wr_t                   cw,
-    output fl_pkg::egq_page_t     cw_page,
+    input  logic                       cw_valid,
+    output logic                       cw_ready,
+    input  wr_t                        cw,
+    output fl_pkg::egq_page_t          cw_page,
     // reassembly steps from fl_reseq, in flow order
-    input  logic                  ev_valid,
-    output logic                  ev_ready,
-    input  ev_t                   ev,
+    input  logic                       ev_valid,
+    output logic                       ev_ready,
+    input  ev_t                        ev,
     // line transmit
-    output logic                  tx_valid,
-    input  logic                  tx_ready,
-    output tx_t                   tx,
-    input  logic            [7:0] tx_port_ready,
-    output fl_pkg::fl_egq_occ_t   occ,
-    output fl_pkg::fl_egq_stat_t  stat
+    output logic                       tx_valid,
+    input  logic                       tx_ready,
+    output tx_t                        tx,
+    input  logic                 [7:0] tx_port_ready,
+    output fl_pkg::fl_egq_occ_t        occ,
+    output fl_pkg::fl_egq_stat_t       stat
 );
 
   import fl_pkg::*;
@@ -39,19 +39,19 @@ module fl_egq #(
   logic                           walk_ready;
   logic                           rd_valid;
   egq_page_t                      rd_page;
-  logic [PayloadBits-1:0]         rd_data;
+  logic         [PayloadBits-1:0] rd_data;
   logic                           free_valid;
   egq_page_t                      free_page;
   logic                           rel_valid;
   logic                           rel_ready;
   egq_page_t                      rel_page;
-  logic [EgqRefsW-1:0]            rel_count;
+  logic         [   EgqRefsW-1:0] rel_count;
   logic                           job_valid;
   logic                           job_ready;
   fl_egq_job_t                    job;
-  logic [NumPorts-1:0]            port_busy;
-  fl_tx_event_t [1:0]             tx_events;
-  logic [FlowW-1:0]               ev_flow;
+  logic         [   NumPorts-1:0] port_busy;
+  fl_tx_event_t [            1:0] tx_events;
+  logic         [      FlowW-1:0] ev_flow;
 
   // ==========================================================================
   // Buffer and free lists
@@ -175,12 +175,16 @@ module fl_egq #(
 `ifndef SYNTHESIS
   a_cw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cw_valid && !cw_ready |=> cw_valid && $stable(cw))
+      cw_valid && !cw_ready |=> cw_valid && $stable(
+      cw
+  ))
   else $error("cell write withdrawn or changed while waiting");
 
   a_ev_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_valid && !ev_ready |=> ev_valid && $stable(ev))
+      ev_valid && !ev_ready |=> ev_valid && $stable(
+      ev
+  ))
   else $error("reassembly step withdrawn or changed while waiting");
 
   a_batch_has_page :
@@ -189,8 +193,7 @@ module fl_egq #(
   else $error("packets without a page that holds them");
 
   a_link_has_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ev_valid && ev.link_valid |-> ev.page_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) ev_valid && ev.link_valid |-> ev.page_valid)
   else $error("link without a page");
 
   a_release_taken :

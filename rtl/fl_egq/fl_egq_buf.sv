@@ -8,37 +8,36 @@ module fl_egq_buf #(
     localparam int Banks = CFG.egq_banks,
     localparam int BankPages = Pages / Banks,
     localparam int BankW = (Banks > 1) ? $clog2(Banks) : 1,
-    localparam int RowW = $clog2(BankPages),
-    localparam int PageIdxW = $clog2(Pages)
+    localparam int RowW = $clog2(BankPages)
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
     // cell write, page returned in the transfer cycle
-    input  logic                                 wr_valid,
-    output logic                                 wr_ready,
-    input  logic             [fl_pkg::PayloadBits-1:0] wr_data,
-    output fl_pkg::egq_page_t                    wr_page,
+    input  logic                                        wr_valid,
+    output logic                                        wr_ready,
+    input  logic              [fl_pkg::PayloadBits-1:0] wr_data,
+    output fl_pkg::egq_page_t                           wr_page,
     // page read, data one cycle later
-    input  logic                                 rd_valid,
-    input  fl_pkg::egq_page_t                    rd_page,
-    output logic             [fl_pkg::PayloadBits-1:0] rd_data,
+    input  logic                                        rd_valid,
+    input  fl_pkg::egq_page_t                           rd_page,
+    output logic              [fl_pkg::PayloadBits-1:0] rd_data,
     // freed page
-    input  logic                                 free_valid,
-    input  fl_pkg::egq_page_t                    free_page
+    input  logic                                        free_valid,
+    input  fl_pkg::egq_page_t                           free_page
 );
 
   import fl_pkg::*;
 
   typedef logic [RowW-1:0] row_t;
 
-  logic [Banks-1:0] avail_q;
-  row_t             avail_row_q   [Banks];
-  logic [Banks-1:0] take;
-  logic [Banks-1:0] candidate;
-  logic [Banks-1:0] read_bank;
-  logic [BankW-1:0] pointer_q;
-  logic [BankW-1:0] chosen;
-  logic             chosen_any;
+  logic [Banks-1:0]                  avail_q;
+  row_t                              avail_row_q [Banks];
+  logic [Banks-1:0]                  take;
+  logic [Banks-1:0]                  candidate;
+  logic [Banks-1:0]                  read_bank;
+  logic [BankW-1:0]                  pointer_q;
+  logic [BankW-1:0]                  chosen;
+  logic                              chosen_any;
 
   logic [Banks-1:0][PayloadBits-1:0] bank_rdata;
   logic [BankW-1:0]                  read_bank_q;
@@ -194,13 +193,11 @@ module fl_egq_buf #(
 
 `ifndef SYNTHESIS
   a_page_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid |-> int'(rd_page) < Pages)
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> int'(rd_page) < Pages)
   else $error("read of page %0d past the buffer", rd_page);
 
   a_free_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid |-> int'(free_page) < Pages)
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> int'(free_page) < Pages)
   else $error("free of page %0d past the buffer", free_page);
 
   a_write_not_read_bank :
@@ -209,8 +206,9 @@ module fl_egq_buf #(
   else $error("write steered into the bank being read");
 
   a_wr_page_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid && wr_ready |-> !$isunknown(wr_page))
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_ready |-> !$isunknown(
+      wr_page
+  ))
   else $error("write page unknown");
 `endif
 

@@ -7,38 +7,44 @@ module fl_egq_free #(
     localparam int Pages = CFG.egq_pages,
     localparam int PageIdxW = $clog2(Pages)
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
     // reference count of a page once reassembly has seen it
-    input  logic                                   init_valid,
-    input  fl_pkg::egq_page_t                      init_page,
-    input  logic              [fl_pkg::EgqRefsW-1:0] init_refs,
+    input  logic                                        init_valid,
+    input  fl_pkg::egq_page_t                           init_page,
+    input  logic                [ fl_pkg::EgqRefsW-1:0] init_refs,
     // page that no record keeps
-    input  logic                                   drop_valid,
-    output logic                                   drop_ready,
-    input  fl_pkg::egq_page_t                      drop_page,
+    input  logic                                        drop_valid,
+    output logic                                        drop_ready,
+    input  fl_pkg::egq_page_t                           drop_page,
     // discarded packet: release a run of linked pages
-    input  logic                                   walk_valid,
-    output logic                                   walk_ready,
-    input  fl_pkg::egq_page_t                      walk_page,
-    input  logic              [fl_pkg::EgqPagesW-1:0] walk_pages,
+    input  logic                                        walk_valid,
+    output logic                                        walk_ready,
+    input  fl_pkg::egq_page_t                           walk_page,
+    input  logic                [fl_pkg::EgqPagesW-1:0] walk_pages,
     // page link, written by intake
-    input  logic                                   link_valid,
-    input  fl_pkg::egq_page_t                      link_prev,
-    input  fl_pkg::egq_page_t                      link_page,
+    input  logic                                        link_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Page numbers keep their full width in the reduced build
+    input  fl_pkg::egq_page_t                           link_prev,
+    // verilator lint_on UNUSEDSIGNAL
+    input  fl_pkg::egq_page_t                           link_page,
     // releases of sent records
-    input  logic                                   rel_valid,
-    output logic                                   rel_ready,
-    input  fl_pkg::egq_page_t                      rel_page,
-    input  logic              [fl_pkg::EgqRefsW-1:0] rel_count,
+    input  logic                                        rel_valid,
+    output logic                                        rel_ready,
+    input  fl_pkg::egq_page_t                           rel_page,
+    input  logic                [ fl_pkg::EgqRefsW-1:0] rel_count,
     // page allocations
-    input  logic                                   alloc_valid,
-    input  fl_pkg::egq_page_t                      alloc_page,
-    input  fl_pkg::port_t                          alloc_port,
+    input  logic                                        alloc_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Page numbers keep their full width in the reduced build
+    input  fl_pkg::egq_page_t                           alloc_page,
+    // verilator lint_on UNUSEDSIGNAL
+    input  fl_pkg::port_t                               alloc_port,
     // pages back to the free lists
-    output logic                                   free_valid,
-    output fl_pkg::egq_page_t                      free_page,
-    output fl_pkg::fl_egq_occ_t                    occ
+    output logic                                        free_valid,
+    output fl_pkg::egq_page_t                           free_page,
+    output fl_pkg::fl_egq_occ_t                         occ
 );
 
   import fl_pkg::*;
@@ -47,39 +53,39 @@ module fl_egq_free #(
   localparam int DropDepth = 4;
 
   typedef struct packed {
-    egq_page_t             page;
-    logic [EgqPagesW-1:0]  pages;
+    egq_page_t            page;
+    logic [EgqPagesW-1:0] pages;
   } walk_t;
 
-  logic [Pages-1:0][EgqRefsW-1:0] pending_q;
+  logic      [    Pages-1:0][EgqRefsW-1:0] pending_q;
 
-  logic                 drop_out_valid;
-  logic                 drop_pop;
-  egq_page_t            drop_out_page;
-  walk_t                walk_in;
-  walk_t                walk_out;
-  logic                 walk_out_valid;
-  logic                 walk_pop;
+  logic                                    drop_out_valid;
+  logic                                    drop_pop;
+  egq_page_t                               drop_out_page;
+  walk_t                                   walk_in;
+  walk_t                                   walk_out;
+  logic                                    walk_out_valid;
+  logic                                    walk_pop;
 
-  logic                 walker_active_q;
-  logic                 walker_link_q;
-  egq_page_t            walker_page_q;
-  egq_page_t            walker_page;
-  logic [EgqPagesW-1:0] walker_left_q;
-  egq_page_t            link_rdata;
+  logic                                    walker_active_q;
+  logic                                    walker_link_q;
+  egq_page_t                               walker_page_q;
+  egq_page_t                               walker_page;
+  logic      [EgqPagesW-1:0]               walker_left_q;
+  egq_page_t                               link_rdata;
 
-  logic                 grant_rel;
-  logic                 grant_drop;
-  logic                 grant_walk;
-  egq_page_t            sel_page;
-  logic [EgqRefsW-1:0]  sel_count;
-  logic [EgqRefsW-1:0]  sel_left;
-  logic                 sel_free;
-  logic                 sel_valid;
+  logic                                    grant_rel;
+  logic                                    grant_drop;
+  logic                                    grant_walk;
+  egq_page_t                               sel_page;
+  logic      [ EgqRefsW-1:0]               sel_count;
+  logic      [ EgqRefsW-1:0]               sel_left;
+  logic                                    sel_free;
+  logic                                    sel_valid;
 
-  logic                 stage_valid_q;
-  egq_page_t            stage_page_q;
-  port_t                stage_port;
+  logic                                    stage_valid_q;
+  egq_page_t                               stage_page_q;
+  port_t                                   stage_port;
 
   // ==========================================================================
   // Request queues
@@ -187,7 +193,9 @@ module fl_egq_free #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= '0;
+      for (int p = 0; p < Pages; p++) begin
+        pending_q[p] <= '0;
+      end
     end else begin
       if (init_valid) begin
         pending_q[PageIdxW'(init_page)] <= init_refs;

@@ -11,21 +11,24 @@ module fl_egq_queue #(
     localparam int FlowW = SrcW + fl_pkg::PortW + fl_pkg::ClassW,
     localparam int Flows = 1 << FlowW
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  fl_pkg::fl_regs_t                          regs,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // The scheduler reads the rate and quantum registers only
+    input  fl_pkg::fl_regs_t                               regs,
+    // verilator lint_on UNUSEDSIGNAL
     // completed packets of one reassembly step
-    input  logic                                      enq_valid,
-    input  logic              [FlowW-1:0]             enq_flow,
-    input  fl_pkg::egq_page_t                         enq_batch,
-    input  logic              [2:0]                   enq_count,
+    input  logic                                           enq_valid,
+    input  logic                [               FlowW-1:0] enq_flow,
+    input  fl_pkg::egq_page_t                              enq_batch,
+    input  logic                [                     2:0] enq_count,
     input  fl_pkg::fl_egq_pkt_t [fl_pkg::EgqBatchPkts-1:0] enq_pkts,
     // packets toward transmission
-    output logic                                      job_valid,
-    input  logic                                      job_ready,
-    output job_t                                      job,
-    input  logic              [fl_pkg::NumPorts-1:0]  tx_port_ready,
-    output logic              [fl_pkg::NumPorts-1:0]  port_busy
+    output logic                                           job_valid,
+    input  logic                                           job_ready,
+    output job_t                                           job,
+    input  logic                [    fl_pkg::NumPorts-1:0] tx_port_ready,
+    output logic                [    fl_pkg::NumPorts-1:0] port_busy
 );
 
   import fl_pkg::*;
@@ -37,8 +40,8 @@ module fl_egq_queue #(
   localparam int DeficitW = 26;
 
   typedef struct packed {
-    logic [2:0]                         count;
-    fl_egq_pkt_t [EgqBatchPkts-1:0]     pkts;
+    logic [2:0]                     count;
+    fl_egq_pkt_t [EgqBatchPkts-1:0] pkts;
   } batch_t;
 
   typedef struct packed {
@@ -71,87 +74,92 @@ module fl_egq_queue #(
   // Declarations
   // --------------------------------------------------------------------------
 
-  logic [Flows-1:0] member_q;
+  logic         [   Flows-1:0]             member_q;
 
-  logic             e1_valid_q;
-  logic [FlowW-1:0] e1_flow_q;
-  egq_page_t        e1_batch_q;
-  batch_t           e1_data_q;
-  logic             last_valid_q;
-  logic [FlowW-1:0] last_flow_q;
-  egq_page_t        last_batch_q;
-  egq_page_t        tail_a_rdata;
-  egq_page_t        e1_tail;
-  logic             e1_member;
-  logic             e1_link;
-  logic             e1_append;
+  logic                                    e1_valid_q;
+  logic         [   FlowW-1:0]             e1_flow_q;
+  egq_page_t                               e1_batch_q;
+  batch_t                                  e1_data_q;
+  logic                                    last_valid_q;
+  logic         [   FlowW-1:0]             last_flow_q;
+  egq_page_t                               last_batch_q;
+  egq_page_t                               tail_a_rdata;
+  // verilator lint_off UNUSEDSIGNAL
+  // Page numbers keep their full width in the reduced build
+  egq_page_t                               e1_tail;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                    e1_member;
+  logic                                    e1_link;
+  logic                                    e1_append;
 
-  logic [Lists-1:0]            list_nonempty_q;
-  logic [Lists-1:0][FlowW-1:0] list_head_q;
-  logic [Lists-1:0][FlowW-1:0] list_tail_q;
-  logic                        pending_head_q;
-  logic [ListW-1:0]            pending_list_q;
+  logic         [   Lists-1:0]             list_nonempty_q;
+  logic         [   Lists-1:0][ FlowW-1:0] list_head_q;
+  logic         [   Lists-1:0][ FlowW-1:0] list_tail_q;
+  logic                                    pending_head_q;
+  logic         [   ListW-1:0]             pending_list_q;
 
-  logic                        append_valid;
-  logic [FlowW-1:0]            append_flow;
-  head_t                       append_head;
-  logic [ListW-1:0]            append_list;
+  logic                                    append_valid;
+  logic         [   FlowW-1:0]             append_flow;
+  head_t                                   append_head;
+  logic         [   ListW-1:0]             append_list;
 
-  logic                        pop_valid;
-  logic [NumPorts-1:0]         pop_req;
-  logic [NumPorts-1:0]         pop_grant;
-  logic [PortW-1:0]            pop_port;
-  logic [ListW-1:0]            pop_list;
-  logic [FlowW-1:0]            pop_flow;
-  logic                        pop_last;
-  logic [FlowW-1:0]            next_flow_rdata;
-  head_t                       head_rdata;
-  egq_page_t                   tail_b_rdata;
+  logic                                    pop_valid;
+  logic         [NumPorts-1:0]             pop_req;
+  logic         [NumPorts-1:0]             pop_grant;
+  logic         [   PortW-1:0]             pop_port;
+  logic         [   ListW-1:0]             pop_list;
+  logic         [   FlowW-1:0]             pop_flow;
+  logic                                    pop_last;
+  logic         [   FlowW-1:0]             next_flow_rdata;
+  head_t                                   head_rdata;
+  egq_page_t                               tail_b_rdata;
 
-  logic [NumPorts-1:0]         batch_req;
-  logic [NumPorts-1:0]         batch_grant;
-  logic [PortW-1:0]            batch_port;
-  logic                        batch_read;
-  batch_t                      batch_rdata;
-  logic [NumPorts-1:0]         link_req;
-  logic [NumPorts-1:0]         link_grant;
-  logic [PortW-1:0]            link_port;
-  logic                        link_read;
-  egq_page_t                   link_rdata;
-  logic [NumPorts-1:0]         reappend_req;
-  logic [NumPorts-1:0]         reappend_grant;
-  logic [PortW-1:0]            reappend_port;
+  logic         [NumPorts-1:0]             batch_req;
+  logic         [NumPorts-1:0]             batch_grant;
+  logic         [   PortW-1:0]             batch_port;
+  logic                                    batch_read;
+  batch_t                                  batch_rdata;
+  logic         [NumPorts-1:0]             link_req;
+  logic         [NumPorts-1:0]             link_grant;
+  logic         [   PortW-1:0]             link_port;
+  logic                                    link_read;
+  egq_page_t                               link_rdata;
+  logic         [NumPorts-1:0]             reappend_req;
+  logic         [NumPorts-1:0]             reappend_grant;
+  logic         [   PortW-1:0]             reappend_port;
 
-  port_state_e [NumPorts-1:0]      state_q;
-  logic [NumPorts-1:0][FlowW-1:0]  flow_q;
-  egq_page_t [NumPorts-1:0]        batch_q;
-  logic [NumPorts-1:0][2:0]        index_q;
-  batch_t [NumPorts-1:0]           data_q;
-  egq_page_t [NumPorts-1:0]        tail_q;
-  logic [NumPorts-1:0]             snooped_q;
-  logic [NumPorts-1:0][16:0]       bytes_q;
-  logic [NumPorts-1:0]             append_after_q;
-  fetch_state_e [NumPorts-1:0]     fetch_q;
-  egq_page_t [NumPorts-1:0]        next_batch_q;
-  batch_t [NumPorts-1:0]           next_data_q;
-  logic [NumPorts-1:0]             swap;
-  egq_page_t                       batch_addr;
-  logic [NumPorts-1:0]             snoop;
+  port_state_e  [NumPorts-1:0]             state_q;
+  logic         [NumPorts-1:0][ FlowW-1:0] flow_q;
+  egq_page_t    [NumPorts-1:0]             batch_q;
+  logic         [NumPorts-1:0][       2:0] index_q;
+  batch_t       [NumPorts-1:0]             data_q;
+  egq_page_t    [NumPorts-1:0]             tail_q;
+  logic         [NumPorts-1:0]             snooped_q;
+  logic         [NumPorts-1:0][      16:0] bytes_q;
+  logic         [NumPorts-1:0]             append_after_q;
+  fetch_state_e [NumPorts-1:0]             fetch_q;
+  egq_page_t    [NumPorts-1:0]             next_batch_q;
+  batch_t       [NumPorts-1:0]             next_data_q;
+  logic         [NumPorts-1:0]             swap;
+  // verilator lint_off UNUSEDSIGNAL
+  // Page numbers keep their full width in the reduced build
+  egq_page_t                               batch_addr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [NumPorts-1:0]             snoop;
 
-  deficit_t [NumPorts-1:0][5:0]    class_deficit_q;
-  logic [NumPorts-1:0][2:0]        class_pointer_q;
-  logic [NumPorts-1:0]             class_round;
-  logic [NumPorts-1:0]             class_pick_valid;
-  logic [NumPorts-1:0][ClassW-1:0] class_pick;
+  deficit_t     [NumPorts-1:0][       5:0] class_deficit_q;
+  logic         [NumPorts-1:0][       2:0] class_pointer_q;
+  logic         [NumPorts-1:0]             class_round;
+  logic         [NumPorts-1:0]             class_pick_valid;
+  logic         [NumPorts-1:0][ClassW-1:0] class_pick;
 
-  deficit_t [NumPorts-1:0]         port_deficit_q;
-  logic [NumPorts-1:0]             port_ready;
-  logic [NumPorts-1:0]             port_eligible;
-  logic [NumPorts-1:0]             port_grant;
-  logic [PortW-1:0]                pick_port;
-  logic                            pick;
-  logic                            port_round;
-  fl_egq_pkt_t                     pick_pkt;
+  deficit_t     [NumPorts-1:0]             port_deficit_q;
+  logic         [NumPorts-1:0]             port_ready;
+  logic         [NumPorts-1:0]             port_eligible;
+  logic         [   PortW-1:0]             pick_port;
+  logic                                    pick;
+  logic                                    port_round;
+  fl_egq_pkt_t                             pick_pkt;
 
   // ==========================================================================
   // Intake: completed packets join their flow's batch chain
@@ -282,12 +290,12 @@ module fl_egq_queue #(
       .Depth(Flows),
       .Width(FlowW)
   ) u_flow_next (
-      .clk  (clk),
+      .clk(clk),
       .we   (append_valid && list_nonempty_q[append_list] &&
              !(pop_valid && pop_list == append_list && pop_last)),
       .waddr(list_tail_q[append_list]),
       .wdata(append_flow),
-      .re   (pop_valid && !pop_last),
+      .re(pop_valid && !pop_last),
       .raddr(pop_flow),
       .rdata(next_flow_rdata)
   );
@@ -333,8 +341,7 @@ module fl_egq_queue #(
     end
     if (append_valid) begin
       list_tail_q[append_list] <= append_flow;
-      if (!list_nonempty_q[append_list] ||
-          (pop_valid && pop_list == append_list && pop_last)) begin
+      if (!list_nonempty_q[append_list] || (pop_valid && pop_list == append_list && pop_last)) begin
         list_head_q[append_list] <= append_flow;
       end
     end
@@ -369,10 +376,13 @@ module fl_egq_queue #(
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       logic [NumClasses-1:0] ready;
-      logic [5:0]            positive;
+      logic [           5:0] positive;
       logic                  found;
-      ready       = '0;
-      positive    = '0;
+      logic [           2:0] turn;
+      ready    = '0;
+      positive = '0;
+      found    = 1'b0;
+      turn     = '0;
       for (int c = 0; c < NumClasses; c++) begin
         ready[c] = list_nonempty_q[p*NumClasses+c] &&
             !(pending_head_q && pending_list_q == ListW'(p * NumClasses + c));
@@ -390,14 +400,12 @@ module fl_egq_queue #(
         class_pick_valid[p] = 1'b1;
         class_pick[p]       = 3'd6;
       end else if (positive != '0) begin
-        found = 1'b0;
         for (int k = 0; k < 6; k++) begin
-          int c;
-          c = (int'(class_pointer_q[p]) + k) % 6;
-          if (!found && positive[c]) begin
+          turn = 3'((int'(class_pointer_q[p]) + k) % 6);
+          if (!found && positive[turn]) begin
             found               = 1'b1;
-            class_pick_valid[p] = ready[c];
-            class_pick[p]       = ClassW'(c);
+            class_pick_valid[p] = ready[turn];
+            class_pick[p]       = turn;
           end
         end
       end else if (list_nonempty_q[p*NumClasses+:6] != '0) begin
@@ -430,7 +438,7 @@ module fl_egq_queue #(
       .rst_n      (rst_n),
       .req        (port_eligible),
       .accept     (1'b1),
-      .grant      (port_grant),
+      .grant      (),
       .grant_index(pick_port)
   );
 
@@ -445,7 +453,7 @@ module fl_egq_queue #(
     pick       = port_eligible != '0;
     port_round = !pick && !waiting && (port_ready != '0) && job_ready;
   end
-  assign pick_pkt   = data_q[pick_port].pkts[index_q[pick_port][SlotW-1:0]];
+  assign pick_pkt = data_q[pick_port].pkts[index_q[pick_port][SlotW-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -476,11 +484,11 @@ module fl_egq_queue #(
     return CFG.max_packet;
   endfunction
 
-  assign job_valid   = pick;
-  assign job.src     = card_t'(flow_q[pick_port] >> (PortW + ClassW));
-  assign job.port    = pick_port;
-  assign job.cls     = ClassW'(flow_q[pick_port]);
-  assign job.pkt     = pick_pkt;
+  assign job_valid = pick;
+  assign job.src   = card_t'(flow_q[pick_port] >> (PortW + ClassW));
+  assign job.port  = pick_port;
+  assign job.cls   = ClassW'(flow_q[pick_port]);
+  assign job.pkt   = pick_pkt;
 
   // ==========================================================================
   // RAM read ports shared by the ports
@@ -517,7 +525,7 @@ module fl_egq_queue #(
   );
 
   assign batch_read = batch_req != '0;
-  assign link_read  = link_req != '0;
+  assign link_read = link_req != '0;
   assign batch_addr = (state_q[batch_port] == P_BATCH_REQ) ? batch_q[batch_port] :
                                                              next_batch_q[batch_port];
 
@@ -529,7 +537,7 @@ module fl_egq_queue #(
     for (int p = 0; p < NumPorts; p++) begin
       logic serving;
       logic more_in_batch;
-      serving  = state_q[p] != P_IDLE && flow_q[p] == e1_flow_q;
+      serving = state_q[p] != P_IDLE && flow_q[p] == e1_flow_q;
       snoop[p] = e1_link && (serving || (pop_grant[p] && pop_flow == e1_flow_q));
 
       // the batch runs out with this packet and the next one is at hand
@@ -589,7 +597,7 @@ module fl_egq_queue #(
               logic at_tail;
               logic quantum_done;
               more_in_batch = index_q[p] + 1'b1 < data_q[p].count;
-              at_tail       = batch_q[p] == (snoop[p] ? e1_batch_q : tail_q[p]);
+              at_tail = batch_q[p] == (snoop[p] ? e1_batch_q : tail_q[p]);
               // a visit also ends when its class has spent its deficit
               quantum_done  = bytes_q[p] + 17'(pick_pkt.len) >= 17'(regs.flow_quantum) ||
                   (ClassW'(flow_q[p]) < 3'd6 &&
@@ -614,7 +622,7 @@ module fl_egq_queue #(
               state_q[p] <= P_IDLE;
             end
           end
-          default: state_q[p] <= P_IDLE;
+          default:      state_q[p] <= P_IDLE;
         endcase
 
         // next batch of the flow, read while the current one is sent
@@ -697,18 +705,15 @@ module fl_egq_queue #(
   else $error("batch of %0d packets", enq_count);
 
   a_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid |-> list_nonempty_q[pop_list])
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> list_nonempty_q[pop_list])
   else $error("pop of an empty list");
 
   a_pop_member :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid |-> member_q[pop_flow])
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> member_q[pop_flow])
   else $error("flow %0d in a list without membership", pop_flow);
 
   a_active_has_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pick |-> state_q[pick_port] == P_ACTIVE)
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> state_q[pick_port] == P_ACTIVE)
   else $error("packet picked from a port without a visit");
 
   a_one_pop_per_list :

@@ -9,31 +9,34 @@ module fl_egq_tx #(
     localparam int Pages = CFG.egq_pages,
     localparam int PageIdxW = $clog2(Pages)
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
     // packets from the scheduler
-    input  logic                                    job_valid,
-    output logic                                    job_ready,
-    input  job_t                                    job,
-    input  logic              [fl_pkg::NumPorts-1:0] port_busy,
+    input  logic                                           job_valid,
+    output logic                                           job_ready,
+    input  job_t                                           job,
+    input  logic                 [   fl_pkg::NumPorts-1:0] port_busy,
     // page links, written by intake
-    input  logic                                    link_valid,
-    input  fl_pkg::egq_page_t                       link_prev,
-    input  fl_pkg::egq_page_t                       link_page,
+    input  logic                                           link_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Page numbers keep their full width in the reduced build
+    input  fl_pkg::egq_page_t                              link_prev,
+    // verilator lint_on UNUSEDSIGNAL
+    input  fl_pkg::egq_page_t                              link_page,
     // buffer read port
-    output logic                                    rd_valid,
-    output fl_pkg::egq_page_t                       rd_page,
-    input  logic              [fl_pkg::PayloadBits-1:0] rd_data,
+    output logic                                           rd_valid,
+    output fl_pkg::egq_page_t                              rd_page,
+    input  logic                 [fl_pkg::PayloadBits-1:0] rd_data,
     // page releases
-    output logic                                    rel_valid,
-    output fl_pkg::egq_page_t                       rel_page,
-    output logic              [fl_pkg::EgqRefsW-1:0] rel_count,
+    output logic                                           rel_valid,
+    output fl_pkg::egq_page_t                              rel_page,
+    output logic                 [   fl_pkg::EgqRefsW-1:0] rel_count,
     // line transmit
-    output logic                                    tx_valid,
-    input  logic                                    tx_ready,
-    output tx_t                                     tx,
-    input  logic              [fl_pkg::NumPorts-1:0] tx_port_ready,
-    output fl_pkg::fl_tx_event_t [1:0]              tx_events
+    output logic                                           tx_valid,
+    input  logic                                           tx_ready,
+    output tx_t                                            tx,
+    input  logic                 [   fl_pkg::NumPorts-1:0] tx_port_ready,
+    output fl_pkg::fl_tx_event_t [                    1:0] tx_events
 );
 
   import fl_pkg::*;
@@ -51,9 +54,9 @@ module fl_egq_tx #(
   typedef logic [PayloadBits-1:0] page_data_t;
 
   typedef struct packed {
-    logic  flush;
-    logic  hit;
-    job_t  job;
+    logic flush;
+    logic hit;
+    job_t job;
   } cmd_t;
 
   typedef struct packed {
@@ -71,105 +74,106 @@ module fl_egq_tx #(
   // Declarations
   // --------------------------------------------------------------------------
 
-  logic                 fifo_job_valid;
-  logic                 fifo_job_pop;
-  job_t                 fifo_job;
+  logic                                                fifo_job_valid;
+  logic                                                fifo_job_pop;
+  job_t                                                fifo_job;
 
-  logic                 cmd_push;
-  logic                 cmd_ready;
-  cmd_t                 cmd_in;
-  logic                 cmd_valid;
-  logic                 cmd_pop;
-  cmd_t                 cmd;
+  logic                                                cmd_push;
+  logic                                                cmd_ready;
+  cmd_t                                                cmd_in;
+  logic                                                cmd_valid;
+  logic                                                cmd_pop;
+  cmd_t                                                cmd;
 
-  logic                 fetch_active_q;
-  job_t                 fetch_job_q;
-  logic [EgqPagesW-1:0] fetch_index_q;
-  egq_page_t            fetch_page_q;
-  logic                 fetch_link_q;
-  egq_page_t            fetch_page;
-  egq_page_t            link_rdata;
-  logic                 fetch_step;
-  logic                 fetch_read;
-  logic                 fetch_last;
-  logic                 fetch_start;
-  logic                 fetch_flush;
-  job_t                 fetch_job;
-  logic [EgqPagesW-1:0] fetch_index;
-  logic                 fetch_hit;
-  logic                 fetch_link;
-  logic [PortW-1:0]     flush_port;
+  logic                                                fetch_active_q;
+  job_t                                                fetch_job_q;
+  logic       [           EgqPagesW-1:0]               fetch_index_q;
+  egq_page_t                                           fetch_page_q;
+  logic                                                fetch_link_q;
+  egq_page_t                                           fetch_page;
+  egq_page_t                                           link_rdata;
+  logic                                                fetch_step;
+  logic                                                fetch_read;
+  logic                                                fetch_last;
+  logic                                                fetch_start;
+  logic                                                fetch_flush;
+  job_t                                                fetch_job;
+  logic       [           EgqPagesW-1:0]               fetch_index;
+  logic                                                fetch_hit;
+  logic                                                fetch_link;
+  logic       [               PortW-1:0]               flush_port;
 
-  logic [NumPorts-1:0]  tag_valid_q;
-  egq_page_t [NumPorts-1:0] tag_page_q;
+  logic       [            NumPorts-1:0]               tag_valid_q;
+  egq_page_t  [            NumPorts-1:0]               tag_page_q;
 
-  logic                 read_q;
-  egq_page_t            read_page_q;
-  logic                 data_q;
-  logic [2:0]           in_flight;
+  logic                                                read_q;
+  egq_page_t                                           read_page_q;
+  logic                                                data_q;
+  logic       [                     2:0]               in_flight;
 
-  page_data_t                 page_slot_q[PageSlots];
-  egq_page_t                  page_id_q[PageSlots];
-  egq_page_t                  data_page_q;
-  logic [PageSlotW-1:0]       page_head_q;
-  logic [PageSlotW-1:0]       page_tail_q;
-  logic [PageSlotW:0]         page_count_q;
-  logic [1:0]                 page_pop;
+  page_data_t                                          page_slot_q    [PageSlots];
+  egq_page_t                                           page_id_q      [PageSlots];
+  egq_page_t                                           data_page_q;
+  logic       [           PageSlotW-1:0]               page_head_q;
+  logic       [           PageSlotW-1:0]               page_tail_q;
+  logic       [             PageSlotW:0]               page_count_q;
+  logic       [                     1:0]               page_pop;
 
-  logic [NumPorts-1:0]              reg_valid_q;
-  egq_page_t [NumPorts-1:0]         reg_page_q;
-  page_data_t                       reg_data_q[NumPorts];
-  logic [NumPorts-1:0][EgqRefsW-1:0] reg_count_q;
+  logic       [            NumPorts-1:0]               reg_valid_q;
+  egq_page_t  [            NumPorts-1:0]               reg_page_q;
+  page_data_t                                          reg_data_q     [ NumPorts];
+  logic       [            NumPorts-1:0][EgqRefsW-1:0] reg_count_q;
 
-  logic                 active_q;
-  job_t                 cur_job_q;
-  page_data_t           a_data_q;
-  egq_page_t            a_page_q;
-  logic [EgqRefsW-1:0]  a_count_q;
-  logic [5:0]           off_q;
-  logic [10:0]          words_left_q;
-  len_t                 bytes_left_q;
-  logic [EgqPagesW-1:0] pages_left_q;
-  logic                 first_q;
+  logic                                                active_q;
+  job_t                                                cur_job_q;
+  page_data_t                                          a_data_q;
+  egq_page_t                                           a_page_q;
+  logic       [            EgqRefsW-1:0]               a_count_q;
+  logic       [                     5:0]               off_q;
+  logic       [                    10:0]               words_left_q;
+  len_t                                                bytes_left_q;
+  logic       [           EgqPagesW-1:0]               pages_left_q;
+  logic                                                first_q;
 
-  job_t                 run_job;
-  page_data_t           run_a;
-  egq_page_t            run_a_page;
-  logic [EgqRefsW-1:0]  run_a_count;
-  logic [5:0]           run_off;
-  logic [10:0]          run_words;
-  len_t                 run_bytes;
-  logic [EgqPagesW-1:0] run_pages_left;
-  logic                 run_first;
-  logic                 run_from_fifo;
-  logic                 starting;
-  logic                 start_flush;
-  logic                 do_flush;
-  logic                 flush_run;
-  logic                 run;
-  logic                 need_b;
-  logic                 b_valid;
-  page_data_t           run_b;
-  egq_page_t            run_b_page;
-  logic [4:0]           take;
-  logic [5:0]           new_off;
-  logic                 shift;
-  logic                 done;
-  logic [1:0]           seg_count;
-  logic [TakeWords*WordBits-1:0] out_words;
-  logic [WindowWords*WordBits-1:0] window;
-  seg_t [1:0]           seg_new;
+  job_t                                                run_job;
+  page_data_t                                          run_a;
+  egq_page_t                                           run_a_page;
+  logic       [            EgqRefsW-1:0]               run_a_count;
+  logic       [                     5:0]               run_off;
+  logic       [                    10:0]               run_words;
+  len_t                                                run_bytes;
+  logic       [           EgqPagesW-1:0]               run_pages_left;
+  logic                                                run_first;
+  logic                                                run_from_fifo;
+  logic                                                starting;
+  logic                                                start_flush;
+  logic                                                do_flush;
+  logic                                                flush_run;
+  logic                                                run;
+  logic                                                need_b;
+  logic                                                b_valid;
+  page_data_t                                          run_b;
+  egq_page_t                                           run_b_page;
+  logic       [                     4:0]               take;
+  logic       [                     5:0]               new_off;
+  logic                                                shift;
+  logic                                                done;
+  logic       [                     1:0]               seg_count;
+  logic       [  TakeWords*WordBits-1:0]               out_words;
+  logic       [WindowWords*WordBits-1:0]               window;
+  seg_t       [                     1:0]               seg_new;
 
-  seg_t                 seg_slot_q[SegSlots];
-  logic [SegSlotW-1:0]  seg_head_q;
-  logic [SegSlotW-1:0]  seg_tail_q;
-  logic [SegSlotW:0]    seg_count_q;
-  logic [1:0]           seg_send;
-  logic [1:0]           seg_offer;
-  logic                 hold_q;
-  logic [1:0]           hold_count_q;
-  seg_t                 seg0;
-  seg_t                 seg1;
+  seg_t                                                seg_slot_q     [ SegSlots];
+  logic       [            SegSlotW-1:0]               seg_head_q;
+  logic       [            SegSlotW-1:0]               seg_tail_q;
+  logic       [              SegSlotW:0]               seg_count_q;
+  logic       [                     1:0]               seg_send;
+  logic       [                     1:0]               seg_offer;
+  logic                                                hold_q;
+  logic       [                     1:0]               hold_count_q;
+  seg_t                                                seg0;
+  seg_t                                                seg1;
+  seg_t       [                     1:0]               seg_pick;
 
   // ==========================================================================
   // Job queue
@@ -230,7 +234,7 @@ module fl_egq_tx #(
     fetch_link = fetch_step && !fetch_last && fetch_index != '0;
   end
 
-  assign in_flight    = 3'(read_q) + 3'(data_q) + 3'(page_count_q);
+  assign in_flight    = 3'(read_q) + 3'(data_q) + page_count_q;
   assign fifo_job_pop = fetch_start && fetch_step;
 
   always_comb begin
@@ -325,7 +329,7 @@ module fl_egq_tx #(
       page_tail_q  <= '0;
       page_count_q <= '0;
     end else begin
-      page_head_q  <= page_head_q + PageSlotW'(page_pop);
+      page_head_q  <= page_head_q + page_pop;
       page_tail_q  <= page_tail_q + PageSlotW'(data_q);
       page_count_q <= page_count_q + (PageSlotW + 1)'(data_q) - (PageSlotW + 1)'(page_pop);
     end
@@ -381,18 +385,18 @@ module fl_egq_tx #(
 
   always_comb begin
     logic [1:0] b_index;
-    b_index = run_from_fifo ? 2'd1 : 2'd0;
-    b_valid = page_count_q > (PageSlotW + 1)'(b_index);
-    run_b      = page_slot_q[page_head_q+PageSlotW'(b_index)];
-    run_b_page = page_id_q[page_head_q+PageSlotW'(b_index)];
+    b_index    = run_from_fifo ? 2'd1 : 2'd0;
+    b_valid    = page_count_q > (PageSlotW + 1)'(b_index);
+    run_b      = page_slot_q[page_head_q+b_index];
+    run_b_page = page_id_q[page_head_q+b_index];
   end
 
-  assign take    = (run_words > 11'(TakeWords)) ? 5'(TakeWords) : 5'(run_words);
+  assign take = (run_words > 11'(TakeWords)) ? 5'(TakeWords) : 5'(run_words);
   assign new_off = run_off + 6'(take);
   assign need_b  = new_off > 6'(PayloadWords) ||
                    (new_off == 6'(PayloadWords) && run_words > 11'(take));
-  assign shift   = need_b;
-  assign done    = run_words == 11'(take);
+  assign shift = need_b;
+  assign done = run_words == 11'(take);
 
   // A packet starts only with two pages queued behind its first one, or all
   // of them, so fetch stays ahead and the packet leaves without a gap
@@ -401,15 +405,15 @@ module fl_egq_tx #(
     logic                 seg_ok;
     logic [EgqPagesW-1:0] lead;
     logic [EgqPagesW-1:0] queued;
-    lead    = (cmd.job.pkt.pages > EgqPagesW'(2)) ? EgqPagesW'(2) : cmd.job.pkt.pages - 1'b1;
-    queued  = EgqPagesW'(page_count_q) - EgqPagesW'(!cmd.hit);
+    lead = (cmd.job.pkt.pages > EgqPagesW'(2)) ? EgqPagesW'(2) : cmd.job.pkt.pages - 1'b1;
+    queued = EgqPagesW'(page_count_q) - EgqPagesW'(!cmd.hit);
     page_ok = (active_q || (page_count_q >= (PageSlotW + 1)'(!cmd.hit) && queued >= lead)) &&
               (!need_b || b_valid);
-    seg_ok  = seg_count_q <= (SegSlotW + 1)'(SegSlots - 2);
+    seg_ok = seg_count_q <= (SegSlotW + 1)'(SegSlots - 2);
     // a miss frees the port's held page in the same cycle unless the packet
     // also leaves its first page then, as one release fits a cycle
     flush_run = start_flush && !shift;
-    run       = (active_q || (starting && (!start_flush || flush_run))) && page_ok && seg_ok;
+    run = (active_q || (starting && (!start_flush || flush_run))) && page_ok && seg_ok;
   end
 
   assign window    = {{((WindowWords - 2 * PayloadWords) * WordBits) {1'b0}}, run_b, run_a};
@@ -420,8 +424,8 @@ module fl_egq_tx #(
     for (int k = 0; k < 2; k++) begin
       len_t seg_bytes;
       len_t rest;
-      rest      = run_bytes - len_t'(k * SegBytes);
-      seg_bytes = (rest > len_t'(SegBytes)) ? len_t'(SegBytes) : rest;
+      rest             = run_bytes - len_t'(k * SegBytes);
+      seg_bytes        = (rest > len_t'(SegBytes)) ? len_t'(SegBytes) : rest;
       seg_new[k].sop   = run_first && k == 0;
       seg_new[k].eop   = done && (2'(k + 1) == seg_count);
       seg_new[k].empty = seg_new[k].eop ? 6'(SegBytes - int'(seg_bytes)) : 6'd0;
@@ -553,19 +557,19 @@ module fl_egq_tx #(
   end
 
   always_comb begin
+    seg_pick[0] = seg0;
+    seg_pick[1] = seg1;
     for (int k = 0; k < 2; k++) begin
-      seg_t s;
-      s = (k == 0) ? seg0 : seg1;
       tx.seg[k] = '0;
       if (2'(k) < seg_offer) begin
         tx.seg[k].valid     = 1'b1;
-        tx.seg[k].sop       = s.sop;
-        tx.seg[k].eop       = s.eop;
-        tx.seg[k].empty     = s.empty;
-        tx.seg[k].user.card = s.src;
-        tx.seg[k].user.port = s.port;
-        tx.seg[k].user.cls  = s.cls;
-        tx.seg[k].data      = s.data;
+        tx.seg[k].sop       = seg_pick[k].sop;
+        tx.seg[k].eop       = seg_pick[k].eop;
+        tx.seg[k].empty     = seg_pick[k].empty;
+        tx.seg[k].user.card = seg_pick[k].src;
+        tx.seg[k].user.port = seg_pick[k].port;
+        tx.seg[k].user.cls  = seg_pick[k].cls;
+        tx.seg[k].data      = seg_pick[k].data;
       end
     end
   end
@@ -579,12 +583,10 @@ module fl_egq_tx #(
       hold_q       <= tx_valid && !tx_ready;
       hold_count_q <= seg_offer;
       for (int k = 0; k < 2; k++) begin
-        seg_t s;
-        s = (k == 0) ? seg0 : seg1;
         tx_events[k].valid <= tx_valid && tx_ready && tx.seg[k].valid && tx.seg[k].sop;
-        tx_events[k].port  <= s.port;
-        tx_events[k].cls   <= s.cls;
-        tx_events[k].bytes <= s.len;
+        tx_events[k].port  <= seg_pick[k].port;
+        tx_events[k].cls   <= seg_pick[k].cls;
+        tx_events[k].bytes <= seg_pick[k].len;
       end
     end
   end
@@ -596,7 +598,9 @@ module fl_egq_tx #(
 `ifndef SYNTHESIS
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_valid && !tx_ready |=> tx_valid && $stable(tx))
+      tx_valid && !tx_ready |=> tx_valid && $stable(
+      tx
+  ))
   else $error("transmit beat changed while waiting");
 
   a_hit_held :
@@ -606,13 +610,11 @@ module fl_egq_tx #(
   else $error("held page of port %0d is not the packet's page", cmd.job.port);
 
   a_page_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      page_count_q <= (PageSlotW + 1)'(PageSlots))
+  assert property (@(posedge clk) disable iff (!rst_n) page_count_q <= (PageSlotW + 1)'(PageSlots))
   else $error("page queue overflow");
 
   a_seg_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seg_count_q <= (SegSlotW + 1)'(SegSlots))
+  assert property (@(posedge clk) disable iff (!rst_n) seg_count_q <= (SegSlotW + 1)'(SegSlots))
   else $error("segment queue overflow");
 
   a_page_pop_bound :

@@ -13,7 +13,10 @@ module fl_reseq #(
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Of the registers only the hole timeout concerns this unit
     input  fl_pkg::fl_regs_t       regs,
+    // verilator lint_on UNUSEDSIGNAL
     input  fl_pkg::fl_peer_t       peer,
     input  logic                   rcell_valid,
     output logic                   rcell_ready,
@@ -39,14 +42,14 @@ module fl_reseq #(
 
   import fl_pkg::*;
 
-  logic          rel_valid;
-  logic          rel_ready;
-  fl_reseq_rel_t rel;
-  logic          window_drop;
-  logic          timeout_valid;
-  card_t         timeout_src;
-  logic [10:0]   held_cells;
-  logic [2:0]    packet_discard;
+  logic                 rel_valid;
+  logic                 rel_ready;
+  fl_reseq_rel_t        rel;
+  logic                 window_drop;
+  logic                 timeout_valid;
+  card_t                timeout_src;
+  logic          [10:0] held_cells;
+  logic          [ 2:0] packet_discard;
 
   // ==========================================================================
   // Windows and release
@@ -61,7 +64,7 @@ module fl_reseq #(
   ) u_win (
       .clk          (clk),
       .rst_n        (rst_n),
-      .regs         (regs),
+      .hole_timeout (regs.hole_timeout),
       .peer         (peer),
       .rcell_valid  (rcell_valid),
       .rcell_ready  (rcell_ready),
@@ -127,12 +130,16 @@ module fl_reseq #(
 `ifndef SYNTHESIS
   a_ev_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_valid && !ev_ready |=> ev_valid && $stable(ev))
+      ev_valid && !ev_ready |=> ev_valid && $stable(
+      ev
+  ))
   else $error("reassembly step changed while waiting");
 
   a_seqinfo_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seqinfo_valid && !seqinfo_ready |=> seqinfo_valid && $stable(seqinfo))
+      seqinfo_valid && !seqinfo_ready |=> seqinfo_valid && $stable(
+      seqinfo
+  ))
   else $error("sequence information changed while waiting");
 `endif
 

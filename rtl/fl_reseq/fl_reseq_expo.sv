@@ -7,29 +7,29 @@
 // hole is never declared more than that early. The oldest record of each
 // source is kept in flops for the deadline check.
 module fl_reseq_expo #(
-    parameter  int Sources = 128,
-    parameter  int TimeW = 17,
+    parameter int Sources = 128,
+    parameter int TimeW = 17,
     localparam int SrcW = $clog2(Sources)
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic            [TimeW-1:0]   now,
-    input  logic            [15:0]        hole_timeout,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic         [  TimeW-1:0] now,
+    input  logic         [       15:3] hole_eighth,
     // frontier jump leaving holes up to end (exclusive)
-    input  logic                          move_valid,
-    input  logic            [SrcW-1:0]    move_src,
-    input  fl_pkg::seq_t                  move_end,
+    input  logic                       move_valid,
+    input  logic         [   SrcW-1:0] move_src,
+    input  fl_pkg::seq_t               move_end,
     // head moved by one
-    input  logic                          step_valid,
-    input  logic            [SrcW-1:0]    step_src,
-    input  fl_pkg::seq_t                  step_head,
+    input  logic                       step_valid,
+    input  logic         [   SrcW-1:0] step_src,
+    input  fl_pkg::seq_t               step_head,
     // window cleared
-    input  logic                          clear_valid,
-    input  logic            [SrcW-1:0]    clear_src,
+    input  logic                       clear_valid,
+    input  logic         [   SrcW-1:0] clear_src,
     // oldest record per source
-    output logic            [Sources-1:0] oldest_valid,
-    output logic            [TimeW-1:0]   oldest_time [Sources],
-    output logic            [Sources-1:0] busy
+    output logic         [Sources-1:0] oldest_valid,
+    output logic         [  TimeW-1:0] oldest_time [Sources],
+    output logic         [Sources-1:0] busy
 );
 
   import fl_pkg::*;
@@ -46,31 +46,31 @@ module fl_reseq_expo #(
     time_t stamp;
   } entry_t;
 
-  logic [SlotW:0]     count_q   [Sources];
-  slot_t              read_q    [Sources];
-  slot_t              write_q   [Sources];
-  seq_t               head_end_q[Sources];
-  time_t              head_time_q[Sources];
-  logic [Sources-1:0] head_valid_q;
-  time_t              newest_q  [Sources];
-  logic [Sources-1:0] loading_q;
+  logic   [    SlotW:0] count_q      [Sources];
+  slot_t                read_q       [Sources];
+  slot_t                write_q      [Sources];
+  seq_t                 head_end_q   [Sources];
+  time_t                head_time_q  [Sources];
+  logic   [Sources-1:0] head_valid_q;
+  time_t                newest_q     [Sources];
+  logic   [Sources-1:0] loading_q;
 
-  logic   merge;
-  logic   push;
-  logic   pop;
-  logic   load;
-  logic   merge_head;
-  slot_t  load_slot;
-  slot_t  merge_slot;
-  entry_t ram_rdata;
-  entry_t ram_wdata;
-  slot_t  ram_waddr;
-  logic   ram_we;
+  logic                 merge;
+  logic                 push;
+  logic                 pop;
+  logic                 load;
+  logic                 merge_head;
+  slot_t                load_slot;
+  slot_t                merge_slot;
+  entry_t               ram_rdata;
+  entry_t               ram_wdata;
+  slot_t                ram_waddr;
+  logic                 ram_we;
 
-  logic   load_q;
-  src_t   load_src_q;
-  logic   fwd_q;
-  entry_t fwd_entry_q;
+  logic                 load_q;
+  src_t                 load_src_q;
+  logic                 fwd_q;
+  entry_t               fwd_entry_q;
 
   // ==========================================================================
   // Record update
@@ -79,22 +79,22 @@ module fl_reseq_expo #(
   always_comb begin
     time_t window;
     time_t age;
-    window     = time_t'(hole_timeout >> 3);
-    age        = now - newest_q[move_src];
+    window = time_t'(hole_eighth);
+    age = now - newest_q[move_src];
     merge      = move_valid && count_q[move_src] != '0 &&
                  (age < window || count_q[move_src] == (SlotW + 1)'(Slots));
-    push       = move_valid && !merge;
+    push = move_valid && !merge;
     merge_head = merge && count_q[move_src] == (SlotW + 1)'(1);
     pop        = step_valid && head_valid_q[step_src] && step_head == head_end_q[step_src] &&
                  !(merge_head && move_src == step_src);
     load       = pop && count_q[step_src] > (SlotW + 1)'(1) &&
                  !(push && move_src == step_src && count_q[step_src] == (SlotW + 1)'(1));
-    load_slot  = read_q[step_src] + 1'b1;
+    load_slot = read_q[step_src] + 1'b1;
     merge_slot = write_q[move_src] - 1'b1;
 
-    ram_we          = push || (merge && !merge_head);
-    ram_waddr       = push ? write_q[move_src] : merge_slot;
-    ram_wdata.stop  = move_end;
+    ram_we = push || (merge && !merge_head);
+    ram_waddr = push ? write_q[move_src] : merge_slot;
+    ram_wdata.stop = move_end;
     ram_wdata.stamp = push ? now : newest_q[move_src];
   end
 

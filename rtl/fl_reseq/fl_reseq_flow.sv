@@ -10,20 +10,20 @@ module fl_reseq_flow #(
     localparam int Sources = CFG.cards,
     localparam int SrcW = $clog2(Sources)
 ) (
-    input  logic       clk,
-    input  logic       rst_n,
+    input  logic        clk,
+    input  logic        rst_n,
     // released sequence numbers in order per source
-    input  logic       rel_valid,
-    output logic       rel_ready,
-    input  rel_t       rel,
+    input  logic        rel_valid,
+    output logic        rel_ready,
+    input  rel_t        rel,
     // reassembly steps toward fl_egq
-    output logic       ev_valid,
-    input  logic       ev_ready,
-    output ev_t        ev,
+    output logic        ev_valid,
+    input  logic        ev_ready,
+    output ev_t         ev,
     // open packet state toward fl_credit
-    output logic       open_valid,
-    output open_t      open,
-    output logic [2:0] packet_discard
+    output logic        open_valid,
+    output open_t       open,
+    output logic  [2:0] packet_discard
 );
 
   import fl_pkg::*;
@@ -54,48 +54,51 @@ module fl_reseq_flow #(
   } state_t;
 
   typedef struct packed {
-    op_e              kind;
+    op_e                    kind;
     logic [FlowW-1:0] flow;
-    fcc_t             fcc;
-    egq_page_t        page;
-    fl_reseq_meta_t   meta;
+    fcc_t                   fcc;
+    egq_page_t              page;
+    fl_reseq_meta_t         meta;
   } op_t;
 
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
 
-  logic [Sources-1:0] pending_hole_q;
-  logic               second_q;
-  logic [5:0]         clear_index_q;
+  logic   [          Sources-1:0] pending_hole_q;
+  logic                           second_q;
+  logic   [                  5:0] clear_index_q;
 
-  logic               op_valid;
-  op_t                op;
-  logic               op_pop;
-  logic               room;
-  logic [$clog2(EvDepth+1)-1:0] ev_count;
+  logic                           op_valid;
+  op_t                            op;
+  logic                           op_pop;
+  logic                           room;
+  logic   [$clog2(EvDepth+1)-1:0] ev_count;
 
-  logic [Flows-1:0]   fvalid_q;
-  logic               f1_valid_q;
-  op_t                f1_q;
-  state_t             state_rdata;
-  logic               last_valid_q;
-  logic [FlowW-1:0]   last_flow_q;
-  state_t             last_state_q;
+  logic   [            Flows-1:0] fvalid_q;
+  logic                           f1_valid_q;
+  op_t                            f1_q;
+  state_t                         state_rdata;
+  logic                           last_valid_q;
+  logic   [            FlowW-1:0] last_flow_q;
+  state_t                         last_state_q;
 
-  logic               in_valid;
-  state_t             old_state;
-  state_t             new_state;
-  logic               new_valid;
-  ev_t                step;
-  logic               step_valid;
-  logic [2:0]         discards;
+  logic                           in_valid;
+  state_t                         old_state;
+  state_t                         new_state;
+  logic                           new_valid;
+  ev_t                            step;
+  logic                           step_valid;
+  logic   [                  2:0] discards;
 
   // ==========================================================================
   // Operations from released sequence numbers
   // ==========================================================================
 
+  // verilator lint_off UNUSEDSIGNAL
+  // Cards above the build's count never send
   function automatic logic [FlowW-1:0] flow_of(card_t src, port_t port, class_t cls);
+    // verilator lint_on UNUSEDSIGNAL
     return {src[SrcW-1:0], port, cls};
   endfunction
 
@@ -168,7 +171,7 @@ module fl_reseq_flow #(
           clear_index_q <= op_pop ? '0 : clear_index_q + 1'b1;
           pending_hole_q[rel.src[SrcW-1:0]] <= 1'b0;
         end
-        default: ;
+        default:  ;
       endcase
     end
   end
@@ -243,16 +246,14 @@ module fl_reseq_flow #(
   endfunction
 
   always_comb begin
-    logic                 gap;
-    logic                 discard_open;
-    logic                 cont;
-    logic                 still_open;
-    logic [2:0]           count;
-    logic [EgqRefsW-1:0]  refs;
+    logic                           gap;
+    logic                           discard_open;
+    logic                           cont;
+    logic                           still_open;
+    logic        [             2:0] count;
+    logic        [    EgqRefsW-1:0] refs;
     fl_egq_pkt_t [EgqBatchPkts-1:0] pkts;
-    fl_reseq_meta_t       m;
 
-    m            = f1_q.meta;
     new_state    = old_state;
     new_valid    = 1'b1;
     step         = '0;
@@ -266,32 +267,35 @@ module fl_reseq_flow #(
     refs         = '0;
     pkts         = '0;
 
-    step.src  = card_t'(f1_q.flow >> (PortW + ClassW));
-    step.port = PortW'(f1_q.flow >> ClassW);
-    step.cls  = ClassW'(f1_q.flow);
+    step.src     = card_t'(f1_q.flow >> (PortW + ClassW));
+    step.port    = PortW'(f1_q.flow >> ClassW);
+    step.cls     = ClassW'(f1_q.flow);
 
     case (f1_q.kind)
       OP_CELL: begin
-        gap          = in_valid && m.fcc != old_state.exp_fcc;
-        discard_open = old_state.open && (gap || m.void_cell);
-        cont         = old_state.open && !gap && !m.void_cell;
-        new_state.exp_fcc = m.fcc + 1'b1;
+        gap               = in_valid && f1_q.meta.fcc != old_state.exp_fcc;
+        discard_open      = old_state.open && (gap || f1_q.meta.void_cell);
+        cont              = old_state.open && !gap && !f1_q.meta.void_cell;
+        new_state.exp_fcc = f1_q.meta.fcc + 1'b1;
         new_state.open    = 1'b0;
         new_state.skip    = 1'b0;
 
         // the open record continues into this page
         if (cont) begin
           refs = refs + 1'b1;
-          if (old_state.rem <= 11'(m.fill)) begin
-            pkts[count] = '{page: old_state.start_page, word: old_state.start_word,
-                            len: old_state.len, pages: old_state.pages + 1'b1,
-                            next: (old_state.pages == EgqPagesW'(1)) ? f1_q.page :
-                                                                        old_state.second_page};
+          if (old_state.rem <= 11'(f1_q.meta.fill)) begin
+            pkts[count] = '{
+                page: old_state.start_page,
+                word: old_state.start_word,
+                len: old_state.len,
+                pages: old_state.pages + 1'b1,
+                next: (old_state.pages == EgqPagesW'(1)) ? f1_q.page : old_state.second_page
+            };
             count = count + 1'b1;
           end else begin
             still_open          = 1'b1;
             new_state.open      = 1'b1;
-            new_state.rem       = old_state.rem - 11'(m.fill);
+            new_state.rem       = old_state.rem - 11'(f1_q.meta.fill);
             new_state.pages     = old_state.pages + 1'b1;
             new_state.tail_page = f1_q.page;
             if (old_state.pages == EgqPagesW'(1)) begin
@@ -301,42 +305,47 @@ module fl_reseq_flow #(
         end
 
         // records that start here
-        if (m.void_cell) begin
+        if (f1_q.meta.void_cell) begin
           for (int i = 0; i < MaxRecStarts; i++) begin
-            discards = discards + 3'(m.recs[i].valid);
+            discards = discards + 3'(f1_q.meta.recs[i].valid);
           end
           new_state.skip = 1'b1;
         end else if (!still_open) begin
           for (int i = 0; i < MaxRecStarts; i++) begin
             logic [10:0] stop;
-            stop = 11'(m.recs[i].offset) + record_words_of(m.recs[i].len);
-            if (m.recs[i].valid) begin
-              if (stop <= 11'(m.fill)) begin
-                if (m.recs[i].err) begin
+            stop = 11'(f1_q.meta.recs[i].offset) + record_words_of(f1_q.meta.recs[i].len);
+            if (f1_q.meta.recs[i].valid) begin
+              if (stop <= 11'(f1_q.meta.fill)) begin
+                if (f1_q.meta.recs[i].err) begin
                   discards = discards + 1'b1;
                 end else begin
-                  pkts[count] = '{page: f1_q.page, next: f1_q.page, word: m.recs[i].offset,
-                                  len: m.recs[i].len, pages: EgqPagesW'(1)};
+                  pkts[count] = '{
+                      page: f1_q.page,
+                      next: f1_q.page,
+                      word: f1_q.meta.recs[i].offset,
+                      len: f1_q.meta.recs[i].len,
+                      pages: EgqPagesW'(1)
+                  };
                   count = count + 1'b1;
-                  refs  = refs + 1'b1;
+                  refs = refs + 1'b1;
                 end
-              end else if (m.recs[i].err) begin
+              end else if (f1_q.meta.recs[i].err) begin
                 discards       = discards + 1'b1;
                 new_state.skip = 1'b1;
               end else begin
                 refs                 = refs + 1'b1;
                 new_state.open       = 1'b1;
-                new_state.rem        = stop - 11'(m.fill);
+                new_state.rem        = stop - 11'(f1_q.meta.fill);
                 new_state.start_page = f1_q.page;
-                new_state.start_word = m.recs[i].offset;
-                new_state.len        = m.recs[i].len;
+                new_state.start_word = f1_q.meta.recs[i].offset;
+                new_state.len        = f1_q.meta.recs[i].len;
                 new_state.pages      = EgqPagesW'(1);
                 new_state.tail_page  = f1_q.page;
               end
             end
           end
           // nothing starts in a cell entered after a loss: skip it whole
-          if ((!in_valid || old_state.skip || gap) && m.first_off == NoRecord && !cont) begin
+          if ((!in_valid || old_state.skip || gap) && f1_q.meta.first_off == NoRecord && !cont) begin
             new_state.skip = 1'b1;
           end
         end
@@ -419,12 +428,13 @@ module fl_reseq_flow #(
 
   always_ff @(posedge clk) begin
     if (f1_valid_q) begin
-      open.src       <= card_t'(f1_q.flow >> (PortW + ClassW));
-      open.port      <= PortW'(f1_q.flow >> ClassW);
-      open.cls       <= ClassW'(f1_q.flow);
-      open.open      <= f1_q.kind != OP_FREE && new_valid && new_state.open;
-      open.remaining <= (f1_q.kind != OP_FREE && new_valid && new_state.open) ?
-          cells_for(new_state.rem) : '0;
+      open.src <= card_t'(f1_q.flow >> (PortW + ClassW));
+      open.port <= PortW'(f1_q.flow >> ClassW);
+      open.cls <= ClassW'(f1_q.flow);
+      open.open <= f1_q.kind != OP_FREE && new_valid && new_state.open;
+      open.remaining <= (f1_q.kind != OP_FREE && new_valid && new_state.open) ? cells_for(
+          new_state.rem
+      ) : '0;
     end
   end
 
@@ -444,8 +454,7 @@ module fl_reseq_flow #(
   else $error("more completed packets than a batch holds");
 
   a_refs_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      f1_valid_q |-> step.refs <= 3'd5)
+  assert property (@(posedge clk) disable iff (!rst_n) f1_valid_q |-> step.refs <= 3'd5)
   else $error("page referenced by more records than fit");
 
   a_open_pages :

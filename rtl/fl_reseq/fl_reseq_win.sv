@@ -11,35 +11,35 @@ module fl_reseq_win #(
     localparam int Sources = CFG.cards,
     localparam int SrcW = $clog2(Sources)
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  fl_pkg::fl_regs_t         regs,
-    input  fl_pkg::fl_peer_t         peer,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic               [15:0] hole_timeout,
+    input  fl_pkg::fl_peer_t          peer,
     // cells from the links
-    input  logic                     rcell_valid,
-    output logic                     rcell_ready,
-    input  rcell_t                   rcell,
+    input  logic                      rcell_valid,
+    output logic                      rcell_ready,
+    input  rcell_t                    rcell,
     // next sequence numbers from control cells
-    input  logic                     seqinfo_valid,
-    output logic                     seqinfo_ready,
-    input  seqinfo_t                 seqinfo,
+    input  logic                      seqinfo_valid,
+    output logic                      seqinfo_ready,
+    input  seqinfo_t                  seqinfo,
     // cell writes into the egress buffer
-    output logic                     cw_valid,
-    input  logic                     cw_ready,
-    output wr_t                      cw,
-    input  fl_pkg::egq_page_t        cw_page,
+    output logic                      cw_valid,
+    input  logic                      cw_ready,
+    output wr_t                       cw,
+    input  fl_pkg::egq_page_t         cw_page,
     // released sequence numbers
-    output logic                     rel_valid,
-    input  logic                     rel_ready,
-    output rel_t                     rel,
+    output logic                      rel_valid,
+    input  logic                      rel_ready,
+    output rel_t                      rel,
     // retired sequence numbers
-    output logic                     retire_valid,
-    output fl_pkg::fl_retire_t       retire,
+    output logic                      retire_valid,
+    output fl_pkg::fl_retire_t        retire,
     // events
-    output logic                     window_drop,
-    output logic                     timeout_valid,
-    output fl_pkg::card_t            timeout_src,
-    output logic              [10:0] held_cells
+    output logic                      window_drop,
+    output logic                      timeout_valid,
+    output fl_pkg::card_t             timeout_src,
+    output logic               [10:0] held_cells
 );
 
   import fl_pkg::*;
@@ -73,105 +73,108 @@ module fl_reseq_win #(
   // Declarations
   // --------------------------------------------------------------------------
 
-  seq_t                     head_q        [Sources];
-  seq_t                     front_q       [Sources];
-  logic [10:0]              held_q        [Sources];
-  map_t                     hbits_q       [Sources];
-  logic [Sources-1:0]       loading_q;
-  logic [MapWords-1:0]      wvalid_q      [Sources];
-  logic [Sources-1:0]       force_q;
-  seq_t                     target_q      [Sources];
-  logic [Sources-1:0]       flush_q;
-  logic [Sources-1:0]       expired_q;
-  logic [Sources-1:0]       name_set_q;
-  time_t                    now_q;
-  logic [10:0]              held_total_q;
+  seq_t                                    head_q         [Sources];
+  seq_t                                    front_q        [Sources];
+  logic           [                  10:0] held_q         [Sources];
+  map_t                                    hbits_q        [Sources];
+  logic           [           Sources-1:0] loading_q;
+  logic           [          MapWords-1:0] wvalid_q       [Sources];
+  logic           [           Sources-1:0] force_q;
+  seq_t                                    target_q       [Sources];
+  logic           [           Sources-1:0] flush_q;
+  logic           [           Sources-1:0] expired_q;
+  logic           [           Sources-1:0] name_set_q;
+  time_t                                   now_q;
+  logic           [                  10:0] held_total_q;
 
-  logic                     a1_valid_q;
-  rcell_t                   a1_cell_q;
-  logic                     a1_first_q;
-  logic                     a1_read_q;
-  map_t                     a1_hold_q;
-  map_t                     map_a_rdata;
-  map_t                     a1_map;
-  src_t                     a1_src;
-  seq_t                     a1_seq;
-  seq_t                     a1_dist;
-  logic                     a1_up;
-  logic                     a1_behind;
-  logic                     a1_inwin;
-  logic                     a1_beyond;
-  logic                     a1_head_word;
-  logic                     a1_present;
-  logic                     a1_wait;
-  logic                     a1_commit;
-  logic                     a1_drop;
-  logic                     a1_advance;
-  logic                     take_cell;
-  src_t                     in_src;
-  logic [MapWordW-1:0]      in_word;
+  logic                                    a1_valid_q;
+  rcell_t                                  a1_cell_q;
+  logic                                    a1_first_q;
+  logic                                    a1_read_q;
+  map_t                                    a1_hold_q;
+  map_t                                    map_a_rdata;
+  map_t                                    a1_map;
+  src_t                                    a1_src;
+  seq_t                                    a1_seq;
+  seq_t                                    a1_dist;
+  logic                                    a1_up;
+  logic                                    a1_behind;
+  logic                                    a1_inwin;
+  logic                                    a1_beyond;
+  logic                                    a1_head_word;
+  logic                                    a1_present;
+  logic                                    a1_wait;
+  logic                                    a1_commit;
+  logic                                    a1_drop;
+  logic                                    a1_advance;
+  logic                                    take_cell;
+  src_t                                    in_src;
+  logic           [          MapWordW-1:0] in_word;
 
-  logic                     last_valid_q;
-  src_t                     last_src_q;
-  logic [MapWordW-1:0]      last_word_q;
-  map_t                     last_map_q;
+  logic                                    last_valid_q;
+  src_t                                    last_src_q;
+  logic           [          MapWordW-1:0] last_word_q;
+  map_t                                    last_map_q;
 
-  logic                     front_move;
-  src_t                     front_src;
-  seq_t                     front_seq;
-  seq_t                     front_new;
-  logic                     front_hole;
-  logic [Sources-1:0]       htime_valid;
-  time_t                    htime         [Sources];
-  logic [Sources-1:0]       expo_busy;
-  logic                     take_seqinfo;
-  seq_t                     si_last;
+  logic                                    front_move;
+  src_t                                    front_src;
+  seq_t                                    front_seq;
+  seq_t                                    front_new;
+  logic                                    front_hole;
+  logic           [           Sources-1:0] htime_valid;
+  time_t                                   htime          [Sources];
+  logic           [           Sources-1:0] expo_busy;
+  logic                                    take_seqinfo;
+  seq_t                                    si_last;
 
-  logic [Sources-1:0]       cur_bit;
-  logic [Sources-1:0]       masked;
-  logic [Sources-1:0]       cell_ready;
-  logic [Sources-1:0]       hole_ready;
-  logic [Sources-1:0]       cell_grant;
-  logic [Sources-1:0]       hole_grant;
-  src_t                     cell_index;
-  src_t                     hole_index;
-  logic                     lock_valid_q;
-  src_t                     lock_src_q;
-  logic                     lock_hole;
-  logic                     lock_pick;
-  logic                     pick;
-  src_t                     pick_src;
-  logic                     pick_cell;
-  logic                     pick_flush;
-  logic                     pick_cross;
-  seq_t                     pick_seq;
-  logic [MapWordW-1:0]      load_word;
-  logic [Sources-1:0]       finish;
-  logic                     finish_any;
-  src_t                     finish_src;
-  logic                     rel_room;
-  logic [$clog2(RelDepth+1)-1:0] rel_count;
+  logic           [           Sources-1:0] cur_bit;
+  logic           [           Sources-1:0] masked;
+  logic           [           Sources-1:0] cell_ready;
+  logic           [           Sources-1:0] hole_ready;
+  src_t                                    cell_index;
+  src_t                                    hole_index;
+  logic                                    lock_valid_q;
+  src_t                                    lock_src_q;
+  logic                                    lock_hole;
+  logic                                    lock_pick;
+  logic                                    pick;
+  src_t                                    pick_src;
+  logic                                    pick_cell;
+  logic                                    pick_flush;
+  logic                                    pick_cross;
+  seq_t                                    pick_seq;
+  logic           [          MapWordW-1:0] load_word;
+  logic                                    finish_any;
+  src_t                                    finish_src;
+  logic                                    rel_room;
+  logic           [$clog2(RelDepth+1)-1:0] rel_count;
 
-  logic                     load_q;
-  src_t                     load_src_q;
-  logic                     load_map_q;
-  map_t                     map_b_rdata;
+  logic                                    load_q;
+  src_t                                    load_src_q;
+  logic                                    load_map_q;
+  map_t                                    map_b_rdata;
 
-  logic                     r1_valid_q;
-  fl_reseq_rel_e            r1_kind_q;
-  src_t                     r1_src_q;
-  seq_t                     r1_seq_q;
-  logic                     r1_name_q;
-  egq_page_t                slot_rdata;
-  name_t                    name_rdata;
-  logic                     r2_valid_q;
-  rel_t                     r2_q;
-  fl_reseq_meta_t           meta_rdata;
-  fl_reseq_meta_t           a1_meta;
-  rel_t                     rel_in;
-  logic [3:0]               scan_q;
-  logic                     recheck_q;
-  src_t                     recheck_src_q;
+  logic                                    r1_valid_q;
+  fl_reseq_rel_e                           r1_kind_q;
+  src_t                                    r1_src_q;
+  seq_t                                    r1_seq_q;
+  logic                                    r1_name_q;
+  egq_page_t                               slot_rdata;
+  name_t                                   name_rdata;
+  logic                                    r2_valid_q;
+  fl_reseq_rel_e                           r2_kind_q;
+  src_t                                    r2_src_q;
+  egq_page_t                               r2_page_q;
+  logic                                    r2_name_q;
+  port_t                                   r2_name_port_q;
+  class_t                                  r2_name_cls_q;
+  fcc_t                                    r2_name_fcc_q;
+  fl_reseq_meta_t                          meta_rdata;
+  fl_reseq_meta_t                          a1_meta;
+  rel_t                                    rel_in;
+  logic           [                   3:0] scan_q;
+  logic                                    recheck_q;
+  src_t                                    recheck_src_q;
 
   // ==========================================================================
   // Arrival: bitmap word read on entry, decision one cycle later
@@ -227,8 +230,7 @@ module fl_reseq_win #(
   always_comb begin
     a1_map = a1_hold_q;
     if (a1_first_q) begin
-      if (last_valid_q && last_src_q == a1_src &&
-          last_word_q == MapWordW'(a1_seq >> MapBitW)) begin
+      if (last_valid_q && last_src_q == a1_src && last_word_q == MapWordW'(a1_seq >> MapBitW)) begin
         a1_map = last_map_q;
       end else begin
         a1_map = a1_read_q ? map_a_rdata : '0;
@@ -236,28 +238,28 @@ module fl_reseq_win #(
     end
   end
 
-  assign a1_src       = src_t'(a1_cell_q.hdr.src);
-  assign a1_seq       = a1_cell_q.hdr.seq;
-  assign a1_dist      = a1_seq - head_q[a1_src];
-  assign a1_up        = peer.up[a1_cell_q.hdr.src] && !flush_q[a1_src];
-  assign a1_behind    = a1_dist[SeqW-1];
-  assign a1_inwin     = !a1_behind && (a1_dist < seq_t'(Window));
-  assign a1_beyond    = !a1_behind && !a1_inwin;
+  assign a1_src = src_t'(a1_cell_q.hdr.src);
+  assign a1_seq = a1_cell_q.hdr.seq;
+  assign a1_dist = a1_seq - head_q[a1_src];
+  assign a1_up = peer.up[a1_cell_q.hdr.src] && !flush_q[a1_src];
+  assign a1_behind = a1_dist[SeqW-1];
+  assign a1_inwin = !a1_behind && (a1_dist < seq_t'(Window));
+  assign a1_beyond = !a1_behind && !a1_inwin;
   assign a1_head_word = (a1_seq >> MapBitW) == (head_q[a1_src] >> MapBitW);
   assign a1_present   = a1_head_word ? hbits_q[a1_src][a1_seq[MapBitW-1:0]] :
                                        a1_map[a1_seq[MapBitW-1:0]];
 
   assign cw_valid = a1_valid_q && a1_up && a1_inwin && !a1_present && !a1_wait;
   // A cell for the head word waits while that word is being loaded
-  assign a1_wait     = a1_head_word && loading_q[a1_src];
-  assign a1_commit   = cw_valid && cw_ready;
-  assign a1_drop     = a1_valid_q && (!a1_up || a1_behind || (a1_inwin && a1_present && !a1_wait));
-  assign a1_advance  = a1_commit || a1_drop;
+  assign a1_wait = a1_head_word && loading_q[a1_src];
+  assign a1_commit = cw_valid && cw_ready;
+  assign a1_drop = a1_valid_q && (!a1_up || a1_behind || (a1_inwin && a1_present && !a1_wait));
+  assign a1_advance = a1_commit || a1_drop;
   assign rcell_ready = !a1_valid_q || a1_advance;
   assign window_drop = a1_valid_q && a1_up && (a1_behind || (a1_inwin && a1_present && !a1_wait));
 
   assign cw.payload = a1_cell_q.payload;
-  assign cw.port    = a1_cell_q.hdr.port;
+  assign cw.port = a1_cell_q.hdr.port;
 
   always_comb begin
     a1_meta.port       = a1_cell_q.hdr.port;
@@ -311,14 +313,14 @@ module fl_reseq_win #(
   always_comb begin
     seq_t dist_head;
     seq_t dist_front;
-    front_src  = a1_commit ? a1_src : src_t'(seqinfo.src);
-    front_seq  = a1_commit ? a1_seq : si_last;
-    dist_head  = front_seq - head_q[front_src];
+    front_src = a1_commit ? a1_src : src_t'(seqinfo.src);
+    front_seq = a1_commit ? a1_seq : si_last;
+    dist_head = front_seq - head_q[front_src];
     dist_front = front_seq - front_q[front_src];
     front_move = (a1_commit || (take_seqinfo && peer.up[seqinfo.src] && !flush_q[front_src] &&
                                 dist_head < seq_t'(Window))) &&
                  !dist_front[SeqW-1];
-    front_new  = front_seq + 1'b1;
+    front_new = front_seq + 1'b1;
     // an arrival right at the frontier leaves no hole, a control cell always
     front_hole = front_move && (!a1_commit || dist_front != '0);
   end
@@ -330,7 +332,7 @@ module fl_reseq_win #(
       .clk         (clk),
       .rst_n       (rst_n),
       .now         (now_q),
-      .hole_timeout(regs.hole_timeout),
+      .hole_eighth (hole_timeout[15:3]),
       .move_valid  (front_hole),
       .move_src    (front_src),
       .move_end    (front_new),
@@ -348,12 +350,13 @@ module fl_reseq_win #(
       .Depth(Sources),
       .Width($bits(name_t))
   ) u_names (
-      .clk  (clk),
-      .we   (take_seqinfo),
+      .clk(clk),
+      .we(take_seqinfo),
       .waddr(src_t'(seqinfo.src)),
-      .wdata({seqinfo.next_seq, seqinfo.prev_valid, seqinfo.prev_port, seqinfo.prev_cls,
-              seqinfo.prev_fcc}),
-      .re   (pick && !pick_cell && !flush_q[pick_src] && name_set_q[pick_src]),
+      .wdata({
+        seqinfo.next_seq, seqinfo.prev_valid, seqinfo.prev_port, seqinfo.prev_cls, seqinfo.prev_fcc
+      }),
+      .re(pick && !pick_cell && !flush_q[pick_src] && name_set_q[pick_src]),
       .raddr(pick_src),
       .rdata(name_rdata)
   );
@@ -384,7 +387,7 @@ module fl_reseq_win #(
       .rst_n      (rst_n),
       .req        (hole_ready),
       .accept     (!lock_pick),
-      .grant      (hole_grant),
+      .grant      (),
       .grant_index(hole_index)
   );
 
@@ -395,7 +398,7 @@ module fl_reseq_win #(
       .rst_n      (rst_n),
       .req        (cell_ready),
       .accept     (!lock_pick && hole_ready == '0),
-      .grant      (cell_grant),
+      .grant      (),
       .grant_index(cell_index)
   );
 
@@ -403,9 +406,8 @@ module fl_reseq_win #(
   // names the lost flow follows at once and back-to-back holes expire together
   always_comb begin
     time_t age;
-    age       = now_q - htime[lock_src_q];
-    lock_hole = !cur_bit[lock_src_q] && htime_valid[lock_src_q] &&
-                age >= time_t'(regs.hole_timeout);
+    age = now_q - htime[lock_src_q];
+    lock_hole = !cur_bit[lock_src_q] && htime_valid[lock_src_q] && age >= time_t'(hole_timeout);
     lock_pick = lock_valid_q && !finish_any && rel_room && !loading_q[lock_src_q] &&
                 !expo_busy[lock_src_q] &&
                 !masked[lock_src_q] && (cur_bit[lock_src_q] || lock_hole ||
@@ -413,12 +415,10 @@ module fl_reseq_win #(
   end
 
   always_comb begin
-    finish     = '0;
     finish_any = 1'b0;
     finish_src = '0;
     for (int s = Sources - 1; s >= 0; s--) begin
       if (flush_q[s] && held_q[s] == '0 && !loading_q[s]) begin
-        finish[s]  = 1'b1;
         finish_any = 1'b1;
         finish_src = src_t'(s);
       end
@@ -477,9 +477,9 @@ module fl_reseq_win #(
       now_q         <= '0;
       held_total_q  <= '0;
     end else begin
-      now_q  <= now_q + 1'b1;
-      scan_q <= scan_q + 1'b1;
-      load_q <= pick && pick_cross;
+      now_q         <= now_q + 1'b1;
+      scan_q        <= scan_q + 1'b1;
+      load_q        <= pick && pick_cross;
 
       // expiry scan, sixteen cycles per pass, and the source released last
       // cycle at once, so holes behind a burst of cells expire back to back
@@ -489,7 +489,7 @@ module fl_reseq_win #(
         time_t age;
         age = now_q - htime[recheck_src_q];
         expired_q[recheck_src_q] <= !cur_bit[recheck_src_q] && htime_valid[recheck_src_q] &&
-            !loading_q[recheck_src_q] && age >= time_t'(regs.hole_timeout);
+            !loading_q[recheck_src_q] && age >= time_t'(hole_timeout);
       end
       for (int k = 0; k < ScanPer; k++) begin
         int s;
@@ -498,7 +498,7 @@ module fl_reseq_win #(
           time_t age;
           age = now_q - htime[s];
           expired_q[s] <= !cur_bit[s] && htime_valid[s] && !loading_q[s] &&
-              age >= time_t'(regs.hole_timeout);
+              age >= time_t'(hole_timeout);
         end
       end
 
@@ -557,14 +557,14 @@ module fl_reseq_win #(
         target_q[src_t'(peer.clear_card)] <= head_q[src_t'(peer.clear_card)] + seq_t'(Window);
       end
       if (finish_any) begin
-        flush_q[finish_src]       <= 1'b0;
-        force_q[finish_src]       <= 1'b0;
-        head_q[finish_src]        <= '0;
-        front_q[finish_src]       <= '0;
-        hbits_q[finish_src]       <= '0;
-        wvalid_q[finish_src]      <= '0;
-        expired_q[finish_src]     <= 1'b0;
-        name_set_q[finish_src]    <= 1'b0;
+        flush_q[finish_src]    <= 1'b0;
+        force_q[finish_src]    <= 1'b0;
+        head_q[finish_src]     <= '0;
+        front_q[finish_src]    <= '0;
+        hbits_q[finish_src]    <= '0;
+        wvalid_q[finish_src]   <= '0;
+        expired_q[finish_src]  <= 1'b0;
+        name_set_q[finish_src] <= 1'b0;
       end
 
       held_total_q <= held_total_q + 11'(a1_commit) - 11'(pick && pick_cell);
@@ -587,8 +587,8 @@ module fl_reseq_win #(
 
   always_ff @(posedge clk) begin
     if (pick && pick_cross) begin
-      load_src_q  <= pick_src;
-      load_map_q  <= wvalid_q[pick_src][load_word];
+      load_src_q <= pick_src;
+      load_map_q <= wvalid_q[pick_src][load_word];
     end
   end
 
@@ -618,20 +618,25 @@ module fl_reseq_win #(
       r1_name_q <= !pick_cell && !pick_flush && name_set_q[pick_src];
     end
     if (r1_valid_q) begin
-      r2_q.kind       <= r1_kind_q;
-      r2_q.src        <= card_t'(r1_src_q);
-      r2_q.page       <= slot_rdata;
-      r2_q.name_valid <= r1_name_q && name_rdata.prev_valid &&
-                         name_rdata.next_seq == r1_seq_q + 1'b1;
-      r2_q.name_port  <= name_rdata.prev_port;
-      r2_q.name_cls   <= name_rdata.prev_cls;
-      r2_q.name_fcc   <= name_rdata.prev_fcc;
+      r2_kind_q <= r1_kind_q;
+      r2_src_q <= r1_src_q;
+      r2_page_q <= slot_rdata;
+      r2_name_q <= r1_name_q && name_rdata.prev_valid && name_rdata.next_seq == r1_seq_q + 1'b1;
+      r2_name_port_q <= name_rdata.prev_port;
+      r2_name_cls_q <= name_rdata.prev_cls;
+      r2_name_fcc_q <= name_rdata.prev_fcc;
     end
   end
 
   always_comb begin
-    rel_in      = r2_q;
-    rel_in.meta = meta_rdata;
+    rel_in.kind       = r2_kind_q;
+    rel_in.src        = card_t'(r2_src_q);
+    rel_in.page       = r2_page_q;
+    rel_in.meta       = meta_rdata;
+    rel_in.name_valid = r2_name_q;
+    rel_in.name_port  = r2_name_port_q;
+    rel_in.name_cls   = r2_name_cls_q;
+    rel_in.name_fcc   = r2_name_fcc_q;
   end
 
   fl_fifo #(
@@ -680,32 +685,32 @@ module fl_reseq_win #(
 `ifndef SYNTHESIS
   a_rcell_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcell_valid && !rcell_ready |=> rcell_valid && $stable(rcell))
+      rcell_valid && !rcell_ready |=> rcell_valid && $stable(
+      rcell
+  ))
   else $error("cell withdrawn or changed while waiting");
 
   a_cw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cw_valid && !cw_ready |=> cw_valid && $stable(cw))
+      cw_valid && !cw_ready |=> cw_valid && $stable(
+      cw
+  ))
   else $error("cell write changed while waiting");
 
   a_rel_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      r2_valid_q |-> 32'(rel_count) < RelDepth)
+  assert property (@(posedge clk) disable iff (!rst_n) r2_valid_q |-> 32'(rel_count) < RelDepth)
   else $error("release queue overflow");
 
   a_held_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      a1_commit |-> held_q[a1_src] < 11'(Window))
+  assert property (@(posedge clk) disable iff (!rst_n) a1_commit |-> held_q[a1_src] < 11'(Window))
   else $error("window of source %0d holds more than its size", a1_src);
 
   a_release_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pick && pick_cell |-> held_q[pick_src] != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) pick && pick_cell |-> held_q[pick_src] != '0)
   else $error("cell released from an empty window");
 
   a_data_cell :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rcell_valid |-> rcell.hdr.ctype == CELL_DATA)
+  assert property (@(posedge clk) disable iff (!rst_n) rcell_valid |-> rcell.hdr.ctype == CELL_DATA)
   else $error("non-data cell on the cell stream");
 `endif
 
