@@ -3,12 +3,14 @@
 // ============================================================================
 
 module fl_deq_seal #(
-    // Sizes here follow the cell format, so the configuration goes unused
-    // verilator lint_off UNUSEDPARAM
     parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
-    // verilator lint_on UNUSEDPARAM
     parameter type seal_req_t = fl_pkg::fl_seal_req_t,
-    parameter type seal_rsp_t = fl_pkg::fl_seal_rsp_t
+    parameter type seal_rsp_t = fl_pkg::fl_seal_rsp_t,
+    localparam int Cards = CFG.cards,
+    localparam int CardIdxW = $clog2(Cards),
+    localparam int PcW = fl_pkg::PortW + fl_pkg::ClassW,
+    localparam int Voqs = Cards << PcW,
+    localparam int VoqIdxW = CardIdxW + PcW
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -91,10 +93,47 @@ module fl_deq_seal #(
   assign due = (wait_left == '0) || wait_left[15];
   assign check_voq = timer_head.voq;
 
-  // A VOQ that was unparked meanwhile needs no seal, so its timer is dropped
-  assign issue     = timer_valid && due && check_parked && req_in_ready &&
+  // ==========================================================================
+  // Page each VOQ was last parked on
+  // ==========================================================================
+
+  // A timer left behind by an earlier park names a page that is no longer the
+  // one waiting, and is dropped here rather than sent to fl_adm to be refused.
+  logic          [VoqIdxW-1:0] park_index;
+  logic          [VoqIdxW-1:0] head_index;
+  fl_pkg::page_t               parked_page;
+  logic                        head_read_q;
+  logic                        current;
+
+  assign park_index = {park_voq.dst[CardIdxW-1:0], park_voq.port, park_voq.cls};
+  assign head_index = {timer_head.voq.dst[CardIdxW-1:0], timer_head.voq.port, timer_head.voq.cls};
+
+  fl_ram_1r1w #(
+      .Depth(Voqs),
+      .Width(fl_pkg::PageW)
+  ) u_parked (
+      .clk  (clk),
+      .we   (park_valid),
+      .waddr(park_index),
+      .wdata(park_page),
+      .re   (timer_valid),
+      .raddr(head_index),
+      .rdata(parked_page)
+  );
+
+  // The lookup is a cycle behind, so a new head waits one cycle for it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_read_q <= 1'b0;
+    end else begin
+      head_read_q <= timer_valid && !timer_pop;
+    end
+  end
+
+  assign current = check_parked && parked_page == timer_head.page;
+  assign issue     = timer_valid && head_read_q && due && current && req_in_ready &&
                      (outstanding_q < OutW'(Outstanding));
-  assign timer_pop = timer_valid && due && (!check_parked || issue);
+  assign timer_pop = timer_valid && head_read_q && due && (!current || issue);
 
   // ==========================================================================
   // Requests and responses

@@ -113,11 +113,16 @@ module fl_deq_status #(
     end
   end
 
-  assign out_valid        = state_q[out_sel_q] == BUF_OUT;
-  assign out_cell.dst     = dst_q[out_sel_q];
+  // A closed buffer is offered in the cycle its card is seen up, and only a
+  // cell that was not taken at once is held, whatever the card does next
+  logic [BufW-1:0] out_index;
+
+  assign out_index        = out_busy ? out_sel_q : closed_index;
+  assign out_valid        = out_busy || closed_any;
+  assign out_cell.dst     = dst_q[out_index];
   assign out_cell.restart = fl_pkg::RESTART_NONE;
-  assign out_cell.count   = fl_pkg::word_idx_t'(count_q[out_sel_q]);
-  assign out_cell.entries = entry_q[out_sel_q];
+  assign out_cell.count   = fl_pkg::word_idx_t'(count_q[out_index]);
+  assign out_cell.entries = entry_q[out_index];
 
   // ==========================================================================
   // Buffer state
@@ -162,7 +167,7 @@ module fl_deq_status #(
             if (!peer_up[dst_q[b]]) begin
               state_q[b] <= BUF_FREE;
             end else if (closed_any && !out_busy && closed_index == BufW'(b)) begin
-              state_q[b] <= BUF_OUT;
+              state_q[b] <= out_ready ? BUF_FREE : BUF_OUT;
               out_sel_q  <= BufW'(b);
             end
           end

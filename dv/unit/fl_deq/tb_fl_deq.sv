@@ -255,6 +255,7 @@ module tb_fl_deq;
   bit            grant_fired;
   bit            rd_fired;
   bit            status_fired;
+  bit            status_held;
   bit            seal_fired;
 
   always @(negedge clk) begin
@@ -409,7 +410,11 @@ module tb_fl_deq;
     grant_fired  = grant_valid && grant_ready;
     rd_fired     = rd_req_valid && rd_req_ready;
     status_fired = status_cell_valid && status_cell_ready;
-    seal_fired   = seal_req_valid && seal_req_ready;
+    // a status cell is first offered only while its card is up, and then held
+    if (rst_n && status_cell_valid && !status_held && !peer.up[status_cell.dst])
+      fail("status cell offered to a card that is not up");
+    status_held = status_cell_valid && !status_cell_ready;
+    seal_fired  = seal_req_valid && seal_req_ready;
     for (int c = 0; c < MaxCards; c++) begin
       if (dst_reachable[c] && peer.up[c]) last_reach[c] = cycle;
     end
@@ -489,7 +494,6 @@ module tb_fl_deq;
       if (status_fired) begin
         if (status_cell.restart != RESTART_NONE) fail("status cell with a restart code");
         if (status_cell.count == 0 || status_cell.count > CtrlEntries) fail("status cell count");
-        if (!up_hist[1][status_cell.dst]) fail("status cell to a card that is not up");
         for (int i = 0; i < int'(status_cell.count); i++) begin
           fl_entry_t e;
           fl_voq_t   ev;
