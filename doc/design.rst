@@ -510,6 +510,7 @@ written             flops     head table entry exists              head table
 Page count          table     pages committed (``cpages``)         commit pipeline
 Committed tail      table     ``cpages``, tail page, tail words    commit pipeline
 Restart page        table     head after the VOQ was empty         commit pipeline
+Parked page         table     page of the VOQ's last park          write-backs
 Head and credit     table     ``recv``, ``sent``, ``spent``,       head table pipeline
                               ``dpages``, head page, ``fcc``,
                               sealed page
@@ -614,12 +615,14 @@ reports it, so fl_adm must have written that page's metadata by that commit.
 
 A park pushes ``{VOQ, tail page, now + SEAL_WAIT}`` into a 64-entry timer
 queue. When the head timer is due and its VOQ is still parked, a seal request
-is sent. Up to eight seals are outstanding, and their answers wait in a queue
-for a table operation (or go to a slot). A VOQ that was unparked by a commit
-and parked again can leave an older timer behind, so a request may name a
-page that is no longer the tail. fl_adm refuses it and the answer changes
-nothing. When the timer queue is full, a VOQ is written back ready instead of
-parked and is picked again later.
+is sent, provided the VOQ is still parked on that page. A table of the page
+each VOQ was last parked on makes that check, because a VOQ that was unparked
+by a commit and parked again leaves its older timer behind. Up to eight seals
+are outstanding, and their answers wait in a queue for a table operation (or
+go to a slot). A request can still meet a commit that moves the tail, and
+fl_adm then refuses it and the answer changes nothing. When the timer queue
+is full, a VOQ is written back ready instead of parked and is picked again
+later.
 
 7.7 Status
 ----------
