@@ -59,12 +59,58 @@ module fl_adm_commit #(
   logic                                         head_ready;
   logic        [      TagW:0]                   taken;
 
-  assign head_tag = head_q[TagW-1:0];
-  assign tag_next = tail_q[TagW-1:0];
-  assign tags_free = (TagW + 1)'(TagCount) - (tail_q - head_q);
-  assign tag_busy = busy_q;
-  assign tag_voq = voq_q;
-  assign taken = (TagW + 1)'(tag_alloc[0]) + (TagW + 1)'(tag_alloc[1]);
+  // ==========================================================================
+  // Input registers
+  // ==========================================================================
+
+  // The lane decisions arrive late in the cycle, so they are registered
+  // here first; the tag outputs count the registered tags as taken.
+  logic        [   Lanes-1:0]                   alloc_q;
+  voq_idx_t    [   Lanes-1:0]                   alloc_voq_q;
+  logic        [   Lanes-1:0]                   beats_valid_q;
+  commit_tag_t [   Lanes-1:0]                   beats_tag_q;
+  logic        [   Lanes-1:0][             1:0] beats_count_q;
+  logic        [   Lanes-1:0]                   end_valid_q;
+  commit_tag_t [   Lanes-1:0]                   end_tag_q;
+  commit_t     [   Lanes-1:0]                   end_info_q;
+  commit_tag_t                                  alloc_base;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q       <= '0;
+      beats_valid_q <= '0;
+      end_valid_q   <= '0;
+    end else begin
+      alloc_q       <= tag_alloc;
+      beats_valid_q <= beats_valid;
+      end_valid_q   <= end_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_voq_q   <= tag_alloc_voq;
+    beats_tag_q   <= beats_tag;
+    beats_count_q <= beats_count;
+    end_tag_q     <= end_tag;
+    end_info_q    <= end_info;
+  end
+
+  assign head_tag   = head_q[TagW-1:0];
+  assign alloc_base = tail_q[TagW-1:0];
+  assign taken      = (TagW + 1)'(alloc_q[0]) + (TagW + 1)'(alloc_q[1]);
+  assign tag_next   = alloc_base + commit_tag_t'(taken);
+  assign tags_free  = (TagW + 1)'(TagCount) - (tail_q - head_q) - taken;
+
+  always_comb begin
+    tag_busy = busy_q;
+    tag_voq  = voq_q;
+    for (int l = 0; l < Lanes; l++) begin
+      if (alloc_q[l]) begin
+        tag_busy[alloc_base+commit_tag_t'(l)] = 1'b1;
+        tag_voq[alloc_base+commit_tag_t'(l)]  = alloc_voq_q[l];
+      end
+    end
+  end
 
   assign head_ready = busy_q[head_tag] && ended_q[head_tag] &&
                       (outstanding_q[head_tag] == '0) && !event_tags[head_tag] && !err_pending;
@@ -90,14 +136,14 @@ module fl_adm_commit #(
 
       tail_q <= tail_q + taken;
       for (int l = 0; l < Lanes; l++) begin
-        if (tag_alloc[l]) begin
-          busy_q[tag_next+commit_tag_t'(l)]  <= 1'b1;
-          ended_q[tag_next+commit_tag_t'(l)] <= 1'b0;
+        if (alloc_q[l]) begin
+          busy_q[alloc_base+commit_tag_t'(l)]  <= 1'b1;
+          ended_q[alloc_base+commit_tag_t'(l)] <= 1'b0;
         end
       end
       for (int l = 0; l < Lanes; l++) begin
-        if (end_valid[l]) begin
-          ended_q[end_tag[l]] <= 1'b1;
+        if (end_valid_q[l]) begin
+          ended_q[end_tag_q[l]] <= 1'b1;
         end
       end
 
@@ -107,8 +153,8 @@ module fl_adm_commit #(
         inc = 0;
         dec = 0;
         for (int l = 0; l < Lanes; l++) begin
-          if (beats_valid[l] && (int'(beats_tag[l]) == t)) begin
-            inc += int'(beats_count[l]);
+          if (beats_valid_q[l] && (int'(beats_tag_q[l]) == t)) begin
+            inc += int'(beats_count_q[l]);
           end
         end
         for (int p = 0; p < 2; p++) begin
@@ -126,11 +172,11 @@ module fl_adm_commit #(
       commit <= info_q[head_tag];
     end
     for (int l = 0; l < Lanes; l++) begin
-      if (tag_alloc[l]) begin
-        voq_q[tag_next+commit_tag_t'(l)] <= tag_alloc_voq[l];
+      if (alloc_q[l]) begin
+        voq_q[alloc_base+commit_tag_t'(l)] <= alloc_voq_q[l];
       end
-      if (end_valid[l]) begin
-        info_q[end_tag[l]] <= end_info[l];
+      if (end_valid_q[l]) begin
+        info_q[end_tag_q[l]] <= end_info_q[l];
       end
     end
   end
@@ -149,12 +195,13 @@ module fl_adm_commit #(
   else $error("tag requests not packed");
 
   a_alloc_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) taken <= tags_free)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (TagW + 1)'(tag_alloc[0]) + (TagW + 1)'(tag_alloc[1]) <= tags_free)
   else $error("tag taken while none is free");
 
   a_end_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      end_valid[0] |-> busy_q[end_tag[0]] || (tag_alloc[0] && end_tag[0] == tag_next))
+      end_valid[0] |-> tag_busy[end_tag[0]] || (tag_alloc[0] && end_tag[0] == tag_next))
   else $error("packet end on a free tag");
 
   for (genvar p = 0; p < 2; p++) begin : g_rsp

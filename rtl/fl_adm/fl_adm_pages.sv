@@ -209,7 +209,23 @@ module fl_adm_pages #(
   page_event_t [EventDepth-1:0] event_entries;
   logic        [EventDepth-1:0] event_occupied;
 
-  assign event_push_count = 2'(event_valid[0]) + 2'(event_valid[1]);
+  // Events come late from the lane logic and are registered before the queue
+  logic        [     Lanes-1:0] event_valid_q;
+  page_event_t [     Lanes-1:0] event_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_q <= '0;
+    end else begin
+      event_valid_q <= event_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_data_q <= event_data;
+  end
+
+  assign event_push_count = 2'(event_valid_q[0]) + 2'(event_valid_q[1]);
 
   fl_adm_wq #(
       .T     (page_event_t),
@@ -219,7 +235,7 @@ module fl_adm_pages #(
       .clk       (clk),
       .rst_n     (rst_n),
       .push_count(event_push_count),
-      .push_data (event_data),
+      .push_data (event_data_q),
       .out_valid (event_out_valid),
       .out_ready (1'b1),
       .out_data  (event_head),
@@ -228,10 +244,15 @@ module fl_adm_pages #(
       .occupied  (event_occupied)
   );
 
-  assign event_space = 3'(EventDepth) - event_count;
+  assign event_space = 3'(EventDepth) - event_count - 3'(event_push_count);
 
   always_comb begin
     event_tags = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (event_valid_q[l] && event_data_q[l].has_tag) begin
+        event_tags[event_data_q[l].tag] = 1'b1;
+      end
+    end
     for (int i = 0; i < EventDepth; i++) begin
       if (event_occupied[i] && event_entries[i].has_tag) begin
         event_tags[event_entries[i].tag] = 1'b1;
@@ -415,11 +436,12 @@ module fl_adm_pages #(
   else $error("pending event tag missing from the commit hold mask");
 
   a_events_fit :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(event_push_count) <= int'(event_space))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(event_valid[0]) + int'(event_valid[1]) <= int'(event_space))
   else $error("page event queue overflow");
 
   a_events_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) event_valid[1] |-> event_valid[0])
+  assert property (@(posedge clk) disable iff (!rst_n) event_valid_q[1] |-> event_valid_q[0])
   else $error("page events not packed");
 
   a_err_occupancy :

@@ -147,6 +147,12 @@ module fl_adm_tail #(
     end
   end
 
+  // lane results used from stage 1 on
+  logic        [Lanes-1:0]            lane_go;
+  logic        [Lanes-1:0]            lane_write;
+  voq_idx_t    [Lanes-1:0]            lane_write_voq;
+  tail_t       [Lanes-1:0]            lane_write_data;
+
   // ==========================================================================
   // Stage 1: operation select and table reads
   // ==========================================================================
@@ -235,13 +241,9 @@ module fl_adm_tail #(
 
   tail_t        [     Lanes-1:0]                 tail_base;
   page_count_t  [     Lanes-1:0]                 freed_base;
-  logic         [     Lanes-1:0]                 lane_go;
   fl_adm_stat_t                                  stat_d;
   fl_adm_stat_t                                  stat_d_q;
   logic         [     Lanes-1:0]                 lane_alloc;
-  logic         [     Lanes-1:0]                 lane_write;
-  voq_idx_t     [     Lanes-1:0]                 lane_write_voq;
-  tail_t        [     Lanes-1:0]                 lane_write_data;
   logic         [     Lanes-1:0][     Lanes-1:0] s2_hit;
   class_t       [     Lanes-1:0]                 lane_alloc_cls;
   logic         [           1:0][NumClasses-1:0] pool_room;
