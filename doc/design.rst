@@ -317,8 +317,8 @@ After reset the pages are handed out from a counter, and pages returned on
 through, so reset needs no sweep. A pool of two pages in flops feeds stage 2,
 refilled by one page a cycle.
 
-Stage 2 pushes one page event per lane into a queue that writes one event a
-cycle. An event carries the link and metadata of the page that was filled or
+Stage 2 pushes one page event per lane, through a register, into a queue that
+writes one event a cycle. An event carries the link and metadata of the page that was filled or
 sealed, the owner of the page that was taken and the seal response. The
 following table lists the arrays of the full build.
 
@@ -351,7 +351,9 @@ the memory beats issued and not yet answered. The oldest tag commits when its
 packet has ended, every one of its beats is answered, no page event of its
 packet is still queued and no error mark is queued, so the links of the pages
 it fills and the error bits of the pages it wrote are in place first. One
-packet commits a cycle.
+packet commits a cycle. The tags, beat counts and packet ends of stage 2 are
+registered before they reach the tags, and the tags offered to stage 2 count
+the registered ones as taken.
 
 5.6 Seals
 ---------
