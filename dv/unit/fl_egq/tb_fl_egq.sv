@@ -10,40 +10,40 @@ module tb_fl_egq;
   localparam fl_cfg_t CFG = FL_CFG;
   localparam longint Watchdog = 600000;
 
-  logic clk;
-  logic rst_n;
+  logic                clk;
+  logic                rst_n;
 
-  fl_regs_t      regs;
-  logic          cw_valid;
-  logic          cw_ready;
-  fl_egq_wr_t    cw;
-  egq_page_t     cw_page;
-  logic          ev_valid;
-  logic          ev_ready;
-  fl_egq_ev_t    ev;
-  logic          tx_valid;
-  logic          tx_ready;
-  fl_line_beat_t tx;
-  logic [7:0]    tx_port_ready;
-  fl_egq_occ_t   occ;
-  fl_egq_stat_t  stat;
+  fl_regs_t            regs;
+  logic                cw_valid;
+  logic                cw_ready;
+  fl_egq_wr_t          cw;
+  egq_page_t           cw_page;
+  logic                ev_valid;
+  logic                ev_ready;
+  fl_egq_ev_t          ev;
+  logic                tx_valid;
+  logic                tx_ready;
+  fl_line_beat_t       tx;
+  logic          [7:0] tx_port_ready;
+  fl_egq_occ_t         occ;
+  fl_egq_stat_t        stat;
 
-  longint      cycle;
-  int          seed;
-  bit          checking;
-  bit          random_ready;
-  int          tx_ready_percent;
-  int          port_ready_percent;
-  scoreboard_c board;
+  longint              cycle;
+  int                  seed;
+  bit                  checking;
+  bit                  random_ready;
+  int                  tx_ready_percent;
+  int                  port_ready_percent;
+  scoreboard_c         board;
 
   // per-port and per-class output record
-  longint      port_bytes[NumPorts];
-  longint      class_bytes[NumClasses];
-  int          packets_out;
-  int          two_start_beats;
-  longint      first_start;
-  longint      last_start;
-  int          class_order[$];
+  longint              port_bytes         [  NumPorts];
+  longint              class_bytes        [NumClasses];
+  int                  packets_out;
+  int                  two_start_beats;
+  longint              first_start;
+  longint              last_start;
+  int                  class_order        [         $];
 
   // ==========================================================================
   // Unit under test
@@ -78,8 +78,7 @@ module tb_fl_egq;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > Watchdog) begin
-      $display("FAIL: watchdog at cycle %0d, %0d packets outstanding", cycle,
-               board.outstanding());
+      $display("FAIL: watchdog at cycle %0d, %0d packets outstanding", cycle, board.outstanding());
       $fatal(1);
     end
   end
@@ -93,7 +92,7 @@ module tb_fl_egq;
   // Transmit sink
   // ==========================================================================
 
-  byte cur_bytes[$];
+  byte cur_bytes [$];
   bit  in_packet;
   int  cur_src;
   int  cur_port;
@@ -109,8 +108,8 @@ module tb_fl_egq;
       if (tx_valid && !held_beat) begin
         for (int k = 0; k < 2; k++) begin
           if (tx.seg[k].valid && tx.seg[k].sop && !tx_port_ready[tx.seg[k].user.port]) begin
-            fail($sformatf("packet offered on port %0d while it is not ready",
-                           tx.seg[k].user.port));
+            fail($sformatf("packet offered on port %0d while it is not ready", tx.seg[k].user.port
+                 ));
           end
         end
       end
@@ -136,9 +135,9 @@ module tb_fl_egq;
             end
             in_packet = 1;
             starts++;
-            cur_src   = int'(s.user.card);
-            cur_port  = int'(s.user.port);
-            cur_cls   = int'(s.user.cls);
+            cur_src  = int'(s.user.card);
+            cur_port = int'(s.user.port);
+            cur_cls  = int'(s.user.cls);
             cur_bytes.delete();
             if (packets_out == 0) begin
               first_start = cycle;
@@ -168,48 +167,6 @@ module tb_fl_egq;
           two_start_beats++;
         end
       end
-    end
-  end
-
-  int n_hit, n_miss, n_flushcmd, n_pagewait;
-  int n_pick, n_nojobroom, n_run, n_fetch, n_fetch_credit, n_cmd, n_asm_idle, n_ready_ports, n_busy_flush;
-  always @(posedge clk) begin
-    if (rst_n && packets_out > 0 && packets_out < 8000) begin
-      n_pick         += u_egq.u_queue.pick;
-      n_nojobroom    += !u_egq.u_queue.job_ready;
-      n_run          += u_egq.u_tx.run;
-      n_fetch        += u_egq.u_tx.fetch_step;
-      n_fetch_credit += (u_egq.u_tx.fetch_active_q || u_egq.u_tx.fetch_start) && !u_egq.u_tx.fetch_step;
-      n_cmd          += u_egq.u_tx.cmd_valid && !u_egq.u_tx.run && !u_egq.u_tx.active_q;
-      n_busy_flush   += u_egq.u_tx.do_flush;
-      n_hit          += u_egq.u_tx.run && !u_egq.u_tx.active_q && u_egq.u_tx.cmd.hit;
-      n_miss         += u_egq.u_tx.run && !u_egq.u_tx.active_q && !u_egq.u_tx.cmd.hit;
-      n_flushcmd     += u_egq.u_tx.do_flush && u_egq.u_tx.cmd.flush;
-      n_pagewait     += u_egq.u_tx.starting && !u_egq.u_tx.start_flush && !u_egq.u_tx.run;
-      if ($test$plusargs("trace") && packets_out > 1000 && packets_out < 1040) begin
-        $display("%0d cmd %0d hit %0d flush %0d page %0d run %0d active %0d pages %0d fetch %0d/%0d read %0d job %0d cmdfifo %0d segs %0d needb %0d bvalid %0d off %0d words %0d",
-                 cycle, u_egq.u_tx.cmd_valid, u_egq.u_tx.cmd.hit, u_egq.u_tx.cmd.flush,
-                 u_egq.u_tx.cmd.job.pkt.page, u_egq.u_tx.run, u_egq.u_tx.active_q,
-                 u_egq.u_tx.page_count_q, u_egq.u_tx.fetch_step, u_egq.u_tx.fetch_page,
-                 u_egq.u_tx.fetch_read, u_egq.u_tx.fifo_job_valid, u_egq.u_tx.cmd_ready,
-                 u_egq.u_tx.seg_count_q, u_egq.u_tx.need_b, u_egq.u_tx.b_valid, u_egq.u_tx.run_off, u_egq.u_tx.run_words);
-      end
-      n_ready_ports  += $countones(u_egq.u_queue.port_ready);
-    end
-  end
-
-
-
-  int watch_page;
-  initial if (!$value$plusargs("watch=%d", watch_page)) watch_page = -1;
-  always @(posedge clk) begin
-    if (watch_page >= 0) begin
-      if (cw_valid && cw_ready && cw_page == watch_page) $display("%0d write page %0d port %0d", cycle, cw_page, cw.port);
-      if (ev_valid && ev_ready && ev.page_valid && ev.page == watch_page) $display("%0d step page %0d refs %0d count %0d flow %0d/%0d/%0d", cycle, ev.page, ev.refs, ev.count, ev.src, ev.port, ev.cls);
-      if (u_egq.free_valid && u_egq.free_page == watch_page) $display("%0d free page", cycle);
-      if (u_egq.rel_valid && u_egq.rel_page == watch_page) $display("%0d release count %0d", cycle, u_egq.rel_count);
-      if (ev_valid && ev_ready && ev.discard_valid && ev.discard_page == watch_page) $display("%0d walk from page %0d pages %0d", cycle, ev.discard_page, ev.discard_pages);
-      if (u_egq.u_free.grant_walk && u_egq.u_free.walker_page == watch_page) $display("%0d walker releases", cycle);
     end
   end
 
@@ -245,7 +202,7 @@ module tb_fl_egq;
     bit        keep;
   } flow_state_t;
 
-  flow_state_t state[int];
+  flow_state_t state             [int];
   int          discard_percent;
   int          write_stalls;
   int          write_read_cycles;
@@ -272,13 +229,13 @@ module tb_fl_egq;
     for (int k = 0; k < PayloadWords; k++) begin
       w.payload[k*64+:64] = c.words[k];
     end
-    w.port      = port_t'(c.port);
+    w.port = port_t'(c.port);
     cb.cw_valid <= 1'b1;
     cb.cw       <= w;
     do begin
       @(cb);
     end while (!cb.cw_ready);
-    page        = cb.cw_page;
+    page = cb.cw_page;
     cb.cw_valid <= 1'b0;
   endtask
 
@@ -306,14 +263,14 @@ module tb_fl_egq;
     if (!state.exists(id)) begin
       state[id] = '{default: 0};
     end
-    st      = state[id];
-    r       = c.to_rcell();
-    e       = '0;
-    e.src   = card_t'(c.src);
-    e.port  = port_t'(c.port);
-    e.cls   = class_t'(c.cls);
-    count   = 0;
-    refs    = 0;
+    st     = state[id];
+    r      = c.to_rcell();
+    e      = '0;
+    e.src  = card_t'(c.src);
+    e.port = port_t'(c.port);
+    e.cls  = class_t'(c.cls);
+    count  = 0;
+    refs   = 0;
     if (st.open) begin
       refs++;
       e.link_valid = 1'b1;
@@ -321,9 +278,13 @@ module tb_fl_egq;
       if (st.rem <= c.fill) begin
         st.open = 0;
         if (st.keep) begin
-          e.pkts[count] = '{page: st.start_page, word: word_idx_t'(st.start_word),
-                            len: len_t'(st.len), pages: EgqPagesW'(st.pages + 1),
-                            next: (st.pages == 1) ? page : st.second_page};
+          e.pkts[count] = '{
+              page: st.start_page,
+              word: word_idx_t'(st.start_word),
+              len: len_t'(st.len),
+              pages: EgqPagesW'(st.pages + 1),
+              next: (st.pages == 1) ? page : st.second_page
+          };
           count++;
         end else begin
           e.discard_valid = 1'b1;
@@ -331,7 +292,7 @@ module tb_fl_egq;
           e.discard_pages = EgqPagesW'(st.pages + 1);
         end
       end else begin
-        st.rem       = st.rem - c.fill;
+        st.rem = st.rem - c.fill;
         if (st.pages == 1) begin
           st.second_page = page;
         end
@@ -345,9 +306,14 @@ module tb_fl_egq;
           int stop;
           stop = int'(r.recs[i].offset) + 1 + (int'(r.recs[i].len) + 7) / 8;
           if (stop <= c.fill) begin
-            if (!c.touched[i + (c.first_off == 0 ? 0 : 1)].removed) begin
-              e.pkts[count] = '{page: page, next: page, word: r.recs[i].offset,
-                                len: r.recs[i].len, pages: EgqPagesW'(1)};
+            if (!c.touched[i+(c.first_off==0?0 : 1)].removed) begin
+              e.pkts[count] = '{
+                  page: page,
+                  next: page,
+                  word: r.recs[i].offset,
+                  len: r.recs[i].len,
+                  pages: EgqPagesW'(1)
+              };
               count++;
               refs++;
             end
@@ -374,8 +340,8 @@ module tb_fl_egq;
   endtask
 
   // Packets to flows; a few are marked for removal at the egress
-  function automatic traffic_c make_traffic(int ports, int flows_per_port, int packets,
-                                            int min_len, int max_len, int cls_mode);
+  function automatic traffic_c make_traffic(int ports, int flows_per_port, int packets, int min_len,
+                                            int max_len, int cls_mode);
     traffic_c t;
     t = new(8);
     t.seal_percent = 3;
@@ -469,22 +435,22 @@ module tb_fl_egq;
     void'($urandom(seed));
     board = new();
     state.delete();
-    regs                  = '0;
-    regs.flow_quantum     = 16'd9216;
+    regs              = '0;
+    regs.flow_quantum = 16'd9216;
     for (int p = 0; p < NumPorts; p++) begin
       regs.port_rate[p] = 24'd682667;
     end
     for (int c = 0; c < 6; c++) begin
       regs.class_quantum[c] = 16'd8;
     end
-    cycle              = 0;
-    checking           = 1'b1;
-    random_ready       = 1'b0;
-    alternate_ready    = 1'b0;
-    tx_ready           = 1'b1;
-    tx_port_ready      = '0;
-    cb.cw_valid        <= 1'b0;
-    cb.ev_valid        <= 1'b0;
+    cycle           = 0;
+    checking        = 1'b1;
+    random_ready    = 1'b0;
+    alternate_ready = 1'b0;
+    tx_ready        = 1'b1;
+    tx_port_ready   = '0;
+    cb.cw_valid <= 1'b0;
+    cb.ev_valid <= 1'b0;
     discard_percent    = 0;
     tx_ready_percent   = 90;
     port_ready_percent = 80;
@@ -506,9 +472,6 @@ module tb_fl_egq;
     rate = real'(packets_out) / real'(last_start - first_start + 1);
     $display("64-byte packets: %0d in %0d cycles, %0.3f a cycle, %0d beats with two starts",
              packets_out, last_start - first_start + 1, rate, two_start_beats);
-    $display("hit %0d miss %0d flushcmd %0d pagewait %0d", n_hit, n_miss, n_flushcmd, n_pagewait);
-    $display("pick %0d nojobroom %0d run %0d fetch %0d fetchcredit %0d cmdwait %0d flush %0d readyports %0d",
-             n_pick, n_nojobroom, n_run, n_fetch, n_fetch_credit, n_cmd, n_busy_flush, n_ready_ports);
     if (rate < 0.99) begin
       fail($sformatf("64-byte output %0.3f packets a cycle, below 0.99", rate));
     end
@@ -525,12 +488,13 @@ module tb_fl_egq;
     wait_drained("64-byte alternate", 40000);
     alternate_ready = 1'b0;
     tx_ready        = 1'b1;
-    rate = real'(packets_out) / real'(last_start - first_start + 1);
-    $display("64-byte packets, line ready every other cycle: %0.3f a cycle, %0d beats with two starts",
-             rate, two_start_beats);
+    rate            = real'(packets_out) / real'(last_start - first_start + 1);
+    $display(
+        "64-byte packets, line ready every other cycle: %0.3f a cycle, %0d beats with two starts",
+        rate, two_start_beats);
     if (rate < 0.98 || two_start_beats < packets_out / 3) begin
-      fail($sformatf("two starts a beat: %0.3f packets a cycle, %0d beats with two", rate,
-                     two_start_beats));
+      fail($sformatf(
+           "two starts a beat: %0.3f packets a cycle, %0d beats with two", rate, two_start_beats));
     end
 
     // ------------------------------------------------------------------------
@@ -611,9 +575,9 @@ module tb_fl_egq;
     end
     wait_drained("classes", 60000);
     begin
-      int  seen7;
-      int  last7;
-      int  first6;
+      int seen7;
+      int last7;
+      int first6;
       seen7  = 0;
       last7  = -1;
       first6 = -1;

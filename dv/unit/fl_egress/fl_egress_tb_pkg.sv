@@ -11,16 +11,16 @@ package fl_egress_tb_pkg;
   // ==========================================================================
 
   class packet_c;
-    int  key;
-    int  src;
-    int  port;
-    int  cls;
-    int  len;
-    bit  err;
-    bit  removed;
-    bit  void_hit;
-    bit  lost_hit;
-    int  index;
+    int key;
+    int src;
+    int port;
+    int cls;
+    int len;
+    bit err;
+    bit removed;
+    bit void_hit;
+    bit lost_hit;
+    int index;
 
     function new(int key, int src, int port, int cls, int len, bit err);
       this.key  = key;
@@ -67,24 +67,24 @@ package fl_egress_tb_pkg;
   // ==========================================================================
 
   class cell_c;
-    int              src;
-    int              seq;
-    int              port;
-    int              cls;
-    int              fcc;
-    int              first_off;
-    int              fill;
-    bit              prev_valid;
-    int              prev_port;
-    int              prev_cls;
-    int              prev_fcc;
-    bit              void_cell;
-    bit              lost;
-    logic [63:0]     words[PayloadWords];
-    packet_c         word_packet[PayloadWords];
-    packet_c         touched[$];
-    longint          t;
-    int              index;
+    int             src;
+    int             seq;
+    int             port;
+    int             cls;
+    int             fcc;
+    int             first_off;
+    int             fill;
+    bit             prev_valid;
+    int             prev_port;
+    int             prev_cls;
+    int             prev_fcc;
+    bit             void_cell;
+    bit             lost;
+    logic    [63:0] words      [PayloadWords];
+    packet_c        word_packet[PayloadWords];
+    packet_c        touched    [           $];
+    longint         t;
+    int             index;
 
     function fl_rcell_t to_rcell();
       fl_rcell_t r;
@@ -113,12 +113,12 @@ package fl_egress_tb_pkg;
       n   = 0;
       while (first_off != 31 && pos < fill && n < MaxRecStarts) begin
         fl_delim_t d;
-        d                  = fl_delim_t'(words[pos]);
-        r.recs[n].valid    = 1'b1;
-        r.recs[n].err      = d.err || !delim_ok(d);
-        r.recs[n].offset   = word_idx_t'(pos);
-        r.recs[n].len      = d.len;
-        pos                = pos + 1 + (int'(d.len) + 7) / 8;
+        d                = fl_delim_t'(words[pos]);
+        r.recs[n].valid  = 1'b1;
+        r.recs[n].err    = d.err || !delim_ok(d);
+        r.recs[n].offset = word_idx_t'(pos);
+        r.recs[n].len    = d.len;
+        pos              = pos + 1 + (int'(d.len) + 7) / 8;
         n++;
       end
       return r;
@@ -134,8 +134,8 @@ package fl_egress_tb_pkg;
     int      port;
     int      cls;
     int      fcc;
-    packet_c pending[$];
-    packet_c all[$];
+    packet_c pending        [$];
+    packet_c all            [$];
     int      word_in_record;
 
     function new(int src, int port, int cls);
@@ -198,13 +198,13 @@ package fl_egress_tb_pkg;
   // ==========================================================================
 
   class traffic_c;
-    int       sources;
-    flow_c    flows[int];
-    int       next_seq[int];
-    cell_c    last_cell[int];
-    cell_c    cells[$];
-    int       key_q;
-    int       seal_percent;
+    int    sources;
+    flow_c flows[int];
+    int    next_seq[int];
+    cell_c last_cell[int];
+    cell_c cells          [$];
+    int    key_q;
+    int    seal_percent;
 
     function new(int sources);
       this.sources      = sources;
@@ -216,7 +216,7 @@ package fl_egress_tb_pkg;
       return (src << 6) | (port << 3) | cls;
     endfunction
 
-    function flow_c flow(int src, int port, int cls);
+    function flow_c flow (int src, int port, int cls);
       int id;
       id = flow_id(src, port, cls);
       if (!flows.exists(id)) begin
@@ -228,7 +228,7 @@ package fl_egress_tb_pkg;
     function packet_c add_packet(int src, int port, int cls, int len, bit err);
       packet_c p;
       flow_c   f;
-      f = flow(src, port, cls);
+      f = flow (src, port, cls);
       p = new(key_q, src, port, cls, len, err);
       key_q++;
       p.index = f.all.size();
@@ -241,7 +241,7 @@ package fl_egress_tb_pkg;
     function cell_c emit(int src, int port, int cls);
       flow_c f;
       cell_c c;
-      f = flow(src, port, cls);
+      f = flow (src, port, cls);
       c = f.next_cell(seal_percent);
       if (c == null) begin
         return null;
@@ -266,7 +266,7 @@ package fl_egress_tb_pkg;
     // Every cell a flow has queued, one flow at a time in random turns
     function void emit_all(int src, int port, int cls);
       while (emit(src, port, cls) != null) begin
-      end
+          end
     endfunction
 
     function fl_seqinfo_t seqinfo(int src);
@@ -373,14 +373,31 @@ package fl_egress_tb_pkg;
       end
       p = expect_q[id].pop_front();
       if (bytes.size() != p.len) begin
-        why = $sformatf("flow %0d/%0d/%0d packet %0d: %0d bytes, expected %0d", src, port, cls,
-                        p.index, bytes.size(), p.len);
+        why = $sformatf(
+            "flow %0d/%0d/%0d packet %0d: %0d bytes, expected %0d",
+            src,
+            port,
+            cls,
+            p.index,
+            bytes.size(),
+            p.len
+        );
         return 0;
       end
       foreach (bytes[i]) begin
         if (bytes[i] != p.data(i)) begin
-          why = $sformatf("flow %0d/%0d/%0d packet %0d: byte %0d is %02x, expected %02x", src,
-                          port, cls, p.index, i, bytes[i], p.data(i));
+          why = $sformatf(
+              "flow %0d/%0d/%0d packet %0d: byte %0d is %02x, expected %02x",
+              src,
+              port,
+              cls,
+              p.index,
+              i,
+              bytes[i],
+              p.data(
+                  i
+              )
+          );
           return 0;
         end
       end

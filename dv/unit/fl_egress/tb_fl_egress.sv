@@ -11,49 +11,49 @@ module tb_fl_egress;
   localparam int HoleTimeout = 400;
   localparam longint Watchdog = 400000;
 
-  logic clk;
-  logic rst_n;
+  logic                 clk;
+  logic                 rst_n;
 
-  fl_regs_t       regs;
-  fl_peer_t       peer;
-  logic           rcell_valid;
-  logic           rcell_ready;
-  fl_rcell_t      rcell;
-  logic           seqinfo_valid;
-  logic           seqinfo_ready;
-  fl_seqinfo_t    seqinfo;
-  logic           retire_valid;
-  fl_retire_t     retire;
-  logic           open_valid;
-  fl_open_t       open;
-  logic           cw_valid;
-  logic           cw_ready;
-  fl_egq_wr_t     cw;
-  egq_page_t      cw_page;
-  logic           ev_valid;
-  logic           ev_ready;
-  fl_egq_ev_t     ev;
-  logic           tx_valid;
-  logic           tx_ready;
-  fl_line_beat_t  tx;
-  logic [7:0]     tx_port_ready;
-  fl_egq_occ_t    occ;
-  fl_egq_stat_t   egq_stat;
-  fl_reseq_stat_t reseq_stat;
+  fl_regs_t             regs;
+  fl_peer_t             peer;
+  logic                 rcell_valid;
+  logic                 rcell_ready;
+  fl_rcell_t            rcell;
+  logic                 seqinfo_valid;
+  logic                 seqinfo_ready;
+  fl_seqinfo_t          seqinfo;
+  logic                 retire_valid;
+  fl_retire_t           retire;
+  logic                 open_valid;
+  fl_open_t             open;
+  logic                 cw_valid;
+  logic                 cw_ready;
+  fl_egq_wr_t           cw;
+  egq_page_t            cw_page;
+  logic                 ev_valid;
+  logic                 ev_ready;
+  fl_egq_ev_t           ev;
+  logic                 tx_valid;
+  logic                 tx_ready;
+  fl_line_beat_t        tx;
+  logic           [7:0] tx_port_ready;
+  fl_egq_occ_t          occ;
+  fl_egq_stat_t         egq_stat;
+  fl_reseq_stat_t       reseq_stat;
 
-  longint     cycle;
-  int         seed;
-  int         retired;
-  int         discards;
-  int         window_drops;
-  int         timeouts;
-  int         tx_ready_percent;
-  int         port_ready_percent;
-  int         rate_percent;
-  bit         checking;
-  int         expected_window_drops;
+  longint               cycle;
+  int                   seed;
+  int                   retired;
+  int                   discards;
+  int                   window_drops;
+  int                   timeouts;
+  int                   tx_ready_percent;
+  int                   port_ready_percent;
+  int                   rate_percent;
+  bit                   checking;
+  int                   expected_window_drops;
 
-  scoreboard_c board;
+  scoreboard_c          board;
 
   // ==========================================================================
   // Units under test
@@ -119,8 +119,7 @@ module tb_fl_egress;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > Watchdog) begin
-      $display("FAIL: watchdog at cycle %0d, %0d packets outstanding", cycle,
-               board.outstanding());
+      $display("FAIL: watchdog at cycle %0d, %0d packets outstanding", cycle, board.outstanding());
       $fatal(1);
     end
   end
@@ -131,19 +130,19 @@ module tb_fl_egress;
   endfunction
 
   initial begin
-    regs                      = '0;
-    regs.hole_timeout         = 16'(HoleTimeout);
-    regs.flow_quantum         = 16'd9216;
-    regs.egq_port_limit       = 13'd1024;
-    regs.egq_global_limit     = 13'd3584;
+    regs                  = '0;
+    regs.hole_timeout     = 16'(HoleTimeout);
+    regs.flow_quantum     = 16'd9216;
+    regs.egq_port_limit   = 13'd1024;
+    regs.egq_global_limit = 13'd3584;
     for (int p = 0; p < NumPorts; p++) begin
       regs.port_rate[p] = 24'd682667;
     end
     for (int c = 0; c < 6; c++) begin
       regs.class_quantum[c] = 16'd8;
     end
-    peer             = '0;
-    peer.up          = '1;
+    peer    = '0;
+    peer.up = '1;
   end
 
   // ==========================================================================
@@ -155,9 +154,9 @@ module tb_fl_egress;
       if (retire_valid) begin
         retired += int'(retire.count);
       end
-      discards     += int'(reseq_stat.packet_discard);
+      discards += int'(reseq_stat.packet_discard);
       window_drops += int'(reseq_stat.window_drop);
-      timeouts     += int'(reseq_stat.timeout_cells);
+      timeouts += int'(reseq_stat.timeout_cells);
     end
   end
 
@@ -168,71 +167,28 @@ module tb_fl_egress;
   always @(posedge clk) begin
     if (trace && rst_n) begin
       if (rcell_valid && rcell_ready) begin
-        $display("%0d rcell src %0d seq %0d flow %0d/%0d fcc %0d first %0d fill %0d void %0d prev %0d %0d/%0d/%0d",
-                 cycle, rcell.hdr.src, rcell.hdr.seq, rcell.hdr.port, rcell.hdr.cls,
-                 rcell.hdr.fcc, rcell.hdr.first_off, rcell.hdr.fill, rcell.hdr.void_cell,
-                 rcell.hdr.prev_valid, rcell.hdr.prev_port, rcell.hdr.prev_cls, rcell.hdr.prev_fcc);
-      end
-      if (u_reseq.rel_valid && u_reseq.rel_ready) begin
-        $display("%0d rel kind %0d src %0d page %0d flow %0d/%0d fcc %0d prev %0d %0d/%0d/%0d name %0d %0d/%0d/%0d",
-                 cycle, u_reseq.rel.kind, u_reseq.rel.src, u_reseq.rel.page, u_reseq.rel.meta.port,
-                 u_reseq.rel.meta.cls, u_reseq.rel.meta.fcc, u_reseq.rel.meta.prev_valid,
-                 u_reseq.rel.meta.prev_port, u_reseq.rel.meta.prev_cls, u_reseq.rel.meta.prev_fcc,
-                 u_reseq.rel.name_valid, u_reseq.rel.name_port, u_reseq.rel.name_cls,
-                 u_reseq.rel.name_fcc);
-      end
-      if (u_reseq.u_win.a1_valid_q && u_reseq.u_win.a1_src == 1) begin
-        $display("%0d a1 seq %0d head %0d commit %0d drop %0d headword %0d present %0d map %h first %0d hbits %h loading %0d",
-                 cycle, u_reseq.u_win.a1_seq, u_reseq.u_win.head_q[1], u_reseq.u_win.a1_commit,
-                 u_reseq.u_win.a1_drop, u_reseq.u_win.a1_head_word, u_reseq.u_win.a1_present,
-                 u_reseq.u_win.a1_map, u_reseq.u_win.a1_first_q, u_reseq.u_win.hbits_q[1],
-                 u_reseq.u_win.loading_q[1]);
-      end
-      if (u_reseq.u_win.pick && u_reseq.u_win.pick_src == 1) begin
-        $display("%0d pick seq %0d cell %0d cross %0d", cycle, u_reseq.u_win.pick_seq,
-                 u_reseq.u_win.pick_cell, u_reseq.u_win.pick_cross);
+        $display("%0d cell src %0d seq %0d flow %0d/%0d fcc %0d first %0d fill %0d void %0d",
+                 cycle, rcell.hdr.src, rcell.hdr.seq, rcell.hdr.port, rcell.hdr.cls, rcell.hdr.fcc,
+                 rcell.hdr.first_off, rcell.hdr.fill, rcell.hdr.void_cell);
       end
       if (cw_valid && cw_ready) begin
         $display("%0d write page %0d", cycle, cw_page);
       end
       if (ev_valid && ev_ready) begin
-        $display("%0d step flow %0d/%0d/%0d page %0d/%0d refs %0d link %0d/%0d count %0d discard %0d/%0d/%0d",
-                 cycle, ev.src, ev.port, ev.cls, ev.page_valid, ev.page, ev.refs, ev.link_valid,
-                 ev.link_prev, ev.count, ev.discard_valid, ev.discard_page, ev.discard_pages);
-        for (int k = 0; k < int'(ev.count); k++) begin
-          $display("      packet page %0d word %0d len %0d pages %0d", ev.pkts[k].page,
-                   ev.pkts[k].word, ev.pkts[k].len, ev.pkts[k].pages);
-        end
-      end
-      if (u_egq.job_valid && u_egq.job_ready) begin
-        $display("%0d job port %0d page %0d word %0d len %0d pages %0d", cycle, u_egq.job.port,
-                 u_egq.job.pkt.page, u_egq.job.pkt.word, u_egq.job.pkt.len, u_egq.job.pkt.pages);
-      end
-      if (u_egq.free_valid) begin
-        $display("%0d free page %0d", cycle, u_egq.free_page);
-      end
-      if (u_egq.rel_valid) begin
-        $display("%0d release page %0d count %0d", cycle, u_egq.rel_page, u_egq.rel_count);
-      end
-      $display("%0d asm active %0d run %0d needb %0d bvalid %0d pages %0d segs %0d words %0d off %0d fetch %0d/%0d inflight %0d cmd %0d",
-               cycle, u_egq.u_tx.active_q, u_egq.u_tx.run, u_egq.u_tx.need_b, u_egq.u_tx.b_valid,
-               u_egq.u_tx.page_count_q, u_egq.u_tx.seg_count_q, u_egq.u_tx.run_words,
-               u_egq.u_tx.run_off, u_egq.u_tx.fetch_active_q, u_egq.u_tx.fetch_index_q,
-               u_egq.u_tx.in_flight, u_egq.u_tx.cmd_valid);
-      if (tx_valid && tx_ready) begin
-        $display("%0d tx %0d%0d%0d %0d%0d%0d", cycle, tx.seg[0].valid, tx.seg[0].sop,
-                 tx.seg[0].eop, tx.seg[1].valid, tx.seg[1].sop, tx.seg[1].eop);
+        $display("%0d step flow %0d/%0d/%0d page %0d refs %0d link %0d count %0d discard %0d",
+                 cycle, ev.src, ev.port, ev.cls, ev.page, ev.refs, ev.link_valid, ev.count,
+                 ev.discard_valid);
       end
     end
   end
 
   // Transmit sink: packets are contiguous, one open packet at a time
-  byte    cur_bytes[$];
-  bit     in_packet;
-  int     cur_src;
-  int     cur_port;
-  int     cur_cls;
-  bit     held_beat;
+  byte cur_bytes [$];
+  bit  in_packet;
+  int  cur_src;
+  int  cur_port;
+  int  cur_cls;
+  bit  held_beat;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -243,8 +199,8 @@ module tb_fl_egress;
       if (tx_valid && !held_beat) begin
         for (int k = 0; k < 2; k++) begin
           if (tx.seg[k].valid && tx.seg[k].sop && !tx_port_ready[tx.seg[k].user.port]) begin
-            fail($sformatf("packet offered on port %0d while it is not ready",
-                           tx.seg[k].user.port));
+            fail($sformatf("packet offered on port %0d while it is not ready", tx.seg[k].user.port
+                 ));
           end
         end
       end
@@ -323,7 +279,9 @@ module tb_fl_egress;
 
   task automatic drive_items();
     foreach (items[i]) begin
-      while ($urandom_range(99) >= rate_percent) begin
+      while ($urandom_range(
+          99
+      ) >= rate_percent) begin
         @(cb);
       end
       if (items[i].is_info) begin
@@ -349,7 +307,7 @@ module tb_fl_egress;
   function automatic void build_items(traffic_c t, int skew, int lose_percent_x10,
                                       int void_percent_x10, int dup_percent_x10);
     cell_c order[$];
-    cell_c dups[$];
+    cell_c dups [$];
     order = t.cells;
     foreach (order[i]) begin
       if ($urandom_range(999) < lose_percent_x10) begin
@@ -420,7 +378,9 @@ module tb_fl_egress;
       src  = $urandom_range(sources - 1);
       port = $urandom_range(7);
       cls  = (src + port + $urandom_range(flows_per_source - 1)) % 8;
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: len = 64;
         1: len = $urandom_range(65, 300);
         2: len = $urandom_range(64, max_len);
@@ -500,10 +460,10 @@ module tb_fl_egress;
     rate_percent       = 70;
     tx_port_ready      = '1;
     tx_ready           = 1'b1;
-    cb.rcell_valid     <= 1'b0;
-    cb.seqinfo_valid   <= 1'b0;
-    checking           = 1'b1;
-    rst_n              = 1'b0;
+    cb.rcell_valid   <= 1'b0;
+    cb.seqinfo_valid <= 1'b0;
+    checking = 1'b1;
+    rst_n    = 1'b0;
     repeat (4) @(cb);
     rst_n <= 1'b1;
     @(cb);

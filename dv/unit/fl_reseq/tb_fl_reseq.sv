@@ -12,8 +12,8 @@ module tb_fl_reseq;
   localparam int Pages = CFG.egq_pages;
   localparam longint Watchdog = 500000;
 
-  logic clk;
-  logic rst_n;
+  logic           clk;
+  logic           rst_n;
 
   fl_regs_t       regs;
   fl_peer_t       peer;
@@ -36,17 +36,17 @@ module tb_fl_reseq;
   fl_egq_ev_t     ev;
   fl_reseq_stat_t stat;
 
-  longint cycle;
-  int     seed;
-  int     retired[int];
-  int     discards;
-  int     window_drops;
-  int     timeouts;
-  int     cw_ready_percent;
-  int     ev_ready_percent;
-  int     rate_percent;
-  bit     checking;
-  longint discard_times[$];
+  longint         cycle;
+  int             seed;
+  int             retired          [int];
+  int             discards;
+  int             window_drops;
+  int             timeouts;
+  int             cw_ready_percent;
+  int             ev_ready_percent;
+  int             rate_percent;
+  bit             checking;
+  longint         discard_times    [$];
 
   // ==========================================================================
   // Unit under test
@@ -101,15 +101,15 @@ module tb_fl_reseq;
   // Buffer model: pages, references, links, packets in flow order
   // ==========================================================================
 
-  cell_c       by_payload[logic [PayloadBits-1:0]];
-  cell_c       page_cell[int];
-  int          page_refs[int];
-  int          page_next[int];
-  int          free_q[$];
-  int          open_state[int];
-  int          open_cells[int];
-  packet_c     expect_q[int][$];
-  int          delivered;
+  cell_c   by_payload[logic [PayloadBits-1:0]];
+  cell_c   page_cell [int];
+  int      page_refs [int];
+  int      page_next [int];
+  int      free_q    [$];
+  int      open_state[int];
+  int      open_cells[int];
+  packet_c expect_q  [int]                     [$];
+  int      delivered;
 
   function automatic void reset_model();
     free_q.delete();
@@ -182,7 +182,7 @@ module tb_fl_reseq;
         packet_c     got;
         packet_c     want;
         int          pg;
-        pk  = ev.pkts[k];
+        pk = ev.pkts[k];
         if (!page_cell.exists(int'(pk.page))) begin
           fail($sformatf("packet starts in page %0d that holds no cell", pk.page));
         end
@@ -190,13 +190,25 @@ module tb_fl_reseq;
         got = c.word_packet[int'(pk.word)];
         if (checking) begin
           if (!expect_q.exists(id) || expect_q[id].size() == 0) begin
-            fail($sformatf("flow %0d/%0d/%0d delivered packet %0d, none expected", ev.src,
-                           ev.port, ev.cls, got.index));
+            fail($sformatf(
+                 "flow %0d/%0d/%0d delivered packet %0d, none expected",
+                 ev.src,
+                 ev.port,
+                 ev.cls,
+                 got.index
+                 ));
           end
           want = expect_q[id].pop_front();
           if (got != want || int'(pk.len) != want.len) begin
-            fail($sformatf("flow %0d/%0d/%0d delivered packet %0d of %0d bytes, expected %0d",
-                           ev.src, ev.port, ev.cls, got.index, pk.len, want.index));
+            fail($sformatf(
+                 "flow %0d/%0d/%0d delivered packet %0d of %0d bytes, expected %0d",
+                 ev.src,
+                 ev.port,
+                 ev.cls,
+                 got.index,
+                 pk.len,
+                 want.index
+                 ));
           end
         end
         delivered++;
@@ -231,17 +243,6 @@ module tb_fl_reseq;
     end
   end
 
-  bit trace;
-  initial trace = $test$plusargs("trace");
-  always @(posedge clk) begin
-    if (trace && rst_n) begin
-      if (stat.timeout_valid) $display("%0d timeout src %0d head %0d", cycle, stat.timeout_src, u_reseq.u_win.head_q[stat.timeout_src]);
-      if (stat.window_drop) $display("%0d window drop seq %0d head %0d", cycle, u_reseq.u_win.a1_seq, u_reseq.u_win.head_q[u_reseq.u_win.a1_src]);
-      if (stat.packet_discard != 0) $display("%0d discard %0d", cycle, stat.packet_discard);
-      if (u_reseq.u_win.a1_valid_q && u_reseq.u_win.a1_beyond) $display("%0d beyond seq %0d head %0d", cycle, u_reseq.u_win.a1_seq, u_reseq.u_win.head_q[u_reseq.u_win.a1_src]);
-    end
-  end
-
   // Counters and events
   always @(posedge clk) begin
     if (rst_n) begin
@@ -254,15 +255,15 @@ module tb_fl_reseq;
       if (stat.packet_discard != '0) begin
         repeat (int'(stat.packet_discard)) discard_times.push_back(cycle);
       end
-      discards     += int'(stat.packet_discard);
+      discards += int'(stat.packet_discard);
       window_drops += int'(stat.window_drop);
-      timeouts     += int'(stat.timeout_cells);
+      timeouts += int'(stat.timeout_cells);
       if (open_valid) begin
         int id;
         id = (int'(open.src) << 6) | (int'(open.port) << 3) | int'(open.cls);
         if (open.remaining > 6'd40 || (open.open == (open.remaining == '0))) begin
-          fail($sformatf("open event with open %0d and %0d cells to come", open.open,
-                         open.remaining));
+          fail($sformatf("open event with open %0d and %0d cells to come", open.open, open.remaining
+               ));
         end
         open_state[id] = open.open;
         open_cells[id] = int'(open.remaining);
@@ -286,14 +287,16 @@ module tb_fl_reseq;
     fl_seqinfo_t info;
   } item_t;
 
-  item_t  items[$];
-  longint seen_at[int];
+  item_t  items                 [$];
+  longint seen_at               [int];
   int     expected_window_drops;
 
   // The cycle at which item k reached the block
   task automatic drive_items();
     foreach (items[i]) begin
-      while ($urandom_range(99) >= rate_percent) begin
+      while ($urandom_range(
+          99
+      ) >= rate_percent) begin
         @(cb);
       end
       if (items[i].is_info) begin
@@ -332,7 +335,7 @@ module tb_fl_reseq;
   function automatic void build_items(traffic_c t, int skew, int lose_x10, int void_x10,
                                       int dup_x10, bit info_at_end);
     cell_c order[$];
-    cell_c dups[$];
+    cell_c dups [$];
     items.delete();
     order = t.cells;
     foreach (order[i]) begin
@@ -346,13 +349,13 @@ module tb_fl_reseq;
     foreach (order[i]) begin
       item_t it;
       if (!order[i].lost) begin
-        logic [PayloadBits-1:0] key;
-        fl_rcell_t              r;
-        r   = order[i].to_rcell();
-        key = r.payload;
+        logic      [PayloadBits-1:0] key;
+        fl_rcell_t                   r;
+        r               = order[i].to_rcell();
+        key             = r.payload;
         by_payload[key] = order[i];
-        it.is_info = 0;
-        it.c       = order[i];
+        it.is_info      = 0;
+        it.c            = order[i];
         items.push_back(it);
         if ($urandom_range(999) < dup_x10) begin
           dups.push_back(order[i]);
@@ -425,8 +428,7 @@ module tb_fl_reseq;
   // Removal times against the cycles the losses became visible
   task automatic check_removal(string what, longint visible[$]);
     if (discard_times.size() != visible.size()) begin
-      fail($sformatf("%s: %0d removals, expected %0d", what, discard_times.size(),
-                     visible.size()));
+      fail($sformatf("%s: %0d removals, expected %0d", what, discard_times.size(), visible.size()));
     end
     foreach (visible[k]) begin
       longint delay;
@@ -436,8 +438,7 @@ module tb_fl_reseq;
         fail($sformatf("%s: removal %0d cycles after the loss became visible", what, delay));
       end
       if (delay < HoleTimeout - HoleTimeout / 8) begin
-        fail($sformatf("%s: removal only %0d cycles after the loss became visible", what,
-                       delay));
+        fail($sformatf("%s: removal only %0d cycles after the loss became visible", what, delay));
       end
     end
     discard_times.delete();
@@ -459,8 +460,8 @@ module tb_fl_reseq;
 
   initial begin
     traffic_c t;
-    longint   visible[$];
-    int       lost_seq[$];
+    longint   visible   [$];
+    int       lost_seq  [$];
     int       total_seq;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -502,7 +503,7 @@ module tb_fl_reseq;
     visible.delete();
     foreach (t.cells[i]) begin
       if (t.cells[i].lost) begin
-        visible.push_back(seen_at[item_of(3, t.cells[i].seq + 1)]);
+        visible.push_back(seen_at[item_of(3, t.cells[i].seq+1)]);
       end
     end
     wait_drained("five losses");
@@ -523,8 +524,8 @@ module tb_fl_reseq;
     build_items(t, 0, 0, 0, 0, 1);
     drive_items();
     visible.delete();
-    visible.push_back(seen_at[item_of(5, t.cells[22].seq + 1)]);
-    visible.push_back(seen_at[item_of(5, t.cells[45].seq + 1)]);
+    visible.push_back(seen_at[item_of(5, t.cells[22].seq+1)]);
+    visible.push_back(seen_at[item_of(5, t.cells[45].seq+1)]);
     wait_drained("two losses");
     check_removal("two losses", visible);
 
@@ -540,7 +541,7 @@ module tb_fl_reseq;
     build_items(t, 0, 0, 0, 0, 1);
     drive_items();
     visible.delete();
-    visible.push_back(seen_at[items.size() - 1]);
+    visible.push_back(seen_at[items.size()-1]);
     wait_drained("trailing loss");
     check_removal("trailing loss", visible);
 
@@ -565,7 +566,8 @@ module tb_fl_reseq;
     if (timeouts != 3) begin
       fail($sformatf("wrap: %0d sequence numbers declared lost, expected 3", timeouts));
     end
-    $display("wrap: %0d cells through sequence number 16383 to 0, 3 lost and declared", t.cells.size());
+    $display("wrap: %0d cells through sequence number 16383 to 0, 3 lost and declared",
+             t.cells.size());
     discard_times.delete();
 
     // ------------------------------------------------------------------------
@@ -578,14 +580,15 @@ module tb_fl_reseq;
     window_drops          = 0;
     expected_window_drops = 0;
     timeouts              = 0;
-    t = new_traffic(12);
+    t                     = new_traffic(12);
     for (int n = 0; n < 2500; n++) begin
       int src;
       int port;
       src  = $urandom_range(11);
       port = $urandom_range(7);
-      void'(t.add_packet(src, port, (src + port) % 8, $urandom_range(64, 4000),
-                         $urandom_range(99) < 2));
+      void'(t.add_packet(
+          src, port, (src + port) % 8, $urandom_range(64, 4000), $urandom_range(99) < 2
+      ));
     end
     begin
       int ids[$];
@@ -619,10 +622,16 @@ module tb_fl_reseq;
       int sent;
       sent = 0;
       // every sequence number sent since reset retires exactly once
-      if (retired.exists(s) && retired[s] != previous.next_seq[s] &&
-          retired[s] != previous.next_seq[s] + 16384) begin
-        fail($sformatf("source %0d retired %0d sequence numbers, %0d were sent", s, retired[s],
-                       previous.next_seq[s]));
+      if (retired.exists(
+              s
+          ) && retired[s] != previous.next_seq[s] &&
+              retired[s] != previous.next_seq[s] + 16384) begin
+        fail($sformatf(
+             "source %0d retired %0d sequence numbers, %0d were sent",
+             s,
+             retired[s],
+             previous.next_seq[s]
+             ));
       end
     end
 
@@ -663,8 +672,10 @@ module tb_fl_reseq;
         fail($sformatf("restart: %0d pages not freed", Pages - free_q.size()));
       end
       if ((retired.exists(7) ? retired[7] : 0) != retired_before + 3) begin
-        fail($sformatf("restart: %0d sequence numbers retired, expected the 3 before the hole",
-                       retired[7] - retired_before));
+        fail($sformatf(
+             "restart: %0d sequence numbers retired, expected the 3 before the hole",
+             retired[7] - retired_before
+             ));
       end
       // the peer starts again at sequence number 0
       previous.next_seq.delete(7);
@@ -696,7 +707,7 @@ module tb_fl_reseq;
       repeat (800) @(cb);
     join_any
     disable fork;
-    cb.rcell_valid   <= 1'b0;
+    cb.rcell_valid <= 1'b0;
     cb.seqinfo_valid <= 1'b0;
     rst_n <= 1'b0;
     repeat (3) @(cb);
