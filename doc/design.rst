@@ -845,6 +845,294 @@ cycle, the count owed is kept (up to 65,535) and paid out one event a cycle,
 so ``ENTRY_DROP`` can trail the drops by as many cycles as entries were
 dropped.
 
+10 Resequencer (fl_reseq)
+=========================
+
+10.1 Windows
+------------
+
+Each source card has a window of 1,024 sequence numbers. Its head, its
+frontier (the number after the highest one known to have been sent), its
+held-cell count and the 64 arrival bits of the map word that holds the head
+are kept in flops. The other 15 words of the window's arrival map sit in a
+table of 64-bit words, two copies written together, so an arrival and a head
+load each have a read port. A word valid bit per (source, word) in flops marks
+the words written since the head last entered them, so the map needs no sweep
+after reset or a window clear. When the head crosses into the next word, that
+word is read into the head flops and its valid bit is cleared, since the same
+table word then serves the next lap of the window.
+
+The following table lists the large arrays of the unit (full build).
+
+==================  ========  ======  ======================================
+Array               Depth     Width   Access a cycle
+==================  ========  ======  ======================================
+Slot table          131,072   12      arrival write, release read
+Arrival map (x2)    2,048     64      arrival read and write, head load read
+Page header fields  4,096     124     arrival write, release read
+Exposure records    2,048     31      frontier write, record load read
+Last control cell   128       29      control cell write, hole read
+Flow state          8,192     82      one read-modify-write
+==================  ========  ======  ======================================
+
+The slot of sequence number ``s`` from card ``c`` is ``{c, s mod 1024}`` and
+holds the egress page of the cell. It is read only for a sequence number whose
+arrival bit is set, so its contents need no valid bit. The header fields that
+reassembly needs (flow, flow cell count, ``first_off``, ``fill``, ``prev_*``,
+``void_cell`` and the record starts parsed by fl_frx) are kept per page.
+
+10.2 Arrival
+------------
+
+A cell is taken from ``rcell`` and its map word read in the same cycle. One
+cycle later it is compared with its source's head in serial-number arithmetic
+and one of the following happens.
+
+==========================  =================================================
+Cell                        Outcome
+==========================  =================================================
+Source not up or clearing   Dropped, not counted.
+Behind the head             Dropped, ``window_drop``.
+In the window, bit set      Dropped as a duplicate, ``window_drop``.
+In the window, bit clear    Written to fl_egq, slot and map written, held.
+Beyond the window           The window is forced forward (10.4). The cell
+                            waits until it lies inside.
+==========================  =================================================
+
+A write to the map word read by the next cell is forwarded to it. ``rcell_ready``
+is low only in these cases: fl_egq has no free page outside the bank it reads
+in that cycle, the cell belongs to the head word while that word is being
+loaded (one cycle), and a cell beyond the window, until the head has moved.
+
+10.3 Hole exposure times
+------------------------
+
+Every move of the frontier past numbers not yet seen, by a cell or by a
+control cell's ``seq``, records the new frontier and the time. Records closer
+in time than ``HOLE_TIMEOUT`` / 8 are merged into one, so 16 records per
+source cover two timeouts of moves. The oldest record of each source is kept
+in flops, and a record is dropped when the head passes its end. A hole at the
+head expires when the oldest record is ``HOLE_TIMEOUT`` old. Because of the
+merge, a hole can expire up to ``HOLE_TIMEOUT`` / 8 cycles early, and never
+late. ``HOLE_TIMEOUT`` must stay below 32,768 cycles (the time stamps are 17
+bits).
+
+Expiry is checked for 8 sources a cycle (a pass takes 16 cycles) and for the
+source released in the previous cycle, so holes left behind a run of cells are
+declared one after another without waiting for the pass.
+
+10.4 Release
+------------
+
+One sequence number leaves a window a cycle. The choice goes first to the
+source of a hole declared in the cycle before, so the cell that names the lost
+flow follows at once, then round robin over sources with an expired or forced
+hole at the head, then round robin over sources with a cell at the head. A
+cell beyond the window sets a target head, and the source's holes up to it
+are declared at once. A source pauses for one cycle when its head enters a
+new map word and when its oldest exposure record is reloaded.
+
+Each released or declared number gives one ``retire`` event ``{src, 1}``. A
+released cell reads its slot, then its page's header fields, and enters an
+8-entry queue toward reassembly. Releases stop while that queue could not take
+every release in flight.
+
+10.5 Reassembly
+---------------
+
+Flow state is read one cycle after the operation enters and written in the
+next, with the last write forwarded. A valid bit per flow in flops marks the
+entries written since reset. The state holds the expected flow cell count,
+whether a record is open or being skipped, the open record's remaining words,
+start page and word, length, pages touched, second page and last page.
+
+A hole does not name its flow. The next released cell of the same source names
+it through its ``prev_*`` fields, and then two operations run: a loss on the
+named flow and the cell on its own flow. A hole whose number is just before
+the last control cell's ``seq`` takes the flow from that control cell's
+``prev_*`` fields. A loss discards the flow's open packet and makes its next
+cell enter at ``first_off``.
+
+For a cell of a flow, the following rules apply in this order.
+
+=================================  ==========================================
+Case                               Outcome
+=================================  ==========================================
+Flow cell count not the expected   The open packet is discarded, the cell is
+one, or void cell                  entered at ``first_off``.
+Open record continues              The page is linked to the previous one.
+                                   The record completes when its remaining
+                                   words fit in ``fill``.
+Record starts and ends in the      Delivered, or discarded if ``err``.
+cell
+Record starts and continues        Opened, or skipped to the next cell's
+                                   ``first_off`` if ``err``.
+Void cell                          Every record start in it is discarded.
+=================================  ==========================================
+
+Every removed packet is counted in ``packet_discard`` (up to 5 in a cycle, so
+the field is 3 bits). For a void cell the packets counted are those whose
+delimiters the parsed record starts show. Packets that start in a lost cell
+are invisible to the egress and are not counted.
+
+An ``open`` event is given whenever a flow's open state or remaining cell
+count changes. The remaining cells are the remaining record words divided by
+30 and rounded up, computed by a multiplication with 2,185 / 65,536, which is
+exact for every record length. A record being skipped is not reported as open.
+
+10.6 Steps toward fl_egq
+------------------------
+
+fl_reseq writes each accepted cell on ``cw`` and receives the page in the same
+cycle on ``cw_page``. Each reassembly operation that touches the buffer gives
+one step on ``ev`` (``fl_egq_ev_t``), in flow order. The following table
+lists its fields.
+
+=================  ==========================================================
+Field              Meaning
+=================  ==========================================================
+src, port, cls     The flow.
+page, refs         The page of the cell and the number of records that will
+                   release it. A page with ``refs`` 0 is freed at once.
+link_valid,        The open record continues from ``link_prev`` into
+link_prev          ``page``.
+count, pkts        Up to 4 packets completed by this cell, each with its start
+                   page and word, length, pages touched and second page. The
+                   batch is known by ``page``.
+discard_*          Release ``discard_pages`` linked pages from
+                   ``discard_page``: the discarded open packet.
+=================  ==========================================================
+
+A record is counted in ``refs`` of every page it touches when it is delivered
+or still open. Discarded records that start and end in one page, and records
+being skipped, are not counted.
+
+10.7 Peer restart
+-----------------
+
+``peer.clear_valid`` for card ``c`` forces c's window forward by 1,024
+numbers. Held cells are freed in fl_egq through steps with ``refs`` 0, holes
+are passed silently, and no ``retire`` is given. When c holds no cell, the
+head and frontier return to 0, the arrival map and exposure records are
+cleared, and the 64 flows of c are reset one a cycle, each open packet being
+discarded. Cells from c are dropped meanwhile, which takes at most 1,024 + 64
+cycles. The acknowledge that fl_credit sends after the clear must not bring
+c's first new cell back before then.
+
+11 Egress queue (fl_egq)
+========================
+
+11.1 Buffer and free lists
+--------------------------
+
+The 4,096 pages are spread over four banks of one-port arrays, page ``p`` in
+bank ``p mod 4``. Each bank hands out never-used pages from a counter, then
+freed ones from its own FIFO, and keeps the next free page in a register. A
+write takes the next free page of a bank, chosen round robin among the banks
+not read in that cycle. The read address is registered a cycle ahead, so the
+choice needs no arbitration, and one write and one read proceed every cycle.
+``cw_ready`` is low only when every free page lies in the bank being read.
+
+Each page has a 3-bit reference count in flops, set by the step that names the
+page. Sent packets, discard walks and pages with no reference share one
+release port, sent packets first. A page whose count reaches 0 is freed one
+cycle later, after its port is looked up for the occupancy count. A discard
+walk follows the page links from its first page, one page a cycle.
+
+Occupancy counts a page for the port of its cell from the write until the page
+is freed, so pages of incomplete packets count. ``occ.total_pages`` is the sum.
+
+11.2 Flow queues
+----------------
+
+Completed packets are queued per flow as batches, one batch per reassembly
+step and keyed by its page, linked in a batch-link table. Flows with queued
+packets are linked in 64 lists, one per (port, class), with heads and tails in
+flops and a membership bit per flow in flops. A step whose flow is not a member
+appends the flow with its batch as head. A step whose flow is a member links
+its batch after the flow's tail, and a port serving that flow learns the new
+tail in the same cycle, so a visit that ends as a batch arrives re-appends the
+flow instead of dropping it.
+
+The following table lists the queue arrays.
+
+=================  ======  =======  =======================================
+Array              Depth   Width    Access a cycle
+=================  ======  =======  =======================================
+Batch              4,096   ~200     step write, port read
+Batch link         4,096   12       step write, port read
+Flow tail (x2)     8,192   12       step read and write, pop read
+Flow head          8,192   14       append write, pop read
+Flow link          8,192   13       append write, pop read
+=================  ======  =======  =======================================
+
+11.3 Scheduling
+---------------
+
+A port's visit pops the head flow of one of its lists. Class 7 is served
+first, then class 6, then classes 0 to 5 by deficit round robin with
+``CLASS_QUANTUM[c]`` x 240 bytes a round. A visit sends whole packets until
+``FLOW_QUANTUM`` bytes or its class's deficit are spent, at least one packet,
+and the flow then goes to the tail of its list. Strict priority applies when a
+visit starts: a visit in progress is not cut short.
+
+One packet a cycle is picked among the ports that have a packet ready, whose
+``tx_port_ready`` is high and that have deficit left. A port's deficit grows by
+``PORT_RATE`` / 64 bytes each round (the bytes of 1,024 cycles at its rate) and
+is charged the packet length plus 20 bytes. A round starts only when no
+backlogged and ready port has deficit left. Each port reads the next batch of
+its flow while it sends the current one, so a port can send a packet every
+cycle.
+
+11.4 Transmit
+-------------
+
+Fetch reads one page a cycle in packet order. Each port keeps the last page of
+its last packet in a register, and a packet starting in that page reads
+nothing. A packet's second page comes with the packet, and later pages follow
+the page links. A port's register is given back when the port has no more
+packets. Assembly takes one packet a cycle and produces two 512-bit segments
+a cycle from a window of two pages, and starts a packet only when the pages it
+needs next are already fetched, so a packet never stalls once started. Packing
+puts two segments in each beat, which may hold the end of one packet and the
+start of the next, or two whole 64-byte packets.
+
+``tx_port_ready`` is sampled when a beat holding a packet start is first
+offered. The offered beat is then held unchanged until ``line_tx_ready``,
+as the stream rules require.
+
+11.5 Results
+------------
+
+The unit testbench (``dv/unit/fl_egq``) measured the following, with every
+port ready and the buffer filled before the output opens.
+
+================================================  ============================
+Case                                              Result
+================================================  ============================
+64-byte packets, 8 ports, line always ready       0.998 packets a cycle
+64-byte packets, line ready every other cycle     0.996 packets a cycle, two
+                                                  starts in 2,988 of 3,000
+                                                  beats
+Cell writes during reads                          no write stall
+Port rates 1:2:3:4, shares of the bytes           0.107, 0.204, 0.297, 0.392
+Class quanta 1:2:3:4:5:6, shares of the bytes     0.048, 0.091, 0.136, 0.198,
+                                                  0.248, 0.278
+================================================  ============================
+
+The resequencer testbench (``dv/unit/fl_reseq``) measured packet removal
+between 400 and 420 cycles after each loss became visible with
+``HOLE_TIMEOUT`` 400, for five losses in one source within one timeout, two
+losses, and a lost last cell exposed by a control cell.
+
+11.6 Limits
+-----------
+
+A flow whose visits each send a single 64-byte packet from a new page needs
+two releases in one cycle, and the transmit side then loses a cycle. The line
+rate at 64 bytes therefore assumes that a port's consecutive packets mostly
+share pages, as they do when a flow has several packets queued.
+
 12 Credit scheduler (fl_credit)
 ===============================
 
