@@ -1,0 +1,997 @@
+// ============================================================================
+// tb_fl_deq_spec.sv : specification testbench of the dequeue scheduler
+// ============================================================================
+
+module tb_fl_deq_spec;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import fl_pkg::*;
+
+  localparam fl_cfg_t CFG = FL_CFG;
+  localparam int Words = PayloadWords;
+  localparam int Cards = 4;
+  localparam int PoolPages = 16384;
+  localparam int GateLag = 8;
+  localparam int AnswerSlack = 600;
+  localparam longint WatchdogCycles = 400000;
+  localparam int DrainLimit = 30000;
+  localparam int CountMask = (1 << CountW) - 1;
+
+  // ==========================================================================
+  // Clock, reset and failure
+  // ==========================================================================
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  int     seed;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL: watchdog expired at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  function automatic void fail(string reason);
+    $display("FAIL: %s (cycle %0d)", reason, cycle);
+    $fatal(1, reason);
+  endfunction
+
+  function automatic int unsigned pick(int unsigned low, int unsigned high);
+    return low + $urandom % (high - low + 1);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic int ceil_div(int a, int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  card_t                        card_id;
+  fl_regs_t                     regs;
+  fl_peer_t                     peer;
+  logic          [MaxCards-1:0] dst_reachable;
+  logic                         commit_valid;
+  fl_commit_t                   commit;
+  logic                         meta_rd_valid;
+  page_t                        meta_rd_page;
+  fl_page_meta_t                meta_rd_data;
+  logic                         seal_req_valid;
+  logic                         seal_req_ready;
+  fl_seal_req_t                 seal_req;
+  logic                         seal_rsp_valid;
+  fl_seal_rsp_t                 seal_rsp;
+  logic                         grant_valid;
+  logic                         grant_ready;
+  fl_grant_t                    grant;
+  logic                         rd_req_valid;
+  logic                         rd_req_ready;
+  fl_rd_req_t                   rd_req;
+  logic                         status_cell_valid;
+  logic                         status_cell_ready;
+  fl_ctrl_cell_t                status_cell;
+
+  fl_deq #(
+      .CFG(CFG)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .card_id          (card_id),
+      .regs             (regs),
+      .peer             (peer),
+      .dst_reachable    (dst_reachable),
+      .commit_valid     (commit_valid),
+      .commit           (commit),
+      .meta_rd_valid    (meta_rd_valid),
+      .meta_rd_page     (meta_rd_page),
+      .meta_rd_data     (meta_rd_data),
+      .seal_req_valid   (seal_req_valid),
+      .seal_req_ready   (seal_req_ready),
+      .seal_req         (seal_req),
+      .seal_rsp_valid   (seal_rsp_valid),
+      .seal_rsp         (seal_rsp),
+      .grant_valid      (grant_valid),
+      .grant_ready      (grant_ready),
+      .grant            (grant),
+      .rd_req_valid     (rd_req_valid),
+      .rd_req_ready     (rd_req_ready),
+      .rd_req           (rd_req),
+      .status_cell_valid(status_cell_valid),
+      .status_cell_ready(status_cell_ready),
+      .status_cell      (status_cell)
+  );
+
+  // ==========================================================================
+  // Knobs
+  // ==========================================================================
+
+  int unsigned commit_percent = 30;
+  int unsigned grant_percent = 30;
+  int unsigned rd_ready_percent = 100;
+  int unsigned status_ready_percent = 100;
+  int unsigned seal_ready_percent = 100;
+  int unsigned seal_refuse_percent = 20;
+  int unsigned err_percent = 2;
+  int unsigned extra_grant_percent = 3;  // grant to a VOQ that may be empty
+  int unsigned grant_gap = 4;  // most cycles between grant entries
+  longint      next_grant = 0;
+  int          max_record = 1153;
+  bit          commits_on = 1'b1;
+  bit          grants_on = 1'b1;
+
+  // ==========================================================================
+  // Page store of the buffer manager side
+  // ==========================================================================
+
+  typedef struct {
+    int next;
+    int first_off;
+    int fill;
+    bit err;
+  } meta_t;
+
+  meta_t meta_of[int];
+  int    free_pages[$];
+  int    recycle_page[$];
+  longint recycle_due[$];
+
+  function automatic int take_page();
+    int page;
+    if (free_pages.size() == 0) fail("page pool of the testbench ran dry");
+    page = free_pages.pop_front();
+    meta_of[page] = '{
+        next: $urandom % PoolPages,
+        first_off: int'(NoRecord),
+        fill: 0,
+        err: chance(err_percent)
+    };
+    return page;
+  endfunction
+
+  // ==========================================================================
+  // VOQ model
+  // ==========================================================================
+
+  typedef struct {
+    int     card;
+    int     queue[$];      // committed pages not yet sent, oldest first
+    bit     has_tail;
+    int     tail_page;
+    int     tail_words;
+    bit     tail_sealed;
+    int     spare;         // page linked after a full or sealed tail, or -1
+    longint tail_since;
+    int     demand;
+    int     sent;
+    int     recv;
+    int     granted;       // egress side, cumulative
+    int     returned;      // largest reported
+    int     rep_demand;
+    int     rep_sent;
+    bit     fcc_known;
+    int     fcc;
+    bit     demand_exact;
+    longint answer_due;    // status owed for a grant or a backlog, or 0
+    bit     seal_open;
+    longint last_send;
+  } voq_t;
+
+  voq_t voqs[int];
+  int voq_list[$];
+  int cards[Cards];
+
+  function automatic int voq_card(int voq);
+    return voq >> 6;
+  endfunction
+
+  function automatic void add_voq(int voq);
+    voq_t v;
+    v.card         = voq_card(voq);
+    v.has_tail     = 1'b0;
+    v.spare        = -1;
+    v.demand_exact = 1'b1;
+    v.answer_due   = 0;
+    v.last_send    = 0;
+    voqs[voq]      = v;
+    voq_list.push_back(voq);
+  endfunction
+
+  function automatic bit page_sendable(int voq, int page);
+    return page != voqs[voq].tail_page || voqs[voq].tail_words == Words || voqs[voq].tail_sealed;
+  endfunction
+
+  // Append a record of the given words as the buffer manager would
+  function automatic fl_commit_t make_commit(int voq, int rec_words);
+    fl_commit_t c;
+    int         start;
+    int         page;
+    int         left = rec_words;
+    int         first;
+    int         pages = 0;
+    if (!voqs[voq].has_tail || voqs[voq].tail_words == Words || voqs[voq].tail_sealed) begin
+      page = voqs[voq].spare >= 0 ? voqs[voq].spare : take_page();
+      start = 0;
+      voqs[voq].spare = -1;
+      voqs[voq].tail_sealed = 1'b0;
+      voqs[voq].queue.push_back(page);
+      voqs[voq].tail_since = cycle;
+      pages = 1;
+    end else begin
+      page  = voqs[voq].tail_page;
+      start = voqs[voq].tail_words;
+    end
+    first = page;
+    if (meta_of[page].first_off == int'(NoRecord)) meta_of[page].first_off = start;
+    while (start + left > Words) begin
+      int next = take_page();
+      left -= Words - start;
+      meta_of[page].fill = Words;
+      meta_of[page].next = next;
+      page = next;
+      start = 0;
+      voqs[voq].queue.push_back(page);
+      voqs[voq].tail_since = cycle;
+      pages++;
+    end
+    meta_of[page].fill   = start + left;
+    voqs[voq].tail_page  = page;
+    voqs[voq].tail_words = start + left;
+    voqs[voq].has_tail   = 1'b1;
+    // a full tail links the next page at once
+    if (start + left == Words) begin
+      voqs[voq].spare = take_page();
+      meta_of[page].next = voqs[voq].spare;
+    end
+    voqs[voq].demand += pages;
+    c.voq        = fl_voq_t'(voq);
+    c.first_page = page_t'(first);
+    c.tail_page  = page_t'(page);
+    c.tail_words = word_idx_t'(voqs[voq].tail_words);
+    c.new_pages  = 6'(pages);
+    return c;
+  endfunction
+
+  // ==========================================================================
+  // Stimulus queues and pipes
+  // ==========================================================================
+
+  typedef struct {
+    int     voq;
+    int     page;
+    longint due;
+    bit     stale;
+  } seal_job_t;
+
+  typedef struct {
+    int     page;
+    longint due;
+  } meta_job_t;
+
+  int        commit_q           [    $];  // VOQ and record words, in pairs
+  fl_grant_t grant_q            [    $];
+  int        grant_voq          [    $];
+  seal_job_t seal_jobs          [    $];
+  meta_job_t meta_jobs          [    $];
+  bit        grant_held = 1'b0;
+  longint    unreachable_since  [Cards];
+  longint    down_since         [Cards];
+
+  int        cells = 0;
+  int        status_entries = 0;
+  int        status_cells = 0;
+  int        seal_requests = 0;
+  int        seal_grants = 0;
+  int        stale_seals = 0;
+  int        grants_given = 0;
+  int        returns_seen = 0;
+
+  // Status may wait CTRL_WAIT in its batch before the cell leaves
+  function automatic int answer_limit();
+    return int'(regs.ctrl_wait) + AnswerSlack;
+  endfunction
+
+  function automatic bit card_usable(int card);
+    return peer.up[card] && dst_reachable[card];
+  endfunction
+
+  // Credit the VOQs that have pages and too little balance
+  function automatic void plan_grants();
+    int order[$];
+    if (!grants_on || grant_q.size() > 2 || cycle < next_grant) return;
+    next_grant = cycle + pick(1, grant_gap);
+    order = voq_list;
+    order.shuffle();
+    foreach (order[i]) begin
+      int   voq = order[i];
+      voq_t v = voqs[voq];
+      int   owed = v.queue.size() - (v.granted - v.sent - v.returned);
+      bit   pending = 1'b0;
+      foreach (grant_voq[k]) if (grant_voq[k] == voq) pending = 1'b1;
+      if (pending || !peer.up[v.card]) continue;
+      if (owed > 0 && chance(grant_percent) || chance(extra_grant_percent)) begin
+        fl_grant_t g;
+        int        amount = chance(20) ? pick(1, GrantCells) : GrantCells;
+        g.card = card_t'(v.card);
+        g.port = port_t'(voq >> 3);
+        g.cls  = class_t'(voq);
+        // a repeated or older grant must change nothing
+        if (chance(5) && voqs[voq].granted > 3)
+          g.granted = count_t'(voqs[voq].granted - pick(0, 3));
+        else begin
+          voqs[voq].granted += amount;
+          g.granted = count_t'(voqs[voq].granted);
+        end
+        grant_q.push_back(g);
+        grant_voq.push_back(voq);
+        break;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Drive
+  // ==========================================================================
+
+  task automatic drive();
+    if (!rst_n) begin
+      commit_valid   = 1'b0;
+      seal_rsp_valid = 1'b0;
+      grant_valid    = 1'b0;
+      return;
+    end
+
+    // commits, no ready
+    commit_valid = 1'b0;
+    commit       = 'x;
+    if (commit_q.size() != 0) begin
+      int voq = commit_q.pop_front();
+      int rec = commit_q.pop_front();
+      bit was_empty = voqs[voq].queue.size() == 0;
+      commit_valid = 1'b1;
+      commit       = make_commit(voq, rec);
+      if (was_empty && voqs[voq].answer_due == 0 && peer.up[voqs[voq].card])
+        voqs[voq].answer_due = cycle + answer_limit();
+    end else if (commits_on && chance(
+            commit_percent
+        ) && voq_list.size() != 0 && free_pages.size() > 2000) begin
+      int voq = voq_list[pick(0, voq_list.size()-1)];
+      int rec = chance(50) ? 9 : pick(9, max_record);
+      bit was_empty = voqs[voq].queue.size() == 0;
+      commit_valid = 1'b1;
+      commit       = make_commit(voq, rec);
+      if (was_empty && voqs[voq].answer_due == 0 && peer.up[voqs[voq].card])
+        voqs[voq].answer_due = cycle + answer_limit();
+    end
+
+    // grants, held until taken
+    plan_grants();
+    if (!grant_held && grant_q.size() != 0) grant_held = 1'b1;
+    grant_valid    = grant_held;
+    grant          = grant_held ? grant_q[0] : 'x;
+
+    // seal answers, in request order
+    seal_rsp_valid = 1'b0;
+    seal_rsp       = 'x;
+    if (seal_jobs.size() != 0 && seal_jobs[0].due <= cycle) begin
+      seal_job_t job = seal_jobs.pop_front();
+      voq_t v = voqs[job.voq];
+      bit        grant_it = !job.stale && v.has_tail && v.tail_page == job.page && v.tail_words > 0 &&
+          v.tail_words < Words && !v.tail_sealed && !chance(
+          seal_refuse_percent
+      );
+      seal_rsp_valid = 1'b1;
+      seal_rsp.voq   = fl_voq_t'(job.voq);
+      seal_rsp.page  = page_t'(job.page);
+      seal_rsp.ok    = grant_it;
+      seal_rsp.words = grant_it ? word_idx_t'(v.tail_words) : '0;
+      if (grant_it) begin
+        voqs[job.voq].tail_sealed = 1'b1;
+        voqs[job.voq].spare = take_page();
+        meta_of[job.page].next = voqs[job.voq].spare;
+        seal_grants++;
+      end
+    end
+    seal_req_ready = chance(seal_ready_percent);
+
+    // metadata two cycles after the read
+    meta_rd_data   = 'x;
+    if (meta_jobs.size() != 0 && meta_jobs[0].due == cycle) begin
+      meta_job_t job = meta_jobs.pop_front();
+      meta_t     m = meta_of[job.page];
+      meta_rd_data.next      = page_t'(m.next);
+      meta_rd_data.first_off = word_idx_t'(m.first_off);
+      meta_rd_data.fill      = word_idx_t'(m.fill);
+      meta_rd_data.err       = m.err;
+    end
+
+    rd_req_ready      = chance(rd_ready_percent);
+    status_cell_ready = chance(status_ready_percent);
+
+    // pages come back some time after their read
+    while (recycle_page.size() != 0 && recycle_due[0] <= cycle) begin
+      free_pages.push_back(recycle_page.pop_front());
+      void'(recycle_due.pop_front());
+    end
+  endtask
+
+  // ==========================================================================
+  // Handshake stability
+  // ==========================================================================
+
+  bit            rd_wait = 1'b0;
+  bit            seal_wait_q = 1'b0;
+  bit            status_wait = 1'b0;
+  fl_rd_req_t    rd_held;
+  fl_seal_req_t  seal_held;
+  fl_ctrl_cell_t status_held;
+
+  task automatic check_stable();
+    if (rd_wait && (!rd_req_valid || rd_req != rd_held))
+      fail("rd_req dropped or changed before ready");
+    if (seal_wait_q && (!seal_req_valid || seal_req != seal_held))
+      fail("seal_req dropped or changed before ready");
+    if (status_wait && (!status_cell_valid || status_cell != status_held))
+      fail("status cell dropped or changed before ready");
+    rd_wait     = rd_req_valid && !rd_req_ready;
+    seal_wait_q = seal_req_valid && !seal_req_ready;
+    status_wait = status_cell_valid && !status_cell_ready;
+    rd_held     = rd_req;
+    seal_held   = seal_req;
+    status_held = status_cell;
+  endtask
+
+  // ==========================================================================
+  // Sample
+  // ==========================================================================
+
+  function automatic void take_cell();
+    int voq = int'(rd_req.voq);
+    int page = int'(rd_req.page);
+    voq_t v;
+    meta_t m;
+    if (!voqs.exists(voq)) fail($sformatf("cell for VOQ %0h that has no pages", voq));
+    v = voqs[voq];
+    if (v.queue.size() == 0) fail($sformatf("cell for VOQ %0h, which has no page queued", voq));
+    if (page != v.queue[0])
+      fail($sformatf("cell of VOQ %0h reads page %0d, the next page is %0d", voq, page, v.queue[0]
+           ));
+    if (!page_sendable(voq, page))
+      fail($sformatf(
+           "cell of VOQ %0h reads the open tail page %0d (%0d words, not sealed)",
+           voq,
+           page,
+           v.tail_words
+           ));
+    m = meta_of[page];
+    if (int'(rd_req.first_off) != m.first_off || int'(rd_req.fill) != m.fill || rd_req.void_cell != m.err)
+      fail($sformatf(
+           "cell of VOQ %0h page %0d: first_off %0d fill %0d void %0b, expected %0d %0d %0b",
+           voq,
+           page,
+           rd_req.first_off,
+           rd_req.fill,
+           rd_req.void_cell,
+           m.first_off,
+           m.fill,
+           m.err
+           ));
+    if (v.fcc_known && int'(rd_req.fcc) != (v.fcc + 1) % 256)
+      fail($sformatf("cell of VOQ %0h: fcc %0d after %0d", voq, rd_req.fcc, v.fcc));
+    if (v.sent + 1 + v.returned > v.recv)
+      fail($sformatf(
+           "cell of VOQ %0h beyond its credit: %0d sent and %0d returned of %0d granted",
+           voq,
+           v.sent + 1,
+           v.returned,
+           v.recv
+           ));
+    if (!peer.up[v.card] && cycle - down_since[card_slot(v.card)] > GateLag)
+      fail($sformatf("cell of VOQ %0h while card %0d is not up", voq, v.card));
+    if (!dst_reachable[v.card] && cycle - unreachable_since[card_slot(v.card)] > GateLag)
+      fail($sformatf("cell of VOQ %0h while card %0d is not reachable", voq, v.card));
+    voqs[voq].fcc_known = 1'b1;
+    voqs[voq].fcc = int'(rd_req.fcc);
+    voqs[voq].sent++;
+    voqs[voq].last_send = cycle;
+    void'(voqs[voq].queue.pop_front());
+    recycle_page.push_back(page);
+    recycle_due.push_back(cycle + pick(20, 200));
+    meta_of.delete(page);
+    cells++;
+  endfunction
+
+  function automatic int card_slot(int card);
+    for (int i = 0; i < Cards; i++) if (cards[i] == card) return i;
+    return 0;
+  endfunction
+
+  function automatic void take_status();
+    int card = int'(status_cell.dst);
+    int count = int'(status_cell.count);
+    if (count == 0 || count > CtrlEntries) fail($sformatf("status cell with %0d entries", count));
+    if (status_cell.restart != RESTART_NONE) fail("status cell carries a restart code");
+    if (!peer.up[card] && cycle - down_since[card_slot(card)] > GateLag)
+      fail($sformatf("status cell to card %0d, which is not up", card));
+    for (int i = 0; i < count; i++) begin
+      fl_entry_t e = status_cell.entries[i];
+      int        voq = card << 6 | int'(e.port) << 3 | int'(e.cls);
+      voq_t      v;
+      if (e.etype != ENTRY_STATUS)
+        fail($sformatf("entry %0d of a status cell has type %0d", i, e.etype));
+      if (!voqs.exists(voq))
+        fail($sformatf("status entry for VOQ %0h, which never had traffic", voq));
+      v = voqs[voq];
+      // cells decided but still queued toward rd_req may be counted
+      if (int'(e.b) < v.rep_sent)
+        fail($sformatf("status of VOQ %0h: sent %0d after %0d", voq, e.b, v.rep_sent));
+      if (int'(e.b) > v.sent) sent_claims.push_back('{voq: voq, sent: int'(e.b), t: cycle});
+      if (int'(e.c) < v.returned)
+        fail($sformatf("status of VOQ %0h: returned %0d after %0d", voq, e.c, v.returned));
+      if (int'(e.b) + int'(e.c) > v.recv)
+        fail(
+            $sformatf(
+            "status of VOQ %0h: %0d sent and %0d returned exceed %0d granted", voq, e.b, e.c, v.recv
+            ));
+      if (v.demand_exact && (int'(e.a) > v.demand || int'(e.a) < v.rep_demand))
+        fail($sformatf(
+             "status of VOQ %0h: demand %0d, pages committed %0d, last reported %0d",
+             voq,
+             e.a,
+             v.demand,
+             v.rep_demand
+             ));
+      if (int'(e.c) > v.returned) returns_seen++;
+      voqs[voq].rep_demand = int'(e.a);
+      voqs[voq].rep_sent   = int'(e.b);
+      voqs[voq].returned   = int'(e.c);
+      voqs[voq].answer_due = 0;
+      if (v.sent + int'(e.c) > v.recv)
+        fail($sformatf("VOQ %0h returned %0d with %0d sent of %0d granted", voq, e.c, v.sent, v.recv
+             ));
+      status_entries++;
+    end
+    status_cells++;
+  endfunction
+
+  function automatic void take_seal_req();
+    int   voq = int'(seal_req.voq);
+    int   page = int'(seal_req.page);
+    voq_t v;
+    bit   stale;
+    if (!voqs.exists(voq)) fail($sformatf("seal request for VOQ %0h, which has no pages", voq));
+    v = voqs[voq];
+    stale = !v.has_tail || v.tail_page != page || v.tail_sealed || v.tail_words == Words;
+    if (!stale && cycle - v.tail_since < int'(regs.seal_wait))
+      fail($sformatf(
+           "seal of VOQ %0h page %0d after %0d cycles, SEAL_WAIT is %0d",
+           voq,
+           page,
+           cycle - v.tail_since,
+           regs.seal_wait
+           ));
+    if (stale) stale_seals++;
+    seal_requests++;
+    seal_jobs.push_back('{voq: voq, page: page, due: cycle + pick(1, 6), stale: stale});
+  endfunction
+
+  int cycles_out_of_reset = 0;
+  bit trace = 1'b0;
+
+  typedef struct {
+    int     voq;
+    int     sent;
+    longint t;
+  } claim_t;
+
+  claim_t sent_claims[$];
+  localparam int ClaimLimit = 200;
+
+  function automatic void check_claims();
+    claim_t rest[$];
+    foreach (sent_claims[i]) begin
+      claim_t c = sent_claims[i];
+      if (!voqs.exists(c.voq) || voqs[c.voq].sent >= c.sent) continue;
+      if (cycle - c.t > ClaimLimit)
+        fail($sformatf(
+             "status of VOQ %0h reported %0d cells sent at cycle %0d, only %0d were sent by %0d cycles later",
+             c.voq,
+             c.sent,
+             c.t,
+             voqs[c.voq].sent,
+             ClaimLimit
+             ));
+      rest.push_back(c);
+    end
+    sent_claims = rest;
+  endfunction
+
+  task automatic sample ();
+    cycles_out_of_reset = rst_n ? cycles_out_of_reset + 1 : 0;
+    if (!rst_n) begin
+      if (meta_rd_valid || seal_req_valid || grant_ready || rd_req_valid || status_cell_valid)
+        fail("a port is active while rst_n is low");
+      return;
+    end
+    check_stable();
+
+    if (rd_req_valid && rd_req_ready) take_cell();
+    if (status_cell_valid && status_cell_ready) take_status();
+    if (seal_req_valid && seal_req_ready) take_seal_req();
+    if (meta_rd_valid) begin
+      if (!meta_of.exists(int'(meta_rd_page)))
+        fail($sformatf("metadata read of page %0d, which holds no data", meta_rd_page));
+      meta_jobs.push_back('{page: int'(meta_rd_page), due: cycle + 2});
+    end
+    if (grant_valid && grant_ready) begin
+      fl_grant_t g = grant_q.pop_front();
+      int        voq = grant_voq.pop_front();
+      if (count_after(g.granted, count_t'(voqs[voq].recv))) voqs[voq].recv = int'(g.granted);
+      if (voqs[voq].answer_due == 0) voqs[voq].answer_due = cycle + answer_limit();
+      grant_held = 1'b0;
+      grants_given++;
+    end
+
+    check_claims();
+
+    // owed status entries
+    foreach (voq_list[i]) begin
+      voq_t v = voqs[voq_list[i]];
+      if (v.answer_due != 0 && cycle > v.answer_due && peer.up[v.card])
+        fail($sformatf(
+             "no status entry for VOQ %0h within %0d cycles of its grant or backlog",
+             voq_list[i],
+             answer_limit()
+             ));
+    end
+  endtask
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      drive();
+      #1;
+      sample ();
+    end
+  end
+
+  // ==========================================================================
+  // Reset, peers and drain
+  // ==========================================================================
+
+  task automatic clear_models();
+    int pages[$];
+    voqs.delete();
+    voq_list.delete();
+    meta_of.delete();
+    grant_q.delete();
+    grant_voq.delete();
+    grant_held = 1'b0;
+    seal_jobs.delete();
+    meta_jobs.delete();
+    recycle_page.delete();
+    recycle_due.delete();
+    free_pages.delete();
+    for (int p = 0; p < PoolPages; p++) pages.push_back(p);
+    pages.shuffle();
+    free_pages  = pages;
+    rd_wait     = 1'b0;
+    seal_wait_q = 1'b0;
+    status_wait = 1'b0;
+    sent_claims.delete();
+  endtask
+
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    #2;
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    #2;
+    clear_models();
+    rst_n = 1'b1;
+  endtask
+
+  function automatic void default_regs();
+    int value;
+    regs = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      regs.adm_voq_limit[c]  = 17'd4096;
+      regs.adm_pool_limit[c] = 17'(CFG.ext_pages);
+    end
+    regs.adm_reserve      = 17'd80;
+    regs.seal_wait        = 16'(pick(8, 64));
+    regs.ctrl_wait        = 16'd64;
+    regs.refresh_interval = 20'd4096;
+    if ($value$plusargs("seal_wait=%d", value)) regs.seal_wait = 16'(value);
+    if ($value$plusargs("ctrl_wait=%d", value)) regs.ctrl_wait = 16'(value);
+    if ($value$plusargs("refresh=%d", value)) regs.refresh_interval = 20'(value);
+  endfunction
+
+  function automatic void choose_voqs(int count);
+    int tries = 0;
+    while (voq_list.size() < count &&
+    tries++
+    < 1000) begin
+      int voq = cards[pick(0, Cards-1)] << 6 | pick(0, 63);
+      if (!voqs.exists(voq)) add_voq(voq);
+    end
+  endfunction
+
+  // Stop commits, keep granting until every page is sent, then let the
+  // status entries settle and compare them with the model
+  task automatic drain(string phase);
+    int waited = 0;
+    bit busy = 1'b1;
+    commits_on = 1'b0;
+    while (busy) begin
+      busy = 1'b0;
+      foreach (voq_list[i]) if (voqs[voq_list[i]].queue.size() != 0) busy = 1'b1;
+      @(negedge clk);
+      if (++waited > DrainLimit) begin
+        foreach (voq_list[i])
+        if (voqs[voq_list[i]].queue.size() != 0)
+          $display(
+              "VOQ %0h: %0d pages left, tail %0d words, sealed %0b, %0d sent, %0d granted, %0d returned",
+              voq_list[i],
+              voqs[voq_list[i]].queue.size(),
+              voqs[voq_list[i]].tail_words,
+              voqs[voq_list[i]].tail_sealed,
+              voqs[voq_list[i]].sent,
+              voqs[voq_list[i]].recv,
+              voqs[voq_list[i]].returned
+          );
+        fail($sformatf("%s: pages still queued after %0d cycles", phase, DrainLimit));
+      end
+    end
+    grants_on = 1'b0;
+    while (grant_q.size() != 0 || grant_held) @(negedge clk);
+    repeat (answer_limit()) @(negedge clk);
+    foreach (voq_list[i]) begin
+      voq_t v = voqs[voq_list[i]];
+      if (!peer.up[v.card]) continue;
+      if (v.rep_sent != v.sent || v.demand_exact && v.rep_demand != v.demand || v.sent + v.returned != v.recv)
+        fail($sformatf(
+             "%s: VOQ %0h last status demand %0d sent %0d returned %0d; model demand %0d sent %0d granted %0d",
+             phase,
+             voq_list[i],
+             v.rep_demand,
+             v.rep_sent,
+             v.returned,
+             v.demand,
+             v.sent,
+             v.recv
+             ));
+    end
+    commits_on = 1'b1;
+    grants_on  = 1'b1;
+    $display(
+        "%s: %0d cells, %0d status entries in %0d cells, %0d grants, %0d returns, %0d seals asked (%0d stale, %0d granted) by cycle %0d",
+        phase, cells, status_entries, status_cells, grants_given, returns_seen, seal_requests,
+        stale_seals, seal_grants, cycle);
+  endtask
+
+  // Cells a cycle with long backlogs and credit to spare
+  task automatic rate(string phase, int count, real floor);
+    int     first;
+    int     target;
+    int     total = 0;
+    longint start;
+    real    measured;
+    commits_on = 1'b0;
+    grants_on  = 1'b0;
+    while (grant_q.size() != 0 || grant_held) @(negedge clk);
+    choose_voqs(count);
+    for (int i = voq_list.size() - count; i < voq_list.size(); i++)
+      for (int n = 0; n < 320 / (39 * count) + 1; n++) begin
+        commit_q.push_back(voq_list[i]);
+        commit_q.push_back(1153);
+        total += 38;
+      end
+    while (commit_q.size() != 0) @(negedge clk);
+    for (int i = voq_list.size() - count; i < voq_list.size(); i++) begin
+      fl_grant_t g;
+      int        voq = voq_list[i];
+      voqs[voq].granted += voqs[voq].queue.size() + 8;
+      g.card    = card_t'(voqs[voq].card);
+      g.port    = port_t'(voq >> 3);
+      g.cls     = class_t'(voq);
+      g.granted = count_t'(voqs[voq].granted);
+      grant_q.push_back(g);
+      grant_voq.push_back(voq);
+    end
+    first = cells;
+    while (cells == first) @(negedge clk);
+    start  = cycle;
+    first  = cells;
+    target = total - 40;
+    while (cells - first < target && cycle - start < 20 * target) @(negedge clk);
+    measured = real'(cells - first) / real'(cycle - start);
+    if (cells - first < target)
+      for (int i = voq_list.size() - count; i < voq_list.size(); i++)
+        $display(
+            "VOQ %0h: %0d pages queued, %0d sent, %0d granted, %0d returned, card up %0b reachable %0b",
+            voq_list[i],
+            voqs[voq_list[i]].queue.size(),
+            voqs[voq_list[i]].sent,
+            voqs[voq_list[i]].recv,
+            voqs[voq_list[i]].returned,
+            peer.up[voqs[voq_list[i]].card],
+            dst_reachable[voqs[voq_list[i]].card]
+        );
+    $display("%s: %0d cells in %0d cycles, %.2f a cycle", phase, cells - first, cycle - start,
+             measured);
+    grants_on = 1'b1;
+    drain(phase);
+    if (measured < floor)
+      fail($sformatf("%s: %.2f cells a cycle, below %.2f", phase, measured, floor));
+  endtask
+
+  task automatic traffic(int cycles);
+    commits_on = 1'b1;
+    grants_on  = 1'b1;
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Take a card down, clear its credit state, bring it back
+  task automatic restart_card(int slot);
+    int card = cards[slot];
+    grants_on = 1'b0;
+    while (grant_q.size() != 0 || grant_held) @(negedge clk);
+    peer.up[card] = 1'b0;
+    down_since[slot] = cycle;
+    if (trace)
+      $display(
+          "%0d card %0d down, status cell valid %0b ready %0b to card %0d",
+          cycle,
+          card,
+          status_cell_valid,
+          status_cell_ready,
+          status_cell.dst
+      );
+    foreach (voq_list[i]) if (voqs[voq_list[i]].card == card) voqs[voq_list[i]].answer_due = 0;
+    repeat (pick(20, 200)) @(negedge clk);
+    peer.clear_valid = 1'b1;
+    peer.clear_card  = card_t'(card);
+    foreach (voq_list[i])
+      if (voqs[voq_list[i]].card == card) begin
+        int voq = voq_list[i];
+        voqs[voq].recv = 0;
+        voqs[voq].sent = 0;
+        voqs[voq].returned = 0;
+        voqs[voq].granted = 0;
+        voqs[voq].rep_sent = 0;
+        voqs[voq].demand_exact = 1'b0;
+        voqs[voq].fcc_known = 1'b0;
+      end
+    begin
+      claim_t rest[$];
+      foreach (sent_claims[i])
+      if (voqs[sent_claims[i].voq].card != card) rest.push_back(sent_claims[i]);
+      sent_claims = rest;
+    end
+    @(negedge clk);
+    peer.clear_valid = 1'b0;
+    repeat (pick(20, 100)) @(negedge clk);
+    peer.up[card] = 1'b1;
+    grants_on = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if ($test$plusargs("trace")) trace = 1'b1;
+    default_regs();
+    for (int i = 0; i < Cards; i++) begin
+      cards[i] = pick(0, 127);
+      for (int k = 0; k < i; k++) if (cards[k] == cards[i]) cards[i] = (cards[i] + 17) % 128;
+      unreachable_since[i] = 0;
+      down_since[i] = 0;
+    end
+    card_id       = card_t'(pick(0, 127));
+    peer          = '0;
+    dst_reachable = '1;
+    for (int i = 0; i < Cards; i++) peer.up[cards[i]] = 1'b1;
+    clear_models();
+
+    // one backlogged VOQ alone, a cell every cycle
+    if ($test$plusargs("alone")) begin
+      #2;
+      rst_n = 1'b1;
+      rate("one VOQ alone", 1, 0.95);
+      $display("PASS");
+      $finish;
+    end
+
+    // a commit and a grant in the first cycle after reset
+    choose_voqs(2);
+    commit_q.push_back(voq_list[0]);
+    commit_q.push_back(40);
+    voqs[voq_list[1]].granted = 8;
+    grant_q.push_back('{card: card_t'(voqs[voq_list[1]].card), port: port_t'(voq_list[1] >> 3),
+                      cls: class_t'(voq_list[1]), granted: count_t'(8)});
+    grant_voq.push_back(voq_list[1]);
+    repeat (4) @(negedge clk);
+    #2;
+    rst_n = 1'b1;
+    traffic(200);
+    drain("first cycle");
+
+    // random traffic
+    choose_voqs(12);
+    traffic(3000);
+    drain("random");
+
+    // backpressure on every interface
+    rd_ready_percent     = 50;
+    status_ready_percent = 40;
+    seal_ready_percent   = 50;
+    traffic(3000);
+    drain("backpressure");
+    rd_ready_percent     = 100;
+    status_ready_percent = 100;
+    seal_ready_percent   = 100;
+
+    // VOQs emptying while credit is in flight
+    max_record           = 60;
+    extra_grant_percent  = 20;
+    grant_percent        = 60;
+    commit_percent       = 10;
+    traffic(3000);
+    drain("credit in flight");
+    if (returns_seen == 0) fail("no VOQ returned credit");
+    max_record           = 1153;
+    extra_grant_percent  = 3;
+    grant_percent        = 30;
+    commit_percent       = 30;
+
+    // reachability and peer restarts under traffic and backpressure
+    rd_ready_percent     = 70;
+    status_ready_percent = 50;
+    for (int round = 0; round < 3; round++) begin
+      int slot = pick(0, Cards - 1);
+      traffic(pick(200, 800));
+      dst_reachable[cards[slot]] = 1'b0;
+      unreachable_since[slot] = cycle;
+      traffic(pick(100, 400));
+      dst_reachable[cards[slot]] = 1'b1;
+      traffic(pick(100, 400));
+      restart_card(pick(0, Cards - 1));
+    end
+    drain("reachability and restarts");
+    rd_ready_percent     = 100;
+    status_ready_percent = 100;
+
+    // several VOQs share the cell slot
+    rate("eight VOQs", 8, 0.95);
+
+    // reset in mid-traffic, with a commit waiting for the first cycle
+    for (int round = 0; round < 3; round++) begin
+      rd_ready_percent = 70;
+      traffic(pick(300, 1500));
+      apply_reset(pick(1, 5));
+      choose_voqs(6);
+      commit_q.push_back(voq_list[0]);
+      commit_q.push_back(pick(9, 200));
+      traffic(pick(300, 1000));
+      drain($sformatf("reset %0d", round));
+    end
+
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
