@@ -159,7 +159,9 @@ module fl_mem_wr #(
   // Write responses, in order behind ID 0
   // ==========================================================================
 
-  assign bready      = rsp_in_ready;
+  // The response queue sits on a RAM and shows a new burst a few cycles after
+  // it is pushed, so a fast memory's response waits for it here
+  assign bready      = rsp_in_ready && pend_valid;
   assign b_take      = bvalid && bready;
   assign bresp_err   = bresp == 2'b10 || bresp == 2'b11;
   assign rsp_in.tag  = pend_out.tag;
@@ -172,7 +174,7 @@ module fl_mem_wr #(
   ) u_rsp_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (bvalid),
+      .in_valid (bvalid && pend_valid),
       .in_ready (rsp_in_ready),
       .in_data  (rsp_in),
       .out_valid(rsp_valid),
@@ -210,9 +212,24 @@ module fl_mem_wr #(
       accept && !first_beat |-> req.half && req.last && req.page == burst_page_q)
   else $error("second beat of a burst is not the upper half of the same page");
 
-  a_b_has_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> pend_valid)
+  // Bursts whose address was taken and whose response has not come back
+  logic [$clog2(PendDepth+1):0] bursts_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bursts_open_q <= '0;
+    end else begin
+      bursts_open_q <= bursts_open_q + (awvalid && awready) - b_take;
+    end
+  end
+
+  a_b_has_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> bursts_open_q != '0)
   else $error("write response with no burst outstanding");
+
+  a_b_has_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> pend_valid)
+  else $error("write response taken with no pending burst");
 
   a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(

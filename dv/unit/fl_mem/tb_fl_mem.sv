@@ -641,6 +641,17 @@ module tb_fl_mem;
     write_budget = 0;
     do_reset(5);
 
+    // memory answering in the cycle after each beat, from an idle port
+    set_voqs(4);
+    set_mem(2, 0, 0, 100, 100, 0, 0);
+    set_bench(100, 100, 100, 100, 0, 0);
+    for (int i = 0; i < 8; i++) begin
+      prewrite(1 + $urandom_range(3));
+      repeat (10) @(posedge clk);
+    end
+    reads_on = 1;
+    drain("fast");
+
     // one VOQ alone, then many, at one cell a cycle
     rate_phase("chain", 1, 600);
     rate_phase("spread", 16, 600);
@@ -668,7 +679,7 @@ module tb_fl_mem;
 
     // error responses and void requests
     set_voqs(10);
-    set_mem(0, 5, 80, 80, 90, 5, 5);
+    set_mem(0, 0, 80, 80, 90, 5, 5);
     set_bench(70, 90, 90, 90, 5, 30);
     traffic_phase("errors", 1500);
 
@@ -688,7 +699,7 @@ module tb_fl_mem;
     set_voqs(24);
     traffic_phase("after_reset", 2000);
 
-    set_mem(0, 1, 120, 70, 80, 3, 3);
+    set_mem(0, 0, 120, 70, 80, 3, 3);
     set_bench(80, 70, 80, 80, 3, 20);
     traffic_phase("random", 3000);
 
