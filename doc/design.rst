@@ -411,8 +411,9 @@ own two-entry queues, so a port issues one write beat a cycle.
 
 Write responses return in order under ID 0 and are paired with the head of the
 response queue. The queue holds 128 bursts (``reads_per_port``), which bounds
-the writes outstanding per port. ``bready`` follows the room in the skid
-buffer in front of ``wr_rsp``. ``err`` is set for SLVERR and DECERR. Both
+the writes outstanding per port. The queue is built on a RAM and shows a new
+burst three cycles after it is pushed, so ``bready`` is high only while the
+queue shows a burst and the skid buffer in front of ``wr_rsp`` has room. ``err`` is set for SLVERR and DECERR. Both
 ports can report an error in one cycle, so the ``wr_err`` pulses pass through
 a counter that gives one pulse a cycle and saturates at 255.
 
@@ -1178,6 +1179,12 @@ D2     Forward ``granted`` from W. Size the grant, apply the gates, commit.
        pointers.
 W      Write the flow record back.
 =====  =====================================================================
+
+Both RAMs are built from two one-port banks by flow parity, so a read and a
+write in one cycle must go to different banks. An operation waits in R for a
+cycle when it would read the bank that W writes, and a grant also waits when
+an open event writes the open-packet bank of its parity. The init and clear
+sweeps step one flow a cycle, so W always writes the other bank from theirs.
 
 A status changes only ``demand``, ``sent`` and ``returned``, and a grant only
 ``granted``, so a grant and a status for one flow in the same or in
