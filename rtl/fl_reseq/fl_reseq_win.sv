@@ -87,6 +87,7 @@ module fl_reseq_win #(
   time_t                                   now_q;
   logic           [                  10:0] held_total_q;
 
+  logic                                    live_q;
   logic                                    a1_valid_q;
   rcell_t                                  a1_cell_q;
   logic                                    a1_first_q;
@@ -197,6 +198,15 @@ module fl_reseq_win #(
       .rdata(map_a_rdata)
   );
 
+  // Nothing is taken while in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a1_valid_q   <= 1'b0;
@@ -255,7 +265,7 @@ module fl_reseq_win #(
   assign a1_commit = cw_valid && cw_ready;
   assign a1_drop = a1_valid_q && (!a1_up || a1_behind || (a1_inwin && a1_present && !a1_wait));
   assign a1_advance = a1_commit || a1_drop;
-  assign rcell_ready = !a1_valid_q || a1_advance;
+  assign rcell_ready = live_q && (!a1_valid_q || a1_advance);
   assign window_drop = a1_valid_q && a1_up && (a1_behind || (a1_inwin && a1_present && !a1_wait));
 
   assign cw.payload = a1_cell_q.payload;
@@ -307,7 +317,7 @@ module fl_reseq_win #(
 
   // A control cell's next sequence number moves the frontier like a cell
   assign take_seqinfo  = seqinfo_valid && seqinfo_ready;
-  assign seqinfo_ready = !a1_commit;
+  assign seqinfo_ready = live_q && !a1_commit;
   assign si_last       = seqinfo.next_seq - 1'b1;
 
   always_comb begin

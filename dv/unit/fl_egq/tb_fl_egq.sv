@@ -88,6 +88,13 @@ module tb_fl_egq;
     $fatal(1);
   endfunction
 
+  // No input is taken and nothing is offered while in reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 0 && (cw_ready || ev_ready || tx_valid)) begin
+      fail("a port is active in reset");
+    end
+  end
+
   // ==========================================================================
   // Transmit sink
   // ==========================================================================

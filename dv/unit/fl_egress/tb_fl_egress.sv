@@ -129,6 +129,13 @@ module tb_fl_egress;
     $fatal(1);
   endfunction
 
+  // No input is taken and nothing is offered while in reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 0 && (rcell_ready || seqinfo_ready || tx_valid)) begin
+      fail("a port is active in reset");
+    end
+  end
+
   initial begin
     regs                  = '0;
     regs.hole_timeout     = 16'(HoleTimeout);

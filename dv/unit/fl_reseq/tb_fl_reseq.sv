@@ -97,6 +97,13 @@ module tb_fl_reseq;
     $fatal(1);
   endfunction
 
+  // No input is taken and nothing is offered while in reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 0 && (rcell_ready || seqinfo_ready || cw_valid || ev_valid)) begin
+      fail("a port is active in reset");
+    end
+  end
+
   // ==========================================================================
   // Buffer model: pages, references, links, packets in flow order
   // ==========================================================================
