@@ -50,8 +50,12 @@ module tb_fl_deq;
   // Design under test
   // ==========================================================================
 
-  logic                         clk = 0;
-  logic                         rst_n = 0;
+  logic clk = 0;
+  logic rst_n = 1;
+
+  // reset is asserted by an edge before the first clock, so every
+  // asynchronous flop starts from its reset value
+  initial #0.5 rst_n = 0;
 
   card_t                        card_id;
   fl_regs_t                     regs;

@@ -29,8 +29,12 @@ module tb_fl_mem;
   // Design under test
   // ==========================================================================
 
-  logic                       clk = 0;
-  logic                       rst_n = 0;
+  logic clk = 0;
+  logic rst_n = 1;
+
+  // reset is asserted by an edge before the first clock, so every
+  // asynchronous flop starts from its reset value
+  initial #0.5 rst_n = 0;
 
   logic         [1:0]         wr_req_valid;
   logic         [1:0]         wr_req_ready;
