@@ -29,3 +29,12 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/fl_pkg.sv"
 // FIFO occupancy counts and the ready of queues sized never to fill are
 // optional outputs, left unconnected where nothing needs them
 lint_off -rule PINCONNECTEMPTY
+
+// The configuration struct reaches every unit whole, and each unit reads
+// only its own fields
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*'regs'*"
+
+// APB protection is ignored because every register has one access level,
+// and event pulses with no counter in the register map go unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_csr/fl_csr.sv" -match "*'pprot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_csr/fl_csr.sv" -match "*_stat'*"
