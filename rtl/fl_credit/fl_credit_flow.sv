@@ -185,21 +185,25 @@ module fl_credit_flow #(
   // Issue: one read of the flow state a cycle
   // ===========================================================================
 
-  logic                   status_drop;
-  logic                   status_request;
-  logic                   grant_request;
-  logic                   entry_room;
-  logic                   prefer_status_q;
-  logic                   issue_valid;
-  op_e                    issue_op;
-  logic [      FlowW-1:0] issue_flow;
-  logic [EntryCountW-1:0] entry_count;
+  logic                      status_drop;
+  logic                      status_request;
+  logic                      grant_request;
+  logic                      entry_room;
+  logic                      prefer_status_q;
+  logic                      issue_valid;
+  op_e                       issue_op;
+  logic    [      FlowW-1:0] issue_flow;
+  logic    [EntryCountW-1:0] entry_count;
 
-  // D1 and D2 stage registers, declared here for the entry reservation
-  logic                   d1_valid_q;
-  op_e                    d1_op_q;
-  logic                   d2_valid_q;
-  op_e                    d2_op_q;
+  // Later stage registers, declared here for the issue rules
+  logic                      w_valid_q;
+  op_e                       w_op_q;
+  logic    [      FlowW-1:0] w_flow_q;
+  record_t                   w_record_q;
+  logic                      d1_valid_q;
+  op_e                       d1_op_q;
+  logic                      d2_valid_q;
+  op_e                       d2_op_q;
 
   assign status_drop = !(int'(status.card) < Cards) || !up[SrcW'(status.card)];
 
@@ -216,8 +220,28 @@ module fl_credit_flow #(
     entry_room = reserved < EntryDepth;
   end
 
-  assign status_request = init_done && !clear_valid && status_valid && !status_drop;
-  assign grant_request  = init_done && !clear_valid && pick_valid && entry_room;
+  // Both RAMs are two one-port banks by address parity. An operation may not
+  // read the bank that W writes in the same cycle, and a grant may not read
+  // the open-packet bank that an open event writes, so such an operation
+  // waits a cycle. Sweeps step one flow a cycle and never wait on themselves.
+  logic             w_writes;
+  logic [FlowW-1:0] status_flow;
+  logic             status_bank_ok;
+  logic             grant_bank_ok;
+  logic             clear_bank_ok;
+  logic             refresh_bank_ok;
+
+  assign w_writes = w_valid_q && w_op_q != OP_REFRESH;
+  assign status_flow = flow_of(SrcW'(status.card), status.port, status.cls);
+  assign status_bank_ok = !w_writes || status_flow[0] != w_flow_q[0];
+  assign grant_bank_ok   = (!w_writes || pick_flow[0] != w_flow_q[0])
+                         && (!event_valid || pick_flow[0] != event_flow[0]);
+  assign clear_bank_ok = !w_writes || clear_flow[0] != w_flow_q[0];
+  assign refresh_bank_ok = !w_writes || refresh_flow[0] != w_flow_q[0];
+
+  assign status_request = init_done && !clear_valid && status_valid && !status_drop
+                        && status_bank_ok;
+  assign grant_request = init_done && !clear_valid && pick_valid && entry_room && grant_bank_ok;
 
   always_comb begin
     pick_take    = 1'b0;
@@ -230,21 +254,23 @@ module fl_credit_flow #(
     if (init_valid) begin
       issue_valid = 1'b1;
     end else if (clear_valid) begin
-      issue_valid = 1'b1;
-      issue_op    = OP_CLEAR;
-      issue_flow  = clear_flow;
-      clear_take  = 1'b1;
+      if (clear_bank_ok) begin
+        issue_valid = 1'b1;
+        issue_op    = OP_CLEAR;
+        issue_flow  = clear_flow;
+        clear_take  = 1'b1;
+      end
     end else if (status_request && (prefer_status_q || !grant_request)) begin
       issue_valid  = 1'b1;
       issue_op     = OP_STATUS;
-      issue_flow   = flow_of(SrcW'(status.card), status.port, status.cls);
+      issue_flow   = status_flow;
       status_ready = 1'b1;
     end else if (grant_request) begin
       issue_valid = 1'b1;
       issue_op    = OP_GRANT;
       issue_flow  = pick_flow;
       pick_take   = 1'b1;
-    end else if (refresh_valid && entry_room && init_done) begin
+    end else if (refresh_valid && entry_room && init_done && refresh_bank_ok) begin
       issue_valid  = 1'b1;
       issue_op     = OP_REFRESH;
       issue_flow   = refresh_flow;
@@ -266,14 +292,11 @@ module fl_credit_flow #(
 
   record_t               ram_rdata;
   logic    [RemainW-1:0] remain_rdata;
-  logic                  w_valid_q;
-  op_e                   w_op_q;
-  logic    [  FlowW-1:0] w_flow_q;
-  record_t               w_record_q;
 
   fl_ram_1r1w #(
-      .Depth(Flows),
-      .Width($bits(record_t))
+      .Depth       (Flows),
+      .Width       ($bits(record_t)),
+      .EvenOddBanks(1'b1)
   ) u_state_ram (
       .clk  (clk),
       .we   (w_valid_q && w_op_q != OP_REFRESH),
@@ -286,8 +309,9 @@ module fl_credit_flow #(
 
   // Written whole by the init sweep, then by open events only
   fl_ram_1r1w #(
-      .Depth(Flows),
-      .Width(RemainW)
+      .Depth       (Flows),
+      .Width       (RemainW),
+      .EvenOddBanks(1'b1)
   ) u_remain_ram (
       .clk  (clk),
       .we   ((w_valid_q && w_op_q == OP_INIT) || event_valid),
@@ -334,9 +358,6 @@ module fl_credit_flow #(
   logic                  d2_clear_last_q;
   logic    [  FlowW-1:0] d2_flow_q;
   record_t               d2_record_q;
-  logic                  w1_valid_q;
-  op_e                   w1_op_q;
-  logic    [  FlowW-1:0] w1_flow_q;
   record_t               w1_record_q;
 
   record_t               d1_current;
@@ -347,6 +368,27 @@ module fl_credit_flow #(
   count_t                d1_want_base;
   logic    [RemainW-1:0] d1_remaining;
 
+  // The flow compares for forwarding are made in R against the operations
+  // that will be one stage ahead, to keep them off the D1 adders.
+  logic                  d1_hit_d2_q;
+  logic                  d1_hit_w_q;
+  logic                  d1_hit_w1_q;
+  logic                  d2_hit_w_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d1_hit_d2_q <= 1'b0;
+      d1_hit_w_q  <= 1'b0;
+      d1_hit_w1_q <= 1'b0;
+      d2_hit_w_q  <= 1'b0;
+    end else begin
+      d1_hit_d2_q <= d1_valid_q && d1_flow_q == issue_flow && d1_op_q != OP_REFRESH;
+      d1_hit_w_q  <= d2_valid_q && d2_flow_q == issue_flow && d2_op_q != OP_REFRESH;
+      d1_hit_w1_q <= w_valid_q && w_flow_q == issue_flow && w_op_q != OP_REFRESH;
+      d2_hit_w_q  <= d1_hit_d2_q && d2_op_q == OP_GRANT && d1_op_q != OP_GRANT;
+    end
+  end
+
   // Youngest older writer first. Counts other than granted are final once an
   // operation leaves D1; granted is final only after D2, except for a clear.
   always_comb begin
@@ -354,13 +396,13 @@ module fl_credit_flow #(
     if (d1_op_q == OP_INIT) begin
       d1_current = '0;
     end
-    if (w1_valid_q && w1_flow_q == d1_flow_q && w1_op_q != OP_REFRESH) begin
+    if (d1_hit_w1_q) begin
       d1_current = w1_record_q;
     end
-    if (w_valid_q && w_flow_q == d1_flow_q && w_op_q != OP_REFRESH) begin
+    if (d1_hit_w_q) begin
       d1_current = w_record_q;
     end
-    if (d2_valid_q && d2_flow_q == d1_flow_q && d2_op_q != OP_REFRESH) begin
+    if (d1_hit_d2_q) begin
       d1_current.demand   = d2_record_q.demand;
       d1_current.sent     = d2_record_q.sent;
       d1_current.returned = d2_record_q.returned;
@@ -374,20 +416,23 @@ module fl_credit_flow #(
     d1_merged = d1_current;
     d1_bogus  = 1'b0;
     if (d1_op_q == OP_STATUS) begin
-      d1_merged.demand = newest(d1_demand_q, d1_current.demand);
-      d1_merged.sent = newest(d1_sent_q, d1_current.sent);
+      d1_merged.demand   = newest(d1_demand_q, d1_current.demand);
+      d1_merged.sent     = newest(d1_sent_q, d1_current.sent);
       d1_merged.returned = newest(d1_returned_q, d1_current.returned);
-      // A status claiming more than was granted is dropped whole
-      d1_bogus = (d1_current.granted - d1_merged.sent - d1_merged.returned) >= count_t'(1 << (CountW - 1));
-      if (d1_bogus) begin
-        d1_merged = d1_current;
-      end
     end else if (d1_op_q == OP_CLEAR || d1_op_q == OP_INIT) begin
       d1_merged = '0;
     end
     d1_out_old   = d1_current.granted - d1_current.sent - d1_current.returned;
     d1_out_base  = d1_merged.granted - d1_merged.sent - d1_merged.returned;
     d1_want_base = d1_merged.demand - d1_merged.granted + d1_merged.returned;
+    // A status claiming more than was granted is dropped whole. The check
+    // runs beside the merge and picks the old values after it.
+    d1_bogus     = d1_op_q == OP_STATUS && d1_out_base[CountW-1];
+    if (d1_bogus) begin
+      d1_merged    = d1_current;
+      d1_out_base  = d1_out_old;
+      d1_want_base = d1_current.demand - d1_current.granted + d1_current.returned;
+    end
   end
 
   always_comb begin
@@ -472,7 +517,7 @@ module fl_credit_flow #(
 
   always_comb begin
     d2_granted_fix = '0;
-    if (w_valid_q && w_op_q == OP_GRANT && w_flow_q == d2_flow_q && d2_op_q != OP_GRANT) begin
+    if (d2_hit_w_q) begin
       d2_granted_fix = w_cells_q;
     end
     d2_granted = d2_record_q.granted + count_t'(d2_granted_fix);
@@ -627,9 +672,6 @@ module fl_credit_flow #(
       w_src_q           <= '0;
       w_port_q          <= '0;
       w_reserve_delta_q <= '0;
-      w1_valid_q        <= 1'b0;
-      w1_op_q           <= OP_INIT;
-      w1_flow_q         <= '0;
       w1_record_q       <= '0;
     end else begin
       w_valid_q         <= d2_valid_q;
@@ -640,9 +682,6 @@ module fl_credit_flow #(
       w_src_q           <= d2_src;
       w_port_q          <= d2_port;
       w_reserve_delta_q <= reserve_delta;
-      w1_valid_q        <= w_valid_q;
-      w1_op_q           <= w_op_q;
-      w1_flow_q         <= w_flow_q;
       w1_record_q       <= w_record_q;
     end
   end

@@ -343,9 +343,11 @@ module fl_credit_pick #(
     for (int p = 0; p < Ports; p++) begin
       logic [2:0] pointer;
       logic [2:0] k;
+      logic [3:0] k_sum;
       logic       found;
       found              = 1'b0;
       k                  = '0;
+      k_sum              = '0;
       pointer            = drr_pointer_q[p];
       class_found[p]     = 1'b0;
       class_choice[p]    = '0;
@@ -364,7 +366,11 @@ module fl_credit_pick #(
         // next class after the pointer with a request, the pointer last
         found = 1'b0;
         for (int step = 1; step <= DrrClasses; step++) begin
-          k = 3'((int'(pointer) + step) % DrrClasses);
+          k_sum = {1'b0, pointer} + 4'(step);
+          if (k_sum >= 4'(DrrClasses)) begin
+            k_sum = k_sum - 4'(DrrClasses);
+          end
+          k = k_sum[2:0];
           if (!found && class_any_q[p][k]) begin
             found              = 1'b1;
             class_found[p]     = 1'b1;
