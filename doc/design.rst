@@ -1096,7 +1096,8 @@ packets. Assembly takes one packet a cycle and produces two 512-bit segments
 a cycle from a window of two pages, and starts a packet only when the pages it
 needs next are already fetched, so a packet never stalls once started. Packing
 puts two segments in each beat, which may hold the end of one packet and the
-start of the next, or two whole 64-byte packets.
+start of the next, or two whole 64-byte packets. A packet of one segment
+waits a cycle for a partner while assembly is still pushing.
 
 ``tx_port_ready`` is sampled when a beat holding a packet start is first
 offered. The offered beat is then held unchanged until ``line_tx_ready``,
@@ -1111,12 +1112,12 @@ port ready and the buffer filled before the output opens.
 ================================================  ============================
 Case                                              Result
 ================================================  ============================
-64-byte packets, 8 ports, line always ready       0.998 packets a cycle
-64-byte packets, line ready every other cycle     0.996 packets a cycle, two
-                                                  starts in 2,988 of 3,000
+64-byte packets, 8 ports, line always ready       0.998 packets a cycle, two
+                                                  starts in 4,499 of 4,507
                                                   beats
+64-byte packets, line ready every other cycle     0.996 packets a cycle
 Cell writes during reads                          no write stall
-Port rates 1:2:3:4, shares of the bytes           0.107, 0.204, 0.297, 0.392
+Port rates 1:2:3:4, shares of the bytes           0.102, 0.203, 0.299, 0.395
 Class quanta 1:2:3:4:5:6, shares of the bytes     0.048, 0.091, 0.136, 0.198,
                                                   0.248, 0.278
 ================================================  ============================

@@ -170,6 +170,7 @@ module fl_egq_tx #(
   logic       [                     1:0]               seg_send;
   logic       [                     1:0]               seg_offer;
   logic                                                hold_q;
+  logic                                                pushed_q;
   logic       [                     1:0]               hold_count_q;
   seg_t                                                seg0;
   seg_t                                                seg1;
@@ -540,7 +541,9 @@ module fl_egq_tx #(
   assign seg1 = seg_slot_q[seg_head_q+1'b1];
 
   // The ports are sampled when a beat is first offered; an offered beat is
-  // then held as it is until taken. A packet never leaves a gap.
+  // then held as it is until taken. A packet never leaves a gap. A packet of
+  // one segment waits a cycle while assembly is still pushing, so a beat
+  // carries two packets where it can.
   always_comb begin
     seg_offer = '0;
     if (hold_q) begin
@@ -548,7 +551,7 @@ module fl_egq_tx #(
     end else if (seg_count_q != '0 && (!seg0.sop || tx_port_ready[seg0.port])) begin
       if (seg_count_q >= 2 && (!seg1.sop || tx_port_ready[seg1.port])) begin
         seg_offer = 2'd2;
-      end else if (seg0.eop) begin
+      end else if (seg0.eop && !(seg0.sop && pushed_q)) begin
         seg_offer = 2'd1;
       end
     end
@@ -577,10 +580,12 @@ module fl_egq_tx #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q       <= 1'b0;
+      pushed_q     <= 1'b0;
       hold_count_q <= '0;
       tx_events    <= '0;
     end else begin
       hold_q       <= tx_valid && !tx_ready;
+      pushed_q     <= run;
       hold_count_q <= seg_offer;
       for (int k = 0; k < 2; k++) begin
         tx_events[k].valid <= tx_valid && tx_ready && tx.seg[k].valid && tx.seg[k].sop;
