@@ -1113,7 +1113,7 @@ port ready and the buffer filled before the output opens.
 Case                                              Result
 ================================================  ============================
 64-byte packets, 8 ports, line always ready       0.998 packets a cycle, two
-                                                  starts in 4,499 of 4,507
+                                                  starts in 4,499 of 4,501
                                                   beats
 64-byte packets, line ready every other cycle     0.996 packets a cycle
 Cell writes during reads                          no write stall
