@@ -12,6 +12,8 @@ module tb_fl_adm_spec;
   localparam int ExtPages = CFG.ext_pages;
   localparam int Words = PayloadWords;
   localparam int FreeLag = 8;
+  // A seal asked this soon after the VOQ's last commit may still be refused
+  localparam int CommitLag = 4;
   localparam longint WatchdogCycles = 600000;
   localparam int DrainLimit = 30000;
 
@@ -919,7 +921,7 @@ module tb_fl_adm_spec;
       if (!seals[i].answered || seals[i].ok || seals[i].stale || seals[i].applied) continue;
       foreach (voq_admitted[seals[i].voq][k]) begin
         packet_t pkt = pkts[voq_admitted[seals[i].voq][k]];
-        if (pkt.t_accept <= seals[i].t_rsp && (pkt.t_commit < 0 || pkt.t_commit >= seals[i].t_offer - 1))
+        if (pkt.t_accept <= seals[i].t_rsp && (pkt.t_commit < 0 || pkt.t_commit >= seals[i].t_offer - CommitLag))
           busy = 1'b1;
         if (pkt.t_commit >= 0 && pkt.t_commit < seals[i].t_offer && pkt.t_commit > last_commit)
           last_commit = pkt.t_commit;

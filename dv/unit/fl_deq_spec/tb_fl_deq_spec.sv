@@ -13,6 +13,7 @@ module tb_fl_deq_spec;
   localparam int Cards = 4;
   localparam int PoolPages = 16384;
   localparam int GateLag = 8;
+  localparam int StarveLimit = 3000;
   localparam int AnswerSlack = 600;
   localparam longint WatchdogCycles = 400000;
   localparam int DrainLimit = 30000;
@@ -116,12 +117,14 @@ module tb_fl_deq_spec;
   // Knobs
   // ==========================================================================
 
-  int unsigned commit_percent = 30;
+  int unsigned commit_percent = 8;
   int unsigned grant_percent = 30;
   int unsigned rd_ready_percent = 100;
   int unsigned status_ready_percent = 100;
   int unsigned seal_ready_percent = 100;
   int unsigned seal_refuse_percent = 20;
+  int unsigned seal_delay_min = 1;
+  int unsigned seal_delay_max = 6;
   int unsigned err_percent = 2;
   int unsigned extra_grant_percent = 3;  // grant to a VOQ that may be empty
   int unsigned grant_gap = 4;  // most cycles between grant entries
@@ -165,26 +168,27 @@ module tb_fl_deq_spec;
 
   typedef struct {
     int     card;
-    int     queue[$];      // committed pages not yet sent, oldest first
+    int     queue[$];        // committed pages not yet sent, oldest first
     bit     has_tail;
     int     tail_page;
     int     tail_words;
     bit     tail_sealed;
-    int     spare;         // page linked after a full or sealed tail, or -1
+    int     spare;           // page linked after a full or sealed tail, or -1
     longint tail_since;
     int     demand;
     int     sent;
     int     recv;
-    int     granted;       // egress side, cumulative
-    int     returned;      // largest reported
+    int     granted;         // egress side, cumulative
+    int     returned;        // largest reported
     int     rep_demand;
     int     rep_sent;
     bit     fcc_known;
     int     fcc;
     bit     demand_exact;
-    longint answer_due;    // status owed for a grant or a backlog, or 0
+    longint answer_due;      // status owed for a grant or a backlog, or 0
     bit     seal_open;
     longint last_send;
+    longint eligible_since;
   } voq_t;
 
   voq_t voqs[int];
@@ -197,13 +201,14 @@ module tb_fl_deq_spec;
 
   function automatic void add_voq(int voq);
     voq_t v;
-    v.card         = voq_card(voq);
-    v.has_tail     = 1'b0;
-    v.spare        = -1;
-    v.demand_exact = 1'b1;
-    v.answer_due   = 0;
-    v.last_send    = 0;
-    voqs[voq]      = v;
+    v.card           = voq_card(voq);
+    v.has_tail       = 1'b0;
+    v.spare          = -1;
+    v.demand_exact   = 1'b1;
+    v.answer_due     = 0;
+    v.last_send      = 0;
+    v.eligible_since = cycle;
+    voqs[voq]        = v;
     voq_list.push_back(voq);
   endfunction
 
@@ -318,7 +323,9 @@ module tb_fl_deq_spec;
       int   owed = v.queue.size() - (v.granted - v.sent - v.returned);
       bit   pending = 1'b0;
       foreach (grant_voq[k]) if (grant_voq[k] == voq) pending = 1'b1;
-      if (pending || !peer.up[v.card]) continue;
+      // outstanding credit is capped as the egress scheduler caps it
+      if (pending || !peer.up[v.card] || v.granted - v.sent - v.returned >= 2 * GrantCells)
+        continue;
       if (owed > 0 && chance(grant_percent) || chance(extra_grant_percent)) begin
         fl_grant_t g;
         int        amount = chance(20) ? pick(1, GrantCells) : GrantCells;
@@ -360,6 +367,14 @@ module tb_fl_deq_spec;
       bit was_empty = voqs[voq].queue.size() == 0;
       commit_valid = 1'b1;
       commit       = make_commit(voq, rec);
+      if (voq == trace_voq)
+        $display(
+            "%0d VOQ %0h commit of %0d pages, tail %0d words",
+            cycle,
+            voq,
+            commit.new_pages,
+            commit.tail_words
+        );
       if (was_empty && voqs[voq].answer_due == 0 && peer.up[voqs[voq].card])
         voqs[voq].answer_due = cycle + answer_limit();
     end else if (commits_on && chance(
@@ -370,6 +385,14 @@ module tb_fl_deq_spec;
       bit was_empty = voqs[voq].queue.size() == 0;
       commit_valid = 1'b1;
       commit       = make_commit(voq, rec);
+      if (voq == trace_voq)
+        $display(
+            "%0d VOQ %0h commit of %0d pages, tail %0d words",
+            cycle,
+            voq,
+            commit.new_pages,
+            commit.tail_words
+        );
       if (was_empty && voqs[voq].answer_due == 0 && peer.up[voqs[voq].card])
         voqs[voq].answer_due = cycle + answer_limit();
     end
@@ -395,6 +418,15 @@ module tb_fl_deq_spec;
       seal_rsp.page  = page_t'(job.page);
       seal_rsp.ok    = grant_it;
       seal_rsp.words = grant_it ? word_idx_t'(v.tail_words) : '0;
+      if (job.voq == trace_voq)
+        $display(
+            "%0d VOQ %0h seal answer page %0d ok %0b words %0d",
+            cycle,
+            job.voq,
+            job.page,
+            grant_it,
+            v.tail_words
+        );
       if (grant_it) begin
         voqs[job.voq].tail_sealed = 1'b1;
         voqs[job.voq].spare = take_page();
@@ -500,6 +532,7 @@ module tb_fl_deq_spec;
       fail($sformatf("cell of VOQ %0h while card %0d is not up", voq, v.card));
     if (!dst_reachable[v.card] && cycle - unreachable_since[card_slot(v.card)] > GateLag)
       fail($sformatf("cell of VOQ %0h while card %0d is not reachable", voq, v.card));
+    if (voq == trace_voq) $display("%0d VOQ %0h cell page %0d", cycle, voq, page);
     voqs[voq].fcc_known = 1'b1;
     voqs[voq].fcc = int'(rd_req.fcc);
     voqs[voq].sent++;
@@ -552,6 +585,8 @@ module tb_fl_deq_spec;
              v.rep_demand
              ));
       if (int'(e.c) > v.returned) returns_seen++;
+      if (voq == trace_voq)
+        $display("%0d VOQ %0h status demand %0d sent %0d returned %0d", cycle, voq, e.a, e.b, e.c);
       voqs[voq].rep_demand = int'(e.a);
       voqs[voq].rep_sent   = int'(e.b);
       voqs[voq].returned   = int'(e.c);
@@ -582,11 +617,15 @@ module tb_fl_deq_spec;
            ));
     if (stale) stale_seals++;
     seal_requests++;
-    seal_jobs.push_back('{voq: voq, page: page, due: cycle + pick(1, 6), stale: stale});
+    if (voq == trace_voq)
+      $display("%0d VOQ %0h seal request page %0d stale %0b", cycle, voq, page, stale);
+    seal_jobs.push_back('{voq: voq, page: page,
+                        due: cycle + pick(seal_delay_min, seal_delay_max), stale: stale});
   endfunction
 
   int cycles_out_of_reset = 0;
   bit trace = 1'b0;
+  int trace_voq = -1;
 
   typedef struct {
     int     voq;
@@ -637,12 +676,39 @@ module tb_fl_deq_spec;
       fl_grant_t g = grant_q.pop_front();
       int        voq = grant_voq.pop_front();
       if (count_after(g.granted, count_t'(voqs[voq].recv))) voqs[voq].recv = int'(g.granted);
+      if (voq == trace_voq) $display("%0d VOQ %0h grant %0d", cycle, voq, g.granted);
       if (voqs[voq].answer_due == 0) voqs[voq].answer_due = cycle + answer_limit();
       grant_held = 1'b0;
       grants_given++;
     end
 
     check_claims();
+
+    // a VOQ with a sendable page, credit and a usable card is served
+    foreach (voq_list[i]) begin
+      int voq = voq_list[i];
+      voq_t v = voqs[voq];
+      bit eligible = v.queue.size() != 0 && page_sendable(
+          voq, v.queue[0]
+      ) && v.recv - v.sent - v.returned > 0 && card_usable(
+          v.card
+      );
+      if (!eligible || v.last_send > v.eligible_since) voqs[voq].eligible_since = cycle;
+      else if (cycle - v.eligible_since > StarveLimit)
+        fail($sformatf(
+             "VOQ %0h waited %0d cycles for a cell: %0d pages queued, head %0d, tail %0d with %0d words (sealed %0b), %0d granted, %0d sent, %0d returned",
+             voq,
+             StarveLimit,
+             v.queue.size(),
+             v.queue[0],
+             v.tail_page,
+             v.tail_words,
+             v.tail_sealed,
+             v.recv,
+             v.sent,
+             v.returned
+             ));
+    end
 
     // owed status entries
     foreach (voq_list[i]) begin
@@ -894,6 +960,9 @@ module tb_fl_deq_spec;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if ($test$plusargs("trace")) trace = 1'b1;
+    void'($value$plusargs("trace_voq=%h", trace_voq));
+    void'($value$plusargs("seal_delay_min=%d", seal_delay_min));
+    if (seal_delay_max < seal_delay_min) seal_delay_max = seal_delay_min;
     default_regs();
     for (int i = 0; i < Cards; i++) begin
       cards[i] = pick(0, 127);
@@ -909,6 +978,7 @@ module tb_fl_deq_spec;
 
     // one backlogged VOQ alone, a cell every cycle
     if ($test$plusargs("alone")) begin
+      repeat (4) @(negedge clk);
       #2;
       rst_n = 1'b1;
       rate("one VOQ alone", 1, 0.95);
@@ -956,7 +1026,7 @@ module tb_fl_deq_spec;
     max_record           = 1153;
     extra_grant_percent  = 3;
     grant_percent        = 30;
-    commit_percent       = 30;
+    commit_percent       = 8;
 
     // reachability and peer restarts under traffic and backpressure
     rd_ready_percent     = 70;
