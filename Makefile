@@ -130,7 +130,7 @@ formal:
 	for proof in $$proofs; do \
 	    name=$$(basename $$proof .sby); \
 	    echo "proof $$name"; \
-	    ( cd $$(dirname $$proof) && TMPDIR=/tmp sby -f -d $(CURDIR)/$(BUILD)/formal/$$name $$name.sby ); \
+	    ( cd $$(dirname $$proof) && TMPDIR=/tmp sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby ); \
 	done
 
 model:

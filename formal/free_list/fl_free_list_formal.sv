@@ -201,4 +201,10 @@ module fl_free_list_formal (
   assert property (@(posedge clk)
       !rst_n || int'(held_count) + pool_count + int'(fifo_count) + fresh_count == Pages);
 
+  // reachability of the checked events
+  c_take_pair :
+  cover property (@(posedge clk) rst_n && take_second);
+  c_return_then_reuse :
+  cover property (@(posedge clk) rst_n && free_push && u_pages.counter_q == Pages);
+
 endmodule

@@ -66,7 +66,7 @@ module fl_free_list_sva #(
   a_return_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       free_valid |-> int'(free_page) < Pages && held_q[PageIdxW'(free_page)])
-  else $error("page %0d returned but not handed out", free_page);
+  else $error("page %0d returned but not handed out", $sampled(free_page));
 
   a_return_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -85,17 +85,17 @@ module fl_free_list_sva #(
   a_take_first_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_first |-> !held_q[PageIdxW'(supply_page[0])])
-  else $error("page %0d handed out while held", supply_page[0]);
+  else $error("page %0d handed out while held", $sampled(supply_page[0]));
 
   a_take_second_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_second |-> !held_q[PageIdxW'(supply_page[1])] && supply_page[0] != supply_page[1])
-  else $error("page %0d handed out while held", supply_page[1]);
+  else $error("page %0d handed out while held", $sampled(supply_page[1]));
 
   a_supply_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       supply_valid[0] |-> int'(supply_page[0]) < Pages)
-  else $error("supplied page %0d past the pages", supply_page[0]);
+  else $error("supplied page %0d past the pages", $sampled(supply_page[0]));
 
   // ==========================================================================
   // Pages conserved, none lost

@@ -1,0 +1,28 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+cover: mode cover
+depth 8
+timeout 280
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS --top fl_reseq_formal \
+    fl_pkg.sv fl_ram_1r1w.sv fl_ram_1p.sv fl_fifo.sv fl_rr_arb.sv \
+    fl_reseq_expo.sv fl_reseq_win.sv fl_reseq_formal.sv
+prep -top fl_reseq_formal
+
+[files]
+../../rtl/pkg/fl_pkg.sv
+../../rtl/common/fl_ram_1r1w.sv
+../../rtl/common/fl_ram_1p.sv
+../../rtl/common/fl_fifo.sv
+../../rtl/common/fl_rr_arb.sv
+../../rtl/fl_reseq/fl_reseq_expo.sv
+../../rtl/fl_reseq/fl_reseq_win.sv
+fl_reseq_formal.sv
