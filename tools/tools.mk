@@ -17,3 +17,5 @@ elab:
 	$(GATESYN) lint --top $(TOP) $(ELAB_OPTS) -f $(REDUCED_LIST) > $(ELAB_DIR)/$(TOP)_reduced.log 2>&1 \
 	    || { cat $(ELAB_DIR)/$(TOP)_reduced.log; exit 1; }
 	@grep -v '^Note' $(ELAB_DIR)/$(TOP)_reduced.log || true
+
+include tools/formal_sim.mk
