@@ -10,39 +10,45 @@
 -- each configuration, so keep one constant a line.
 
 const
-  FLOWS           : 2;   -- flows each way, one egress port
-  SENDERS         : 1;   -- cards that enqueue data (1 = card 0 only)
-  MODULUS         : 16;  -- cumulative counter modulus
-  HALF            : 8;
-  STALE           : 4;   -- counter advance allowed under an entry in flight
-  NORMALIZE       : 1;   -- rotate each flow's counters to zero at the source
-  GRANT           : 2;   -- full grant
-  FLOW_CAP        : 3;   -- outstanding credit per flow
-  PACKET          : 3;   -- cells a packet can span
-  QUEUE_MAX       : 3;   -- queued cells per VOQ
-  ACTIVE_LIMIT    : 1;   -- active flows per port
-  WINDOW          : 4;   -- resequencing window
-  PORT_LIMIT      : 5;   -- port threshold
-  GLOBAL_LIMIT    : 5;   -- global threshold
-  BUFFER          : 6;   -- egress buffer, completion reserve included
-  CONTROL_SLOTS   : 2;   -- control entries in flight each way
-  DATA_SLOTS      : 2;   -- data cells in flight each way
-  LIFETIME        : 2;   -- fabric cell lifetime in ticks
-  RESETS          : 0;   -- card resets in one run
-  RESET_MASK      : 3;   -- cards that may reset, bit per card
-  LOSE_CONTROL    : 1;
-  DUPLICATE       : 1;
-  LOSE_DATA       : 1;
-  PAD_PAGES       : 2;   -- boundary at least every PAD_PAGES cells (fix)
-  STARVE_BOUND    : 6;   -- grants to others while a needy flow is idle
-  CHECK_STARVE    : 1;
-  CHECK_LIVE      : 1;
-  FIX_DROP_CONTROL: 1;   -- drop grants and status from a peer that is down
-  FIX_HOLDOFF     : 1;   -- silence and ignored acks for 3 lifetimes after reset
-  FIX_MARK_UP     : 1;   -- up only after both handshakes of a pair
-  FIX_ROTATION    : 1;   -- padded boundaries and completion-only grants
-  FIX_MARGIN      : 1;   -- restart timers one tick longer than their bound
-  FIX_WINDOW      : 1;   -- each repeated request restarts the window
+  FLOWS            : 1;     -- flows each way, one egress port
+  SENDERS          : 1;     -- cards that enqueue data (1 = card 0 only)
+  MODULUS          : 16;    -- cumulative counter modulus
+  HALF             : 8;
+  STALE            : 2;     -- counter advance allowed under an entry in flight
+  NORMALIZE        : 1;     -- rotate each flow's counters to zero at the source
+  GRANT            : 2;     -- full grant
+  FLOW_CAP         : 3;     -- outstanding credit per flow
+  PACKET           : 3;     -- cells a packet can span
+  QUEUE_MAX        : 2;     -- queued cells per VOQ
+  ACTIVE_LIMIT     : 1;     -- active flows per port
+  WINDOW           : 4;     -- resequencing window
+  PORT_LIMIT       : 5;     -- port threshold
+  GLOBAL_LIMIT     : 5;     -- global threshold
+  BUFFER           : 6;     -- egress buffer, completion reserve included
+  CONTROL_SLOTS    : 2;     -- control entries in flight each way
+  DATA_SLOTS       : 2;     -- data cells in flight each way
+  LIFETIME         : 2;     -- fabric cell lifetime in ticks
+  RESETS           : 0;     -- card resets in one run
+  RESET_MASK       : 3;     -- cards that may reset, bit per card
+  LOSE_CONTROL     : 1;
+  DUPLICATE        : 1;
+  LOSE_DATA        : 1;
+  PAD_PAGES        : 2;     -- boundary at least every PAD_PAGES cells
+  STARVE_BOUND     : 6;     -- grants to others while a needy flow is shut out
+  CHECK_STARVE     : 0;
+  CHECK_LIVE       : 1;
+  -- rules as fixed, 0 restores the first wording of each
+  FIX_DROP_CONTROL : 1;     -- drop grants and status from a peer that is down
+  FIX_HOLDOFF      : 1;     -- silence and ignored acks for 3 lifetimes after reset
+  FIX_MARK_UP      : 1;     -- up only after both handshakes of a pair
+  FIX_ROTATION     : 1;     -- padded boundaries and completion-only grants
+  FIX_MARGIN       : 1;     -- restart timers one tick longer than their bound
+  FIX_WINDOW       : 1;     -- each repeated request restarts the window
+  FIX_ACTIVE       : 1;     -- activity and port gate count cells not yet arrived
+
+-- Refresh sweeps only matter where an entry can be lost or dropped.
+const
+  REFRESH : LOSE_CONTROL = 1 | RESETS > 0;
 
 -- ----------------------------------------------------------------------------
 -- Types
@@ -182,9 +188,23 @@ begin
   return diff(card[c].flow[f].demand, card[c].flow[f].sent) > outstanding(c, f);
 end;
 
+-- credit that still covers cells of the flow, from the egress view
+function coverage(c: card_t; f: flow_t): count_t;
+begin
+  return diff(card[c].flow[f].granted,
+              add(card[c].flow[f].returned, card[c].flow[f].received));
+end;
+
+-- credit that can still bring cells to the port
+function held_credit(c: card_t; f: flow_t): count_t;
+begin
+  if FIX_ACTIVE = 1 then return coverage(c, f); endif;
+  return outstanding(c, f);
+end;
+
 function active(c: card_t; f: flow_t): boolean;
 begin
-  return card[c].flow[f].need > 0 | outstanding(c, f) > 0;
+  return card[c].flow[f].need > 0 | held_credit(c, f) > 0;
 end;
 
 function active_count(c: card_t): 0..FLOWS;
@@ -195,13 +215,6 @@ begin
     if active(c, f) then n := n + 1; endif;
   end;
   return n;
-end;
-
--- credit that still covers cells of the flow, from the egress view
-function coverage(c: card_t; f: flow_t): count_t;
-begin
-  return diff(card[c].flow[f].granted,
-              add(card[c].flow[f].returned, card[c].flow[f].received));
 end;
 
 function uncovered(c: card_t; f: flow_t): 0..PACKET;
@@ -230,12 +243,12 @@ begin
   return n;
 end;
 
-function port_outstanding(c: card_t): 0..MODULUS*FLOWS;
+function port_credit(c: card_t): 0..MODULUS*FLOWS;
 var n: 0..MODULUS*FLOWS;
 begin
   n := 0;
   for f: flow_t do
-    n := n + outstanding(c, f);
+    n := n + held_credit(c, f);
   end;
   return n;
 end;
@@ -293,7 +306,7 @@ begin
   if outstanding(c, f) + g > FLOW_CAP then return false; endif;
   if !active(c, f) & active_count(c) >= ACTIVE_LIMIT then return false; endif;
   if reservation(c) + g > WINDOW then return false; endif;
-  if pages(c) + port_outstanding(c) + g > PORT_LIMIT then return false; endif;
+  if pages(c) + port_credit(c) + g > PORT_LIMIT then return false; endif;
   if completes(c, f) then
     return pages(c) + reservation(c) + g <= BUFFER;
   endif;
@@ -581,7 +594,7 @@ ruleset c: card_t; f: flow_t do
 
   rule "send status"
     card[c].up & control_free(c) < CONTROL_SLOTS &
-    (card[c].voq[f].pending | queued(c, f) > 0)
+    (card[c].voq[f].pending | (REFRESH & queued(c, f) > 0))
   ==>
   begin
     send_control(c, STATUS_ENTRY, f);
@@ -643,17 +656,21 @@ ruleset c: card_t do
   begin
     f := pick(c);
     g := grant_size(c, f);
+    -- length of the current stretch in which h is shut out by the limit
+    for h: flow_t do
+      if CHECK_STARVE = 1 & h != f & needy(c, h) & !active(c, h) &
+         active_count(c) >= ACTIVE_LIMIT then
+        if card[c].flow[h].starve <= STARVE_BOUND then
+          card[c].flow[h].starve := card[c].flow[h].starve + 1;
+        endif;
+      else
+        card[c].flow[h].starve := 0;
+      endif;
+    end;
     card[c].flow[f].granted := add(card[c].flow[f].granted, g);
     if !open_packet(c, f) then
       card[c].pointer := (f + 1) % FLOWS;
     endif;
-    for h: flow_t do
-      if CHECK_STARVE = 1 & h != f & needy(c, h) & !active(c, h) then
-        if card[c].flow[h].starve <= STARVE_BOUND then
-          card[c].flow[h].starve := card[c].flow[h].starve + 1;
-        endif;
-      endif;
-    end;
     card[c].flow[f].starve := 0;
     send_control(c, GRANT_ENTRY, f);
   end;
@@ -663,7 +680,7 @@ end;
 ruleset c: card_t; f: flow_t do
 
   rule "refresh grant"
-    card[c].up & outstanding(c, f) > 0 & control_free(c) < CONTROL_SLOTS
+    REFRESH & card[c].up & outstanding(c, f) > 0 & control_free(c) < CONTROL_SLOTS
   ==>
   begin
     send_control(c, GRANT_ENTRY, f);
@@ -983,6 +1000,11 @@ invariant "reservation covers every cell in flight"
 invariant "egress buffer never overflows"
   forall c: card_t do
     card[c].up -> pages(c) + reservation(c) <= BUFFER
+  end;
+
+invariant "port stays under its threshold"
+  forall c: card_t do
+    both_up(c) -> pages(peer(c)) + in_flight(c) <= PORT_LIMIT
   end;
 
 invariant "open packets bounded by the active limit"

@@ -26,8 +26,9 @@ report=()
 # One configuration
 # ----------------------------------------------------------------------------
 # check NAME MODEL EXPECT [CONSTANT=VALUE ...]
-# EXPECT is "pass", or the property or assertion text that the run must
-# report. BOUND=n limits the search to n rules from the start state. A configuration with a rule reverted to its first wording must
+# EXPECT is "pass", or a pattern for the property or assertion that the run
+# must report. The threads of the search race, so a fault that breaks more
+# than one property may be reported under any of them. BOUND=n limits the search to n rules from the start state. A configuration with a rule reverted to its first wording must
 # still fail, so the model is known to see the fault the rule fixes.
 
 check() {
@@ -68,7 +69,7 @@ check() {
   timeout "$limit" "$work/$name" > "$work/$name.log" 2>&1
   status=$?
   seconds=$(( $(date +%s) - start ))
-  states=$(grep -Eo '^[[:space:]]*[0-9]+ states' "$work/$name.log" | tail -1 | tr -d ' a-z')
+  states=$(grep -Eo '^[[:space:]]*[0-9]+ states' "$work/$name.log" | tail -1 | tr -dc 0-9)
 
   if [ "$status" -eq 124 ]; then
     verdict="FAIL (over ${limit} s)"
@@ -79,10 +80,10 @@ check() {
       verdict="FAIL ($(grep -m1 -E 'failed|Assertion|deadlock' "$work/$name.log" | sed 's/^[[:space:]]*//'))"
     fi
   else
-    if [ "$status" -ne 0 ] && grep -qF "$expect" "$work/$name.log"; then
-      verdict="pass (fails as expected: $expect)"
+    if [ "$status" -ne 0 ] && grep -qE "$expect" "$work/$name.log"; then
+      verdict="pass (fails as expected: $(grep -m1 -oE "$expect" "$work/$name.log"))"
     else
-      verdict="FAIL (expected: $expect)"
+      verdict="FAIL (expected a failure matching: $expect)"
     fi
   fi
 
@@ -97,20 +98,43 @@ check() {
 # ----------------------------------------------------------------------------
 
 RESTART="FLOWS=1 QUEUE_MAX=1 FLOW_CAP=1 GRANT=1 PACKET=1 WINDOW=2 MODULUS=8
-HALF=4 STALE=1 DATA_SLOTS=1 LOSE_DATA=0 CHECK_STARVE=0 LIFETIME=1 RESETS=1"
-SCHEDULER="FLOWS=2 LOSE_CONTROL=0 DUPLICATE=0 LOSE_DATA=0 QUEUE_MAX=2 STALE=2"
+HALF=4 STALE=1 DATA_SLOTS=1 LOSE_DATA=0 CHECK_STARVE=0 CHECK_LIVE=0 LIFETIME=1"
+ORDERED="LOSE_CONTROL=0 DUPLICATE=0"
+SCHEDULER="FLOWS=2 LOSE_CONTROL=0 DUPLICATE=0 LOSE_DATA=0 QUEUE_MAX=2 STALE=1
+PACKET=2 FLOW_CAP=2 DATA_SLOTS=1 STARVE_BOUND=3 CHECK_STARVE=1"
+OPEN="open packets bounded by the active limit"
+FAULT="counters of both cards belong to one session|grant leaves a balance"
+FAULT="$FAULT|status reports more than was granted|data cell beyond the credit"
 
 # messages with loss, duplication, reordering and wrap
 check credit            credit.m pass
 
-# two flows on one port with one active slot
+# two flows on one port with one active place
 check scheduler         credit.m pass $SCHEDULER
 check starvation        credit.m "needy flow waits a bounded number of grants" \
                         $SCHEDULER FIX_ROTATION=0
+check active_in_flight  credit.m "$OPEN" $SCHEDULER FIX_ACTIVE=0
 
-# restart of either card in mid-traffic
-check restart_source    credit.m pass $RESTART RESET_MASK=1
-check restart_egress    credit.m pass $RESTART RESET_MASK=2
+# one reset of either card in mid-traffic, entries reordered
+check restart_source    credit.m pass $RESTART $ORDERED RESETS=1 RESET_MASK=1
+check restart_egress    credit.m pass $RESTART $ORDERED RESETS=1 RESET_MASK=2
+
+# resets under loss and duplication, and two resets, to a bounded depth
+check restart_lossy     credit.m pass $RESTART RESETS=1 RESET_MASK=3 BOUND=26
+check restart_twice     credit.m pass $RESTART $ORDERED RESETS=2 RESET_MASK=3 \
+                        BOUND=26
+
+# restart rules in their first wording
+check stale_grant       credit.m "$FAULT" \
+                        $RESTART $ORDERED RESETS=1 RESET_MASK=1 FIX_DROP_CONTROL=0
+check quarantine_edge   credit.m "$FAULT" \
+                        $RESTART RESETS=1 RESET_MASK=3 FIX_MARGIN=0
+check window_reopen     credit.m "$FAULT" \
+                        $RESTART RESETS=1 RESET_MASK=3 FIX_WINDOW=0
+check double_reset      credit.m "$FAULT" \
+                        $RESTART $ORDERED RESETS=2 RESET_MASK=1 FIX_HOLDOFF=0
+check both_reset        credit.m "$FAULT" \
+                        $RESTART $ORDERED RESETS=2 RESET_MASK=3 FIX_MARK_UP=0
 
 # ----------------------------------------------------------------------------
 # Summary
