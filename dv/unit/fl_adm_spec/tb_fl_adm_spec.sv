@@ -14,6 +14,9 @@ module tb_fl_adm_spec;
   localparam int FreeLag = 8;
   // A seal asked this soon after the VOQ's last commit may still be refused
   localparam int CommitLag = 4;
+  // The tail is padded after 32 pages with no packet boundary; two more
+  // allow for either reading of where the count starts
+  localparam int PadPages = 34;
   localparam longint WatchdogCycles = 600000;
   localparam int DrainLimit = 30000;
 
@@ -390,6 +393,8 @@ module tb_fl_adm_spec;
   int exact_decisions = 0;
   int free_decisions = 0;
   int offsets_seen[Words];
+  int since_boundary[int];
+  bit check_padding = 1'b0;
   int edge_seen[3][2];
 
   function automatic int held(int voq);
@@ -417,6 +422,7 @@ module tb_fl_adm_spec;
            words_v[seal.voq]
            ));
     take_page(seal.voq);
+    since_boundary[seal.voq] = 0;
     words_v[seal.voq] = 0;
     seals[index].applied = 1'b1;
   endfunction
@@ -544,12 +550,21 @@ module tb_fl_adm_spec;
     end else drops++;
   endfunction
 
-  function automatic void place_words(int voq, int count);
+  function automatic void place_words(int voq, int count, bit ends);
     for (int i = 0; i < count; i++) begin
       words_v[voq]++;
       if (words_v[voq] == Words) begin
         take_page(voq);
         words_v[voq] = 0;
+        // pages written since the last one that ended at a packet boundary
+        if (ends && i == count - 1) since_boundary[voq] = 0;
+        else since_boundary[voq] = since_boundary.exists(voq) ? since_boundary[voq] + 1 : 1;
+        if (check_padding && since_boundary[voq] >= PadPages)
+          fail($sformatf(
+               "VOQ %0h wrote %0d pages without a page that ends at a packet boundary",
+               voq,
+               since_boundary[voq]
+               ));
       end
     end
   endfunction
@@ -575,7 +590,7 @@ module tb_fl_adm_spec;
         int voq = pkts[s.serial].voq;
         int count = ceil_div(s.bytes, 8) + (s.sop ? 1 : 0);
         int total;
-        place_words(voq, count);
+        place_words(voq, count, s.eop);
         if (s.eop) begin
           packet_t pkt = pkts[s.serial];
           total = pkt.start_word + pkt.rec_words;
@@ -1134,6 +1149,7 @@ module tb_fl_adm_spec;
     alloc_v.delete();
     freed_v.delete();
     words_v.delete();
+    since_boundary.delete();
     tail_v.delete();
     alloc_c = '{default: 0};
     freed_c = '{default: 0};
@@ -1282,6 +1298,7 @@ module tb_fl_adm_spec;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if ($test$plusargs("trace")) trace = 1'b1;
+    if ($test$plusargs("padding")) check_padding = 1'b1;
     default_regs();
     for (int i = 0; i < Words; i++) offsets_seen[i] = 0;
     edge_seen = '{default: 0};

@@ -936,7 +936,9 @@ module tb_fl_deq_spec;
         voqs[voq].returned = 0;
         voqs[voq].granted = 0;
         voqs[voq].rep_sent = 0;
-        voqs[voq].demand_exact = 1'b0;
+        // the new session starts its demand at the queued pages
+        voqs[voq].demand = voqs[voq].queue.size();
+        voqs[voq].rep_demand = 0;
         voqs[voq].fcc_known = 1'b0;
       end
     begin
