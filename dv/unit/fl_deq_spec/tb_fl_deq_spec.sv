@@ -538,6 +538,11 @@ module tb_fl_deq_spec;
     voqs[voq].sent++;
     voqs[voq].last_send = cycle;
     void'(voqs[voq].queue.pop_front());
+
+    // turning empty, or spending the balance with pages left, owes a status entry
+    if ((voqs[voq].queue.size() == 0 || voqs[voq].recv == voqs[voq].sent + voqs[voq].returned) &&
+        voqs[voq].answer_due == 0)
+      voqs[voq].answer_due = cycle + answer_limit();
     recycle_page.push_back(page);
     recycle_due.push_back(cycle + pick(20, 200));
     meta_of.delete(page);
