@@ -61,6 +61,51 @@ for file in $files; do
             }
             return n
         }
+
+        # Control: a branch condition, the reset branch, a handshake, enable or
+        # state signal, a flag set to a constant, or a one-bit decision built
+        # from logic and compares (continuation lines included).
+        # Data: every other value the logic computes or moves.
+        function classify(text,    lhs, rhs, top, name, field, parts, n, i) {
+            if (in_always && text ~ /^[[:space:]]*(end[[:space:]]+)?(else[[:space:]]+)?(if|(unique[[:space:]]+|priority[[:space:]]+)?case)[[:space:]]*\(/)
+                return "control"
+            if (text ~ /^[[:space:]]*(&&|\|\||==|!=|<|>)/)
+                return "control"
+            sub(/^[[:space:]]*[A-Za-z_][A-Za-z0-9_]*[[:space:]]*:[[:space:]]/, "", text)
+            if (match(text, /^[[:space:]]*\.[A-Za-z_][A-Za-z0-9_]*/)) {
+                lhs = substr(text, RSTART, RLENGTH)
+                rhs = ""
+            } else if (match(text, /^[[:space:]]*(assign[[:space:]]+)?[A-Za-z_][A-Za-z0-9_.]*(\[([^][]|\[[^]]*\])*\])*(\.[A-Za-z_][A-Za-z0-9_]*(\[([^][]|\[[^]]*\])*\])*)*[[:space:]]*<?=[^=]/)) {
+                lhs = substr(text, RSTART, RLENGTH - 1)
+                rhs = substr(text, RSTART + RLENGTH - 1)
+                sub(/^[[:space:]]*(assign[[:space:]]+)?/, "", lhs)
+                sub(/<?=[[:space:]]*$/, "", lhs)
+            } else {
+                # a continuation line: a condition unless it selects values
+                if (text !~ /\?/ && text ~ /(&&|\|\||==|!=| < | > | >= | <= )/)
+                    return "control"
+                return "data"
+            }
+            # the signal or field written, not the record holding it
+            name = lhs
+            gsub(/\[([^][]|\[[^]]*\])*\]/, "", name)
+            field = name ~ /\./
+            sub(/^.*\./, "", name)
+            n = split(name, parts, /[_[:space:]]+/)
+            for (i = 1; i <= n; i++) {
+                if (parts[i] ~ /^(valid|ready|state|enable|en|we|re|push|pop|take|accept|grant|req|ack|stall|step|busy|wait|fire|load|start|done|hold|pick|sel|select|eligible|hit|irq)$/)
+                    return "control"
+            }
+            if (!field && rhs ~ /^[[:space:]]*1'\''b[01][[:space:]]*;/)
+                return "control"
+            # a decision at the top level of the right side, outside brackets
+            top = rhs
+            while (gsub(/\([^()]*\)|\[[^][]*\]/, "", top) > 0) {
+            }
+            if (top !~ /\?/ && top ~ /(&&|\|\||==|!=| < | > | >= | <= |^[[:space:]]*!)/)
+                return "control"
+            return "data"
+        }
         {
             text = $0
             sub(/\/\/.*/, "", text)
@@ -88,13 +133,11 @@ for file in $files; do
         text ~ /^[[:space:]]*(logic|bit|int|integer|localparam|parameter|input|output|inout|typedef|wire|reg|genvar|module|function|import|`)/ { next }
         # generate branches pick the structure, not the logic
         text ~ /begin[[:space:]]*:/ { next }
+        !in_always && text ~ /^[[:space:]]*(end[[:space:]]+)?(else[[:space:]]+)?if[[:space:]]*\(/ { next }
+        # loop bounds are constants, so a changed bound only indexes past an array
+        text ~ /^[[:space:]]*for[[:space:]]*\(/ { next }
         text ~ /(==|!=|&&|\|\||[^<=!] < | >= | > | \+ | - |1'\''b[01]|~[A-Za-z_(]|![A-Za-z_(]|if \(| & | \| )/ {
-            class = "data"
-            if (in_always && (text ~ /(state|valid|ready|enable|_en)[A-Za-z0-9_]*(\[[^]]*\])?[[:space:]]*<?=[^=]/ ||
-                              (text ~ /^[[:space:]]*(if|else if|case)/ && text ~ /(state|valid|ready|enable|_en)/))) {
-                class = "control"
-            }
-            printf "%s\t%d\t%s\t%s\n", file, NR, class, $0
+            printf "%s\t%d\t%s\t%s\n", file, NR, classify(text), $0
         }
         {
             if (in_always && opened && depth <= 0) in_always = 0
@@ -110,7 +153,7 @@ if [ ! -f "$table" ]; then
     mkdir -p "$(dirname "$table")"
     {
         echo "# Deliberate test bugs: each row is planted in a copy of the tree, never in the tree itself."
-        printf 'id\tfile\tline\told\tnew\ttest\n'
+        printf 'id\tfile\tline\tclass\told\tnew\ttest\n'
     } > "$table"
 fi
 
@@ -122,23 +165,20 @@ awk -F'\t' -v taken_file="$candidates.taken" '
 
 last=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
 
-control_wanted=$(((count + 1) / 2))
-grep -P '\tcontrol\t' "$candidates.free" | shuf -n "$control_wanted" --random-source=<(seeded_stream "$seed-control") > "$candidates.drawn" || true
-have=$(wc -l < "$candidates.drawn")
-grep -P '\tdata\t' "$candidates.free" | shuf -n $((count - have)) --random-source=<(seeded_stream "$seed-data") >> "$candidates.drawn" || true
-have=$(wc -l < "$candidates.drawn")
-if [ "$have" -lt "$count" ]; then
-    echo "only $have lines to draw from in $unit"
-fi
-
 # ----------------------------------------------------------------------------
-# One fault per line, from the fixed operator list
+# Fixed operator list
 # ----------------------------------------------------------------------------
 
 mutate() {
     awk -v op="$1" '
         {
+            # only the code before a trailing comment is changed
             line = $0
+            comment = ""
+            if (match(line, /\/\//)) {
+                comment = substr(line, RSTART)
+                line = substr(line, 1, RSTART - 1)
+            }
             if (op == 1) sub(/==/, "!=", line)
             else if (op == 2) sub(/!=/, "==", line)
             else if (op == 3) sub(/&&/, "||", line)
@@ -164,26 +204,64 @@ mutate() {
             }
             else if (op == 14) sub(/ & /, " | ", line)
             else if (op == 15) sub(/ \| /, " \\& ", line)
-            print line
+            print line comment
         }'
 }
 
+# ----------------------------------------------------------------------------
+# Draw: lines that at least one operator changes, control and data apart
+# ----------------------------------------------------------------------------
+
 operators=15
-id=$last
-while IFS=$'\t' read -r file line class text; do
-    applicable=()
+
+applicable_ops() {
+    local text=$1 op changed
     for op in $(seq 1 $operators); do
         changed=$(printf '%s\n' "$text" | mutate "$op")
         if [ "$changed" != "$text" ]; then
-            applicable+=("$op")
+            echo "$op"
         fi
     done
-    if [ "${#applicable[@]}" -eq 0 ]; then
-        continue
-    fi
+}
+
+# one pass per operator over every free line, a column of changed flags each
+cut -f4- "$candidates.free" > "$candidates.text"
+for op in $(seq 1 $operators); do
+    mutate "$op" < "$candidates.text" | paste -d'\n' "$candidates.text" - |
+        awk 'NR % 2 == 1 { text = $0; next } { print ($0 != text) }' > "$candidates.op$op"
+done
+paste "$candidates.free" $(for op in $(seq 1 $operators); do echo "$candidates.op$op"; done) |
+    awk -F'\t' -v ops="$operators" '
+        { hit = 0; for (i = NF - ops + 1; i <= NF; i++) hit += $i }
+        hit > 0 { NF -= ops; print }' OFS='\t' > "$candidates.mutable"
+
+# Control rows are drawn so that the whole table stays half control: this
+# draw takes what brings the control count to half the rows, rounded up.
+read -r rows_before control_before < <(awk -F'\t' '
+    $1 ~ /^m[0-9]+$/ { rows++; if ($4 == "control") control++ }
+    END { print rows + 0, control + 0 }' "$table")
+control_wanted=$(((rows_before + count + 1) / 2 - control_before))
+[ "$control_wanted" -lt 0 ] && control_wanted=0
+[ "$control_wanted" -gt "$count" ] && control_wanted=$count
+
+grep -P '\tcontrol\t' "$candidates.mutable" | shuf -n "$control_wanted" --random-source=<(seeded_stream "$seed-control") > "$candidates.drawn" || true
+have=$(wc -l < "$candidates.drawn")
+grep -P '\tdata\t' "$candidates.mutable" | shuf -n $((count - have)) --random-source=<(seeded_stream "$seed-data") >> "$candidates.drawn" || true
+have=$(wc -l < "$candidates.drawn")
+if [ "$have" -lt "$count" ]; then
+    echo "only $have lines to draw from in $unit"
+fi
+
+# ----------------------------------------------------------------------------
+# One fault per line, from the fixed operator list
+# ----------------------------------------------------------------------------
+
+id=$last
+while IFS=$'\t' read -r file line class text; do
+    mapfile -t applicable < <(applicable_ops "$text")
     id=$((id + 1))
     pick=$(printf '%s\n' "${applicable[@]}" | shuf -n 1 --random-source=<(seeded_stream "$seed-$id"))
     new=$(printf '%s\n' "$text" | mutate "$pick")
-    printf 'm%03d\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$text" "$new" "$catcher" >> "$table"
+    printf 'm%03d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$class" "$text" "$new" "$catcher" >> "$table"
     echo "m$(printf '%03d' "$id") $class $file:$line"
 done < "$candidates.drawn"

@@ -8,8 +8,10 @@
 # "landed" runs the rows whose unit is named in dv/mutants/landed.list. Each
 # row is applied to a copy in build/mutants/ID and its catching test is run
 # there. A row is killed when that test fails; a build error, a wall-clock
-# time-out or a line that is gone is reported but is not a kill. The run
-# fails unless every row is killed or waived in dv/mutants/waived.list.
+# time-out or a line that is gone is reported but is not a kill. A line is
+# gone when its text is neither on its line nor exactly once elsewhere in
+# the file. The run fails unless every row is killed or waived in
+# dv/mutants/waived.list.
 
 set -euo pipefail
 cd "$(dirname "$0")/../.."
@@ -71,7 +73,7 @@ fi
 run_row() {
     local id=$1
     local file line old new test
-    IFS=$'\t' read -r _ file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$rows")
+    IFS=$'\t' read -r _ file line _ old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$rows")
     local copy="$out/$id"
     local log="$out/$id.log"
     local verdict
@@ -81,10 +83,18 @@ run_row() {
     git ls-files -z -co --exclude-standard | grep -zv '^build/' |
         xargs -0 cp --parents -t "$copy" 2> /dev/null || true
 
-    if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+    # A line moved by edits above it is still the same line when its text
+    # occurs exactly once in the file
+    local at=$line
+    if [ "$(sed -n "${line}p" "$copy/$file" 2> /dev/null)" != "$old" ]; then
+        at=$(OLD=$old awk '$0 == ENVIRON["OLD"] { print NR }' "$copy/$file" 2> /dev/null || true)
+        [ "$(wc -w <<< "$at")" -eq 1 ] || at=
+    fi
+
+    if [ -z "$at" ]; then
         verdict=line-gone
     else
-        awk -v n="$line" -v text="$new" 'NR == n { print text; next } { print }' \
+        NEW=$new awk -v n="$at" 'NR == n { print ENVIRON["NEW"]; next } { print }' \
             "$copy/$file" > "$copy/$file.new"
         mv "$copy/$file.new" "$copy/$file"
 
@@ -115,7 +125,7 @@ run_row() {
     if [ "$verdict" != killed ] && sed -e 's/#.*//' "$waived" 2> /dev/null | awk '{ print $1 }' | grep -qx -- "$id"; then
         verdict="$verdict(waived)"
     fi
-    printf '%-18s %s  %s:%s  [%s]\n' "$verdict" "$id" "$file" "$line" "$test"
+    printf '%-18s %s  %s:%s  [%s]\n' "$verdict" "$id" "$file" "${at:-$line}" "$test"
     echo "$verdict" > "$out/$id.verdict"
 
     # A killed row needs no second look, so only its log is kept
