@@ -1176,9 +1176,9 @@ R      Choose one operation: init, card clear, status or grant (alternating
 D1     Forward counts from D2, W and W1. Merge a status (each count kept if
        newer in serial arithmetic). Compute outstanding credit and need.
 D2     Forward ``granted`` from W. Size the grant, apply the gates, commit.
-       Update the bitmaps, the reservations, the port totals and the
-       pointers.
-W      Write the flow record back.
+       Update the bitmaps, the token bucket and the pointers.
+W      Write the flow record back. Add the deltas to the reservations and
+       the port totals.
 =====  =====================================================================
 
 Both RAMs are built from two one-port banks by flow parity, so a read and a
@@ -1257,8 +1257,11 @@ positive deficit.
 ----------------------------
 
 The reservation of each source (``R_s``), the sum of all reservations and
-the outstanding credit of each port are registers updated in D2 by the
-grant and status deltas and by retire events. A retire larger than the
+the outstanding credit of each port are registers. The grant and status
+deltas of an operation are added in W, a cycle after its decision, to keep
+the decision off the adders of 128 sources. The gates in D2 therefore add
+the deltas of the operations in W and W1 that the registers do not hold
+yet. Retire events are applied as they arrive. A retire larger than the
 reservation clamps it at zero and fires an assertion.
 
 After reset an init sweep writes every flow once (8,192 cycles in the full

@@ -551,26 +551,42 @@ module fl_credit_flow #(
   end
 
   // gates
-  logic [      RsvW:0] reserve_now;
-  logic                gate_window;
-  logic                gate_port;
-  logic                gate_global;
-  logic                gate_active;
-  logic                gate_open;
-  logic                grant_commit;
-  logic [PortOutW-1:0] port_out_q   [NumPorts];
-  logic [  TotalW-1:0] total_q;
+  logic        [      RsvW:0] reserve_now;
+  logic                       gate_window;
+  logic                       gate_port;
+  logic                       gate_global;
+  logic                       gate_active;
+  logic                       gate_open;
+  logic                       grant_commit;
+  logic        [PortOutW-1:0] port_out_q         [NumPorts];
+  logic        [  TotalW-1:0] total_q;
 
+  port_t                      w_port_q;
+  logic signed [    DeltaW:0] w_port_delta_q;
+  logic        [    SrcW-1:0] w1_src_q;
+  logic signed [    DeltaW:0] w1_reserve_delta_q;
+
+  // Totals take their deltas in W, a cycle after the decision, so the gates
+  // add the deltas still on their way.
   always_comb begin
-    reserve_now = {1'b0, d2_reserve_q};
-    if (w_valid_q && w_src_q == d2_src) begin
-      reserve_now = (RsvW + 1)'(signed'({1'b0, reserve_now}) + w_reserve_delta_q);
+    logic signed [DeltaW:0] window_fix;
+    logic signed [DeltaW:0] port_fix;
+    window_fix = '0;
+    if (w_src_q == d2_src) begin
+      window_fix = window_fix + w_reserve_delta_q;
     end
+    if (w1_src_q == d2_src) begin
+      window_fix = window_fix + w1_reserve_delta_q;
+    end
+    port_fix = (w_port_q == d2_port) ? w_port_delta_q : '0;
+    reserve_now = (RsvW + 1)'(signed'({2'b0, d2_reserve_q}) + (RsvW + 2)'(window_fix));
     gate_window = (reserve_now + (RsvW + 1)'(grant_cells)) <= (RsvW + 1)'(Window);
-    gate_port = (GateW'(occ_q.port_pages[d2_port]) + GateW'(port_out_q[d2_port])
-                 + GateW'(grant_cells)) < GateW'(regs.egq_port_limit);
-    gate_global = (GateW'(occ_q.total_pages) + GateW'(total_q) + GateW'(grant_cells))
-                < (GateW'(regs.egq_global_limit)
+    gate_port = (signed'(GateW'(occ_q.port_pages[d2_port])) + signed'(GateW'(port_out_q[d2_port]))
+                 + GateW'(port_fix) + signed'(GateW'(grant_cells)))
+              < signed'(GateW'(regs.egq_port_limit));
+    gate_global = (signed'(GateW'(occ_q.total_pages)) + signed'(GateW'(total_q))
+                   + GateW'(w_reserve_delta_q) + signed'(GateW'(grant_cells)))
+                < signed'(GateW'(regs.egq_global_limit)
                    + ((open_packet && covers) ? GateW'(regs.egq_complete_reserve) : '0));
     gate_active = (d2_out_old != '0) || d2_open_now
                 || (active_count[d2_port] < regs.active_flow_limit);
@@ -660,29 +676,34 @@ module fl_credit_flow #(
   // W and W1: write-back and forwarding history
   // ===========================================================================
 
-  port_t w_port_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_valid_q         <= 1'b0;
-      w_op_q            <= OP_INIT;
-      w_flow_q          <= '0;
-      w_record_q        <= '0;
-      w_cells_q         <= '0;
-      w_src_q           <= '0;
-      w_port_q          <= '0;
-      w_reserve_delta_q <= '0;
-      w1_record_q       <= '0;
+      w_valid_q          <= 1'b0;
+      w_op_q             <= OP_INIT;
+      w_flow_q           <= '0;
+      w_record_q         <= '0;
+      w_cells_q          <= '0;
+      w_src_q            <= '0;
+      w_port_q           <= '0;
+      w_reserve_delta_q  <= '0;
+      w_port_delta_q     <= '0;
+      w1_src_q           <= '0;
+      w1_reserve_delta_q <= '0;
+      w1_record_q        <= '0;
     end else begin
-      w_valid_q         <= d2_valid_q;
-      w_op_q            <= d2_op_q;
-      w_flow_q          <= d2_flow_q;
-      w_record_q        <= d2_final;
-      w_cells_q         <= added;
-      w_src_q           <= d2_src;
-      w_port_q          <= d2_port;
-      w_reserve_delta_q <= reserve_delta;
-      w1_record_q       <= w_record_q;
+      w_valid_q          <= d2_valid_q;
+      w_op_q             <= d2_op_q;
+      w_flow_q           <= d2_flow_q;
+      w_record_q         <= d2_final;
+      w_cells_q          <= added;
+      w_src_q            <= d2_src;
+      w_port_q           <= d2_port;
+      w_reserve_delta_q  <= reserve_delta;
+      w_port_delta_q     <= port_delta;
+      w1_src_q           <= w_src_q;
+      w1_reserve_delta_q <= w_reserve_delta_q;
+      w1_record_q        <= w_record_q;
     end
   end
 
@@ -723,12 +744,12 @@ module fl_credit_flow #(
       total_q   <= '0;
     end else begin
       logic signed [TotalW+1:0] total_next;
-      total_next = signed'({2'b0, total_q}) + (TotalW + 2)'(reserve_delta);
+      total_next = signed'({2'b0, total_q}) + (TotalW + 2)'(w_reserve_delta_q);
       for (int s = 0; s < Cards; s++) begin
         logic signed [RsvW+1:0] next;
         next = signed'({2'b0, reserve_q[s]});
-        if (d2_src == SrcW'(s)) begin
-          next = next + (RsvW + 2)'(reserve_delta);
+        if (w_src_q == SrcW'(s)) begin
+          next = next + (RsvW + 2)'(w_reserve_delta_q);
         end
         if (retire_hit && retire_src == SrcW'(s)) begin
           next = next - signed'({2'b0, retire_amount});
@@ -755,8 +776,8 @@ module fl_credit_flow #(
       end
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (d2_port == PortW'(p)) begin
-          port_out_q[p] <= PortOutW'(signed'({1'b0, port_out_q[p]}) + port_delta);
+        if (w_port_q == PortW'(p)) begin
+          port_out_q[p] <= PortOutW'(signed'({1'b0, port_out_q[p]}) + w_port_delta_q);
         end
       end
     end
@@ -813,13 +834,13 @@ module fl_credit_flow #(
   a_reserve_not_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_hit |-> int'(retire.count) <= int'(reserve_q[retire_src])
-                     + ((d2_src == retire_src) ? int'(reserve_delta) : 0))
+                     + ((w_src_q == retire_src) ? int'(w_reserve_delta_q) : 0))
   else $error("retire of more cells than reserved for source %0d", retire.src);
 
   a_port_credit_not_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(port_out_q[d2_port]) + int'(port_delta) >= 0)
-  else $error("outstanding credit of port %0d below zero", d2_port);
+      int'(port_out_q[w_port_q]) + int'(w_port_delta_q) >= 0)
+  else $error("outstanding credit of port %0d below zero", w_port_q);
 
   a_total_reserve_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
