@@ -1,0 +1,3 @@
+-f rtl/fl_reseq/fl_reseq.f
+-f rtl/fl_egq/fl_egq.f
+dv/unit/fl_reseq_spec/tb_fl_reseq_spec.sv
