@@ -127,11 +127,15 @@ coverage:
 formal:
 	@proofs=$$(ls formal/*/*.sby 2>/dev/null || true); \
 	if [ -z "$$proofs" ]; then echo "no proofs under formal/"; exit 1; fi; \
+	mkdir -p $(BUILD)/formal; failed=""; \
 	for proof in $$proofs; do \
 	    name=$$(basename $$proof .sby); \
 	    echo "proof $$name"; \
-	    ( cd $$(dirname $$proof) && TMPDIR=/tmp sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby ); \
-	done
+	    ( cd $$(dirname $$proof) && TMPDIR=/tmp sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby ) \
+	        > $(BUILD)/formal/$$name.log 2>&1 || failed="$$failed $$name"; \
+	    grep -h ' DONE ' $(BUILD)/formal/$$name.log || true; \
+	done; \
+	if [ -n "$$failed" ]; then echo "not proved:$$failed"; exit 1; fi
 
 model:
 	formal/protocol/run.sh

@@ -1,0 +1,274 @@
+.. ============================================================================
+.. formal.rst : formal proofs of the buffer, window and credit logic
+.. ============================================================================
+
+========================================
+Flensburg-FIC Formal Proofs
+========================================
+
+1 Method
+========
+
+Each proof instantiates one unit, or one submodule of a unit, at a small
+configuration built in its own harness under ``formal/<name>/``. The unit RTL
+is read unchanged, with ``SYNTHESIS`` defined so that its own concurrent
+assertions are left out. The harness holds the reset low in the first cycle
+only, constrains the inputs with assumptions and states each property as a
+clocked assertion of one expression, which is the form the proof engine
+accepts. Internal signals are reached by hierarchical reference.
+
+Every property is also written as a concurrent assertion in
+``formal/<name>/<name>_sva.sv``. That file holds a checker module and a
+``bind`` into the unit, so a testbench that compiles the file checks the
+properties on every instance of the unit at its full configuration. Where the
+harness tracks one symbolic VOQ or sequence number, the checker tracks all of
+them.
+
+``make formal`` runs every ``.sby`` file and fails when any of them does not
+pass. A bounded run that reaches its depth counts as a pass of that depth
+only. A timeout, an undecided engine or an unreached cover point fails. Every
+proof has a cover task besides its proof task, so that a property cannot pass
+because the event it checks is unreachable within the depth.
+
+The table below lists the proofs and their state at the time of writing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 16 20 12 20
+
+   * - Proof
+     - Unit
+     - Engine
+     - Size
+     - Depth
+     - Result
+   * - ``free_list``
+     - ``fl_adm_pages``
+     - abc pdr
+     - 4 pages, 2 VOQs
+     - unbounded
+     - proved
+   * - ``reseq``
+     - ``fl_reseq_win``
+     - smtbmc (yices)
+     - 4 sources, 128-cell window, 16 buffer pages
+     - 8 cycles
+     - passes, bounded
+   * - ``deq_credit``
+     - ``fl_deq``
+     - smtbmc (yices)
+     - 2 cards (128 VOQs)
+     - 18 cycles
+     - passes, bounded
+   * - ``credit``
+     - ``fl_credit_flow``
+     - smtbmc (yices)
+     - 2 cards (128 flows), 16-cell window
+     - 12 cycles
+     - fails, see 5.3
+
+2 Free list
+===========
+
+2.1 Properties
+--------------
+
+The free list of ``fl_adm_pages`` hands out fresh pages from a counter after
+reset, then returned pages from a FIFO, through a pool of two supply entries.
+The harness keeps a bit per page that is set when a writer takes the page and
+cleared when the page comes back. The following properties are proved for
+every reachable state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Statement
+   * - ``a_take_first_free``, ``a_take_second_free``
+     - A page taken from the supply is not held by a writer, so no page is
+       handed out twice.
+   * - ``a_take_pair_distinct``
+     - The two pages taken in one cycle differ.
+   * - ``a_supply_in_range``
+     - A supplied page lies inside the external pages.
+   * - ``a_pages_conserved``
+     - Held pages, pool entries, FIFO entries and pages not yet issued by the
+       counter add up to the page count in every cycle, so none is lost.
+
+2.2 Assumptions
+---------------
+
+Only a held page is returned, and a return that is not taken holds its page
+until it is. The writers take no more pages than the pool offers. Write-error
+marks are pushed only when the error queue has room. Page events and the
+freed-count reads are tied off, because they do not reach the free list.
+
+2.3 Size and run time
+---------------------
+
+The proof runs at 4 pages, which keeps the free FIFO in flops. PDR converges
+in about 25 seconds. At 8 pages it did not converge within 10 minutes. A copy
+of the unit whose counter never advances was caught by
+``a_take_first_free`` within three cycles, which shows that the check is not
+vacuous.
+
+3 Resequencer window
+====================
+
+3.1 Smallest configuration
+--------------------------
+
+``fl_reseq_win`` keeps its hold bitmap in words of 64 bits and indexes them by
+``$clog2(reseq_window / 64)``. A window of 16 cells gives no bitmap word and a
+window of 64 gives an index of zero width, so neither elaborates correctly.
+The smallest window it supports is 128 cells, and the proof runs there with 4
+sources.
+
+3.2 Properties
+--------------
+
+The harness picks one symbolic source and sequence number, held steady after
+reset, and follows the cell that carries them. It also keeps the expected next
+release number of every source.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Statement
+   * - ``a_release_in_order``
+     - Every release of a source carries the next number after the previous
+       release, starting from 0 after reset and after a window clear, so
+       numbers leave in order, none twice and none skipped.
+   * - ``a_accept_once``
+     - A number is accepted into the window at most once until it is
+       released.
+   * - ``a_release_matches``
+     - A held number is released as a cell and a missing one as a hole.
+   * - ``a_release_page``
+     - A released cell names the buffer page it was written to.
+
+3.3 Assumptions
+---------------
+
+Cells and sequence information hold until taken. Sources, clear requests and
+buffer pages stay inside the configuration. The hole timeout is steady after
+reset.
+
+3.4 Depth and gaps
+------------------
+
+The check is bounded at 8 cycles, which it passes in about 40 seconds. Both
+cover points (the tracked cell released as a cell, and released as a hole) are
+reached inside that depth. Depth 16 did not finish in five minutes. The rule
+that a cell beyond the window moves the window takes about 128 cycles to show
+at this size and is not checked formally. The simulation checker covers the
+same four properties at full size.
+
+4 Dequeue credit
+================
+
+4.1 Property
+------------
+
+The harness tracks one symbolic VOQ. It counts the read requests that
+``fl_deq`` issues for that VOQ and keeps the newest cumulative grant taken for
+it. ``a_sent_within_credit`` states that the cells sent never exceed the
+credit granted plus one cell, in serial arithmetic over the 18-bit counts.
+
+4.2 Assumptions
+---------------
+
+The grant of the tracked VOQ counts up by at most 64 cells at a time, and a
+grant holds until taken. Peer restarts are left out, because they start both
+counts over. Metadata, seal answers and commits are free inputs.
+
+4.3 Depth and run time
+----------------------
+
+The first cell of the tracked VOQ leaves 17 cycles after reset, so the check
+runs to 18 cycles, in about 50 seconds. The cover point (a cell sent after a
+grant) is reached at cycle 17. The bound covers the first cells of one VOQ
+only.
+
+5 Credit scheduler
+==================
+
+5.1 Harness
+-----------
+
+The init sweep of ``fl_credit`` writes all flow records in one pass of
+128 cycles at the smallest size (2 cards of 64 flows), which is deeper than
+bounded checking reaches in five minutes, and PDR did not converge on the full
+unit. The harness therefore drives ``fl_credit_flow`` alone, with the init
+sweep ended and the memories zeroed as the sweep leaves them. Picks, refresh
+requests and the open-packet state are free inputs.
+
+5.2 Properties
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Statement
+   * - ``a_outstanding_cap``
+     - After every update the outstanding credit of the flow is at most the
+       cap of 8 cells.
+   * - ``a_grant_window``
+     - A grant fits in the window left to its source.
+   * - ``a_grant_size``
+     - A grant is at most the cap.
+
+The simulation checker adds ``a_grant_port``, which holds the grant under the
+egress port limit.
+
+5.3 Result
+----------
+
+The check fails at cycle 10 on ``a_grant_window``. In the counterexample a
+flow is granted 5 cells, a status of the flow reports 6 cells sent (the one
+cell beyond the grant that the dequeue side allows), the source retires its
+5 cells, and a later status of the same flow reports only 4 sent. The status
+update then lowers the source reservation to minus one. The window gate adds
+in 7 bits, wraps and lets a 7-cell grant through. The harness does not yet
+require statuses of a flow to arrive in order, so it has not been settled
+whether a real peer can produce this sequence, and the result stands as a
+failed proof, not a confirmed fault. With the reported sent count held to the
+grant exactly, ``a_outstanding_cap`` fails instead, which again points to
+status assumptions that are too loose. ``a_grant_port`` failed in the harness
+for a reason not yet found and was left out of it.
+
+6 Simulation of the properties
+==============================
+
+The four checker files are bound into the unit testbenches of ``fl_adm``,
+``fl_reseq``, ``fl_deq`` and ``fl_credit`` and run at the full configuration
+with ``make formal-sim``. The tool and its command are described in
+``tools/README.rst``. The dequeue checker stops checking the VOQs of a card
+once that card has been cleared by a peer restart, because both counts start
+over. Each checker was seen to fire on a deliberately wrong
+copy of one of its properties.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Proof
+     - Testbench
+     - Result with seed 1
+   * - ``free_list``
+     - ``tb_fl_adm``
+     - passes
+   * - ``reseq``
+     - ``tb_fl_reseq``
+     - passes
+   * - ``deq_credit``
+     - ``tb_fl_deq``
+     - passes
+   * - ``credit``
+     - ``tb_fl_credit``
+     - passes

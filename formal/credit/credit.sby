@@ -1,0 +1,28 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+cover: mode cover
+depth 12
+timeout 280
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS --top fl_credit_formal \
+    fl_pkg.sv fl_ram_1r1w.sv fl_ram_1p.sv fl_fifo.sv fl_credit_flow.sv fl_credit_formal.sv
+prep -top fl_credit_formal
+memory_map
+opt_clean
+setundef -zero -init
+
+[files]
+../../rtl/pkg/fl_pkg.sv
+../../rtl/common/fl_ram_1r1w.sv
+../../rtl/common/fl_ram_1p.sv
+../../rtl/common/fl_fifo.sv
+../../rtl/fl_credit/fl_credit_flow.sv
+fl_credit_formal.sv

@@ -1,0 +1,221 @@
+// ============================================================================
+// fl_credit_formal.sv : proof harness for the credit flow pipeline
+// ============================================================================
+
+module fl_credit_formal
+  import fl_pkg::*;
+#(
+    localparam int Cards = 2,
+    localparam int FlowW = 1 + PortW + ClassW
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input fl_regs_t                         regs,
+    input fl_egq_occ_t                      occ,
+    input logic        [     Cards-1:0]     up,
+    input logic                             status_valid,
+    input fl_status_t                       status,
+    input logic                             retire_valid,
+    input fl_retire_t                       retire,
+    input logic                             open_valid,
+    input fl_open_t                         open,
+    input logic                             pick_valid,
+    input logic        [     FlowW-1:0]     pick_flow,
+    input logic                             pick_open,
+    input logic                             refresh_valid,
+    input logic        [     FlowW-1:0]     refresh_flow,
+    input logic                             read_open,
+    input logic        [NumPorts-1:0][10:0] active_count,
+    input logic                             entry_ready,
+    input logic        [     FlowW-1:0]     track_flow
+);
+
+  localparam int Window = 16;
+  localparam int Cap = GrantCells;
+
+  localparam fl_cfg_t Cfg = '{
+      cards:          Cards,
+      ports:          8,
+      classes:        8,
+      links:          8,
+      voqs:           128,
+      ext_pages:      64,
+      egq_pages:      64,
+      egq_banks:      1,
+      reseq_window:   Window,
+      reads_per_port: 4,
+      credit_cells:   8,
+      min_packet:     64,
+      max_packet:     9216
+  };
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+
+  // The proof starts where the init sweep ends: every flow record and
+  // remaining count zero (the script zeroes the memories' initial contents)
+  logic                                status_ready;
+  logic                                pick_take;
+  logic                                clear_take;
+  logic                                clear_done;
+  logic                                refresh_take;
+  logic          [       Cards-1:0]    source_ok;
+  logic          [    NumPorts-1:0]    port_open;
+  logic                                global_closed;
+  logic                                update_valid;
+  logic          [       FlowW-1:0]    update_flow;
+  logic                                update_eligible;
+  logic                                update_credit;
+  logic                                update_clear;
+  logic                                commit_valid;
+  port_t                               commit_port;
+  class_t                              commit_cls;
+  logic                                commit_src;
+  logic          [             3:0]    commit_cells;
+  logic                                commit_advance;
+  logic          [    NumPorts-1:0]    release_port;
+  logic                                event_valid;
+  logic          [       FlowW-1:0]    event_flow;
+  logic                                event_open;
+  logic          [       FlowW-1:0]    read_flow;
+  logic                                entry_valid;
+  card_t                               entry_card;
+  fl_entry_t                           entry;
+
+  fl_credit_flow #(
+      .CFG(Cfg)
+  ) u_flow (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs           (regs),
+      .occ            (occ),
+      .up             (up),
+      .status_valid   (status_valid),
+      .status_ready   (status_ready),
+      .status         (status),
+      .retire_valid   (retire_valid),
+      .retire         (retire),
+      .open_valid     (open_valid),
+      .open           (open),
+      .pick_valid     (pick_valid),
+      .pick_flow      (pick_flow),
+      .pick_open      (pick_open),
+      .pick_take      (pick_take),
+      .init_valid     (1'b0),
+      .init_flow      ('0),
+      .init_done      (1'b1),
+      .clear_valid    (1'b0),
+      .clear_flow     ('0),
+      .clear_last     (1'b0),
+      .clear_take     (clear_take),
+      .clear_done     (clear_done),
+      .refresh_valid  (refresh_valid),
+      .refresh_flow   (refresh_flow),
+      .refresh_take   (refresh_take),
+      .source_ok      (source_ok),
+      .port_open      (port_open),
+      .global_closed  (global_closed),
+      .update_valid   (update_valid),
+      .update_flow    (update_flow),
+      .update_eligible(update_eligible),
+      .update_credit  (update_credit),
+      .update_clear   (update_clear),
+      .commit_valid   (commit_valid),
+      .commit_port    (commit_port),
+      .commit_cls     (commit_cls),
+      .commit_src     (commit_src),
+      .commit_cells   (commit_cells),
+      .commit_advance (commit_advance),
+      .release_port   (release_port),
+      .event_valid    (event_valid),
+      .event_flow     (event_flow),
+      .event_open     (event_open),
+      .read_flow      (read_flow),
+      .read_open      (read_open),
+      .active_count   (active_count),
+      .entry_valid    (entry_valid),
+      .entry_ready    (entry_ready),
+      .entry_card     (entry_card),
+      .entry          (entry)
+  );
+
+  // ==========================================================================
+  // Reset in the first cycle, registers steady after it
+  // ==========================================================================
+
+  logic       start_q = 1'b1;
+  fl_regs_t   regs_q;
+  logic       status_wait_q;
+  fl_status_t status_q;
+
+  always_ff @(posedge clk) begin
+    start_q       <= 1'b0;
+    regs_q        <= regs;
+    status_wait_q <= rst_n && status_valid && !status_ready;
+    status_q      <= status;
+  end
+
+  assume property (@(posedge clk) start_q == !rst_n);
+  assume property (@(posedge clk) start_q || regs == regs_q);
+  assume property (@(posedge clk) !status_wait_q || (status_valid && status == status_q));
+  assume property (@(posedge clk) int'(retire.src) < Cards && int'(open.src) < Cards);
+
+  // ==========================================================================
+  // Status of one tracked flow, never ahead of its grants
+  // ==========================================================================
+
+  logic       [FlowW-1:0] track_flow_q;
+  count_t                 granted_q;
+
+  always_ff @(posedge clk) begin
+    track_flow_q <= track_flow;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q <= '0;
+    end else if (commit_valid && {commit_src, commit_port, commit_cls} == track_flow) begin
+      granted_q <= granted_q + count_t'(commit_cells);
+    end
+  end
+
+  assume property (@(posedge clk) start_q || track_flow == track_flow_q);
+  assume property (@(posedge clk)
+      !status_valid || {status.card[0], status.port, status.cls} == track_flow);
+  assume property (@(posedge clk) int'(status.card) < Cards);
+  assume property (@(posedge clk)
+      !status_valid || (!count_after(status.returned, status.sent)
+                        && !count_after(status.returned, granted_q)
+                        && !count_after(status.sent, granted_q + 1'b1)));
+
+  // The resequencer retires only cells that were granted to the source
+  assume property (@(posedge clk)
+      !u_flow.retire_hit || int'(retire.count) <= int'(u_flow.reserve_q[u_flow.retire_src])
+      + ((u_flow.d2_src == u_flow.retire_src) ? int'(u_flow.reserve_delta) : 0));
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  // outstanding credit of a flow after every update
+  a_outstanding_cap :
+  assert property (@(posedge clk)
+      !rst_n || !(u_flow.d2_valid_q && u_flow.d2_op_q != 3'd4) || int'(u_flow.out_new) <= Cap);
+
+  // a grant stays inside the window of its source
+  a_grant_window :
+  assert property (@(posedge clk)
+      !rst_n || !commit_valid || int'(u_flow.reserve_now) + int'(commit_cells) <= Window);
+
+  // a grant never above the cap of a flow
+  a_grant_size :
+  assert property (@(posedge clk) !rst_n || !commit_valid || int'(commit_cells) <= Cap);
+
+  // reachability of the checked events
+  c_grant :
+  cover property (@(posedge clk) rst_n && commit_valid);
+  c_second_grant :
+  cover property (@(posedge clk) rst_n && commit_valid && u_flow.port_out_q[commit_port] != '0);
+
+endmodule
