@@ -1235,6 +1235,13 @@ while an inactive flow waits for a place under the active limit. The last
 rule makes active flows without an open packet drain, so the waiting flow
 gets its place.
 
+The protocol section of the specification measures activity, the port gate
+and the uncovered cells by coverage, which needs the cells received per flow.
+The retire events (``fl_retire_t``) name only the source, so fl_credit uses
+outstanding credit in their place. A flow whose last cells are still in the
+fabric can therefore look inactive, and the port gate can admit those cells
+once more. This deviation remains until the retire events carry the flow.
+
 Open packets can only finish if the buffer holds every active flow's open
 packet at once. The limits must therefore keep ``ACTIVE_FLOW_LIMIT`` times
 38 cells (the most a 9,216-byte packet leaves open) below
@@ -1276,22 +1283,20 @@ sweep takes about one cycle per card and one per flow with credit.
 -----------------------
 
 Each peer card has a phase, a time stamp and three flags (up, requesting,
-answer). A sweep visits one peer a cycle and checks its timer, so waits are
-measured in rounds of 128 cycles (16 in the reduced build) and rounded up,
-and every wait is at least its register value. The rules follow the
-protocol section of the specification. The decisions taken here are these.
+answer). The phases follow the restart states of the protocol section of
+the specification: silent for three lifetimes and one refresh interval
+after the init sweep, quarantine for one lifetime and one refresh interval,
+and a window of two lifetimes and one refresh interval after an
+acknowledgement, which a repeated request restarts. A sweep visits one peer
+a cycle and checks its timer, so waits are measured in rounds of 128 cycles
+(16 in the reduced build) and rounded up, and every wait is at least its
+register value. The decisions taken here are these.
 
-* After reset a card waits three cell lifetimes before it sends a request
-  and ignores acknowledgements in that time, because acknowledgements of a
-  previous life may still be in the fabric.
-* A card that answered a request marks the peer up only if it is not itself
-  waiting for an acknowledgement from that peer, so after a reset of both
-  cards neither sends data before both handshakes are done.
-* Requests go only to reachable peers, every refresh interval.
+* Requests go only to reachable peers, at the refresh ticks.
 * A peer that has been unreachable for one lifetime while up is marked down,
-  waits one more lifetime, is cleared and is then asked to restart once it
-  is reachable. Reachability is not watched during the grace window after
-  an acknowledgement.
+  goes through quarantine, is cleared without an acknowledgement and is
+  then asked to restart once it is reachable. Reachability is not watched
+  during the window after an acknowledgement.
 
 12.6 Credit cells
 -----------------

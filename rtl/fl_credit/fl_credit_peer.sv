@@ -39,7 +39,7 @@ module fl_credit_peer #(
 
   import fl_pkg::*;
 
-  localparam int TimeW = 22;
+  localparam int TimeW = 23;
   localparam int Shift = SrcW;
   localparam int TickW = TimeW - Shift + 1;
 
@@ -59,6 +59,7 @@ module fl_credit_peer #(
   logic [TimeW-1:0] now_q;
   logic [TickW-1:0] tick_now;
   logic [TickW-1:0] life_ticks_q;
+  logic [TickW-1:0] quarantine_ticks_q;
   logic [TickW-1:0] grace_ticks_q;
   logic [TimeW-1:0] holdoff_end_q;
   logic [TimeW-1:0] holdoff_count_q;
@@ -70,20 +71,26 @@ module fl_credit_peer #(
   // at least the register value in cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now_q         <= '0;
-      life_ticks_q  <= '0;
-      grace_ticks_q <= '0;
-      holdoff_end_q <= '0;
+      now_q              <= '0;
+      life_ticks_q       <= '0;
+      quarantine_ticks_q <= '0;
+      grace_ticks_q      <= '0;
+      holdoff_end_q      <= '0;
     end else begin
-      now_q         <= now_q + TimeW'(1);
-      life_ticks_q  <= TickW'(regs.cell_lifetime >> Shift) + TickW'(2);
-      grace_ticks_q <= TickW'((TimeW'(regs.cell_lifetime) << 1) >> Shift) + TickW'(2);
-      holdoff_end_q <= TimeW'(regs.cell_lifetime) + (TimeW'(regs.cell_lifetime) << 1);
+      now_q <= now_q + TimeW'(1);
+      life_ticks_q <= TickW'(TimeW'(regs.cell_lifetime) >> Shift) + TickW'(2);
+      quarantine_ticks_q <= TickW'((TimeW'(regs.cell_lifetime) + TimeW'(regs.refresh_interval))
+                                   >> Shift) + TickW'(2);
+      grace_ticks_q <= TickW'(((TimeW'(regs.cell_lifetime) << 1) + TimeW'(regs.refresh_interval))
+                              >> Shift) + TickW'(2);
+      holdoff_end_q <= TimeW'(regs.cell_lifetime) + (TimeW'(regs.cell_lifetime) << 1)
+                     + TimeW'(regs.refresh_interval);
     end
   end
 
   // Acknowledgements from before our own reset may still be in the fabric,
-  // so requests and acknowledgements wait three lifetimes after the init.
+  // so requests and acknowledgements wait three lifetimes and a refresh
+  // interval after the init.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       holdoff_count_q <= '0;
@@ -155,7 +162,7 @@ module fl_credit_peer #(
           && !(clear_done && clear_done_card == sweep_q)) begin
         case (phase_q[sweep_q])
           PH_QUARANTINE: begin
-            if (sweep_elapsed >= life_ticks_q) begin
+            if (sweep_elapsed >= quarantine_ticks_q) begin
               phase_q[sweep_q] <= PH_CLEAR_WAIT;
             end
           end
@@ -210,6 +217,7 @@ module fl_credit_peer #(
           end
           PH_GRACE: begin
             ack_pending_q[event_card] <= 1'b1;
+            stamp_q[event_card]       <= tick_now;
           end
           default: begin
             phase_q[event_card]  <= PH_QUARANTINE;

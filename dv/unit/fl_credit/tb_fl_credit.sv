@@ -1074,7 +1074,7 @@ module tb_fl_credit;
     while (peer.up[3] && cycle < start + 3 * lifetime + 1000) run_cycles(1);
     if (peer.up[3]) fail("unreachable card still up");
     if (cycle - start < lifetime) fail("unreachable card taken down before one lifetime");
-    while (clear_pulses[3] == 0 && cycle < start + 6 * lifetime + 1000) run_cycles(1);
+    while (clear_pulses[3] == 0 && cycle < start + 6 * lifetime + 2 * refresh + 1000) run_cycles(1);
     if (clear_pulses[3] == 0) fail("unreachable card not cleared");
     if (dut.u_flow.reserve_q[3] != 0) fail("reservation of a removed card kept");
     requests = request_cells[3];
