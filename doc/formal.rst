@@ -30,7 +30,9 @@ only. A timeout, an undecided engine or an unreached cover point fails. Every
 proof has a cover task besides its proof task, so that a property cannot pass
 because the event it checks is unreachable within the depth.
 
-The table below lists the proofs and their state at the time of writing.
+The table below lists the proofs and their state at the time of writing. A
+full ``make formal`` took under five minutes on 8 cores, because the tasks of
+one proof run side by side.
 
 .. list-table::
    :header-rows: 1
@@ -52,7 +54,7 @@ The table below lists the proofs and their state at the time of writing.
      - ``fl_reseq_win``
      - smtbmc (yices)
      - 4 sources, 128-cell window, 16 buffer pages
-     - 8 cycles
+     - 10 cycles
      - passes, bounded
    * - ``deq_credit``
      - ``fl_deq``
@@ -108,7 +110,7 @@ freed-count reads are tied off, because they do not reach the free list.
 ---------------------
 
 The proof runs at 4 pages, which keeps the free FIFO in flops. PDR converges
-in about 25 seconds. At 8 pages it did not converge within 10 minutes. A copy
+in about 20 seconds. At 8 pages it did not converge within 10 minutes. A copy
 of the unit whose counter never advances was caught by
 ``a_take_first_free`` within three cycles, which shows that the check is not
 vacuous.
@@ -160,9 +162,9 @@ reset.
 3.4 Depth and gaps
 ------------------
 
-The check is bounded at 8 cycles, which it passes in about 40 seconds. Both
+The check is bounded at 10 cycles, which it passes in about a minute. Both
 cover points (the tracked cell released as a cell, and released as a hole) are
-reached inside that depth. Depth 16 did not finish in five minutes. The rule
+reached inside that depth. Depth 12 did not finish in five minutes. The rule
 that a cell beyond the window moves the window takes about 128 cycles to show
 at this size and is not checked formally. The simulation checker covers the
 same four properties at full size.
@@ -189,8 +191,9 @@ counts over. Metadata, seal answers and commits are free inputs.
 ----------------------
 
 The first cell of the tracked VOQ leaves 17 cycles after reset, so the check
-runs to 18 cycles, in about 50 seconds. The cover point (a cell sent after a
-grant) is reached at cycle 17. The bound covers the first cells of one VOQ
+runs to 18 cycles, in about 70 seconds. The cover point (a cell sent after a
+grant) is reached at cycle 17, and its search takes about four minutes, which
+is close to the five-minute limit of each task. The bound covers the first cells of one VOQ
 only.
 
 5 Credit scheduler

@@ -10,18 +10,18 @@ module fl_credit_sva #(
     parameter int OutW = 5,
     parameter int GrantW = 4
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input fl_pkg::fl_regs_t                                regs,
-    input logic                                            d2_valid_q,
-    input logic            [                         2:0]  d2_op_q,
-    input logic            [                      OutW:0]  out_new,
-    input logic                                            grant_commit,
-    input logic            [                      RsvW:0]  reserve_now,
-    input logic            [                    GrantW-1:0] grant_cells,
-    input fl_pkg::port_t                                   d2_port,
-    input fl_pkg::fl_egq_occ_t                             occ_q,
-    input logic            [fl_pkg::NumPorts-1:0][PortOutW-1:0] port_out
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input fl_pkg::fl_regs_t                                         regs,
+    input logic                                                     d2_valid_q,
+    input logic                [                 2:0]               d2_op_q,
+    input logic                [              OutW:0]               out_new,
+    input logic                                                     grant_commit,
+    input logic                [              RsvW:0]               reserve_now,
+    input logic                [          GrantW-1:0]               grant_cells,
+    input fl_pkg::port_t                                            d2_port,
+    input fl_pkg::fl_egq_occ_t                                      occ_q,
+    input logic                [fl_pkg::NumPorts-1:0][PortOutW-1:0] port_out
 );
 
   localparam logic [2:0] OpInit = 3'd4;
@@ -40,8 +40,10 @@ module fl_credit_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_commit |-> int'(occ_q.port_pages[d2_port]) + int'(port_out[d2_port])
                        + int'(grant_cells) < int'(regs.egq_port_limit))
-  else $error("grant of %0d cells past the limit of port %0d", $sampled(grant_cells),
-             $sampled(d2_port));
+  else
+    $error(
+        "grant of %0d cells past the limit of port %0d", $sampled(grant_cells), $sampled(d2_port)
+    );
 
   a_grant_size :
   assert property (@(posedge clk) disable iff (!rst_n) grant_commit |-> int'(grant_cells) <= Cap)
@@ -56,17 +58,25 @@ bind fl_credit_flow fl_credit_sva #(
     .OutW    (OutW),
     .GrantW  (GrantW)
 ) u_credit_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .regs        (regs),
-    .d2_valid_q  (d2_valid_q),
-    .d2_op_q     (d2_op_q),
-    .out_new     (out_new),
+    .clk(clk),
+    .rst_n(rst_n),
+    .regs(regs),
+    .d2_valid_q(d2_valid_q),
+    .d2_op_q(d2_op_q),
+    .out_new(out_new),
     .grant_commit(grant_commit),
-    .reserve_now (reserve_now),
-    .grant_cells (grant_cells),
-    .d2_port     (d2_port),
-    .occ_q       (occ_q),
-    .port_out    ({port_out_q[7], port_out_q[6], port_out_q[5], port_out_q[4],
-                   port_out_q[3], port_out_q[2], port_out_q[1], port_out_q[0]})
+    .reserve_now(reserve_now),
+    .grant_cells(grant_cells),
+    .d2_port(d2_port),
+    .occ_q(occ_q),
+    .port_out({
+      port_out_q[7],
+      port_out_q[6],
+      port_out_q[5],
+      port_out_q[4],
+      port_out_q[3],
+      port_out_q[2],
+      port_out_q[1],
+      port_out_q[0]
+    })
 );

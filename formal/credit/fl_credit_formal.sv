@@ -12,7 +12,7 @@ module fl_credit_formal
     input logic                             rst_n,
     input fl_regs_t                         regs,
     input fl_egq_occ_t                      occ,
-    input logic        [     Cards-1:0]     up,
+    input logic        [   Cards-1:0]       up,
     input logic                             status_valid,
     input fl_status_t                       status,
     input logic                             retire_valid,
@@ -20,33 +20,33 @@ module fl_credit_formal
     input logic                             open_valid,
     input fl_open_t                         open,
     input logic                             pick_valid,
-    input logic        [     FlowW-1:0]     pick_flow,
+    input logic        [   FlowW-1:0]       pick_flow,
     input logic                             pick_open,
     input logic                             refresh_valid,
-    input logic        [     FlowW-1:0]     refresh_flow,
+    input logic        [   FlowW-1:0]       refresh_flow,
     input logic                             read_open,
     input logic        [NumPorts-1:0][10:0] active_count,
     input logic                             entry_ready,
-    input logic        [     FlowW-1:0]     track_flow
+    input logic        [   FlowW-1:0]       track_flow
 );
 
   localparam int Window = 16;
   localparam int Cap = GrantCells;
 
   localparam fl_cfg_t Cfg = '{
-      cards:          Cards,
-      ports:          8,
-      classes:        8,
-      links:          8,
-      voqs:           128,
-      ext_pages:      64,
-      egq_pages:      64,
-      egq_banks:      1,
-      reseq_window:   Window,
+      cards: Cards,
+      ports: 8,
+      classes: 8,
+      links: 8,
+      voqs: 128,
+      ext_pages: 64,
+      egq_pages: 64,
+      egq_banks: 1,
+      reseq_window: Window,
       reads_per_port: 4,
-      credit_cells:   8,
-      min_packet:     64,
-      max_packet:     9216
+      credit_cells: 8,
+      min_packet: 64,
+      max_packet: 9216
   };
 
   // ==========================================================================
@@ -55,33 +55,33 @@ module fl_credit_formal
 
   // The proof starts where the init sweep ends: every flow record and
   // remaining count zero (the script zeroes the memories' initial contents)
-  logic                                status_ready;
-  logic                                pick_take;
-  logic                                clear_take;
-  logic                                clear_done;
-  logic                                refresh_take;
-  logic          [       Cards-1:0]    source_ok;
-  logic          [    NumPorts-1:0]    port_open;
-  logic                                global_closed;
-  logic                                update_valid;
-  logic          [       FlowW-1:0]    update_flow;
-  logic                                update_eligible;
-  logic                                update_credit;
-  logic                                update_clear;
-  logic                                commit_valid;
-  port_t                               commit_port;
-  class_t                              commit_cls;
-  logic                                commit_src;
-  logic          [             3:0]    commit_cells;
-  logic                                commit_advance;
-  logic          [    NumPorts-1:0]    release_port;
-  logic                                event_valid;
-  logic          [       FlowW-1:0]    event_flow;
-  logic                                event_open;
-  logic          [       FlowW-1:0]    read_flow;
-  logic                                entry_valid;
-  card_t                               entry_card;
-  fl_entry_t                           entry;
+  logic                     status_ready;
+  logic                     pick_take;
+  logic                     clear_take;
+  logic                     clear_done;
+  logic                     refresh_take;
+  logic      [   Cards-1:0] source_ok;
+  logic      [NumPorts-1:0] port_open;
+  logic                     global_closed;
+  logic                     update_valid;
+  logic      [   FlowW-1:0] update_flow;
+  logic                     update_eligible;
+  logic                     update_credit;
+  logic                     update_clear;
+  logic                     commit_valid;
+  port_t                    commit_port;
+  class_t                   commit_cls;
+  logic                     commit_src;
+  logic      [         3:0] commit_cells;
+  logic                     commit_advance;
+  logic      [NumPorts-1:0] release_port;
+  logic                     event_valid;
+  logic      [   FlowW-1:0] event_flow;
+  logic                     event_open;
+  logic      [   FlowW-1:0] read_flow;
+  logic                     entry_valid;
+  card_t                    entry_card;
+  fl_entry_t                entry;
 
   fl_credit_flow #(
       .CFG(Cfg)
@@ -165,8 +165,8 @@ module fl_credit_formal
   // Status of one tracked flow, never ahead of its grants
   // ==========================================================================
 
-  logic       [FlowW-1:0] track_flow_q;
-  count_t                 granted_q;
+  logic   [FlowW-1:0] track_flow_q;
+  count_t             granted_q;
 
   always_ff @(posedge clk) begin
     track_flow_q <= track_flow;
@@ -184,10 +184,13 @@ module fl_credit_formal
   assume property (@(posedge clk)
       !status_valid || {status.card[0], status.port, status.cls} == track_flow);
   assume property (@(posedge clk) int'(status.card) < Cards);
-  assume property (@(posedge clk)
-      !status_valid || (!count_after(status.returned, status.sent)
-                        && !count_after(status.returned, granted_q)
-                        && !count_after(status.sent, granted_q + 1'b1)));
+  assume property (@(posedge clk) !status_valid || (!count_after(
+      status.returned, status.sent
+  ) && !count_after(
+      status.returned, granted_q
+  ) && !count_after(
+      status.sent, granted_q + 1'b1
+  )));
 
   // The resequencer retires only cells that were granted to the source
   assume property (@(posedge clk)

@@ -3,15 +3,15 @@
 // ============================================================================
 
 module fl_deq_credit_sva (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input fl_pkg::fl_peer_t                       peer,
-    input logic                                   grant_valid,
-    input logic                                   grant_ready,
-    input fl_pkg::fl_grant_t                      grant,
-    input logic                                   rd_req_valid,
-    input logic                                   rd_req_ready,
-    input fl_pkg::fl_rd_req_t                     rd_req
+    input logic               clk,
+    input logic               rst_n,
+    input fl_pkg::fl_peer_t   peer,
+    input logic               grant_valid,
+    input logic               grant_ready,
+    input fl_pkg::fl_grant_t  grant,
+    input logic               rd_req_valid,
+    input logic               rd_req_ready,
+    input fl_pkg::fl_rd_req_t rd_req
 );
 
   import fl_pkg::*;
@@ -22,13 +22,13 @@ module fl_deq_credit_sva (
   // Credit granted and cells sent per VOQ
   // ==========================================================================
 
-  count_t              granted_q[Voqs];
-  count_t              sent_q   [Voqs];
+  count_t                granted_q  [Voqs];
+  count_t                sent_q     [Voqs];
   logic   [MaxCards-1:0] cleared_q;
-  logic   [VoqW-1:0]   grant_voq;
-  logic   [VoqW-1:0]   send_voq;
-  logic                grant_take;
-  logic                cell_send;
+  logic   [    VoqW-1:0] grant_voq;
+  logic   [    VoqW-1:0] send_voq;
+  logic                  grant_take;
+  logic                  cell_send;
 
   assign grant_voq  = {grant.card, grant.port, grant.cls};
   assign send_voq   = rd_req.voq;
@@ -63,9 +63,22 @@ module fl_deq_credit_sva (
   a_sent_within_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       cell_send && !cleared_q[rd_req.voq.dst]
-      |-> !count_after(sent_q[send_voq] + 1'b1, granted_q[send_voq] + 1'b1))
-  else $error("VOQ %0h sent %0d cells against %0d granted", $sampled(send_voq),
-              $sampled(sent_q[send_voq]) + 1, $sampled(granted_q[send_voq]));
+      |-> !count_after(
+      sent_q[send_voq] + 1'b1, granted_q[send_voq] + 1'b1
+  ))
+  else
+    $error(
+        "VOQ %0h sent %0d cells against %0d granted",
+        $sampled(
+            send_voq
+        ),
+        $sampled(
+            sent_q[send_voq]
+        ) + 1,
+        $sampled(
+            granted_q[send_voq]
+        )
+    );
 
 endmodule
 

@@ -3,23 +3,23 @@
 // ============================================================================
 
 module fl_deq_credit_formal (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input fl_pkg::card_t                          card_id,
-    input fl_pkg::fl_regs_t                       regs,
-    input fl_pkg::fl_peer_t                       peer,
-    input logic              [fl_pkg::MaxCards-1:0] dst_reachable,
-    input logic                                   commit_valid,
-    input fl_pkg::fl_commit_t                     commit,
-    input fl_pkg::fl_page_meta_t                  meta_rd_data,
-    input logic                                   seal_req_ready,
-    input logic                                   seal_rsp_valid,
-    input fl_pkg::fl_seal_rsp_t                   seal_rsp,
-    input logic                                   grant_valid,
-    input fl_pkg::fl_grant_t                      grant,
-    input logic                                   rd_req_ready,
-    input logic                                   status_cell_ready,
-    input fl_pkg::fl_voq_t                        track_voq
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input fl_pkg::card_t                                card_id,
+    input fl_pkg::fl_regs_t                             regs,
+    input fl_pkg::fl_peer_t                             peer,
+    input logic                  [fl_pkg::MaxCards-1:0] dst_reachable,
+    input logic                                         commit_valid,
+    input fl_pkg::fl_commit_t                           commit,
+    input fl_pkg::fl_page_meta_t                        meta_rd_data,
+    input logic                                         seal_req_ready,
+    input logic                                         seal_rsp_valid,
+    input fl_pkg::fl_seal_rsp_t                         seal_rsp,
+    input logic                                         grant_valid,
+    input fl_pkg::fl_grant_t                            grant,
+    input logic                                         rd_req_ready,
+    input logic                                         status_cell_ready,
+    input fl_pkg::fl_voq_t                              track_voq
 );
 
   import fl_pkg::*;
@@ -27,19 +27,19 @@ module fl_deq_credit_formal (
   localparam int Cards = 2;
 
   localparam fl_cfg_t Cfg = '{
-      cards:          Cards,
-      ports:          8,
-      classes:        8,
-      links:          8,
-      voqs:           128,
-      ext_pages:      64,
-      egq_pages:      64,
-      egq_banks:      1,
-      reseq_window:   128,
+      cards: Cards,
+      ports: 8,
+      classes: 8,
+      links: 8,
+      voqs: 128,
+      ext_pages: 64,
+      egq_pages: 64,
+      egq_banks: 1,
+      reseq_window: 128,
       reads_per_port: 4,
-      credit_cells:   8,
-      min_packet:     64,
-      max_packet:     9216
+      credit_cells: 8,
+      min_packet: 64,
+      max_packet: 9216
   };
 
   // ==========================================================================
@@ -124,7 +124,7 @@ module fl_deq_credit_formal (
 
   assign grant_take = grant_valid && grant_ready && grant.card == track_voq.dst
                     && grant.port == track_voq.port && grant.cls == track_voq.cls;
-  assign cell_send  = rd_req_valid && rd_req_ready && rd_req.voq == track_voq;
+  assign cell_send = rd_req_valid && rd_req_ready && rd_req.voq == track_voq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -3,15 +3,15 @@
 // ============================================================================
 
 module fl_free_list_formal (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 free_valid,
-    input fl_pkg::page_t        free_page,
-    input logic          [ 1:0] supply_take,
-    input logic          [ 1:0] err_valid,
-    input fl_pkg::page_t [ 1:0] err_page,
-    input logic                 meta_rd_valid,
-    input fl_pkg::page_t        meta_rd_page
+    input logic                clk,
+    input logic                rst_n,
+    input logic                free_valid,
+    input fl_pkg::page_t       free_page,
+    input logic          [1:0] supply_take,
+    input logic          [1:0] err_valid,
+    input fl_pkg::page_t [1:0] err_page,
+    input logic                meta_rd_valid,
+    input fl_pkg::page_t       meta_rd_page
 );
 
   import fl_pkg::*;
@@ -21,40 +21,40 @@ module fl_free_list_formal (
   localparam int Voqs = 2;
 
   localparam fl_cfg_t Cfg = '{
-      cards:          1,
-      ports:          1,
-      classes:        8,
-      links:          8,
-      voqs:           Voqs,
-      ext_pages:      Pages,
-      egq_pages:      8,
-      egq_banks:      1,
-      reseq_window:   16,
+      cards: 1,
+      ports: 1,
+      classes: 8,
+      links: 8,
+      voqs: Voqs,
+      ext_pages: Pages,
+      egq_pages: 8,
+      egq_banks: 1,
+      reseq_window: 16,
       reads_per_port: 4,
-      credit_cells:   8,
-      min_packet:     64,
-      max_packet:     9216
+      credit_cells: 8,
+      min_packet: 64,
+      max_packet: 9216
   };
 
   // ==========================================================================
   // Unit under proof
   // ==========================================================================
 
-  logic                                         free_ready;
-  logic                    [         Lanes-1:0] supply_valid;
-  page_t                   [         Lanes-1:0] supply_page;
-  logic                    [               2:0] event_space;
-  logic                    [      TagCount-1:0] event_tags;
-  logic                                         err_room;
-  logic                                         err_pending;
-  logic                                         page_freed;
-  logic                                         class_freed_valid;
-  class_t                                       class_freed;
-  page_count_t             [         Lanes-1:0] freed_rd_data;
-  fl_page_meta_t                                meta_rd_data;
-  logic                                         seal_rsp_valid;
-  fl_seal_rsp_t                                 seal_rsp;
-  logic                    [$clog2(Pages+1)-1:0] fifo_count;
+  logic                                free_ready;
+  logic          [          Lanes-1:0] supply_valid;
+  page_t         [          Lanes-1:0] supply_page;
+  logic          [                2:0] event_space;
+  logic          [       TagCount-1:0] event_tags;
+  logic                                err_room;
+  logic                                err_pending;
+  logic                                page_freed;
+  logic                                class_freed_valid;
+  class_t                              class_freed;
+  page_count_t   [          Lanes-1:0] freed_rd_data;
+  fl_page_meta_t                       meta_rd_data;
+  logic                                seal_rsp_valid;
+  fl_seal_rsp_t                        seal_rsp;
+  logic          [$clog2(Pages+1)-1:0] fifo_count;
 
   fl_adm_pages #(
       .CFG(Cfg)

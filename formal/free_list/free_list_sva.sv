@@ -7,16 +7,16 @@ module fl_free_list_sva #(
     localparam int PageIdxW = (Pages > 1) ? $clog2(Pages) : 1,
     localparam int CountW = $clog2(Pages + 1)
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   free_valid,
-    input logic                                   free_ready,
-    input fl_pkg::page_t                          free_page,
-    input logic                   [          1:0] supply_valid,
-    input fl_pkg::page_t          [          1:0] supply_page,
-    input logic                   [          1:0] supply_take,
-    input logic                   [   CountW-1:0] fifo_count,
-    input fl_adm_pkg::page_count_t                counter_q
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 free_valid,
+    input logic                                 free_ready,
+    input fl_pkg::page_t                        free_page,
+    input logic                    [       1:0] supply_valid,
+    input fl_pkg::page_t           [       1:0] supply_page,
+    input logic                    [       1:0] supply_take,
+    input logic                    [CountW-1:0] fifo_count,
+    input fl_adm_pkg::page_count_t              counter_q
 );
 
   // ==========================================================================
@@ -70,7 +70,9 @@ module fl_free_list_sva #(
 
   a_return_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid && !free_ready |=> free_valid && $stable(free_page))
+      free_valid && !free_ready |=> free_valid && $stable(
+      free_page
+  ))
   else $error("returned page withdrawn before it was taken");
 
   a_take_supplied :

@@ -3,19 +3,19 @@
 // ============================================================================
 
 module fl_reseq_formal (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic              [15:0] hole_timeout,
-    input fl_pkg::fl_peer_t         peer,
-    input logic                     rcell_valid,
-    input fl_pkg::fl_rcell_t        rcell,
-    input logic                     seqinfo_valid,
-    input fl_pkg::fl_seqinfo_t      seqinfo,
-    input logic                     cw_ready,
-    input fl_pkg::egq_page_t        cw_page,
-    input logic                     rel_ready,
-    input logic              [ 1:0] track_src,
-    input fl_pkg::seq_t             track_seq
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                [15:0] hole_timeout,
+    input fl_pkg::fl_peer_t           peer,
+    input logic                       rcell_valid,
+    input fl_pkg::fl_rcell_t          rcell,
+    input logic                       seqinfo_valid,
+    input fl_pkg::fl_seqinfo_t        seqinfo,
+    input logic                       cw_ready,
+    input fl_pkg::egq_page_t          cw_page,
+    input logic                       rel_ready,
+    input logic                [ 1:0] track_src,
+    input fl_pkg::seq_t               track_seq
 );
 
   import fl_pkg::*;
@@ -25,37 +25,37 @@ module fl_reseq_formal (
   localparam int Pages = 16;
 
   localparam fl_cfg_t Cfg = '{
-      cards:          Sources,
-      ports:          8,
-      classes:        8,
-      links:          8,
-      voqs:           256,
-      ext_pages:      64,
-      egq_pages:      Pages,
-      egq_banks:      1,
-      reseq_window:   Window,
+      cards: Sources,
+      ports: 8,
+      classes: 8,
+      links: 8,
+      voqs: 256,
+      ext_pages: 64,
+      egq_pages: Pages,
+      egq_banks: 1,
+      reseq_window: Window,
       reads_per_port: 4,
-      credit_cells:   8,
-      min_packet:     64,
-      max_packet:     9216
+      credit_cells: 8,
+      min_packet: 64,
+      max_packet: 9216
   };
 
   // ==========================================================================
   // Unit under proof
   // ==========================================================================
 
-  logic           rcell_ready;
-  logic           seqinfo_ready;
-  logic           cw_valid;
-  fl_egq_wr_t     cw;
-  logic           rel_valid;
-  fl_reseq_rel_t  rel;
-  logic           retire_valid;
-  fl_retire_t     retire;
-  logic           window_drop;
-  logic           timeout_valid;
-  card_t          timeout_src;
-  logic    [10:0] held_cells;
+  logic                 rcell_ready;
+  logic                 seqinfo_ready;
+  logic                 cw_valid;
+  fl_egq_wr_t           cw;
+  logic                 rel_valid;
+  fl_reseq_rel_t        rel;
+  logic                 retire_valid;
+  fl_retire_t           retire;
+  logic                 window_drop;
+  logic                 timeout_valid;
+  card_t                timeout_src;
+  logic          [10:0] held_cells;
 
   fl_reseq_win #(
       .CFG(Cfg)
@@ -89,14 +89,14 @@ module fl_reseq_formal (
   // Reset in the first cycle, tracked number and settings steady
   // ==========================================================================
 
-  logic         start_q = 1'b1;
-  logic  [ 1:0] track_src_q;
-  seq_t         track_seq_q;
-  logic  [15:0] hole_timeout_q;
-  logic         rcell_wait_q;
-  fl_rcell_t    rcell_q;
-  logic         seqinfo_wait_q;
-  fl_seqinfo_t  seqinfo_q;
+  logic               start_q = 1'b1;
+  logic        [ 1:0] track_src_q;
+  seq_t               track_seq_q;
+  logic        [15:0] hole_timeout_q;
+  logic               rcell_wait_q;
+  fl_rcell_t          rcell_q;
+  logic               seqinfo_wait_q;
+  fl_seqinfo_t        seqinfo_q;
 
   always_ff @(posedge clk) begin
     start_q        <= 1'b0;
@@ -124,7 +124,7 @@ module fl_reseq_formal (
 
   logic [1:0] pick_src;
   logic [1:0] finish_src;
-  seq_t       expect_q [Sources];
+  seq_t       expect_q   [Sources];
 
   assign pick_src   = u_win.pick_src;
   assign finish_src = u_win.finish_src;
@@ -163,8 +163,7 @@ module fl_reseq_formal (
     end else begin
       if (track_commit) begin
         track_held_q <= 1'b1;
-      end else if (track_pick
-                   || (u_win.finish_any && finish_src == track_src)) begin
+      end else if (track_pick || (u_win.finish_any && finish_src == track_src)) begin
         track_held_q <= 1'b0;
       end
       track_r1_q <= track_pick && u_win.pick_cell && !u_win.pick_flush;

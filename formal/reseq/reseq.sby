@@ -5,7 +5,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 8
+depth 10
 timeout 280
 
 [engines]

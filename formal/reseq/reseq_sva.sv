@@ -8,21 +8,21 @@ module fl_reseq_sva #(
     localparam int SrcW = (Sources > 1) ? $clog2(Sources) : 1,
     localparam int SlotW = $clog2(Window)
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         a1_commit,
-    input logic              [SrcW-1:0] a1_src,
-    input fl_pkg::seq_t                 a1_seq,
-    input fl_pkg::egq_page_t            cw_page,
-    input logic                         pick,
-    input logic              [SrcW-1:0] pick_src,
-    input fl_pkg::seq_t                 pick_seq,
-    input logic                         pick_cell,
-    input logic                         pick_flush,
-    input logic                         finish_any,
-    input logic              [SrcW-1:0] finish_src,
-    input fl_pkg::fl_reseq_rel_e        r2_kind_q,
-    input fl_pkg::egq_page_t            r2_page_q
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             a1_commit,
+    input logic                  [SrcW-1:0] a1_src,
+    input fl_pkg::seq_t                     a1_seq,
+    input fl_pkg::egq_page_t                cw_page,
+    input logic                             pick,
+    input logic                  [SrcW-1:0] pick_src,
+    input fl_pkg::seq_t                     pick_seq,
+    input logic                             pick_cell,
+    input logic                             pick_flush,
+    input logic                             finish_any,
+    input logic                  [SrcW-1:0] finish_src,
+    input fl_pkg::fl_reseq_rel_e            r2_kind_q,
+    input fl_pkg::egq_page_t                r2_page_q
 );
 
   import fl_pkg::*;
@@ -31,9 +31,9 @@ module fl_reseq_sva #(
   // Shadow windows
   // ==========================================================================
 
-  seq_t                   expect_q [Sources];
-  logic      [Window-1:0] held_q   [Sources];
-  egq_page_t              page_q   [Sources][Window];
+  seq_t                   expect_q    [Sources];
+  logic      [Window-1:0] held_q      [Sources];
+  egq_page_t              page_q      [Sources] [Window];
   logic                   r1_check_q;
   logic                   r2_check_q;
   egq_page_t              r1_page_q;
@@ -55,7 +55,7 @@ module fl_reseq_sva #(
         expect_q[finish_src] <= '0;
         held_q[finish_src]   <= '0;
       end else if (pick) begin
-        expect_q[pick_src]                <= expect_q[pick_src] + 1'b1;
+        expect_q[pick_src]                 <= expect_q[pick_src] + 1'b1;
         held_q[pick_src][SlotW'(pick_seq)] <= 1'b0;
       end
       r1_check_q <= pick && pick_cell && !pick_flush;
@@ -77,8 +77,19 @@ module fl_reseq_sva #(
 
   a_release_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> pick_seq == expect_q[pick_src])
-  else $error("source %0d released %0d, expected %0d", $sampled(pick_src), $sampled(pick_seq),
-              $sampled(expect_q[pick_src]));
+  else
+    $error(
+        "source %0d released %0d, expected %0d",
+        $sampled(
+            pick_src
+        ),
+        $sampled(
+            pick_seq
+        ),
+        $sampled(
+            expect_q[pick_src]
+        )
+    );
 
   a_accept_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -89,14 +100,18 @@ module fl_reseq_sva #(
   a_release_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick |-> pick_cell == held_q[pick_src][SlotW'(pick_seq)])
-  else $error("source %0d number %0d released as the wrong kind", $sampled(pick_src),
-              $sampled(pick_seq));
+  else
+    $error(
+        "source %0d number %0d released as the wrong kind", $sampled(pick_src), $sampled(pick_seq)
+    );
 
   a_release_page :
   assert property (@(posedge clk) disable iff (!rst_n)
       r2_check_q |-> r2_kind_q == REL_CELL && r2_page_q == r2_expect_q)
-  else $error("released cell names page %0d, written to %0d", $sampled(r2_page_q),
-              $sampled(r2_expect_q));
+  else
+    $error(
+        "released cell names page %0d, written to %0d", $sampled(r2_page_q), $sampled(r2_expect_q)
+    );
 
 endmodule
 
