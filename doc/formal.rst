@@ -233,17 +233,18 @@ egress port limit.
 ----------
 
 The check fails at cycle 10 on ``a_grant_window``. In the counterexample a
-flow is granted 5 cells, a status of the flow reports 6 cells sent (the one
-cell beyond the grant that the dequeue side allows), the source retires its
-5 cells, and a later status of the same flow reports only 4 sent. The status
-update then lowers the source reservation to minus one. The window gate adds
-in 7 bits, wraps and lets a 7-cell grant through. The harness does not yet
-require statuses of a flow to arrive in order, so it has not been settled
-whether a real peer can produce this sequence, and the result stands as a
-failed proof, not a confirmed fault. With the reported sent count held to the
-grant exactly, ``a_outstanding_cap`` fails instead, which again points to
-status assumptions that are too loose. ``a_grant_port`` failed in the harness
-for a reason not yet found and was left out of it.
+flow is granted 2 cells, a status of the flow reports 1 cell sent and 1 cell
+returned, and the resequencer then retires 2 cells of that source. When the
+status reaches the second pipeline stage it lowers the reservation, which the
+retire has already brought to zero, to minus one. The window gate adds in
+7 bits, wraps and lets a grant through. The harness holds statuses in order
+and retires within the reservation, but it does not yet tie the retired cells
+to the cells the peer reports sent, so this sequence may not be possible in
+the real system. The result stands as a failed proof, not a confirmed fault.
+It does show that the window gate depends on the reservation never going
+negative, which only ``a_reserve_not_negative`` in the RTL checks.
+``a_grant_port`` failed in the harness for a reason not yet found and was left
+out of it.
 
 6 Simulation of the properties
 ==============================

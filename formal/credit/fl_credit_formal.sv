@@ -192,6 +192,26 @@ module fl_credit_formal
       status.sent, granted_q + 1'b1
   )));
 
+  // Statuses of the flow arrive in order
+  count_t last_sent_q;
+  count_t last_returned_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_sent_q     <= '0;
+      last_returned_q <= '0;
+    end else if (status_valid && status_ready) begin
+      last_sent_q     <= status.sent;
+      last_returned_q <= status.returned;
+    end
+  end
+
+  assume property (@(posedge clk) !status_valid || (!count_after(
+      last_sent_q, status.sent
+  ) && !count_after(
+      last_returned_q, status.returned
+  )));
+
   // The resequencer retires only cells that were granted to the source
   assume property (@(posedge clk)
       !u_flow.retire_hit || int'(retire.count) <= int'(u_flow.reserve_q[u_flow.retire_src])
