@@ -111,9 +111,8 @@ freed-count reads are tied off, because they do not reach the free list.
 
 The proof runs at 4 pages, which keeps the free FIFO in flops. PDR converges
 in about 20 seconds. At 8 pages it did not converge within 10 minutes. A copy
-of the unit whose counter never advances was caught by
-``a_take_first_free`` within three cycles, which shows that the check is not
-vacuous.
+of the unit whose counter never advances failed the proof within three
+cycles, which shows that the check is not vacuous.
 
 3 Resequencer window
 ====================
@@ -207,7 +206,10 @@ The init sweep of ``fl_credit`` writes all flow records in one pass of
 bounded checking reaches in five minutes, and PDR did not converge on the full
 unit. The harness therefore drives ``fl_credit_flow`` alone, with the init
 sweep ended and the memories zeroed as the sweep leaves them. Picks, refresh
-requests and the open-packet state are free inputs.
+requests and the open-packet state are free inputs. Statuses concern one
+tracked flow and arrive in order, and none reports more cells returned than
+sent or granted, or more sent than granted plus one. Retires stay within the
+reservation of their source.
 
 5.2 Properties
 --------------
