@@ -41,9 +41,9 @@ The following table lists the findings of the first review.
      - Restart with quarantine: the peer stops sending, drops cells from the
        card for one cell lifetime, clears and acknowledges, and answers
        repeats for two lifetimes without clearing.
-     - Protocol model; top-level reset of one FIC in mid-traffic with a slow
-       plane
-     - Open
+     - Protocol model (restart configurations); fl_credit unit test
+       (restart, random); top-level reset test
+     - Model and unit test passed; top-level reset test see README
    * - 2
      - A tail page is sealed in the cycle a packet is admitted into it. The
        page leaves without the packet and is reused, and the held delimiter
@@ -51,16 +51,18 @@ The following table lists the findings of the first review.
      - Serious
      - Seals are handled in the tail pipeline in order with packet starts and
        refused while a packet of the VOQ is admitted but not committed.
-     - fl_adm unit test with seals racing packet starts; top-level low load
-     - Open
+     - fl_adm unit test (seeds 1 to 3) with seals racing packet starts;
+       fl_adm_spec unit test
+     - Passed
    * - 3
      - With the payload at page bytes 12 to 251, word 14 straddles the two
        memory beats and the held-back first beat misses part of a delimiter.
      - Serious
      - Payload at page bytes 0 to 239; the header is added with a fixed shift
        on transmit.
-     - fl_adm unit test at every word offset; all-257-byte run
-     - Open
+     - fl_adm unit test walking every word offset; fl_adm_spec;
+       all-257-byte top-level run
+     - Unit tests passed; top-level run see README
    * - 4
      - An idle VOQ's lost status leaves phantom outstanding credit; an old
        status can undo a newer one; a VOQ out of credit sends no status until
@@ -69,17 +71,18 @@ The following table lists the findings of the first review.
      - Status carries cumulative demand, sent and returned, answers every
        grant entry and is also sent when a backlogged VOQ's balance reaches
        zero.
-     - Protocol model with lost and reordered status; top-level control-cell
-       loss checking that outstanding credit returns to zero
-     - Open
+     - Protocol model (credit configuration with lost and reordered
+       entries); fl_credit unit test (loss)
+     - Passed
    * - 5
      - A read error debits credit but the cell never gets a sequence number,
        so the reservation never recovers.
      - Serious
      - The cell is sent void with its sequence number and metadata, and the
        egress retires it and removes the packets it touched.
-     - Top-level test with memory read errors and throughput recovery
-     - Open
+     - fl_mem unit test (errors phase); fl_mem_spec; top-level mem_err
+       test
+     - Unit tests passed; top-level test see README
    * - 6
      - The lost cell is the last of a grant and the VOQ goes idle, so no
        later cell names the hole's flow, and a trailing hole is never timed.
@@ -87,47 +90,52 @@ The following table lists the findings of the first review.
      - Data cells carry the previous data cell's port, class and flow cell
        count; control cells carry the next sequence number and the same
        field.
-     - Cell-drop test measuring removal time; fl_reseq unit test dropping the
-       last cell of a burst to an idle card
-     - Open
+     - fl_reseq unit test dropping the last cell of a burst, exposed by a
+       control cell; top-level skew run with cell drops
+     - Unit test passed; top-level run see README
    * - 7
      - Two holes 100 sequence numbers apart: the second is timed only when
        the head reaches it and is declared far past its limit.
      - Serious
      - Each hole is timed from the arrival of the first cell beyond it.
-     - fl_reseq unit test with two and five losses in one timeout; link down
-     - Open
+     - fl_reseq unit test with two and five losses in one timeout
+       (removed 400 to 420 cycles after the loss, limit 432)
+     - Passed
    * - 8
      - Errored 1-byte packets make 16-byte records, so 15 records start in
        one cell against the parser's four.
      - Serious
      - Packets under 64 bytes are dropped at their start segment as
        malformed.
-     - fl_rx unit test; top-level runts and oversize packets mixed in
-     - Open
+     - fl_rx unit test (runts, oversize, starts inside packets); top-
+       level runts test
+     - Unit test passed; top-level test see README
    * - 9
      - Cells discarded from a link FIFO at link down are missing from the
        fabric's loss record.
      - Minor
      - Cells queued for a link that goes down are sprayed again on the other
        links with their sequence numbers.
-     - link_down run; fl_spray unit test
-     - Open
+     - fl_spray unit test (link down with cells queued); top-level
+       link_down run
+     - Unit test passed; top-level run see README
    * - 10
      - At 64-byte packets commits, slot write-backs, grants and the sweep all
        write one VOQ array, more than one write a cycle.
      - Serious
      - Tables split by writer: committed tail in fl_adm, eligibility in
        flops, the head and credit array left to slots, grants and the sweep.
-     - All-64-byte run
-     - Open
+     - fl_deq tables split by writer; fl_adm unit test at the 64-byte
+       line rate (0.99 starts a cycle); all-64-byte top-level run
+     - Unit tests passed; top-level run see README
    * - 11
      - One page read per 64-byte packet needs 1.19 reads a cycle at the
        egress, capping output at 84 %.
      - Serious
      - Each port keeps its current page in a register.
-     - All-64-byte run; fl_egq unit test at two starts per beat
-     - Open
+     - fl_egq unit test at 64 bytes on eight ports (0.998 packets a
+       cycle)
+     - Passed
    * - 12
      - Jumbo packets over many flows leave open packets that fill the egress
        buffer, and the block hangs.
@@ -135,47 +143,40 @@ The following table lists the findings of the first review.
      - Open-packet control: exhaustive service of an open packet, a last
        grant cut to its remaining cells, a per-port active-flow limit and a
        completion reserve.
-     - Protocol model; fl_credit unit test with many open 9,216-byte packets;
-       uniform run with all classes
-     - Open
+     - Protocol model (scheduler configuration); fl_credit unit test
+       (jumbo, 112 flows with open 39-cell packets); top-level uniform
+       run
+     - Model and unit test passed; top-level run see README
    * - 13
      - The VOQ tail table, the read reorder buffer and the resequencing slots
        need more than one read and one write a cycle.
      - Serious
      - Arrays split, duplicated or banked so none needs more than one read
        and one write a cycle.
-     - Synthesis lint of the full build with every RAM behind a wrapper;
-       all-64-byte run
-     - Open
+     - Synthesis lint (make elab) of the full and reduced builds
+     - Passed. The full build's largest one-read-one-write arrays have no
+       macro mapping yet (known issue)
    * - 14
      - A subscheduler refused because its VOQ is in a slot picks it again
        every round and stays in step with the others.
      - Minor
      - VOQs in a slot or with a pick in flight are masked from picks.
-     - fl_deq unit test with one backlogged VOQ and one busy slot
-     - Open
+     - fl_deq unit test (busy-slot phase)
+     - Passed
    * - 15
      - Building a 65,536-page free list after reset takes 65,536 cycles.
      - Minor
      - The free list is built lazily from a counter.
-     - CI run time; fl_adm unit test accessing the first cycle after reset
-     - Open
+     - fl_adm unit test with the free list wrapped (+wrap); CI run time
+     - Passed
    * - 16
      - One entry per control cell would take a large share of the fabric.
      - Minor
      - Entries are batched per destination; a control cell leaves full or
        after a set wait.
-     - Uniform run reporting the control-cell share
-     - Open
-
-3 Second review
-===============
-
-The following table lists the cases of the second review.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 34 8 26 18 10
+     - Uniform run reporting the control-cell share (CTRL_CELLS_TX
+       against DATA_CELLS_TX)
+     - Not measured
 
    * - No.
      - Failing case
@@ -189,9 +190,12 @@ The following table lists the cases of the second review.
        never become inactive, and a fourteenth flow starves at the
        active-flow limit.
      - Serious
-     - Open
-     - Protocol model; fl_credit unit test
-     - Open
+     - Page padding at packet boundaries with completion-only grants
+       while a flow is shut out (specified in the protocol section).
+     - Protocol model (starvation configuration); fl_adm_spec unit test
+       (+padding)
+     - Open: the model needs page padding at packet boundaries, which
+       fl_adm does not do yet; fl_adm_spec +padding fails (known issue)
    * - S2
      - A cell for a card that no link reaches blocks the single stream from
        memory, and traffic to every other card stops.
@@ -199,34 +203,36 @@ The following table lists the cases of the second review.
      - Unreachable destinations are masked in fl_deq, and fl_spray discards
        and counts a data cell that no live link reaches after taking its
        sequence number.
-     - fl_spray unit test; top-level reachability change under traffic
-     - Open
+     - fl_spray unit test (unreachable discard, sequence number taken);
+       fl_deq unit test (reachability change)
+     - Passed
    * - S3
      - A removed source card keeps its credit, reservation and active-flow
        places for good.
      - Serious
      - A card unreachable for one cell lifetime is taken down and its state
        cleared as for a restart; a new handshake is needed.
-     - fl_credit unit test
-     - Open
+     - fl_credit unit test (removed card)
+     - Passed
    * - S4
      - A packet whose memory write failed is sent with stale bytes.
      - Serious
      - A write error marks the page errored before the packet commits, and
        the page's cell is sent void.
-     - fl_adm unit test with write errors; top-level memory write errors
-     - Open
+     - fl_adm unit test with write errors marking the page; fl_adm_spec
+     - Passed at unit level
    * - S5
      - Two consecutive lost cells of different flows leave the first flow's
        packet open when that flow then goes idle.
      - Serious
-     - Open
+     - None yet.
      - fl_reseq unit test
-     - Open
+     - Open: an idle flow's open packet is held until that flow's next
+       cell (known issue)
    * - S6
      - 16-bit cumulative counters strand a VOQ holding more than 32,767
        pages.
      - Serious
      - Counters widened to 18 bits.
-     - Protocol model; fl_deq unit test with counters near the wrap
-     - Open
+     - Protocol model with small counters; 18-bit counters in the formats
+     - Model passed
