@@ -32,18 +32,34 @@ fi
 # ----------------------------------------------------------------------------
 
 declare -A broken=()
-for unit in $(printf '%s\n' "${tests[@]}" | awk '$1 == "unit" { print $2 }' | sort -u); do
-    if ! make --no-print-directory unit-build UNIT="$unit" > "$out/logs/build_$unit.log" 2>&1; then
-        echo "BUILD FAIL unit $unit (see $out/logs/build_$unit.log)"
-        broken["unit:$unit"]=1
-    fi
-done
-# One top-level binary per FIC count, built side by side
+
+# Top-level binaries, one per FIC count, build beside the unit benches
 declare -A top_pids=()
 for fics in $(printf '%s\n' "${tests[@]}" | awk '$1 == "top"' | grep -o '+fics=[0-9]*' | sort -u); do
     make --no-print-directory top-build ARGS="$fics" > "$out/logs/build_top_${fics#+fics=}.log" 2>&1 &
     top_pids[$fics]=$!
 done
+
+build_unit() {
+    if make --no-print-directory unit-build UNIT="$1" > "$out/logs/build_$1.log" 2>&1; then
+        echo ok > "$out/logs/build_$1.status"
+    else
+        echo fail > "$out/logs/build_$1.status"
+    fi
+}
+export -f build_unit
+export out
+units=$(printf '%s\n' "${tests[@]}" | awk '$1 == "unit" { print $2 }' | sort -u)
+if [ -n "$units" ]; then
+    printf '%s\n' $units | xargs -n 1 -P "${BUILD_JOBS:-4}" bash -c 'build_unit $1' _
+fi
+for unit in $units; do
+    if [ "$(cat "$out/logs/build_$unit.status" 2>/dev/null)" != ok ]; then
+        echo "BUILD FAIL unit $unit (see $out/logs/build_$unit.log)"
+        broken["unit:$unit"]=1
+    fi
+done
+
 for fics in "${!top_pids[@]}"; do
     if ! wait "${top_pids[$fics]}"; then
         echo "BUILD FAIL top $fics (see $out/logs/build_top_${fics#+fics=}.log)"
