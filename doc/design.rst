@@ -565,9 +565,14 @@ page's ``first_off``, ``fill`` and ``err`` (as ``void_cell``), and the VOQ's
 flow cell count, which then advances.
 
 A slot leaves when its balance is zero, its destination is not usable, or it
-has nothing to send or to read. Its write-back stores the head (the oldest
-queued page, else the next page to read, else none) and the credit
-counters, and sets the flops. An empty VOQ with a positive balance returns it
+has nothing to send or to read. A visit is also bounded by the balance the
+slot loaded. Once that many cells are sent while an eligible VOQ finds every
+slot held, the slot reads no more pages, sends the pages it holds and leaves.
+Grants that arrive during a visit therefore cannot keep a VOQ in its slot.
+
+The write-back of a leaving slot stores the head (the oldest queued page,
+else the next page to read, else none) and the credit counters, and sets the
+flops. An empty VOQ with a positive balance returns it
 in the write-back. A VOQ whose head is a partial tail is parked: ``ready`` is
 cleared and a seal timer starts.
 

@@ -172,6 +172,17 @@ module fl_deq #(
     end
   end
 
+  // Eligible VOQs wait while every slot is held
+  logic waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= 1'b0;
+    end else begin
+      waiting_q <= (dest_elig_q != '0) && (free_slots == '0);
+    end
+  end
+
   fl_deq_pick #(
       .CFG(CFG)
   ) u_pick (
@@ -275,6 +286,7 @@ module fl_deq #(
         .clear_valid  (peer.clear_valid),
         .clear_card   (peer.clear_card),
         .dest_ok      (slot_dest_ok[s]),
+        .waiting      (waiting_q),
         .meta_req     (meta_req[s]),
         .meta_page    (meta_page[s]),
         .meta_grant   (meta_grant[s]),

@@ -36,6 +36,7 @@ module fl_deq_slot #(
     input  logic                      clear_valid,
     input  fl_pkg::card_t             clear_card,
     input  logic                      dest_ok,
+    input  logic                      waiting,
     // page metadata
     output logic                      meta_req,
     output fl_pkg::page_t             meta_page,
@@ -112,6 +113,7 @@ module fl_deq_slot #(
   fl_pkg::count_t                    bal_q;
   logic                              delta_valid_q;
   fl_pkg::count_t                    delta_q;
+  fl_pkg::count_t                    visit_q;
 
   // queue position
   fl_pkg::count_t                    dpages_q;
@@ -170,6 +172,7 @@ module fl_deq_slot #(
   fl_pkg::count_t dpages_next_send;
   logic           send;
   logic           issue;
+  logic           yield;
 
   assign active = state_q == SLOT_ACTIVE;
   assign leaving = state_q == SLOT_LEAVE;
@@ -185,7 +188,12 @@ module fl_deq_slot #(
   assign head_entry = queue_q[head_ptr_q];
   assign dpages_next_send = dpages_q + 1'b1;
 
-  assign meta_req = active && fetchable && space && credit && dest_ok;
+  // Grants that arrive during a visit do not extend it while other VOQs wait
+  // for a slot. The slot stops reading, sends what it holds and leaves, so a
+  // VOQ that is granted as fast as it sends cannot keep its slot.
+  assign yield = waiting && (visit_q == '0);
+
+  assign meta_req = active && fetchable && space && credit && dest_ok && !yield;
   assign meta_page = fetch_page_now;
   assign issue = meta_req && meta_grant;
 
@@ -333,7 +341,7 @@ module fl_deq_slot #(
 
   assign idle = (count_q == '0) && !(fetchable && space);
   assign leave_now = active && (pending_q == '0) && !issue && !send &&
-                     (!credit || !dest_ok || idle);
+                     (!credit || !dest_ok || idle || (yield && count_q == '0));
 
   // ==========================================================================
   // State update
@@ -349,6 +357,7 @@ module fl_deq_slot #(
       fwd_seal_valid_q  <= 1'b0;
       fwd_clear_q       <= 1'b0;
       delta_valid_q     <= 1'b0;
+      visit_q           <= '0;
       fetch_known_q     <= 1'b0;
       wait_commit_q     <= 1'b0;
       pending_q         <= '0;
@@ -389,6 +398,7 @@ module fl_deq_slot #(
           if (load_valid) begin
             state_q       <= SLOT_ACTIVE;
             delta_valid_q <= 1'b0;
+            visit_q       <= fwd_clear_n ? '0 : merge_bal;
             fetch_known_q <= merge_known;
             wait_commit_q <= !merge_known;
             pending_q     <= '0;
@@ -444,6 +454,13 @@ module fl_deq_slot #(
           end
           if (issue != send) begin
             count_q <= issue ? count_q + 1'b1 : count_q - 1'b1;
+          end
+
+          // credit held when the visit started
+          if (clear_hit) begin
+            visit_q <= '0;
+          end else if (send && visit_q != '0) begin
+            visit_q <= visit_q - 1'b1;
           end
 
           // credit settles a cycle after a grant
@@ -590,6 +607,10 @@ module fl_deq_slot #(
   a_balance_bound :
   assert property (@(posedge clk) disable iff (!rst_n) active |-> !bal_q[fl_pkg::CountW-1])
   else $error("slot balance negative");
+
+  a_visit_within_balance :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> visit_q <= bal_q)
+  else $error("visit budget above the balance");
 
   a_leave_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) leaving |-> pending_q == '0)
