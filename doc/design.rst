@@ -603,7 +603,8 @@ Scan          Status entry of an owed VOQ not in a slot.
 
 A grant or seal answer for a VOQ held by a slot is handed to the slot and uses
 no table operation. Grants wait in a four-entry queue, and a grant whose card
-is not up or is being cleared is dropped there.
+is not up is dropped there. While a peer clear is queued or running, every
+grant waits in the queue (section 7.8).
 
 7.5 Commits
 -----------
@@ -657,7 +658,9 @@ goes down is dropped.
 
 ``peer.clear_valid`` zeroes the credit of a slot holding a VOQ of the card
 at once and clears the card's 64 ``credit`` bits. The table is cleared one
-VOQ a cycle. Meanwhile picks and grants for that card are held off.
+VOQ a cycle. Meanwhile picks for that card are held off, and so are all
+grants. A card can come up in the cycle of its clear, and a grant of the new
+session applied before the walk reaches its VOQ would be zeroed.
 
 7.9 Limits
 ----------

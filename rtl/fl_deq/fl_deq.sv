@@ -408,7 +408,9 @@ module fl_deq #(
   // ==========================================================================
 
   logic grant_take;
-  logic grant_card_ok;
+  logic grant_card_up;
+  logic grant_hold;
+  logic clear_queue_valid;
 
   fl_fifo #(
       .T    (grant_t),
@@ -420,13 +422,17 @@ module fl_deq #(
       .in_ready (grant_ready),
       .in_data  (grant),
       .out_valid(grant_out_valid),
-      .out_ready(grant_take || !grant_card_ok),
+      .out_ready(grant_take || !grant_card_up),
       .out_data (grant_out),
       .count    ()
   );
 
-  assign grant_card_ok = int'(grant_out.card) < Cards && peer.up[grant_out.card] &&
-                         !(clearing_q && grant_out.card == clearing_card_q);
+  assign grant_card_up = int'(grant_out.card) < Cards && peer.up[grant_out.card];
+
+  // A card may come up with its clear, so a grant behind a clear is from the
+  // new session. Grants wait while a clear is queued or running, because the
+  // walk would zero a grant applied ahead of it.
+  assign grant_hold = clearing_q || clear_queue_valid;
 
   // ==========================================================================
   // Peer clear: the slots apply it at once, the table one VOQ a cycle
@@ -434,7 +440,6 @@ module fl_deq #(
 
   logic                    clear_take;
   logic          [PcW-1:0] clear_pc_q;
-  logic                    clear_queue_valid;
   fl_pkg::card_t           clear_queue_card;
 
   fl_fifo #(
@@ -592,7 +597,7 @@ module fl_deq #(
       .seal_valid      (seal_op_valid),
       .seal_rsp        (seal_op_rsp),
       .seal_take       (seal_take),
-      .grant_valid     (grant_out_valid && grant_card_ok),
+      .grant_valid     (grant_out_valid && grant_card_up && !grant_hold),
       .grant           (grant_out),
       .grant_take      (grant_take),
       .scan_valid      (scan_valid),
