@@ -39,33 +39,32 @@ they are presented; the receiver is sized for one transfer per cycle.
 
 The following table lists the streams between units.
 
-==================  ==================  ===============  ======================
-Stream              From, to            Payload          Notes
-==================  ==================  ===============  ======================
-rx                  fl_rx, fl_adm       fl_rx_beat_t     Runts removed.
-wr_req[i]           fl_adm, fl_mem      fl_wr_req_t      Port i = page[0].
-wr_rsp[i]           fl_mem, fl_adm      fl_wr_rsp_t      One per burst, in
-                                                         order per port.
-free                fl_mem, fl_adm      page_t           After the read data
-                                                         returned.
-commit              fl_adm, fl_deq      fl_commit_t      No ready.
-meta_rd             fl_deq, fl_adm      page_t           No ready. Data two
-                                                         cycles later.
-seal_req            fl_deq, fl_adm      fl_seal_req_t
-seal_rsp            fl_adm, fl_deq      fl_seal_rsp_t    No ready.
-rd_req              fl_deq, fl_mem      fl_rd_req_t
-dcell               fl_mem, fl_spray    fl_dcell_t       Per-VOQ page order.
-status_cell         fl_deq, fl_spray    fl_ctrl_cell_t
-credit_cell         fl_credit, fl_spray fl_ctrl_cell_t
-grant               fl_frx, fl_deq      fl_grant_t
-status              fl_frx, fl_credit   fl_status_t
-restart             fl_frx, fl_credit   fl_restart_t
-reach               fl_frx, fl_spray    fl_reach_t       No ready.
-seqinfo             fl_frx, fl_reseq    fl_seqinfo_t
-rcell               fl_frx, fl_reseq    fl_rcell_t       One cell a cycle.
-retire              fl_reseq, fl_credit fl_retire_t      No ready.
-open                fl_reseq, fl_credit fl_open_t        No ready.
-==================  ==================  ===============  ======================
+============  ==========  ==========  ===============  ==================================
+Stream        From        To          Payload          Notes
+============  ==========  ==========  ===============  ==================================
+rx            fl_rx       fl_adm      fl_rx_beat_t     Runts removed.
+wr_req[i]     fl_adm      fl_mem      fl_wr_req_t      Port i = page[0].
+wr_rsp[i]     fl_mem      fl_adm      fl_wr_rsp_t      One per burst, in order per port.
+free          fl_mem      fl_adm      page_t           After the read data returned.
+commit        fl_adm      fl_deq      fl_commit_t      No ready.
+meta_rd       fl_deq      fl_adm      page_t           No ready. Data two cycles later.
+seal_req      fl_deq      fl_adm      fl_seal_req_t
+seal_rsp      fl_adm      fl_deq      fl_seal_rsp_t    No ready.
+rd_req        fl_deq      fl_mem      fl_rd_req_t
+dcell         fl_mem      fl_spray    fl_dcell_t       Per-VOQ page order.
+status_cell   fl_deq      fl_spray    fl_ctrl_cell_t
+credit_cell   fl_credit   fl_spray    fl_ctrl_cell_t
+grant         fl_frx      fl_deq      fl_grant_t
+status        fl_frx      fl_credit   fl_status_t
+restart       fl_frx      fl_credit   fl_restart_t
+reach         fl_frx      fl_spray    fl_reach_t       No ready.
+seqinfo       fl_frx      fl_reseq    fl_seqinfo_t
+rcell         fl_frx      fl_reseq    fl_rcell_t       One cell a cycle.
+retire        fl_reseq    fl_credit   fl_retire_t      No ready.
+open          fl_reseq    fl_credit   fl_open_t        No ready.
+cw            fl_reseq    fl_egq      fl_egq_wr_t      Page returned in the same cycle.
+ev            fl_reseq    fl_egq      fl_egq_ev_t      Reassembly steps in flow order.
+============  ==========  ==========  ===============  ==================================
 
 Levels between units: ``link_fc[7:0]`` (fl_frx to fl_spray, the last
 flow-control bit per link), ``dst_reachable`` (fl_spray to fl_deq, a card
