@@ -876,6 +876,39 @@ module tb_fl_deq;
     repeat (8000) @(posedge clk);
     drain("reset");
 
+    // ========================================================================
+    // Mutant checks
+    // ========================================================================
+
+    // refresh sweep: backlogged VOQs with no commit and no grant are reported
+    // again at every sweep
+    if (regs.refresh_interval != '0) begin
+      longint entries_before;
+      int     backlogged;
+      make_voqs(8, 4);
+      knobs(100, 60, 0, 0, 0, 100, 100, 0);
+      egress_on  = 0;
+      commits_on = 1;
+      while (backlog() < 40) @(posedge clk);
+      commits_on = 0;
+      repeat (4 * int'(regs.ctrl_wait) + 500) @(posedge clk);
+      backlogged = 0;
+      for (int k = 0; k < nvoqs; k++) if (voqs[k].pages.size() > voqs[k].sent_index) backlogged++;
+      entries_before = entries;
+      repeat (3 * int'(regs.refresh_interval) + 4 * int'(regs.ctrl_wait) + 200) @(posedge clk);
+      if (entries - entries_before < longint'(2 * backlogged))
+        fail($sformatf(
+             "refresh: %0d status entries in three sweeps for %0d backlogged VOQs",
+             entries - entries_before,
+             backlogged
+             ));
+      $display("phase refresh   %0d status entries in three sweeps for %0d backlogged VOQs",
+               entries - entries_before, backlogged);
+      knobs(0, 60, 60, 0, 0, 100, 100, 0);
+      egress_on = 1;
+      drain("refresh");
+    end
+
     if (returns_seen == 0) fail("no VOQ returned credit");
     $display("cells %0d status entries %0d returns %0d longest answer %0d cycles %0d", cells,
              entries, returns_seen, max_answer, cycle);
