@@ -1,0 +1,1091 @@
+// ============================================================================
+// tb_fl_credit_spec.sv : credit scheduler specification bench
+// ============================================================================
+
+module tb_fl_credit_spec;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import fl_pkg::*;
+
+  localparam fl_cfg_t CFG = FL_CFG;
+  localparam longint WatchdogCycles = 400000;
+  localparam int OwnCard = 9;
+  localparam int Lifetime = 256;
+  localparam int Refresh = 256;
+  localparam int CtrlWait = 16;
+  localparam int FlowCap = 8;
+  localparam int WindowCells = 1024;
+  localparam int GateHistory = 64;
+  localparam int RestartSlack = 64;
+
+  // ==========================================================================
+  // Clock, reset, run control
+  // ==========================================================================
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  int     seed;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL: watchdog expired at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Findings that let the run go on are collected and fail it at the end
+  int    violations = 0;
+  int    peak_active = 0;
+  string first_violation;
+
+  int    finding_count[string];
+
+  function automatic void violation(string reason);
+    string kind = reason.substr(0, (reason.len() < 24) ? reason.len() - 1 : 23);
+    if (violations == 0) first_violation = $sformatf("%s (cycle %0d)", reason, cycle);
+    if (!finding_count.exists(kind)) begin
+      finding_count[kind] = 0;
+      $display("FINDING: %s (cycle %0d)", reason, cycle);
+    end
+    finding_count[kind]++;
+    violations++;
+  endfunction
+
+  function automatic void fail(string reason);
+    $display("FAIL: %s (cycle %0d)", reason, cycle);
+    $fatal(1, reason);
+  endfunction
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  fl_regs_t                       regs;
+  logic                           status_valid = 1'b0;
+  logic                           status_ready;
+  fl_status_t                     status;
+  logic                           restart_valid = 1'b0;
+  logic                           restart_ready;
+  fl_restart_t                    restart;
+  logic                           retire_valid = 1'b0;
+  fl_retire_t                     retire;
+  logic                           open_valid = 1'b0;
+  fl_open_t                       open;
+  fl_egq_occ_t                    occ;
+  logic            [MaxCards-1:0] card_reachable = '1;
+  logic                           credit_cell_valid;
+  logic                           credit_cell_ready = 1'b1;
+  fl_ctrl_cell_t                  credit_cell;
+  fl_peer_t                       peer;
+  fl_credit_stat_t                stat;
+
+  fl_credit #(
+      .CFG(CFG)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .card_id          (card_t'(OwnCard)),
+      .regs             (regs),
+      .status_valid     (status_valid),
+      .status_ready     (status_ready),
+      .status           (status),
+      .restart_valid    (restart_valid),
+      .restart_ready    (restart_ready),
+      .restart          (restart),
+      .retire_valid     (retire_valid),
+      .retire           (retire),
+      .open_valid       (open_valid),
+      .open             (open),
+      .occ              (occ),
+      .card_reachable   (card_reachable),
+      .credit_cell_valid(credit_cell_valid),
+      .credit_cell_ready(credit_cell_ready),
+      .credit_cell      (credit_cell),
+      .peer             (peer),
+      .stat             (stat)
+  );
+
+  // ==========================================================================
+  // Model: source VOQs, the fabric and the egress buffer
+  // ==========================================================================
+
+  // One flow: the source VOQ and what the design has been told and granted
+  class Flow;
+    int     card;
+    port_t  port;
+    class_t cls;
+    // source side
+    int     demand;
+    int     recv;
+    int     sent;
+    int     returned;
+    int     backlog;
+    bit     owes_status;
+    // packets of the flow, in cells
+    int     packet_cells;
+    int     in_packet;
+    int     position;
+    int     skip_cells;
+    bit     open_now;
+    int     remaining;
+    // what the design knows and did
+    int     granted;
+    int     rep_demand;
+    int     rep_sent;
+    int     rep_returned;
+    int     received;
+    longint grants_total;
+    longint measured;
+  endclass
+
+  class Entry;
+    longint     due;
+    int         card;
+    bit         is_grant;
+    fl_status_t st;
+    fl_entry_t  entries  [$];
+    restart_e   code;
+  endclass
+
+  class Arrival;
+    longint due;
+    int     flow;
+  endclass
+
+  Flow      flows                  [          $];
+  int       flow_at                [int];
+  int       peers                  [          $];
+  Entry     status_pool            [          $];
+  Entry     restart_pool           [          $];
+  Entry     grant_pool             [          $];
+  Arrival   arrivals               [          $];
+  Entry     cur_status;
+  Entry     cur_restart;
+
+  // egress buffer pages: per port, pages of complete packets wait to drain
+  int       port_pages             [   NumPorts];
+  int       total_pages;
+  int       drain_ready            [   NumPorts];
+  longint   drain_credit           [   NumPorts];
+  int       retired                [int];
+  int       retire_queue           [          $];
+  fl_open_t open_queue             [          $];
+  int       occ_port_hist          [   NumPorts] [GateHistory];
+  int       occ_total_hist         [GateHistory];
+
+  // handshake bookkeeping per peer card
+  longint   request_seen           [int];
+  longint   last_clear             [int];
+  longint   restart_asked          [int];
+  bit       expect_clear           [int];
+  longint   reset_release = 0;
+  bit       source_sees_up         [int];
+  bit       silent_checked = 1'b0;
+
+  // knobs
+  int       ctrl_loss_pm = 0;
+  int       delay_min = 10;
+  int       delay_max = 40;
+  bit       peers_answer = 1'b1;
+  bit       measuring = 1'b0;
+  bit       trace = 1'b0;
+  int       bring_up_extra = 12000;
+  longint   grants_seen = 0;
+  longint   cells_arrived = 0;
+
+  function automatic int key_of(int card, int port, int cls);
+    return (card << 6) | (port << 3) | cls;
+  endfunction
+
+  function automatic Flow add_flow(int card, int port, int cls);
+    Flow f = new;
+    f.card                           = card;
+    f.port                           = port_t'(port);
+    f.cls                            = class_t'(cls);
+    f.packet_cells                   = 1;
+    flow_at[key_of(card, port, cls)] = flows.size();
+    flows.push_back(f);
+    return f;
+  endfunction
+
+  function automatic bit after(int a, int b);
+    return count_after(count_t'(a), count_t'(b));
+  endfunction
+
+  function automatic int count_diff(int a, int b);
+    int d = (a - b) & ((1 << CountW) - 1);
+    return (d >= (1 << (CountW - 1))) ? d - (1 << CountW) : d;
+  endfunction
+
+  function automatic longint fabric_delay();
+    return cycle + delay_min + $urandom_range(delay_max - delay_min);
+  endfunction
+
+  function automatic bit lost();
+    return $urandom_range(999) < ctrl_loss_pm;
+  endfunction
+
+  // Status entry of a VOQ toward the design
+  function automatic void owe_status(Flow f);
+    Entry e;
+    if (!peer.up[f.card] || lost()) return;
+    e             = new;
+    e.due         = fabric_delay();
+    e.card        = f.card;
+    e.st.card     = card_t'(f.card);
+    e.st.port     = f.port;
+    e.st.cls      = f.cls;
+    e.st.demand   = count_t'(f.demand);
+    e.st.sent     = count_t'(f.sent);
+    e.st.returned = count_t'(f.returned);
+    status_pool.push_back(e);
+  endfunction
+
+  function automatic void send_restart(int card, restart_e code, longint due);
+    Entry e = new;
+    e.due  = due;
+    e.card = card;
+    e.code = code;
+    restart_pool.push_back(e);
+  endfunction
+
+  // A source restarts its credit state toward the design
+  function automatic void source_clear(int card);
+    foreach (flows[i]) begin
+      Flow f = flows[i];
+      if (f.card != card) continue;
+      f.recv     = 0;
+      f.sent     = 0;
+      f.returned = 0;
+      f.demand   = f.backlog;
+    end
+  endfunction
+
+  // A source card restarts: it sees the design as down until acknowledged
+  function automatic void source_restart(int card);
+    source_clear(card);
+    source_sees_up[card] = 1'b0;
+    send_restart(card, RESTART_REQUEST, cycle + 1);
+  endfunction
+
+  // The design's state of a card is cleared: its counts start again at zero
+  function automatic void egress_clear(int card);
+    foreach (flows[i]) begin
+      Flow f = flows[i];
+      if (f.card != card) continue;
+      f.granted      = 0;
+      f.rep_demand   = 0;
+      f.rep_sent     = 0;
+      f.rep_returned = 0;
+      f.received     = 0;
+
+      // the open packet is dropped and the rest of it is skipped on arrival
+      if (f.in_packet > 0) begin
+        port_pages[f.port] -= f.in_packet;
+        total_pages -= f.in_packet;
+      end
+      if (f.position != 0) f.skip_cells = 1;
+      f.in_packet = 0;
+      f.open_now  = 1'b0;
+      f.remaining = 0;
+    end
+    retired[card] = 0;
+  endfunction
+
+  // ==========================================================================
+  // Gates and caps, checked on every grant the design sends
+  // ==========================================================================
+
+  function automatic int coverage(Flow f);
+    return count_diff(f.granted, f.rep_returned) - f.received;
+  endfunction
+
+  function automatic int outstanding(Flow f);
+    return count_diff(f.granted, f.rep_sent) - count_diff(f.rep_returned, 0);
+  endfunction
+
+  function automatic int min_hist(ref int hist[GateHistory]);
+    int m = hist[0];
+    foreach (hist[i]) if (hist[i] < m) m = hist[i];
+    return m;
+  endfunction
+
+  function automatic void check_grant(Flow f, int g);
+    int reservation = 0;
+    int all_reservations = 0;
+    int port_cover = 0;
+    int active = 0;
+    int occ_port;
+    int occ_total;
+    if (g > GrantCells)
+      fail($sformatf("grant of %0d cells to %0d/%0d/%0d", g, f.card, f.port, f.cls));
+    if (!peer.up[f.card]) fail($sformatf("grant to card %0d while it is not up", f.card));
+    if (outstanding(f) > FlowCap)
+      fail($sformatf(
+           "flow %0d/%0d/%0d has %0d cells outstanding, cap %0d",
+           f.card,
+           f.port,
+           f.cls,
+           outstanding(
+               f
+           ),
+           FlowCap
+           ));
+    foreach (flows[i]) begin
+      Flow o = flows[i];
+      int  covered = coverage(o);
+      if (o.card == f.card) reservation += covered;
+      all_reservations += covered;
+      if (o.port == f.port) begin
+        port_cover += covered;
+        if (covered > 0 || o.open_now) active++;
+      end
+    end
+    if (reservation > WindowCells)
+      fail($sformatf(
+           "card %0d reservation %0d past the window of %0d", f.card, reservation, WindowCells));
+    occ_port  = min_hist(occ_port_hist[f.port]);
+    occ_total = min_hist(occ_total_hist);
+    if (occ_port + port_cover >= int'(regs.egq_port_limit))
+      fail($sformatf(
+           "port %0d gate: %0d pages and %0d covered cells, limit %0d",
+           f.port,
+           occ_port,
+           port_cover,
+           regs.egq_port_limit
+           ));
+    if (occ_total + all_reservations >= int'(regs.egq_global_limit) + (f.open_now ? int'(regs.egq_complete_reserve) : 0))
+      fail($sformatf(
+           "global gate: %0d pages and %0d reserved, limit %0d",
+           occ_total,
+           all_reservations,
+           regs.egq_global_limit
+           ));
+    if (active > int'(regs.active_flow_limit)) begin
+      violation($sformatf(
+                "port %0d has %0d active flows, limit %0d", f.port, active, regs.active_flow_limit
+                ));
+      if (active > peak_active) peak_active = active;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Credit cells leaving the design
+  // ==========================================================================
+
+  function automatic void take_credit_cell(fl_ctrl_cell_t cc);
+    int   dst = int'(cc.dst);
+    Entry e;
+    if (cc.count > CtrlEntries) fail($sformatf("credit cell with %0d entries", cc.count));
+    if (dst == OwnCard) begin
+      violation("credit cell addressed to the own card");
+      return;
+    end
+    if (trace)
+      $display(
+          "[%0d] credit cell to %0d restart %0d entries %0d", cycle, dst, cc.restart, cc.count
+      );
+
+    // restart codes
+    if (cc.restart == RESTART_REQUEST) begin
+      if (cycle < reset_release + 3 * Lifetime + Refresh - 8)
+        fail($sformatf("restart request to card %0d while silent after reset", dst));
+      if (peer.up[dst]) fail($sformatf("restart request to card %0d while it is up", dst));
+      if (!request_seen.exists(dst)) request_seen[dst] = cycle;
+      if (flow_known_card(dst) && peers_answer && !lost()) begin
+        source_clear(dst);
+        source_sees_up[dst] = 1'b1;
+        send_restart(dst, RESTART_ACK, fabric_delay());
+      end
+    end
+    if (cc.restart == RESTART_ACK && restart_asked.exists(dst)) restart_asked.delete(dst);
+    if (cc.restart == RESTART_ACK) source_sees_up[dst] = 1'b1;
+
+    // grant entries
+    for (int i = 0; i < int'(cc.count); i++) begin
+      fl_entry_t en = cc.entries[i];
+      int        key;
+      Flow       f;
+      int        g;
+      if (en.etype != ENTRY_GRANT) continue;
+      key = key_of(dst, en.port, en.cls);
+      if (!flow_at.exists(key))
+        fail($sformatf("grant for flow %0d/%0d/%0d that never asked", dst, en.port, en.cls));
+      f = flows[flow_at[key]];
+      g = count_diff(int'(en.a), f.granted);
+      if (g < 0) continue;
+      if (g > 0) begin
+        f.granted = int'(en.a);
+        f.grants_total += g;
+        if (measuring) f.measured += g;
+        grants_seen += g;
+        check_grant(f, g);
+      end
+    end
+    if (cc.count > 0 && flow_known_card(dst) && !lost()) begin
+      e          = new;
+      e.due      = fabric_delay();
+      e.card     = dst;
+      e.is_grant = 1'b1;
+      for (int i = 0; i < int'(cc.count); i++) e.entries.push_back(cc.entries[i]);
+      grant_pool.push_back(e);
+    end
+  endfunction
+
+  function automatic bit flow_known_card(int card);
+    foreach (peers[i]) if (peers[i] == card) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A source takes a credit cell from the fabric
+  function automatic void deliver_grants(Entry e);
+    foreach (e.entries[i]) begin
+      fl_entry_t en = e.entries[i];
+      int        key = key_of(e.card, en.port, en.cls);
+      Flow       f;
+      if (en.etype != ENTRY_GRANT || !flow_at.exists(key)) continue;
+      f = flows[flow_at[key]];
+      if (after(int'(en.a), f.recv)) f.recv = int'(en.a);
+      owe_status(f);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Sources send cells against their balance
+  // ==========================================================================
+
+  function automatic void source_step();
+    foreach (peers[p]) begin
+      int card = peers[p];
+      int start = $urandom_range(flows.size() - 1);
+      if (!peer.up[card] || !source_sees_up[card]) continue;
+      for (int k = 0; k < flows.size(); k++) begin
+        Flow f = flows[(start+k)%flows.size()];
+        int  balance;
+        if (f.card != card) continue;
+        balance = count_diff(f.recv, f.sent) - f.returned;
+        if (balance > 0 && f.backlog > 0) begin
+          Arrival a = new;
+          f.sent++;
+          f.backlog--;
+          a.due  = fabric_delay();
+          a.flow = flow_at[key_of(f.card, f.port, f.cls)];
+          arrivals.push_back(a);
+          if (count_diff(f.recv, f.sent) - f.returned == 0 && f.backlog > 0) owe_status(f);
+          if (f.backlog == 0) owe_status(f);
+          if (trace)
+            $display(
+                "[%0d] card %0d sends a cell of %0d/%0d, sent %0d recv %0d",
+                cycle,
+                card,
+                f.port,
+                f.cls,
+                f.sent,
+                f.recv
+            );
+          break;
+        end
+        if (balance > 0 && f.backlog == 0) begin
+          f.returned += balance;
+          owe_status(f);
+        end
+      end
+    end
+  endfunction
+
+  // A cell reaches the egress: a page, a retire event and the packet state.
+  // A packet that lost a cell is dropped whole, as reassembly does.
+  function automatic void cell_arrives(Flow f, bit keep);
+    bit       was_open = f.open_now;
+    int       was_rem = f.remaining;
+    fl_open_t ev;
+    if (keep) begin
+      cells_arrived++;
+      f.received++;
+      retire_queue.push_back(f.card);
+    end
+    if (!keep && f.in_packet > 0) begin
+      port_pages[f.port] -= f.in_packet;
+      total_pages -= f.in_packet;
+      f.in_packet = 0;
+    end
+    if (!keep) f.skip_cells = 1;
+    if (keep && f.skip_cells == 0) begin
+      port_pages[f.port]++;
+      total_pages++;
+      f.in_packet++;
+    end
+    f.position++;
+    if (f.position == f.packet_cells) begin
+      drain_ready[f.port] += f.in_packet;
+      f.in_packet  = 0;
+      f.position   = 0;
+      f.skip_cells = 0;
+    end
+    f.open_now  = f.position != 0 && f.skip_cells == 0 && keep;
+    f.remaining = f.open_now ? f.packet_cells - f.position : 0;
+    if (keep && (f.open_now != was_open || f.remaining != was_rem)) begin
+      ev.src       = card_t'(f.card);
+      ev.port      = f.port;
+      ev.cls       = f.cls;
+      ev.open      = f.open_now;
+      ev.remaining = 6'(f.remaining);
+      open_queue.push_back(ev);
+    end
+  endfunction
+
+  function automatic void drain_step();
+    for (int p = 0; p < NumPorts; p++) begin
+      drain_credit[p] += longint'(regs.port_rate[p]);
+      if (drain_ready[p] > 0 && drain_credit[p] >= (longint'(240) << 16)) begin
+        drain_credit[p] -= longint'(240) << 16;
+        drain_ready[p]--;
+        port_pages[p]--;
+        total_pages--;
+      end else if (drain_ready[p] == 0 && drain_credit[p] > (longint'(480) << 16)) begin
+        drain_credit[p] = longint'(480) << 16;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Cycle process
+  // ==========================================================================
+
+  function automatic Entry pick(ref Entry from[$]);
+    int   best = -1;
+    Entry e;
+    foreach (from[i]) begin
+      if (from[i].due > cycle) continue;
+      if (best < 0 || from[i].due < from[best].due) best = i;
+    end
+    if (best < 0) return null;
+    e = from[best];
+    from.delete(best);
+    return e;
+  endfunction
+
+  int reset_request = 0;
+  int reset_left = 0;
+  bit reset_model_pending = 1'b0;
+  bit first_restart_pending = 1'b0;
+  longint first_restart_cycle = -1;
+  int first_restart_card = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // inputs taken by the design
+      if (status_valid && status_ready) begin
+        automatic int key = key_of(int'(cur_status.st.card), cur_status.st.port, cur_status.st.cls);
+        automatic Flow f = flows[flow_at[key]];
+        if (peer.up[f.card]) begin
+          if (after(int'(cur_status.st.demand), f.rep_demand))
+            f.rep_demand = int'(cur_status.st.demand);
+          if (after(int'(cur_status.st.sent), f.rep_sent)) f.rep_sent = int'(cur_status.st.sent);
+          if (after(int'(cur_status.st.returned), f.rep_returned))
+            f.rep_returned = int'(cur_status.st.returned);
+        end
+        cur_status = null;
+      end
+      if (restart_valid && restart_ready) begin
+        if (cur_restart.code == RESTART_REQUEST && !restart_asked.exists(cur_restart.card))
+          restart_asked[cur_restart.card] = cycle;
+        if (first_restart_cycle >= 0 && cur_restart.card == first_restart_card) begin
+          $display("restart offered in the first cycle after reset taken after %0d cycles",
+                   cycle - first_restart_cycle);
+          if (cycle - first_restart_cycle > 4)
+            violation($sformatf(
+                      "restart in the first cycle after reset taken after %0d cycles",
+                      cycle - first_restart_cycle
+                      ));
+          first_restart_cycle = -1;
+        end
+        cur_restart = null;
+      end
+      if (first_restart_cycle >= 0 && cycle - first_restart_cycle > 20000)
+        fail("restart in the first cycle after reset not taken");
+
+      if (trace && (cycle % 500 == 0 || credit_cell_valid))
+        $display(
+            "[%0d] credit_cell_valid %0d ready %0d up %0d stat %p",
+            cycle,
+            credit_cell_valid,
+            credit_cell_ready,
+            $countones(
+                peer.up
+            ),
+            stat
+        );
+
+      // outputs of the design
+      if (credit_cell_valid && credit_cell_ready) take_credit_cell(credit_cell);
+      if (peer.clear_valid) begin
+        automatic int card = int'(peer.clear_card);
+        if (trace) $display("[%0d] clear card %0d", cycle, card);
+        if (flow_known_card(card)) begin
+          if (!expect_clear.exists(card) || !expect_clear[card])
+            fail($sformatf("card %0d cleared without a request or a loss of reach", card));
+          if (restart_asked.exists(card) && cycle - restart_asked[card] < Lifetime + Refresh - 8)
+            fail($sformatf(
+                 "card %0d cleared %0d cycles after its request, quarantine is %0d",
+                 card,
+                 cycle - restart_asked[card],
+                 Lifetime + Refresh
+                 ));
+          expect_clear[card] = 1'b0;
+        end
+        last_clear[card] = cycle;
+        egress_clear(card);
+      end
+
+      // the fabric and the sources
+      begin
+        Entry e;
+        do begin
+          e = pick(grant_pool);
+          if (e != null && peer.up[e.card] && source_sees_up[e.card]) deliver_grants(e);
+        end while (e != null);
+      end
+      for (int i = arrivals.size() - 1; i >= 0; i--) begin
+        if (arrivals[i].due <= cycle) begin
+          cell_arrives(flows[arrivals[i].flow], peer.up[flows[arrivals[i].flow].card]);
+          arrivals.delete(i);
+        end
+      end
+      source_step();
+      drain_step();
+
+      // source refresh sweep over backlogged VOQs
+      if (cycle % Refresh == 0) foreach (flows[i]) if (flows[i].backlog > 0) owe_status(flows[i]);
+
+      for (int p = 0; p < NumPorts; p++) occ_port_hist[p][cycle%GateHistory] = port_pages[p];
+      occ_total_hist[cycle%GateHistory] = total_pages;
+
+      if (reset_request > 0) begin
+        rst_n <= 1'b0;
+        reset_left          = reset_request;
+        reset_request       = 0;
+        reset_model_pending = 1'b1;
+        status_valid  <= 1'b0;
+        restart_valid <= 1'b0;
+        retire_valid  <= 1'b0;
+        open_valid    <= 1'b0;
+      end else begin
+        drive_inputs();
+      end
+    end else begin
+      if (reset_model_pending) begin
+        model_reset();
+        reset_model_pending = 1'b0;
+      end
+      if (cycle > 2 && (status_ready || restart_ready || credit_cell_valid || peer.up != '0 ||
+                        peer.clear_valid))
+        fail($sformatf(
+             "active in reset: status_ready %0d restart_ready %0d credit_cell %0d up %0d",
+             status_ready,
+             restart_ready,
+             credit_cell_valid,
+             peer.up != '0
+             ));
+      if (reset_left > 0) reset_left--;
+      if (reset_left == 0) begin
+        rst_n <= 1'b1;
+        reset_release = cycle + 1;
+        drive_inputs();
+        if (first_restart_pending && cur_restart != null) begin
+          first_restart_cycle   = cycle + 1;
+          first_restart_card    = cur_restart.card;
+          first_restart_pending = 1'b0;
+        end
+      end
+    end
+
+    occ.total_pages <= (EgqPageW + 1)'(total_pages);
+    for (int p = 0; p < NumPorts; p++) occ.port_pages[p] <= (EgqPageW + 1)'(port_pages[p]);
+    credit_cell_ready <= ($urandom_range(99) < 95);
+  end
+
+  task automatic drive_inputs();
+    if (cur_status == null) begin
+      cur_status = pick(status_pool);
+      if (cur_status != null) status <= cur_status.st;
+    end
+    status_valid <= (cur_status != null);
+    if (cur_restart == null) begin
+      cur_restart = pick(restart_pool);
+      if (cur_restart != null)
+        restart <= '{card: card_t'(cur_restart.card), code: cur_restart.code};
+    end
+    restart_valid <= (cur_restart != null);
+    if (retire_queue.size() > 0) begin
+      int card = retire_queue.pop_front();
+      int count = 1;
+      while (retire_queue.size() > 0 && retire_queue[0] == card && count < 64) begin
+        void'(retire_queue.pop_front());
+        count++;
+      end
+      retire <= '{src: card_t'(card), count: 11'(count)};
+      if (trace)
+        $display("[%0d] retire card %0d count %0d up %0d", cycle, card, count, peer.up[card]);
+      retire_valid <= 1'b1;
+    end else begin
+      retire_valid <= 1'b0;
+    end
+    if (open_queue.size() > 0) begin
+      open       <= open_queue.pop_front();
+      open_valid <= 1'b1;
+    end else begin
+      open_valid <= 1'b0;
+    end
+  endtask
+
+  function automatic void model_reset();
+    foreach (flows[i]) begin
+      flows[i].in_packet = 0;
+      if (flows[i].position != 0) flows[i].skip_cells = 1;
+    end
+    foreach (arrivals[i]) cell_arrives(flows[arrivals[i].flow], 1'b0);
+    status_pool.delete();
+    restart_pool.delete();
+    grant_pool.delete();
+    arrivals.delete();
+    retire_queue.delete();
+    open_queue.delete();
+    cur_status  = null;
+    cur_restart = null;
+    request_seen.delete();
+    restart_asked.delete();
+    foreach (flows[i]) begin
+      Flow f = flows[i];
+      f.granted      = 0;
+      f.rep_demand   = 0;
+      f.rep_sent     = 0;
+      f.rep_returned = 0;
+      f.received     = 0;
+      f.open_now     = 1'b0;
+      f.remaining    = 0;
+    end
+    foreach (peers[i]) begin
+      source_clear(peers[i]);
+      source_sees_up[peers[i]] = 1'b0;
+      expect_clear[peers[i]]   = 1'b0;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      port_pages[p]   = 0;
+      drain_ready[p]  = 0;
+      drain_credit[p] = 0;
+    end
+    total_pages    = 0;
+    silent_checked = 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Test helpers
+  // ==========================================================================
+
+  function automatic fl_regs_t default_regs();
+    fl_regs_t r;
+    r = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      r.adm_voq_limit[c]  = 17'd4096;
+      r.adm_pool_limit[c] = 17'(CFG.ext_pages);
+    end
+    r.adm_reserve      = 17'd80;
+    r.seal_wait        = 16'd32;
+    r.ctrl_wait        = 16'(CtrlWait);
+    r.refresh_interval = 20'(Refresh);
+    r.link_mask        = 8'hFF;
+    r.reach_aging      = 20'd8192;
+    r.cell_lifetime    = 20'(Lifetime);
+    r.hole_timeout     = 16'd1024;
+    for (int p = 0; p < NumPorts; p++) r.port_rate[p] = 24'd682667;
+    r.credit_margin        = 6'd4;
+    r.egq_port_limit       = 13'd1024;
+    r.egq_global_limit     = 13'd3584;
+    r.egq_complete_reserve = 13'd256;
+    r.active_flow_limit    = 11'd12;
+    for (int c = 0; c < 6; c++) r.class_quantum[c] = 16'd8;
+    r.flow_quantum = 16'd9216;
+    return r;
+  endfunction
+
+  // Bring every peer up through the handshake the design starts
+  task automatic bring_up(int served_card);
+    longint start = cycle;
+    bit     all_up;
+    do begin
+      @(posedge clk);
+      all_up = 1'b1;
+      foreach (peers[i]) if (!peer.up[peers[i]]) all_up = 1'b0;
+      if (cycle - start > 3 * Lifetime + 6 * Refresh + bring_up_extra) begin
+        foreach (peers[i])
+        if (!peer.up[peers[i]])
+          fail($sformatf(
+               "card %0d never came up (request seen %0d)", peers[i], request_seen.exists(peers[i])
+               ));
+      end
+    end while (!all_up);
+    foreach (peers[i]) begin
+      if (peers[i] == served_card) continue;
+      if (!request_seen.exists(peers[i]))
+        fail($sformatf("card %0d up without a request", peers[i]));
+      if (request_seen[peers[i]] > reset_release + 3 * Lifetime + 2 * Refresh + RestartSlack)
+        violation($sformatf(
+                  "first request to card %0d at %0d cycles after reset",
+                  peers[i],
+                  request_seen[peers[i]] - reset_release
+                  ));
+    end
+    $display("all peers up at cycle %0d", cycle);
+  endtask
+
+  function automatic void add_demand(Flow f, int cells);
+    f.backlog += cells;
+    f.demand += cells;
+    owe_status(f);
+  endfunction
+
+  // Wait until every demand is met and every credit has settled
+  task automatic settle(string label, longint limit);
+    longint start = cycle;
+    bit     done;
+    do begin
+      repeat (32) @(posedge clk);
+      done = arrivals.size() == 0 && total_pages == 0;
+      foreach (flows[i]) begin
+        Flow f = flows[i];
+        if (!peer.up[f.card]) continue;
+        if (f.backlog != 0 || count_diff(f.recv, f.sent) - f.returned != 0) done = 1'b0;
+        if (f.granted != f.recv || coverage(f) != 0) done = 1'b0;
+      end
+      if (cycle - start > limit) begin
+        foreach (flows[i]) begin
+          Flow f = flows[i];
+          if (f.backlog != 0 || f.granted != f.recv || coverage(f) != 0)
+            fail($sformatf(
+                 "%s: flow %0d/%0d/%0d stuck with backlog %0d, granted %0d, recv %0d, sent %0d, returned %0d",
+                 label,
+                 f.card,
+                 f.port,
+                 f.cls,
+                 f.backlog,
+                 f.granted,
+                 f.recv,
+                 f.sent,
+                 f.returned
+                 ));
+        end
+        fail($sformatf(
+             "%s: did not settle (%0d cells in flight, %0d pages)",
+             label,
+             arrivals.size(),
+             total_pages
+             ));
+      end
+    end while (!done);
+    $display("%s: settled at cycle %0d, %0d cells granted, %0d arrived", label, cycle, grants_seen,
+             cells_arrived);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  initial begin
+    int fair_cards[$];
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    trace = $test$plusargs("trace");
+    void'($value$plusargs("bring_up_extra=%d", bring_up_extra));
+    regs = default_regs();
+    for (int p = 0; p < NumPorts; p++) drain_credit[p] = 0;
+
+    // peers: the card range edges and random ones
+    peers = '{0, 127};
+    while (peers.size() < 10) begin
+      automatic int card = $urandom_range(126, 1);
+      automatic bit dup = (card == OwnCard);
+      foreach (peers[i]) if (peers[i] == card) dup = 1'b1;
+      if (!dup) peers.push_back(card);
+    end
+    $display("seed %0d, peers %p", seed, peers);
+    foreach (peers[i]) source_sees_up[peers[i]] = 1'b0;
+
+    reset_left = 8;
+    wait (rst_n);
+    reset_release = cycle;
+
+    // ------------------------------------------------------------------------
+    // Restart handshake after reset
+    // ------------------------------------------------------------------------
+    bring_up(-1);
+
+    // ------------------------------------------------------------------------
+    // Fairness among seven sources on one port and class
+    // ------------------------------------------------------------------------
+    regs.port_rate[2] = 24'(40 << 16);
+    for (int i = 0; i < 7; i++) begin
+      automatic Flow f = add_flow(peers[i], 2, 3);
+      fair_cards.push_back(peers[i]);
+      add_demand(f, 1000);
+    end
+    repeat (4000) @(posedge clk);
+    measuring = 1'b1;
+    begin
+      automatic longint start = cycle;
+      automatic longint total = 0;
+      automatic real mean;
+      automatic real expect_rate;
+      automatic real rate;
+      repeat (24000) @(posedge clk);
+      measuring = 1'b0;
+      foreach (flows[i]) total += flows[i].measured;
+      mean = real'(total) / 7.0;
+      foreach (flows[i]) begin
+        if (flows[i].measured < 0.95 * mean || flows[i].measured > 1.05 * mean)
+          fail($sformatf(
+               "card %0d got %0d cells of %0d, mean %0.1f",
+               flows[i].card,
+               flows[i].measured,
+               total,
+               mean
+               ));
+      end
+      rate        = real'(total) / real'(cycle - start);
+      expect_rate = 40.0 / 240.0;
+      $display("fairness: %0d cells over 7 sources, %0.4f cells a cycle against a drain of %0.4f",
+               total, rate, expect_rate);
+      if (rate < 0.95 * expect_rate || rate > expect_rate * (1.0 + 4.0 / 64.0) * 1.02)
+        fail($sformatf("port granted %0.4f cells a cycle, drain %0.4f", rate, expect_rate));
+    end
+    settle("fairness", 60000);
+
+    // ------------------------------------------------------------------------
+    // Many flows with open 9,216-byte packets, lossy and reordered control
+    // ------------------------------------------------------------------------
+    ctrl_loss_pm = 50;
+    delay_max    = 200;
+    for (int p = 0; p < 4; p++) regs.port_rate[p] = 24'(60 << 16);
+    foreach (peers[i]) begin
+      for (int k = 0; k < 6; k++) begin
+        automatic int  port = (i + k) % 4;
+        automatic int  cls = (k + i) % 8;
+        automatic Flow f;
+        if (flow_at.exists(key_of(peers[i], port, cls))) continue;
+        f = add_flow(peers[i], port, cls);
+        f.packet_cells = 39;
+        add_demand(f, 39 * (1 + $urandom_range(2)));
+      end
+    end
+    settle("open jumbo packets", 200000);
+
+    // ------------------------------------------------------------------------
+    // Restart requested by a peer, then a repeated request in the window
+    // ------------------------------------------------------------------------
+    ctrl_loss_pm = 0;
+    delay_max    = 40;
+    begin
+      automatic int card = peers[3];
+      foreach (flows[i]) if (flows[i].card == card) add_demand(flows[i], flows[i].packet_cells * 2);
+      repeat (200) @(posedge clk);
+      expect_clear[card] = 1'b1;
+      source_restart(card);
+      repeat (8) @(posedge clk);
+      if (peer.up[card]) fail($sformatf("card %0d still up after its restart request", card));
+      begin
+        automatic longint start = cycle;
+        while (!peer.up[card]) begin
+          if (cycle - start > Lifetime + 2 * Refresh + 500)
+            fail($sformatf("card %0d not up again after its restart", card));
+          @(posedge clk);
+        end
+      end
+      if (expect_clear[card]) fail($sformatf("card %0d up again without a clear", card));
+      repeat (50) @(posedge clk);
+      send_restart(card, RESTART_REQUEST, cycle + 1);
+      repeat (Lifetime + Refresh) @(posedge clk);
+      if (!peer.up[card]) fail($sformatf("repeated request took card %0d down", card));
+      foreach (flows[i]) if (flows[i].card == card) owe_status(flows[i]);
+      settle("restart", 40000);
+    end
+
+    // ------------------------------------------------------------------------
+    // A card unreachable for a lifetime is taken down and restarted
+    // ------------------------------------------------------------------------
+    begin
+      automatic int card = peers[5];
+      foreach (flows[i]) if (flows[i].card == card) add_demand(flows[i], flows[i].packet_cells * 2);
+      repeat (100) @(posedge clk);
+      expect_clear[card]   = 1'b1;
+      card_reachable[card] = 1'b0;
+      begin
+        automatic longint start = cycle;
+        while (peer.up[card] && cycle - start < 16 * Lifetime) @(posedge clk);
+        $display("unreachable card %0d taken down after %0d cycles", card, cycle - start);
+        if (cycle - start > Lifetime + Refresh + RestartSlack)
+          violation(
+              $sformatf(
+              "card %0d taken down %0d cycles after it became unreachable", card, cycle - start));
+        if (peer.up[card])
+          fail($sformatf("card %0d still up after %0d cycles unreachable", card, cycle - start));
+        start = cycle;
+        while (expect_clear[card] && cycle - start < 4 * Lifetime + 2 * Refresh) @(posedge clk);
+        $display("unreachable card %0d cleared %0d cycles after it went down", card, cycle - start);
+        if (cycle - start > Lifetime + Refresh + RestartSlack)
+          violation(
+              $sformatf(
+              "unreachable card %0d cleared %0d cycles after it went down", card, cycle - start));
+      end
+      if (expect_clear[card]) begin
+        violation($sformatf("unreachable card %0d taken down but not cleared", card));
+        expect_clear[card] = 1'b0;
+        egress_clear(card);
+      end
+      request_seen.delete(card);
+      card_reachable[card] = 1'b1;
+      begin
+        automatic longint start = cycle;
+        while (!peer.up[card]) begin
+          if (cycle - start > 3 * Lifetime + 4 * Refresh + 500)
+            fail($sformatf("card %0d not restarted once reachable", card));
+          @(posedge clk);
+        end
+      end
+      if (!request_seen.exists(card)) fail($sformatf("card %0d up without a new request", card));
+      foreach (flows[i]) if (flows[i].card == card) owe_status(flows[i]);
+      settle("unreachable", 40000);
+    end
+
+    // ------------------------------------------------------------------------
+    // Reset in mid-traffic, a restart request in the first cycle after
+    // ------------------------------------------------------------------------
+    foreach (flows[i]) add_demand(flows[i], flows[i].packet_cells * 2);
+    repeat (600) @(posedge clk);
+    reset_request = 5;
+    while (rst_n) @(posedge clk);
+    @(posedge clk);
+    first_restart_pending  = 1'b1;
+    expect_clear[peers[0]] = 1'b1;
+    source_restart(peers[0]);
+    restart_pool[$].due = cycle;
+    wait (rst_n);
+    reset_release = cycle;
+    bring_up(peers[0]);
+    if (expect_clear[peers[0]])
+      fail("request taken in the first cycle after reset was never served");
+    foreach (flows[i]) owe_status(flows[i]);
+    settle("after reset", 100000);
+
+    $display("grants %0d cells, %0d cells arrived", grants_seen, cells_arrived);
+    if (peak_active > 0) $display("peak active flows on a port %0d", peak_active);
+    if (violations > 0) fail($sformatf("%0d findings, first: %s", violations, first_violation));
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
