@@ -1119,6 +1119,36 @@ module tb_fl_credit;
   endtask
 
   // ===========================================================================
+  // Mutant checks
+  // ===========================================================================
+
+  // A source asking to restart is cleared no sooner than one cell lifetime
+  // after its request, once, and acknowledged
+  task automatic check_quarantine(int s);
+    int start;
+    int acks;
+    peer_requesting[s] = 1;
+    peer_view_up[s] = 0;
+    source_clear(s);
+    start = cycle;
+    acks = ack_cells[s];
+    clear_pulses[s] = 0;
+    send_restart(s, RESTART_REQUEST);
+    while (ack_cells[s] == acks && cycle < start + 4 * lifetime + 2000) run_cycles(1);
+    if (ack_cells[s] == acks) fail($sformatf("quarantine: source %0d never acknowledged", s));
+    if (clear_pulses[s] != 1) fail($sformatf("quarantine: source %0d not cleared exactly once", s));
+    if (last_clear_cycle[s] - start < lifetime)
+      fail($sformatf(
+           "quarantine: source %0d cleared %0d cycles after its request, lifetime %0d",
+           s,
+           last_clear_cycle[s] - start,
+           lifetime
+           ));
+    $display("quarantine: source %0d cleared %0d cycles after its request", s,
+             last_clear_cycle[s] - start);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1173,7 +1203,10 @@ module tb_fl_credit;
       "loss":     test_loss();
       "restart":  test_restart();
       "removed":  test_removed();
-      "random":   test_random();
+      "random": begin
+        test_random();
+        check_quarantine(2);
+      end
       default:    fail({"unknown test ", test_name});
     endcase
     $display("%0d grants committed, %0d cycles", commits, cycle);
