@@ -22,7 +22,7 @@ landed=dv/mutants/landed.list
 waived=dv/mutants/waived.list
 out=${MUTANTS_BUILD:-build/mutants}
 limit=${MUTANT_TIMEOUT:-900}
-jobs=${JOBS:-2}
+jobs=${JOBS:-4}
 
 if [ $# -lt 1 ]; then
     echo "usage: $0 all | landed | ID..."
