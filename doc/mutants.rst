@@ -1,0 +1,390 @@
+.. ============================================================================
+.. mutants.rst : mutant table, runs and outcomes
+.. ============================================================================
+
+=====================
+Mutant Table
+=====================
+
+1 Mutants
+=========
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults in the
+RTL of the ten units. They are deliberate test bugs. ``dv/mutants/run.sh``
+plants each row in its own copy of the tree under ``build/mutants/<id>``,
+builds the copy and runs the row's catching test there. The tree itself is
+never changed, and no mutant can be selected in the product.
+
+A row is killed when its catching test fails, whether by a check of the
+testbench, an assertion of the design or the testbench's cycle watchdog. A
+build error, a wall-clock time-out or a line that is gone is reported but is
+not a kill. A line that edits above it have moved is found again by its text
+when that text occurs exactly once in the file. A row leaves the table only
+when it does not build or its line is gone, and later draws only add rows.
+
+2 Drawing
+=========
+
+``dv/mutants/draw.sh`` draws the lines of one unit from its file list with a
+seeded ``shuf`` and gives each line one fault from a fixed list of operators.
+Candidates are the lines of ``always_ff`` and ``always_comb`` blocks,
+continuous assignments and port connections that at least one operator
+changes. Assertions and all other code under ```ifndef SYNTHESIS``,
+functions, declarations, loop headers and generate branches are left out.
+
+Each candidate is placed in one of two classes, as the following table shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Class
+     - Lines
+   * - control
+     - Branch conditions of ``if`` and ``case``, the reset branch, writes and
+       port connections of handshake, enable, state, grant and select signals,
+       flags set to a constant, and one-bit decisions built from logical
+       operators and compares, continuation lines included.
+   * - data
+     - Every other value the logic computes or moves, for example counts,
+       sums, fields of a record and bitwise masks.
+
+Each draw takes as many control lines as bring the control rows of the table
+to half of all rows, rounded up, so the table is half control whatever the
+shares of the units. The operators are listed in the following table. The
+first match on the line (before any trailing comment) is changed, and the
+operator is drawn among those that change the line. Compares, sums and the
+bitwise operators match only with a space on each side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - No.
+     - Text
+     - Becomes
+   * - 1, 2
+     - ``==``, ``!=``
+     - ``!=``, ``==``
+   * - 3, 4
+     - ``&&``, ``||``
+     - ``||``, ``&&``
+   * - 5, 6, 7
+     - ``<``, ``>=``, ``>``
+     - ``<=``, ``>``, ``>=``
+   * - 8, 9
+     - ``+``, ``-``
+     - ``-``, ``+``
+   * - 10
+     - ``1'b0``, ``1'b1``
+     - ``1'b1``, ``1'b0``
+   * - 11, 12
+     - ``~x``, ``!x``
+     - ``x``
+   * - 13
+     - ``if (c) begin``
+     - ``if (!(c)) begin``
+   * - 14, 15
+     - ``&``, ``|``
+     - ``|``, ``&``
+
+The 30 rows were drawn once, with seed 1 for every unit, from the committed
+RTL, in the order and with the shares below. The catching test of a unit is
+one line of ``dv/tests.list`` for its own testbench, the fastest where the
+lines differ by more than a few seconds. The fastest lines of ``fl_adm``
+(``+voqs=1``) and ``fl_credit`` (``+test=removed``) exercise one corner
+only, so the plain seed 2 and the random test were taken, because the build
+of a copy and not the run dominates the time of a row.
+
+.. code-block:: text
+
+    dv/mutants/draw.sh fl_rx     2 1 "unit fl_rx 3"
+    dv/mutants/draw.sh fl_adm    4 1 "unit fl_adm 2"
+    dv/mutants/draw.sh fl_mem    3 1 "unit fl_mem 2"
+    dv/mutants/draw.sh fl_deq    4 1 "unit fl_deq 1"
+    dv/mutants/draw.sh fl_spray  3 1 "unit fl_spray 3"
+    dv/mutants/draw.sh fl_frx    3 1 "unit fl_frx 2"
+    dv/mutants/draw.sh fl_reseq  4 1 "unit fl_reseq 3"
+    dv/mutants/draw.sh fl_egq    3 1 "unit fl_egq 3"
+    dv/mutants/draw.sh fl_credit 3 1 "unit fl_credit 7 +test=random"
+    dv/mutants/draw.sh fl_csr    1 1 "unit fl_csr 3"
+
+3 Outcomes
+==========
+
+Every row was run once, four copies at a time, and m012 and m029 again after
+their new checks. The outcome of each run and the first failure seen are kept
+in ``dv/mutants/results.tsv``. The following table gives every row with its
+final outcome. Line numbers are those of the draw.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 20 8 26 26 14 10
+
+   * - ID
+     - File and line
+     - Class
+     - Old text
+     - New text
+     - Catching test
+     - Outcome
+   * - m001
+     - ``fl_rx/fl_rx.sv:150``
+     - control
+     - ``if (beat.seg[i].eop) begin``
+     - ``if (!(beat.seg[i].eop)) begin``
+     - ``fl_rx 3``
+     - killed
+   * - m002
+     - ``fl_rx/fl_rx.sv:135``
+     - data
+     - ``seg_count_d = seg_count_d + SegCountW'(1);``
+     - ``seg_count_d = seg_count_d - SegCountW'(1);``
+     - ``fl_rx 3``
+     - killed
+   * - m003
+     - ``fl_adm/fl_adm_pages.sv:257``
+     - control
+     - ``if (event_occupied[i] && event_entries[i].has_tag) begin``
+     - ``if (event_occupied[i] || event_entries[i].has_tag) begin``
+     - ``fl_adm 2``
+     - killed
+   * - m004
+     - ``fl_adm/fl_adm_lanes.sv:551``
+     - control
+     - ``forward_we = 1'b1;``
+     - ``forward_we = 1'b0;``
+     - ``fl_adm 2``
+     - killed
+   * - m005
+     - ``fl_adm/fl_adm_lanes.sv:435``
+     - data
+     - ``lane_event.close = 1'b1;``
+     - ``lane_event.close = 1'b0;``
+     - ``fl_adm 2``
+     - killed
+   * - m006
+     - ``fl_adm/fl_adm_lanes.sv:375``
+     - data
+     - ``w_tag = commit_tag_t'(int'(tag_next) + tags_used);``
+     - ``w_tag = commit_tag_t'(int'(tag_next) - tags_used);``
+     - ``fl_adm 2``
+     - killed
+   * - m007
+     - ``fl_mem/fl_mem_rd.sv:455``
+     - control
+     - ``assign slow_succ = rel_valid_q && !rel_took_q && has_succ_q[rel_id_q];``
+     - ``assign slow_succ = rel_valid_q && rel_took_q && has_succ_q[rel_id_q];``
+     - ``fl_mem 2``
+     - killed
+   * - m008
+     - ``fl_mem/fl_mem_rd.sv:526``
+     - control
+     - ``is_tail_q[i] <= 1'b0;``
+     - ``is_tail_q[i] <= 1'b1;``
+     - ``fl_mem 2``
+     - killed
+   * - m009
+     - ``fl_mem/fl_mem.sv:156``
+     - data
+     - ``stat.wr_err <= 1'b0;``
+     - ``stat.wr_err <= 1'b1;``
+     - ``fl_mem 2``
+     - killed
+   * - m010
+     - ``fl_deq/fl_deq_slot.sv:519``
+     - control
+     - ``if (cmatch) begin``
+     - ``if (!(cmatch)) begin``
+     - ``fl_deq 1``
+     - killed
+   * - m011
+     - ``fl_deq/fl_deq.sv:684``
+     - control
+     - ``if (wb_valid && wb_set_owed) begin``
+     - ``if (wb_valid || wb_set_owed) begin``
+     - ``fl_deq 1``
+     - killed
+   * - m012
+     - ``fl_deq/fl_deq.sv:670``
+     - data
+     - ``owed_q <= owed_q | data_q;``
+     - ``owed_q <= owed_q & data_q;``
+     - ``fl_deq 1``
+     - survived, then killed
+   * - m013
+     - ``fl_deq/fl_deq_scan.sv:41``
+     - data
+     - ``assign owed_free = owed & ~busy;``
+     - ``assign owed_free = owed & busy;``
+     - ``fl_deq 1``
+     - killed
+   * - m014
+     - ``fl_spray/fl_spray.sv:281``
+     - control
+     - ``assign drop_peer_down = place_new_q && place_data && !place_peer_up_q;``
+     - ``assign drop_peer_down = place_new_q && place_data && place_peer_up_q;``
+     - ``fl_spray 3``
+     - killed
+   * - m015
+     - ``fl_spray/fl_spray.sv:346``
+     - data
+     - ``state_q[c].next_seq <= state_read.next_seq + seq_t'(1);``
+     - ``state_q[c].next_seq <= state_read.next_seq - seq_t'(1);``
+     - ``fl_spray 3``
+     - killed
+   * - m016
+     - ``fl_spray/fl_spray_link.sv:126``
+     - data
+     - ``body = {((s == 1) ? head_cell.payload : '0), hdr};``
+     - ``body = {((s != 1) ? head_cell.payload : '0), hdr};``
+     - ``fl_spray 3``
+     - killed
+   * - m017
+     - ``fl_frx/fl_frx_ctrl.sv:155``
+     - control
+     - ``.in_valid (in_valid && (incoming_entries != '0) && cell_queue_ready),``
+     - ``.in_valid (in_valid && (incoming_entries == '0) && cell_queue_ready),``
+     - ``fl_frx 2``
+     - killed
+   * - m018
+     - ``fl_frx/fl_frx_parse.sv:63``
+     - control
+     - ``if (!rst_n) begin``
+     - ``if (!(!rst_n)) begin``
+     - ``fl_frx 2``
+     - killed
+   * - m019
+     - ``fl_frx/fl_frx_ctrl.sv:279``
+     - data
+     - ``drop_sum = {1'b0, drop_owed_q} + {1'b0, dropped_q} - (DropBits + 1)'(drop_owed_q != '0);``
+     - ``drop_sum = {1'b0, drop_owed_q} + {1'b0, dropped_q} - (DropBits + 1)'(drop_owed_q == '0);``
+     - ``fl_frx 2``
+     - killed
+   * - m020
+     - ``fl_reseq/fl_reseq_win.sv:243``
+     - control
+     - ``if (last_valid_q && last_src_q == a1_src && last_word_q == MapWordW'(a1_seq >> MapBitW)) begin``
+     - ``if (!(last_valid_q && last_src_q == a1_src && last_word_q == MapWordW'(a1_seq >> MapBitW))) begin``
+     - ``fl_reseq 3``
+     - killed
+   * - m021
+     - ``fl_reseq/fl_reseq_flow.sv:148``
+     - control
+     - ``op_pop = clear_index_q == 6'(FlowsPerSource - 1);``
+     - ``op_pop = clear_index_q == 6'(FlowsPerSource + 1);``
+     - ``fl_reseq 3``
+     - killed
+   * - m022
+     - ``fl_reseq/fl_reseq_win.sv:567``
+     - data
+     - ``target_q[src_t'(peer.clear_card)] <= head_q[src_t'(peer.clear_card)] + seq_t'(Window);``
+     - ``target_q[src_t'(peer.clear_card)] <= head_q[src_t'(peer.clear_card)] - seq_t'(Window);``
+     - ``fl_reseq 3``
+     - survived, then waived
+   * - m023
+     - ``fl_reseq/fl_reseq_flow.sv:298``
+     - data
+     - ``new_state.rem = old_state.rem - 11'(f1_q.meta.fill);``
+     - ``new_state.rem = old_state.rem + 11'(f1_q.meta.fill);``
+     - ``fl_reseq 3``
+     - killed
+   * - m024
+     - ``fl_egq/fl_egq_free.sv:228``
+     - control
+     - ``stage_valid_q <= 1'b0;``
+     - ``stage_valid_q <= 1'b1;``
+     - ``fl_egq 3``
+     - killed
+   * - m025
+     - ``fl_egq/fl_egq_tx.sv:489``
+     - data
+     - ``words_left_q <= run_words - 11'(take);``
+     - ``words_left_q <= run_words + 11'(take);``
+     - ``fl_egq 3``
+     - killed
+   * - m026
+     - ``fl_egq/fl_egq_tx.sv:334``
+     - data
+     - ``page_tail_q <= page_tail_q + PageSlotW'(data_q);``
+     - ``page_tail_q <= page_tail_q - PageSlotW'(data_q);``
+     - ``fl_egq 3``
+     - killed
+   * - m027
+     - ``fl_credit/fl_credit_flow.sv:608``
+     - control
+     - ``if (d2_op_q == OP_CLEAR || d2_op_q == OP_INIT) begin``
+     - ``if (d2_op_q != OP_CLEAR || d2_op_q == OP_INIT) begin``
+     - ``fl_credit 7 +test=random``
+     - killed
+   * - m028
+     - ``fl_credit/fl_credit_pick.sv:370``
+     - control
+     - ``if (k_sum >= 4'(DrrClasses)) begin``
+     - ``if (!(k_sum >= 4'(DrrClasses))) begin``
+     - ``fl_credit 7 +test=random``
+     - killed
+   * - m029
+     - ``fl_credit/fl_credit_peer.sv:127``
+     - data
+     - ``assign sweep_elapsed = tick_now - stamp_q[sweep_q];``
+     - ``assign sweep_elapsed = tick_now + stamp_q[sweep_q];``
+     - ``fl_credit 7 +test=random``
+     - survived, then killed
+   * - m030
+     - ``fl_csr/fl_csr.sv:266``
+     - data
+     - ``increment[CntRxPackets] = IncW'(rx_stat.packet[0]) + IncW'(rx_stat.packet[1]);``
+     - ``increment[CntRxPackets] = IncW'(rx_stat.packet[0]) - IncW'(rx_stat.packet[1]);``
+     - ``fl_csr 3``
+     - killed
+
+4 Survivors
+===========
+
+Three rows survived their first run. Two were killed by a new check, and one
+is waived with its reason in ``dv/mutants/waived.list``. The new checks stand
+at the end of their testbench under the title *Mutant checks*, apart from the
+testbench's own phases, and are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - ID
+     - Fault
+     - Action
+   * - m012
+     - The refresh sweep of ``fl_deq`` no longer marks backlogged VOQs owed.
+     - New check in ``tb_fl_deq``: eight VOQs are backlogged with commits and
+       grants stopped, and at least two status entries for each backlogged
+       VOQ must leave over three refresh intervals. The check is skipped when
+       the refresh is off (``+refresh=0``). The design sends 24 entries
+       (160 with ``+refresh=100``), the mutant none. Seeds 1 to 6 pass.
+   * - m029
+     - The restart timers of ``fl_credit`` add the stamp to the time instead
+       of subtracting it, which cuts the quarantine short.
+     - New check in ``tb_fl_credit`` after the random test: source 2 asks to
+       restart and must be cleared exactly once, no sooner than one cell
+       lifetime after its request, and acknowledged. The design clears after
+       2,141 cycles (lifetime 300), the mutant after 221. Seeds 7 and 8 pass.
+   * - m022
+     - The restart flush of ``fl_reseq`` aims its forced head walk at the head
+       minus the window instead of plus the window.
+     - Waived. The flush ends once the source holds no cell, and every held
+       cell lies within one window of the head, so both targets free the same
+       cells and leave the same state. The mutant is not cycle-equivalent,
+       because the head can walk a few empty positions further while the last
+       releases drain, and no equivalence proof was run.
+
+5 Runs in CI
+============
+
+All ten units are listed in ``dv/mutants/landed.list``, so ``make
+mutants-ci`` runs every row. It runs four copies at a time (``JOBS``) and
+fails unless every row is killed or waived. The time of a row is set by the
+simulator's C++ build of its copy, not by the test. On the shared development
+machine, at a load average of 30 to 40 on 8 cores, one build took 1.5 to 11
+minutes and one run 0.2 to 65 seconds, and the first run of all 30 rows took
+27 minutes. That is well above the few minutes the CI budget allows for this
+step.
