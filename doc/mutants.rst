@@ -18,7 +18,7 @@ never changed, and no mutant can be selected in the product.
 A row is killed when its catching test fails, whether by a check of the
 testbench, an assertion of the design or the testbench's cycle watchdog. A
 build error, a wall-clock time-out or a line that is gone is reported but is
-not a kill. A line that edits above it have moved is found again by its text
+not a kill. A line moved by edits above it is found again by its text
 when that text occurs exactly once in the file. A row leaves the table only
 when it does not build or its line is gone, and later draws only add rows.
 
@@ -385,6 +385,7 @@ mutants-ci`` runs every row. It runs four copies at a time (``JOBS``) and
 fails unless every row is killed or waived. The time of a row is set by the
 simulator's C++ build of its copy, not by the test. On the shared development
 machine, at a load average of 30 to 40 on 8 cores, one build took 1.5 to 11
-minutes and one run 0.2 to 65 seconds, and the first run of all 30 rows took
-27 minutes. That is well above the few minutes the CI budget allows for this
-step.
+minutes and one run 0.2 to 65 seconds. The first run of all 30 rows took 27
+minutes. After the new checks, ``make mutants-ci`` passed with 30 rows killed
+or waived in 18 minutes (1,093 s), at a load average that fell from about 38
+to 18. That is well above the few minutes the CI budget allows for this step.
