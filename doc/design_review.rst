@@ -43,7 +43,8 @@ The following table lists the findings of the first review.
        repeats for two lifetimes without clearing.
      - Protocol model (restart configurations); fl_credit unit test
        (restart, random); top-level reset test
-     - Model and unit test passed; top-level reset test see README
+     - Model and unit test passed; the top-level reset test fails (known
+       issue)
    * - 2
      - A tail page is sealed in the cycle a packet is admitted into it. The
        page leaves without the packet and is reused, and the held delimiter
@@ -62,7 +63,8 @@ The following table lists the findings of the first review.
        on transmit.
      - fl_adm unit test walking every word offset; fl_adm_spec;
        all-257-byte top-level run
-     - Unit tests passed; top-level run see README
+     - Unit tests passed; the top-level rate runs miss their targets
+       (known issue)
    * - 4
      - An idle VOQ's lost status leaves phantom outstanding credit; an old
        status can undo a newer one; a VOQ out of credit sends no status until
@@ -82,7 +84,7 @@ The following table lists the findings of the first review.
        egress retires it and removes the packets it touched.
      - fl_mem unit test (errors phase); fl_mem_spec; top-level mem_err
        test
-     - Unit tests passed; top-level test see README
+     - Unit tests passed; the top-level test fails (known issue)
    * - 6
      - The lost cell is the last of a grant and the VOQ goes idle, so no
        later cell names the hole's flow, and a trailing hole is never timed.
@@ -92,7 +94,8 @@ The following table lists the findings of the first review.
        field.
      - fl_reseq unit test dropping the last cell of a burst, exposed by a
        control cell; top-level skew run with cell drops
-     - Unit test passed; top-level run see README
+     - Unit test passed; the top-level run fails on its discard counter
+       (known issue)
    * - 7
      - Two holes 100 sequence numbers apart: the second is timed only when
        the head reaches it and is declared far past its limit.
@@ -109,7 +112,7 @@ The following table lists the findings of the first review.
        malformed.
      - fl_rx unit test (runts, oversize, starts inside packets); top-
        level runts test
-     - Unit test passed; top-level test see README
+     - Unit test passed; the top-level runts test passed
    * - 9
      - Cells discarded from a link FIFO at link down are missing from the
        fabric's loss record.
@@ -118,7 +121,7 @@ The following table lists the findings of the first review.
        links with their sequence numbers.
      - fl_spray unit test (link down with cells queued); top-level
        link_down run
-     - Unit test passed; top-level run see README
+     - Unit test passed; the top-level run fails (known issue)
    * - 10
      - At 64-byte packets commits, slot write-backs, grants and the sweep all
        write one VOQ array, more than one write a cycle.
@@ -127,7 +130,8 @@ The following table lists the findings of the first review.
        flops, the head and credit array left to slots, grants and the sweep.
      - fl_deq tables split by writer; fl_adm unit test at the 64-byte
        line rate (0.99 starts a cycle); all-64-byte top-level run
-     - Unit tests passed; top-level run see README
+     - Unit tests passed; the top-level rate runs miss their targets
+       (known issue)
    * - 11
      - One page read per 64-byte packet needs 1.19 reads a cycle at the
        egress, capping output at 84 %.
@@ -146,7 +150,8 @@ The following table lists the findings of the first review.
      - Protocol model (scheduler configuration); fl_credit unit test
        (jumbo, 112 flows with open 39-cell packets); top-level uniform
        run
-     - Model and unit test passed; top-level run see README
+     - Model and unit test passed; the top-level uniform runs deliver
+       every packet but miss the rate (known issue)
    * - 13
      - The VOQ tail table, the read reorder buffer and the resequencing slots
        need more than one read and one write a cycle.
