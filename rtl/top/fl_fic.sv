@@ -82,6 +82,42 @@ module fl_fic
       .sync_rst_n(core_rst_n)
   );
 
+  // Units leave reset one cycle before the ports open, so every registered
+  // ready has settled by the time a transfer is allowed. Both halves of each
+  // port handshake are masked until then, so a unit never sees a transfer
+  // that the outside did not make.
+  logic ports_open;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ports_open <= 1'b0;
+    end else begin
+      ports_open <= 1'b1;
+    end
+  end
+
+  logic       line_rx_valid_open;
+  logic       line_tx_ready_open;
+  logic [7:0] link_rx_valid_open;
+  logic [7:0] link_tx_ready_open;
+  logic [1:0] mem_awready_open;
+  logic [1:0] mem_wready_open;
+  logic [1:0] mem_bvalid_open;
+  logic [1:0] mem_arready_open;
+  logic [1:0] mem_rvalid_open;
+  logic       psel_open;
+
+  assign line_rx_valid_open = line_rx_valid & ports_open;
+  assign line_tx_ready_open = line_tx_ready & ports_open;
+  assign link_rx_valid_open = link_rx_valid & {8{ports_open}};
+  assign link_tx_ready_open = link_tx_ready & {8{ports_open}};
+  assign mem_awready_open   = mem_awready & {2{ports_open}};
+  assign mem_wready_open    = mem_wready & {2{ports_open}};
+  assign mem_bvalid_open    = mem_bvalid & {2{ports_open}};
+  assign mem_arready_open   = mem_arready & {2{ports_open}};
+  assign mem_rvalid_open    = mem_rvalid & {2{ports_open}};
+  assign psel_open          = psel & ports_open;
+
   // ===========================================================================
   // Inter-unit signals
   // ===========================================================================
@@ -194,7 +230,7 @@ module fl_fic
   ) u_rx (
       .clk      (clk),
       .rst_n    (core_rst_n),
-      .in_valid (line_rx_valid),
+      .in_valid (line_rx_valid_open),
       .in_ready (line_rx_ready_core),
       .in       (line_rx),
       .out_valid(rx_valid),
@@ -255,29 +291,29 @@ module fl_fic
       .free_ready  (free_ready),
       .free_page   (free_page),
       .mem_awvalid (mem_awvalid_core),
-      .mem_awready (mem_awready),
+      .mem_awready (mem_awready_open),
       .mem_awid    (mem_awid),
       .mem_awaddr  (mem_awaddr),
       .mem_awlen   (mem_awlen),
       .mem_awsize  (mem_awsize),
       .mem_awburst (mem_awburst),
       .mem_wvalid  (mem_wvalid_core),
-      .mem_wready  (mem_wready),
+      .mem_wready  (mem_wready_open),
       .mem_wdata   (mem_wdata),
       .mem_wstrb   (mem_wstrb),
       .mem_wlast   (mem_wlast),
-      .mem_bvalid  (mem_bvalid),
+      .mem_bvalid  (mem_bvalid_open),
       .mem_bready  (mem_bready_core),
       .mem_bid     (mem_bid),
       .mem_bresp   (mem_bresp),
       .mem_arvalid (mem_arvalid_core),
-      .mem_arready (mem_arready),
+      .mem_arready (mem_arready_open),
       .mem_arid    (mem_arid),
       .mem_araddr  (mem_araddr),
       .mem_arlen   (mem_arlen),
       .mem_arsize  (mem_arsize),
       .mem_arburst (mem_arburst),
-      .mem_rvalid  (mem_rvalid),
+      .mem_rvalid  (mem_rvalid_open),
       .mem_rready  (mem_rready_core),
       .mem_rid     (mem_rid),
       .mem_rdata   (mem_rdata),
@@ -343,7 +379,7 @@ module fl_fic
       .reach            (reach),
       .dst_reachable    (dst_reachable),
       .link_tx_valid    (link_tx_valid_core),
-      .link_tx_ready    (link_tx_ready),
+      .link_tx_ready    (link_tx_ready_open),
       .link_tx_data     (link_tx_data),
       .stat             (spray_stat)
   );
@@ -355,7 +391,7 @@ module fl_fic
       .rst_n        (core_rst_n),
       .card_id      (card_id),
       .link_up      (link_up),
-      .link_rx_valid(link_rx_valid),
+      .link_rx_valid(link_rx_valid_open),
       .link_rx_ready(link_rx_ready_core),
       .link_rx_data (link_rx_data),
       .link_fc      (link_fc),
@@ -424,7 +460,7 @@ module fl_fic
       .ev_ready     (reasm_ready),
       .ev           (reasm),
       .tx_valid     (line_tx_valid_core),
-      .tx_ready     (line_tx_ready),
+      .tx_ready     (line_tx_ready_open),
       .tx           (line_tx),
       .tx_port_ready(tx_port_ready),
       .occ          (occ),
@@ -467,7 +503,7 @@ module fl_fic
       .clk        (clk),
       .rst_n      (core_rst_n),
       .card_id    (card_id),
-      .psel       (psel),
+      .psel       (psel_open),
       .penable    (penable),
       .pwrite     (pwrite),
       .paddr      (paddr),
@@ -492,18 +528,6 @@ module fl_fic
   // ===========================================================================
   // Port gating in reset
   // ===========================================================================
-
-  // Units leave reset one cycle before the ports open, so every registered
-  // ready has settled by the time a transfer is allowed.
-  logic ports_open;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      ports_open <= 1'b0;
-    end else begin
-      ports_open <= 1'b1;
-    end
-  end
 
   assign line_rx_ready = line_rx_ready_core & ports_open;
   assign line_tx_valid = line_tx_valid_core & ports_open;
