@@ -313,6 +313,7 @@ module fl_adm_pages #(
       meta_rd_data.first_off <= link_read.first_off;
       meta_rd_data.fill      <= link_read.fill;
       meta_rd_data.err       <= err_bit;
+      meta_rd_data.ends_packet <= 1'b0;
     end
   end
 

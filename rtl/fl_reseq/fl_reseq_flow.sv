@@ -435,6 +435,7 @@ module fl_reseq_flow #(
       open.remaining <= (f1_q.kind != OP_FREE && new_valid && new_state.open) ? cells_for(
           new_state.rem
       ) : '0;
+      open.received <= '0;
     end
   end
 

@@ -273,11 +273,14 @@ package fl_pkg;
     logic [5:0] new_pages;
   } fl_commit_t;
 
+  // ends_packet: the page's last record ends in it (filled exactly or
+  // padded), so sending up to and including it leaves no packet open
   typedef struct packed {
     page_t     next;
     word_idx_t first_off;
     word_idx_t fill;
     logic      err;
+    logic      ends_packet;
   } fl_page_meta_t;
 
   typedef struct packed {
@@ -310,11 +313,14 @@ package fl_pkg;
     logic                   void_cell;
   } fl_dcell_t;
 
+  // close: send only up to the next page that ends a packet, then hand the
+  // rest of the balance back
   typedef struct packed {
     card_t  card;
     port_t  port;
     class_t cls;
     count_t granted;
+    logic   close;
   } fl_grant_t;
 
   // ==========================================================================
@@ -382,12 +388,15 @@ package fl_pkg;
     logic [10:0] count;
   } fl_retire_t;
 
+  // received: cumulative cells of the flow retired by reassembly, received
+  // or lost, modulo 2^18
   typedef struct packed {
     card_t      src;
     port_t      port;
     class_t     cls;
     logic       open;
     logic [5:0] remaining;
+    count_t     received;
   } fl_open_t;
 
   typedef struct packed {
@@ -566,8 +575,15 @@ package fl_pkg;
   } fl_egq_stat_t;
 
   typedef struct packed {
-    logic grant;
-    logic ctrl_cell;
+    logic       grant;
+    port_t      grant_port;
+    class_t     grant_cls;
+    logic [3:0] grant_cells;
+    logic       grant_close;
+    logic       refused;
+    logic       restart;
+    logic       peer_down;
+    logic       ctrl_cell;
   } fl_credit_stat_t;
 
   // ==========================================================================
