@@ -17,6 +17,7 @@ TEST        ?=
 SEED        ?= 1
 ARGS        ?=
 THREADS     ?= 1
+VJOBS       ?= 0
 LOG         ?=
 
 VERILATOR   ?= verilator
@@ -28,7 +29,7 @@ WAIVERS      := rtl/lint_waivers.vlt
 
 # Simulation builds: assertions on, random initial state, no host tuning
 SIM_FLAGS := --binary --assert --timing --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -j 0 -CFLAGS -O2 \
+             --x-assign unique --x-initial unique -j $(VJOBS) -CFLAGS -O2 \
              -MAKEFLAGS OPT_FAST=-O2 $(WAIVERS)
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 

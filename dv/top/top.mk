@@ -3,15 +3,15 @@
 # ============================================================================
 
 # Verilator fixes the FIC count at build time, so each count gets its own
-# binary under build/top_f<N>/, picked from +fics= in ARGS.
+# binary under $(BUILD)/top_f<N>/, picked from +fics= in ARGS.
 TOP_FICS    := $(or $(patsubst +fics=%,%,$(lastword $(filter +fics=%,$(ARGS)))),4)
-TOP_DIR     := build/top_f$(TOP_FICS)
+TOP_DIR     := $(BUILD)/top_f$(TOP_FICS)
 TOP_BIN     := $(TOP_DIR)/Vtb_fic
 TOP_RTL     ?= rtl/fl_fic.f
 TOP_THREADS ?= 2
 TOP_DEPS    := $(shell find rtl dv/top dv/model -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' -o -name '*.h' 2>/dev/null)
 
-TOP_VFLAGS  := --binary --assert --timing -O2 -j 0 --threads $(TOP_THREADS) \
+TOP_VFLAGS  := --binary --assert --timing -O2 -j $(VJOBS) --threads $(TOP_THREADS) \
                -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
                --top-module tb_fic -GFICS=$(TOP_FICS) \
                -CFLAGS "-O2 -I$(CURDIR)/dv/model"
