@@ -248,6 +248,7 @@ module fl_csr #(
       regs.class_quantum[c] = 16'(cfg_q[CfgClassQuantum+c]);
     end
     regs.flow_quantum = 16'(cfg_q[CfgFlowQuantum]);
+    regs.active_quantum = 16'd64;
   end
 
   // ===========================================================================

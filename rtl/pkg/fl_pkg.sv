@@ -517,6 +517,7 @@ package fl_pkg;
     logic [10:0]                    active_flow_limit;
     logic [5:0][15:0]               class_quantum;
     logic [15:0]                    flow_quantum;
+    logic [15:0]                    active_quantum;
   } fl_regs_t;
 
   // ==========================================================================
