@@ -23,29 +23,34 @@ The largest such difference is a full VOQ (65,536 pages) plus what a source
 sends within one ``CELL_LIFETIME`` (under 2,000 cells at the reset value),
 well inside the range.
 
-The ingress keeps the following counts per VOQ.
+The ingress keeps the following state per VOQ.
 
 ============  ===============================================================
-Count         Meaning
+State         Meaning
 ============  ===============================================================
 ``recv``      Newest ``granted`` received in a grant entry.
+``close``     Close flag of the grant entry that set ``recv``.
 ``sent``      Cells sent.
 ``returned``  Credit handed back unused.
 ``demand``    ``sent`` plus the queued pages, a partly filled tail page
               counting one. It never decreases.
 ============  ===============================================================
 
-The egress keeps the following counts per flow.
+The egress keeps the following state per flow.
 
 ============  ===============================================================
-Count         Meaning
+State         Meaning
 ============  ===============================================================
 ``granted``   Credit granted.
+``close``     Close flag of the newest grant.
+``used``      Cells granted since the flow last became active.
 ``demand``    Newest ``demand`` reported by the source.
 ``sent``      Newest ``sent`` reported by the source.
 ``returned``  Newest ``returned`` reported by the source.
-``received``  Cells of the flow retired by the resequencer, received or
-              declared lost.
+``received``  Cells of the flow retired by reassembly, received or lost
+              (section 8.3).
+``open``      Open packet and its remaining cells, from reassembly.
+``mark``      A ``sent`` held for expiry, with the time it was taken.
 ============  ===============================================================
 
 The following quantities are derived from them.
@@ -56,13 +61,14 @@ Name              Definition                                 Kept by
 balance           ``recv - sent - returned``                 ingress, VOQ
 outstanding       ``granted - sent - returned``              egress, flow
 coverage          ``granted - returned - received``          egress, flow
-need              ``demand - sent > outstanding``            egress, flow
+need              ``demand - sent - outstanding``            egress, flow
 reservation R_s   sum over the flows of s of coverage        egress, source
 ================  =========================================  ================
 
-Coverage is the credit that can still bring cells of the flow to the egress.
-The sum of ``received`` over the flows of a source equals the cells the
-resequencer has retired for it, so R_s is also the sum of ``granted -
+A flow needs credit when its need is positive. Coverage is the credit that can
+still bring cells of the flow to the egress: cells in flight plus credit not
+yet used. The sum of ``received`` over the flows of a source equals the cells
+reassembly has retired for it, so R_s is also the sum of ``granted -
 returned`` less the retired count.
 
 8.2 Ingress
@@ -82,17 +88,65 @@ following happens:
 * a grant entry for it arrives, whether or not the entry is newer,
 * the refresh sweep passes it while it is backlogged.
 
-fl_adm closes the tail page at a packet boundary, padding the rest of the page,
-when the VOQ has written 32 pages since its last page that ended at a packet
-boundary. This bounds how long a backlogged flow can hold an open packet
-(section 8.4).
+Page ends
+   fl_adm sets ``ends_packet`` in a page's metadata (``fl_page_meta_t``)
+   when the page's last record ends in that page, either exactly at the page
+   end or with the rest of the page padded. When the VOQ has written 32
+   pages since its last page that ended a packet, fl_adm pads the tail page
+   at the end of the packet being written, and the next packet starts at
+   word 0 of a fresh page. A sealed tail page always ends a packet. Of any
+   72 pages a VOQ writes in a row, at least one therefore ends a packet (32
+   pages, then the rest of a 39-cell packet).
+
+Closing grants
+   A grant entry carries a close flag (``fl_grant_t.close``), bit 0 of field
+   ``b``, which is 0 in every other grant entry. A VOQ takes the flag of
+   every grant entry that is newer than ``recv`` and keeps it until the next
+   such entry. An entry that is not newer leaves the flag as it is. While
+   the flag is set, fl_deq sends only up to and including the next page that
+   ends a packet (``ends_packet`` set, or a sealed tail page). Once that page
+   is sent, the rest of the balance is added to ``returned`` and a status
+   entry is owed. The balance is then zero, so the VOQ sends nothing more
+   until a newer grant entry arrives. A closing grant is sized like any
+   other grant.
+
+The following cases follow from these rules and need no further state.
+
+=============================  ===============================================
+Case                           Behaviour
+=============================  ===============================================
+Balance spent before the       The VOQ stops mid-packet with the flag set.
+page that ends a packet        The next closing grant continues to that page.
+Closing grant lost             The VOQ goes on under the flag it holds. The
+                               egress refresh resends ``granted`` with the
+                               flag of its newest grant. That entry is newer
+                               than ``recv``, so the flag is taken then.
+Closing grant refreshed        The resent entry is not newer, so flag and
+after the first arrived        balance stay. A status entry is owed as for
+                               any grant entry.
+Grant entries reordered        The newest entry decides. An older closing or
+                               normal entry that lands later changes nothing.
+VOQ empties while a closing    The VOQ returns its balance as any empty VOQ
+grant is in flight             does. Its last page sent ended a packet,
+                               because a VOQ empties only after a sealed tail
+                               page or a page filled up to a packet end. The
+                               closing grant then sets the flag and gives a
+                               balance, which is returned at once if the VOQ
+                               is still empty and otherwise used up to the
+                               next page that ends a packet.
+Grant arrives after the VOQ    A newer entry gives a new balance under its
+stopped                        own flag. A closing one lets the VOQ send one
+                               more run of pages, up to the next page that
+                               ends a packet, and hand back the rest.
+=============================  ===============================================
 
 8.3 Egress
 ----------
 
-A grant entry carries the flow's cumulative ``granted``. The refresh sweep
-resends it every ``REFRESH_INTERVAL`` for each flow with outstanding credit,
-and the answer to every grant entry is a status entry, so one sweep repairs a
+A grant entry carries the flow's cumulative ``granted`` and the close flag of
+the grant. The refresh sweep resends it every ``REFRESH_INTERVAL`` for each
+flow with outstanding credit, with the close flag of the flow's newest grant.
+The answer to every grant entry is a status entry, so one sweep repairs a
 lost grant or a lost status.
 
 A status entry is merged count by count, each count kept only if newer. A
@@ -100,14 +154,10 @@ merged status that reports more cells sent and returned than were granted, or
 a demand more than a full VOQ ahead of ``sent``, is a protocol error and is
 dropped.
 
-A flow is active while it has an open packet or positive coverage. Coverage,
-not outstanding credit, decides, because a cell already reported sent can
-still be in the fabric and open a packet when it lands. A flow is eligible
-for a grant of ``g`` cells when it needs credit, ``outstanding + g`` is at
-most the flow cap of 8 cells, and every gate below passes. ``received`` is
-counted from the retire events of the resequencer, which name the flow of
-each retired cell (for a hole, through the ``prev_*`` fields of the cell
-after it).
+A grant is ``min(8, need, 8 - outstanding)`` cells, so outstanding credit never
+exceeds the flow cap of 8 cells. A grant is never cut to the remaining cells of
+a packet. A flow is eligible for a grant of ``g`` cells when it needs credit,
+``g`` is positive and every gate below passes.
 
 ===========  ================================================================
 Gate         Condition for a grant of ``g`` cells to a flow of source s
@@ -118,29 +168,134 @@ Port         Pages in use at the port plus the port's coverage plus ``g`` is
 Global       Pages in use plus all reservations plus ``g`` is below
              ``EGQ_GLOBAL_LIMIT``, or below ``EGQ_GLOBAL_LIMIT +
              EGQ_COMPLETE_RESERVE`` for a grant that completes an open
-             packet.
+             packet (its remaining cells are at most coverage plus ``g``).
 Active       The flow is active, or the port has fewer active flows than
              ``ACTIVE_FLOW_LIMIT``.
+Giving way   The flow is not giving way, or its open packet has more
+             remaining cells than its coverage (section 8.4).
 ===========  ================================================================
 
-A grant is at most 8 cells. Section 8.4 gives the two cases in which it is
-cut further.
+A flow is active while it has an open packet or positive coverage. Coverage,
+not outstanding credit, decides, because a cell already reported sent can
+still be in the fabric and open a packet when it lands. The port gate counts
+coverage for the same reason.
 
-8.4 Open packets
-----------------
+Received cells
+   fl_reseq reports the flow's ``received`` with every reassembly step of the
+   flow (``fl_open_t.received``), and fl_credit keeps the newest. A cell
+   counts when reassembly retires it. A lost cell counts once reassembly
+   learns of it: by a gap in the flow cell count, by a hole named in the
+   ``prev_*`` fields of a later data cell or of a control cell, or by a void
+   cell.
+
+Expiry
+   A cell is retired within ``E = 2 x CELL_LIFETIME`` of the arrival of a
+   status that reports it sent. It reaches the resequencer within one
+   lifetime, and ``HOLE_TIMEOUT`` plus the release of a full window (1,024
+   cycles) must stay below another. A cell lost with the cell that would
+   name it is never reported, so fl_credit raises ``received`` to a ``sent``
+   it has held for at least E. The refresh sweep does this with the flow's
+   mark: a pass that finds ``received`` behind ``sent`` and no mark takes
+   ``sent`` as the mark, and the first pass at least E after it raises
+   ``received`` to the mark, if newer, and clears it. The sweep passes every
+   flow whose ``received`` is behind ``sent``, whether or not it has
+   outstanding credit. A loss then leaves coverage for at most ``E + 2T``
+   after the flow's last status (``T`` is ``REFRESH_INTERVAL``). Reports of
+   reassembly that are not newer than the raised count are ignored, so no
+   cell is counted twice.
+
+Dead packets
+   When expiry raises ``received``, the flow's open packet can no longer
+   complete, because the lost cells are the flow's last. fl_credit then
+   no longer counts that packet toward activity, until the next reassembly
+   step of the flow, which discards it by the gap in the flow cell count.
+   Its pages stay counted as pages in use.
+
+Rate and framing
+   The token bucket of a port gains ``PORT_RATE x (1 + CREDIT_MARGIN / 64)``
+   bytes a cycle and pays 240 bytes a granted cell. ``PORT_RATE`` counts the
+   line's bytes, including the 20 bytes of preamble and gap of each packet.
+   A record costs at most its packet plus 15 bytes (the 8-byte delimiter and
+   up to 7 bytes to the next word boundary), so framing costs less than the
+   line's own overhead (a 64-byte packet is a 72-byte record and 84 line
+   bytes). Padding costs at most one page in 32 (3.2 %).
+   ``CREDIT_MARGIN`` resets to 4 (6.25 %), which covers the padding twice.
+   A larger margin only fills the buffer sooner, and the port gate bounds it
+   either way.
+
+8.4 Open packets and active flows
+---------------------------------
 
 A packet is open while some of its cells are in the egress buffer and others
-are not yet covered by credit. The egress sends only whole packets, so open
-packets hold pages that only more credit can free. The pointer of the flow's
-(port, class) stays on a flow with an open packet until a grant covers the
-packet's remaining cells, and that grant is cut to exactly the uncovered
-cells.
+are not. The egress sends only whole packets, so open packets hold pages that
+only more credit can free. Only an active flow can have an open packet. A flow
+leaves the active set only with no open packet and zero coverage, and after
+that no cell of it can arrive until it is granted again, which makes it active.
+A port therefore holds at most ``ACTIVE_FLOW_LIMIT`` open packets, each at most
+40 pages (a 39-cell packet plus one page of the next).
 
-A flow is shut out when it needs credit, is not active, and its port is at
-``ACTIVE_FLOW_LIMIT``. While any flow of a port is shut out, an active flow of
-that port is granted only the uncovered cells of its open packet and nothing
-once the packet is covered. Its coverage then drains, its open packet ends at
-the next padded page boundary at the latest, and it leaves the active set.
+The reset value of ``ACTIVE_FLOW_LIMIT`` is derived per build from the
+configuration struct as ``(egq_pages - egq_pages / 8) / (ports x 40)``, so the
+open packets of all ports fit below ``EGQ_GLOBAL_LIMIT``. The following table
+gives the values per build.
+
+=========  =========  =====  ==========  ==================  ================
+Build      Egress     Ports  Reset       Open pages, port    Open pages, all
+           pages             value       (port limit)        (global limit)
+=========  =========  =====  ==========  ==================  ================
+Full       4,096      8      11          440 (1,024)         3,520 (3,584)
+Reduced    1,024      8      2           80 (256)            640 (896)
+=========  =========  =====  ==========  ==================  ================
+
+Giving way
+   Each active flow counts in ``used`` the cells granted to it since it last
+   became active. A grant to an inactive flow sets ``used`` to the grant. A
+   flow is shut out when it needs credit, is not active, and its port is at
+   ``ACTIVE_FLOW_LIMIT``. While its port has a shut-out flow, an active flow
+   whose ``used`` is at least ``ACTIVE_QUANTUM`` (64 cells at reset) gives
+   way. It gets only closing grants, and only while its open packet has more
+   remaining cells than its coverage. Its VOQ stops at the next page that
+   ends a packet, its coverage drains, and it leaves the active set once its
+   coverage is zero and no packet of it is open.
+
+Order
+   Shut-out flows take the places freed in the scheduler's own order:
+   classes 7 and 6 in strict priority, deficit round robin over classes 0 to
+   5, and round robin among sources with a pointer that advances only on a
+   grant. Every backlogged flow of a port is served in turn, up to the 1,024
+   flows a port can have in the full chassis, while classes 7 and 6 leave
+   the port time. Round robin among sources gives each source equal cells,
+   so incast shares land within 5 % of equal in bytes when the sources send
+   the same mix of packet sizes.
+
+The credit loop cannot deadlock, for the following reasons.
+
+Outstanding credit stays bounded
+   A flow's outstanding credit and a VOQ's balance are at most 8 cells. A
+   port's coverage is bounded by the port gate and a source's reservation by
+   the window gate.
+
+The buffer cannot fill with open packets
+   The open packets of a port hold at most 440 pages in the full build (80
+   in the reduced one), which leaves room for a full grant below
+   ``EGQ_PORT_LIMIT``. Those of all ports hold at most 3,520 pages (640),
+   which leaves room for a full grant below ``EGQ_GLOBAL_LIMIT``. Complete
+   packets leave at the port's rate, and cells in flight land or are counted
+   lost, so with no new grant the pages of a port fall to its open packets
+   and its coverage to zero. Some flow with an open packet then passes every
+   gate.
+
+Every backlogged VOQ is eventually credited
+   Its status reaches the egress, a lost one being resent by the refresh
+   sweep, and its flow then needs credit. An active flow that needs credit
+   is granted in the scheduler's order once the gates pass. A shut-out flow
+   waits for a place. Every active flow is, after at most
+   ``ACTIVE_QUANTUM + 8`` granted cells, either idle or giving way. A flow
+   giving way reaches a page that ends a packet within 72 pages and a
+   bounded number of closing grants, and its last cells land or are counted
+   lost within E, so it leaves. The freed place goes to the next flow in the
+   scheduler's order, so a shut-out flow is reached after at most one round
+   of the other flows of its class.
 
 8.5 Restart
 -----------
@@ -157,8 +312,8 @@ Silent         After reset, for ``3L + T``. Sends nothing to s and ignores
                every acknowledgement from s. A request from s is handled.
 Requesting     Sends a request to s every ``T`` until an acknowledgement
                from s arrives.
-Quarantine     Entered on a request from s outside the window. Lasts
-               ``L + T``.
+Quarantine     Entered on a request from s outside the window, or when s
+               has been unreachable for ``L``. Lasts ``L + T``.
 Up             Data, grants and status flow to and from s.
 =============  ==============================================================
 
@@ -176,6 +331,8 @@ Request from s, in Quarantine  Ignore.
 Request from s, within the     Send an acknowledgement and restart the
 window                         window. Nothing is cleared.
 Request from s, otherwise      Mark s down, enter Quarantine.
+s unreachable for ``L``        Mark s down, enter Quarantine and
+                               Requesting.
 Quarantine ends                Clear the resequencing window, open packets,
                                flow credit state and R_s for s, and the own
                                VOQ credit state and sequence number toward
@@ -187,10 +344,39 @@ Acknowledgement from s,        Ignore.
 otherwise
 =============================  ==============================================
 
-Clearing the VOQ credit state sets ``recv``, ``sent`` and ``returned`` to zero
-and ``demand`` to the queued pages, and owes a status entry. The queued pages
-stay. Data toward s needs credit granted by s after the handshake, so no data
-can pass the acknowledgement.
+Clearing the VOQ credit state sets ``recv``, ``sent`` and ``returned`` to zero,
+``close`` to 0 and ``demand`` to the queued pages, and owes a status entry.
+The queued pages stay. Data toward s needs credit granted by s after the
+handshake, so no data can pass the acknowledgement. Clearing the flow credit
+state clears ``used``, ``close``, the open packet and the mark.
+
+Removed card
+   fl_credit takes a peer down when it has been unreachable
+   (``dst_reachable`` low) for one ``CELL_LIFETIME``, as if the peer had
+   requested a restart outside the window. The peer's state is cleared when
+   the quarantine ends, ``L + T`` later, as for a restart. The card also
+   enters Requesting toward the peer, so a card put back is brought up by
+   the normal handshake. At the reset values the state is cleared ``2L + T``
+   (20,480 cycles) after the peer became unreachable, which happens
+   ``REACH_AGING`` (8,192 cycles) after the last reachability update that
+   named it.
+
+Bring-up
+   After reset the only waits are the silent period and the handshake. The
+   silent period starts at reset, and the init sweep of the credit scheduler
+   runs within it. A card with a peer that is up sends its request when the
+   silent period ends, the peer quarantines it for ``L + T`` and
+   acknowledges. When both cards reset together, each quarantines the
+   other's request in the same time, so the bound is the same. With ``d``
+   the transit time of a control cell (at most ``L``), a card is up with
+   each peer ``3L + T + d + (L + T) + d`` after reset. At the reset values
+   (``L = T = 4,096`` cycles) this is 24,576 cycles plus two transits, at
+   most 32,768 cycles (55 us at 600 MHz), plus the restart controller's
+   rounding of each wait. Each lost request or acknowledgement adds ``T``.
+   The reset values are kept. ``CELL_LIFETIME`` must cover the fabric's
+   real lifetime, or every restart bound fails, and a shorter
+   ``REFRESH_INTERVAL`` would only save 2T at the cost of more control
+   traffic, against a bring-up already far shorter than a card's start.
 
 8.6 Model check
 ---------------
@@ -340,8 +526,8 @@ Starvation at the active limit
    and when every cell ends inside a record it always has an open packet. At
    ``ACTIVE_FLOW_LIMIT`` such flows, for example 13 flows of 232-byte packets
    against a limit of 12, the next flow is never granted. The fix is the
-   padded boundary of section 8.2 with the completion-only grants of
-   section 8.4 (``protocol_starvation``).
+   padded page end of section 8.2 with the giving way of section 8.4
+   (``protocol_starvation``).
 
 Decisions taken while writing the model are listed below.
 
