@@ -209,7 +209,11 @@ module fl_ram_1r1w #(
     // Behavioral array, flops when small
     // -------------------------------------------------------------------------
 
-    logic [Width-1:0] mem[Depth];
+    // Rounded up to a power of two, so an address past the depth still reads
+    // a defined word in the netlist (the assertions keep callers in range)
+    localparam int ArrayDepth = 2 ** AddrBits;
+
+    logic [Width-1:0] mem[ArrayDepth];
 
     always_ff @(posedge clk) begin
       if (we) begin
