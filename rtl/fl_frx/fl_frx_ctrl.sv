@@ -202,6 +202,7 @@ module fl_frx_ctrl #(
         grant_out.port    = head.entries[e].port;
         grant_out.cls     = head.entries[e].cls;
         grant_out.granted = head.entries[e].a;
+        grant_out.close   = head.entries[e].b[0];
       end
     end
   end

@@ -244,7 +244,7 @@ module tb_fl_frx;
                                  demand: entry.a, sent: entry.b, returned: entry.c});
           end else if (entry.etype == ENTRY_GRANT) begin
             exp_grant.push_back('{card: hdr.src, port: entry.port, cls: entry.cls,
-                                granted: entry.a});
+                                granted: entry.a, close: entry.b[0]});
           end
         end
       end
@@ -585,8 +585,8 @@ module tb_fl_frx;
         exp_status.push_back('{card: LoopCard, port: entry.port, cls: entry.cls,
                              demand: entry.a, sent: entry.b, returned: entry.c});
       end else begin
-        exp_grant.push_back('{card: LoopCard, port: entry.port, cls: entry.cls, granted: entry.a
-                            });
+        exp_grant.push_back('{card: LoopCard, port: entry.port, cls: entry.cls, granted: entry.a,
+                            close: entry.b[0]});
       end
     end
   endfunction
