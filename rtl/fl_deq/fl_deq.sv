@@ -280,6 +280,7 @@ module fl_deq #(
         .cfwd         (cfwd),
         .grant_fwd    (grant_fwd[s]),
         .grant_granted(grant_out.granted),
+        .grant_close  (grant_out.close),
         .seal_fwd     (seal_fwd[s]),
         .seal_ok      (seal_op_rsp.ok),
         .seal_page    (seal_op_rsp.page),

@@ -11,9 +11,11 @@ package fl_deq_pkg;
   // Head and credit state of a VOQ (one table entry)
   // ==========================================================================
 
-  // spent = sent + returned, so a grant or a return needs no adder chain
+  // spent = sent + returned, so a grant or a return needs no adder chain.
+  // close is the close flag of the newest grant taken.
   typedef struct packed {
     fl_pkg::count_t recv;
+    logic           close;
     fl_pkg::count_t sent;
     fl_pkg::count_t spent;
     fl_pkg::count_t dpages;

@@ -30,6 +30,7 @@ module fl_deq_slot #(
     input  fl_deq_pkg::deq_cfwd_t     cfwd,
     input  logic                      grant_fwd,
     input  fl_pkg::count_t            grant_granted,
+    input  logic                      grant_close,
     input  logic                      seal_fwd,
     input  logic                      seal_ok,
     input  fl_pkg::page_t             seal_page,
@@ -83,6 +84,8 @@ module fl_deq_slot #(
     fl_pkg::word_idx_t first_off;
     fl_pkg::word_idx_t fill;
     logic              err;
+    logic              sealed;
+    logic              ends;
   } queued_page_t;
 
   // ==========================================================================
@@ -101,6 +104,7 @@ module fl_deq_slot #(
   fl_pkg::count_t                    fwd_first_cp_old_q;
   logic                              fwd_recv_valid_q;
   fl_pkg::count_t                    fwd_recv_q;
+  logic                              fwd_close_q;
   logic                              fwd_seal_valid_q;
   logic                              fwd_seal_ok_q;
   fl_pkg::page_t                     fwd_seal_page_q;
@@ -108,6 +112,7 @@ module fl_deq_slot #(
 
   // credit
   fl_pkg::count_t                    recv_q;
+  logic                              close_q;
   fl_pkg::count_t                    sent_q;
   fl_pkg::count_t                    spent_q;
   fl_pkg::count_t                    bal_q;
@@ -173,6 +178,8 @@ module fl_deq_slot #(
   logic           send;
   logic           issue;
   logic           yield;
+  logic           grant_newer;
+  logic           closing;
 
   assign active = state_q == SLOT_ACTIVE;
   assign leaving = state_q == SLOT_LEAVE;
@@ -201,6 +208,11 @@ module fl_deq_slot #(
                     dest_ok;
   assign send = send_req && send_grant;
 
+  // Closing grant: the page that ends a packet is the last one sent, and the
+  // rest of the balance goes back
+  assign grant_newer = grant_fwd && fl_pkg::count_after(grant_granted, recv_q);
+  assign closing = send && close_q && (head_entry.ends || head_entry.sealed);
+
   assign send_cell.page = head_entry.page;
   assign send_cell.voq = voq_q;
   assign send_cell.fcc = fcc_q;
@@ -219,6 +231,7 @@ module fl_deq_slot #(
   fl_pkg::count_t fwd_first_cp_old_n;
   logic           fwd_recv_valid_n;
   fl_pkg::count_t fwd_recv_n;
+  logic           fwd_close_n;
   logic           fwd_seal_valid_n;
   logic           fwd_seal_ok_n;
   fl_pkg::page_t  fwd_seal_page_n;
@@ -236,9 +249,11 @@ module fl_deq_slot #(
     end
     fwd_recv_valid_n = fwd_recv_valid_q;
     fwd_recv_n       = fwd_recv_q;
+    fwd_close_n      = fwd_close_q;
     if (grant_fwd && (!fwd_recv_valid_q || fl_pkg::count_after(grant_granted, fwd_recv_q))) begin
       fwd_recv_valid_n = 1'b1;
       fwd_recv_n       = grant_granted;
+      fwd_close_n      = grant_close;
     end
     fwd_seal_valid_n = fwd_seal_valid_q || seal_fwd;
     fwd_seal_ok_n    = seal_fwd ? seal_ok : fwd_seal_ok_q;
@@ -252,6 +267,7 @@ module fl_deq_slot #(
   deq_tail_t      merge_tail;
   logic           merge_newer;
   fl_pkg::count_t merge_recv;
+  logic           merge_close;
   fl_pkg::count_t merge_bal;
   logic           merge_known;
   fl_pkg::page_t  merge_head;
@@ -262,6 +278,7 @@ module fl_deq_slot #(
     merge_tail  = fwd_tail_valid_n ? fwd_tail_n : load_tail;
     merge_newer = fwd_recv_valid_n && fl_pkg::count_after(fwd_recv_n, load_head.recv);
     merge_recv  = merge_newer ? fwd_recv_n : load_head.recv;
+    merge_close = merge_newer ? fwd_close_n : load_head.close;
     merge_bal   = merge_newer ? (fwd_recv_n - load_head.spent) : (load_head.recv - load_head.spent);
     merge_known = 1'b1;
     merge_head  = load_head.head_page;
@@ -302,6 +319,7 @@ module fl_deq_slot #(
     wb_park_page = cmatch ? cfwd.tail.tail_page : tail_q.tail_page;
 
     wb_head.recv = recv_q;
+    wb_head.close = close_q;
     wb_head.sent = sent_q;
     wb_head.spent = wb_return ? recv_q : spent_q;
     wb_head.dpages = dpages_q;
@@ -357,6 +375,7 @@ module fl_deq_slot #(
       fwd_seal_valid_q  <= 1'b0;
       fwd_clear_q       <= 1'b0;
       delta_valid_q     <= 1'b0;
+      close_q           <= 1'b0;
       visit_q           <= '0;
       fetch_known_q     <= 1'b0;
       wait_commit_q     <= 1'b0;
@@ -398,6 +417,7 @@ module fl_deq_slot #(
           if (load_valid) begin
             state_q       <= SLOT_ACTIVE;
             delta_valid_q <= 1'b0;
+            close_q       <= merge_close && !fwd_clear_n;
             visit_q       <= fwd_clear_n ? '0 : merge_bal;
             fetch_known_q <= merge_known;
             wait_commit_q <= !merge_known;
@@ -457,7 +477,7 @@ module fl_deq_slot #(
           end
 
           // credit held when the visit started
-          if (clear_hit) begin
+          if (clear_hit || closing) begin
             visit_q <= '0;
           end else if (send && visit_q != '0) begin
             visit_q <= visit_q - 1'b1;
@@ -465,11 +485,13 @@ module fl_deq_slot #(
 
           // credit settles a cycle after a grant
           delta_valid_q <= 1'b0;
-          if (grant_fwd && fl_pkg::count_after(grant_granted, recv_q)) begin
+          if (grant_newer) begin
             delta_valid_q <= 1'b1;
+            close_q       <= grant_close;
           end
           if (clear_hit) begin
             delta_valid_q <= 1'b0;
+            close_q       <= 1'b0;
           end
 
           // status triggers
@@ -480,6 +502,9 @@ module fl_deq_slot #(
             owed_q <= 1'b1;
           end
           if (send && (dpages_next_send == tail_q.cpages || (bal_q == 1 && !delta_valid_q))) begin
+            owed_q <= 1'b1;
+          end
+          if (closing) begin
             owed_q <= 1'b1;
           end
 
@@ -517,6 +542,7 @@ module fl_deq_slot #(
         fwd_first_page_q   <= fwd_first_page_n;
         fwd_first_cp_old_q <= fwd_first_cp_old_n;
         fwd_recv_q         <= fwd_recv_n;
+        fwd_close_q        <= fwd_close_n;
         fwd_seal_ok_q      <= fwd_seal_ok_n;
         fwd_seal_page_q    <= fwd_seal_page_n;
         if (load_valid) begin
@@ -537,13 +563,15 @@ module fl_deq_slot #(
           tail_q <= cfwd.tail;
         end
         if (issue) begin
-          queue_q[tail_ptr_q].page <= fetch_page_now;
-          fetch_idx_q              <= fetch_idx_q + 1'b1;
+          queue_q[tail_ptr_q].page   <= fetch_page_now;
+          queue_q[tail_ptr_q].sealed <= fetch_tail && sealed_q;
+          fetch_idx_q                <= fetch_idx_q + 1'b1;
         end
         if (meta_ret) begin
           queue_q[ret_ptr_q].first_off <= meta_data.first_off;
           queue_q[ret_ptr_q].fill      <= meta_data.fill;
           queue_q[ret_ptr_q].err       <= meta_data.err;
+          queue_q[ret_ptr_q].ends      <= meta_data.ends_packet;
         end
         if (chase) begin
           fetch_page_q <= meta_data.next;
@@ -556,12 +584,16 @@ module fl_deq_slot #(
           sent_q   <= sent_q + 1'b1;
           fcc_q    <= fcc_q + 1'b1;
         end
-        if (grant_fwd && fl_pkg::count_after(grant_granted, recv_q)) begin
+        if (grant_newer) begin
           recv_q  <= grant_granted;
           delta_q <= grant_granted - recv_q;
         end
         spent_q <= spent_q + fl_pkg::count_t'(send);
         bal_q   <= bal_q + (delta_valid_q ? delta_q : '0) - fl_pkg::count_t'(send);
+        if (closing) begin
+          spent_q <= recv_q;
+          bal_q   <= '0;
+        end
         if (clear_hit) begin
           recv_q  <= '0;
           sent_q  <= '0;

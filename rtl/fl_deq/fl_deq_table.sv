@@ -115,6 +115,7 @@ module fl_deq_table #(
     logic [fl_deq_pkg::SlotW-1:0] slot;
     logic                         init;
     fl_pkg::count_t               granted;
+    logic                         close;
     seal_rsp_t                    seal;
     deq_head_t                    head;
     deq_stat_raw_t                raw;
@@ -231,6 +232,7 @@ module fl_deq_table #(
       grant_take = 1'b1;
       op.voq     = grant_voq;
       op.granted = grant.granted;
+      op.close   = grant.close;
       if (grant_owner != '0) begin
         grant_fwd = grant_owner;
       end else begin
@@ -355,6 +357,7 @@ module fl_deq_table #(
       end
       OP_CLEAR: begin
         next.recv  = '0;
+        next.close = 1'b0;
         next.sent  = '0;
         next.spent = '0;
         write      = 1'b1;
@@ -369,6 +372,7 @@ module fl_deq_table #(
       end
       OP_GRANT: begin
         next.recv        = after ? s1_q.granted : cur.recv;
+        next.close       = after ? s1_q.close : cur.close;
         write            = 1'b1;
         upd_owed         = 1'b1;
         upd_credit_valid = 1'b1;

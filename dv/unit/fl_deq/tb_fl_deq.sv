@@ -12,6 +12,8 @@ module tb_fl_deq;
   localparam longint Watchdog = 600000;
   localparam page_t NoPage = 16'hFFFF;
   localparam int AnswerLimit = 1000;
+  // cycles a grant may take from its port to the VOQ
+  localparam int CloseLag = 100;
 
   // ==========================================================================
   // Bench model of one VOQ
@@ -44,6 +46,11 @@ module tb_fl_deq;
     count_t st_c = 0;
     longint answer_due = 0;  // oldest grant or backlog still unanswered
     longint served = 0;
+    // close flag of the newest grant taken, and whether its closing page went
+    bit close = 0;
+    longint close_since = 0;
+    bit close_done = 0;
+    int close_sent = 0;  // cells sent since the newest closing grant
   endclass
 
   // ==========================================================================
@@ -127,6 +134,7 @@ module tb_fl_deq;
   bit                           published                                       [int];
   longint                       page_born                                       [int];
   fl_grant_t                    grant_q                                         [       $];
+  int                           direct_q                                        [       $];
   fl_seal_req_t                 seal_q                                          [       $];
   longint                       seal_due                                        [       $];
 
@@ -146,6 +154,9 @@ module tb_fl_deq;
   bit                           egress_on;
   int                           focus;  // VOQ getting most commits, -1 for none
   int                           focus_pct;
+  int                           close_pct;
+  int                           exact_pct;
+  bit                           close_check;
 
   longint                       cycle;
   longint                       cells;
@@ -177,7 +188,7 @@ module tb_fl_deq;
   function automatic int new_page();
     int p;
     p            = pool.pop_front();
-    meta[p]      = '{next: NoPage, first_off: NoRecord, fill: '0, err: 1'b0};
+    meta[p]      = '{next: NoPage, first_off: NoRecord, fill: '0, err: 1'b0, ends_packet: 1'b0};
     published[p] = 0;
     page_born[p] = cycle;
     return p;
@@ -222,6 +233,7 @@ module tb_fl_deq;
         int p;
         p = new_page();
         meta[v.tail].next = page_t'(p);
+        meta[v.tail].ends_packet = words == 0;
         publish(v.tail, PayloadWords);
         if (words > 0) begin
           v.pages.push_back(p);
@@ -271,9 +283,16 @@ module tb_fl_deq;
       status_cell_ready <= 0;
       seal_req_ready    <= 0;
     end else begin
-      // commits
+      // commits, directed ones first (VOQ and words in pairs)
       commit_valid <= 0;
-      if (commits_on && chance(commit_pct) && pool.size() > 64) begin
+      if (direct_q.size() > 0) begin
+        voq_c q;
+        int   words;
+        q     = voqs[direct_q.pop_front()];
+        words = direct_q.pop_front();
+        commit       <= append(q, words, 1'b0);
+        commit_valid <= 1;
+      end else if (commits_on && chance(commit_pct) && pool.size() > 64) begin
         int   v;
         int   words;
         voq_c q;
@@ -281,6 +300,13 @@ module tb_fl_deq;
         v = (focus >= 0 && chance(focus_pct)) ? focus : $urandom_range(nvoqs - 1);
         q = voqs[v];
         words = 1 + $urandom_range(max_words - 1);
+        // a record that ends exactly at a page end closes its page
+        if (chance(exact_pct)) begin
+          int room;
+          room  = (q.tail < 0 || q.tail_words == PayloadWords || q.sealed) ? PayloadWords :
+                  PayloadWords - q.tail_words;
+          words = room + PayloadWords * $urandom_range((max_words - 1) / PayloadWords);
+        end
         if (pages_needed(q, words) <= 40 && pool.size() > pages_needed(q, words) + 8) begin
           was_empty = q.sent_index == q.pages.size();
           commit       <= append(q, words, chance(2));
@@ -320,6 +346,7 @@ module tb_fl_deq;
           q.sealed          = 1;
           q.spare           = new_page();
           meta[q.tail].next = page_t'(q.spare);
+          meta[q.tail].ends_packet = 1'b1;
           publish(q.tail, q.tail_words);
           seals_ok++;
         end else begin
@@ -344,7 +371,7 @@ module tb_fl_deq;
       int p;
       p = int'(meta_rd_page);
       if (meta.exists(p) && published[p]) meta_pipe[0] <= meta[p];
-      else meta_pipe[0] <= '{next: 16'hDEAD, first_off: 5'd29, fill: 5'd0, err: 1'b0};
+      else meta_pipe[0] <= '{next: 16'hDEAD, first_off: 5'd29, fill: 5'd0, err: 1'b0, ends_packet: 1'b1};
     end
   end
 
@@ -361,17 +388,19 @@ module tb_fl_deq;
     g.port    = q.voq.port;
     g.cls     = q.voq.cls;
     g.granted = q.eg_granted;
+    g.close   = chance(close_pct);
     if (chance(loss_pct)) return;
     grant_q.push_back(g);
     if (chance(dup_pct)) grant_q.push_back(g);
   endtask
 
-  task automatic queue_grant_always(voq_c q);
+  task automatic queue_grant_always(voq_c q, bit close = 1'b0);
     fl_grant_t g;
     g.card    = q.voq.dst;
     g.port    = q.voq.port;
     g.cls     = q.voq.cls;
     g.granted = q.eg_granted;
+    g.close   = close;
     grant_q.push_back(g);
   endtask
 
@@ -433,6 +462,12 @@ module tb_fl_deq;
         if (all_voqs.exists(gv)) begin
           q = all_voqs[gv];
           if (peer.up[grant.card]) begin
+            if (count_after(grant.granted, q.recv)) begin
+              q.close       = grant.close;
+              q.close_since = cycle;
+              q.close_done  = 0;
+              q.close_sent  = 0;
+            end
             q.recv = count_max(grant.granted, q.recv);
             if (q.answer_due < 0) q.answer_due = cycle;
           end
@@ -480,6 +515,11 @@ module tb_fl_deq;
                meta[p].fill
                ));
         if (rd_req.void_cell != meta[p].err) fail("void flag differs from the page error");
+        if (close_check && q.close && q.close_done)
+          fail($sformatf("VOQ %0h sent page %0d past the page that ended its closing grant",
+                         rd_req.voq, p));
+        if (q.close && cycle - q.close_since > CloseLag && meta[p].ends_packet) q.close_done = 1;
+        q.close_sent++;
         if (q.fcc_known && rd_req.fcc != q.fcc) fail("flow cell count out of sequence");
         q.fcc       = rd_req.fcc + 1'b1;
         q.fcc_known = 1;
@@ -625,7 +665,17 @@ module tb_fl_deq;
     start = cycle;
     while (backlog() > 0) begin
       @(posedge clk);
-      if (cycle - start > 200000) fail($sformatf("%s: %0d pages never sent", name, backlog()));
+      if (cycle - start > 200000) begin
+        for (int k = 0; k < nvoqs; k++) begin
+          voq_c q;
+          q = voqs[k];
+          if (q.pages.size() > q.sent_index)
+            $display("VOQ %0d: %0d pages left, recv %0d sent %0d, status %0d %0d %0d, granted %0d",
+                     k, q.pages.size() - q.sent_index, q.recv, q.sent, q.st_a, q.st_b, q.st_c,
+                     q.eg_granted);
+        end
+        fail($sformatf("%s: %0d pages never sent", name, backlog()));
+      end
     end
     // with no further grants, every VOQ must hand back what it holds by itself
     egress_on = 0;
@@ -748,6 +798,220 @@ module tb_fl_deq;
   endtask
 
   // ==========================================================================
+  // Closing grants
+  // ==========================================================================
+
+  function automatic bit ends_at(voq_c q, int k);
+    int p;
+    p = q.pages[k];
+    // a partial tail page is sealed once the VOQ parks on it
+    return meta[p].ends_packet || k == q.pages.size() - 1;
+  endfunction
+
+  // Cells a closing grant of the given size sends from the head
+  function automatic int closing_cells(voq_c q, int grant);
+    for (int k = q.sent_index; k < q.pages.size(); k++) begin
+      if (k - q.sent_index + 1 == grant || ends_at(q, k)) return k - q.sent_index + 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic settle();
+    repeat (2 * int'(regs.seal_wait) + 4 * int'(regs.ctrl_wait) + 1500) @(posedge clk);
+  endtask
+
+  task automatic check_settled(string name, voq_c q, int k);
+    if (q.st_b != q.sent || q.st_b + q.st_c != q.recv)
+      fail($sformatf(
+           "%s: VOQ %0d status sent %0d returned %0d, model sent %0d granted %0d",
+           name,
+           k,
+           q.st_b,
+           q.st_c,
+           q.sent,
+           q.recv
+           ));
+  endtask
+
+  task automatic close_phase();
+    int     expect_cells [$];
+    count_t sent_before  [$];
+    make_voqs(6, 4);
+    knobs(0, 90, 0, 0, 0, 100, 100, 0);
+    egress_on  = 0;
+    commits_on = 0;
+
+    // closing grant on a backlog outside the slots
+    for (int k = 0; k < nvoqs; k++) begin
+      for (int r = 0; r < 4; r++) begin
+        direct_q.push_back(k);
+        direct_q.push_back(20 + $urandom_range(100));
+      end
+    end
+    while (direct_q.size() > 0) @(posedge clk);
+    settle();
+    for (int k = 0; k < nvoqs; k++) begin
+      voq_c q;
+      q = voqs[k];
+      expect_cells.push_back(closing_cells(q, 16));
+      sent_before.push_back(q.sent);
+      q.eg_seen    = 1;
+      q.eg_granted = q.recv + 16;
+      queue_grant_always(q, 1'b1);
+    end
+    settle();
+    for (int k = 0; k < nvoqs; k++) begin
+      voq_c q;
+      q = voqs[k];
+      if (int'(q.sent - sent_before[k]) != expect_cells[k])
+        fail($sformatf(
+             "close: VOQ %0d sent %0d cells on a closing grant of 16, expected %0d",
+             k,
+             q.sent - sent_before[k],
+             expect_cells[k]
+             ));
+      check_settled("close", q, k);
+    end
+    $display("phase close     closing grants stopped at the packet ends");
+
+    // a refreshed grant that is not newer leaves the flag set
+    for (int k = 0; k < nvoqs; k++) begin
+      sent_before[k] = voqs[k].sent;
+      queue_grant_always(voqs[k], 1'b0);
+    end
+    settle();
+    for (int k = 0; k < nvoqs; k++) begin
+      if (voqs[k].sent != sent_before[k])
+        fail($sformatf("close: VOQ %0d sent after a grant that was not newer", k));
+    end
+
+    // a newer grant that does not close sends across packet ends
+    for (int k = 0; k < nvoqs; k++) begin
+      voq_c q;
+      q = voqs[k];
+      expect_cells[k] = q.pages.size() - q.sent_index;
+      if (expect_cells[k] > 16) expect_cells[k] = 16;
+      sent_before[k] = q.sent;
+      q.eg_granted   = q.recv + 16;
+      queue_grant_always(q, 1'b0);
+    end
+    settle();
+    for (int k = 0; k < nvoqs; k++) begin
+      voq_c q;
+      q = voqs[k];
+      if (int'(q.sent - sent_before[k]) != expect_cells[k])
+        fail($sformatf(
+             "close: VOQ %0d sent %0d cells on an open grant of 16, expected %0d",
+             k,
+             q.sent - sent_before[k],
+             expect_cells[k]
+             ));
+      check_settled("reopen", q, k);
+    end
+
+    // a refreshed closing grant leaves the flag clear: every page ends a
+    // packet, yet all the credit is sent
+    for (int k = 0; k < nvoqs; k++) begin
+      for (int r = 0; r < 12; r++) begin
+        direct_q.push_back(k);
+        direct_q.push_back(voqs[k].tail_words == PayloadWords || voqs[k].sealed ?
+                           PayloadWords : PayloadWords - voqs[k].tail_words);
+        while (direct_q.size() > 0) @(posedge clk);
+      end
+    end
+    settle();
+    for (int k = 0; k < nvoqs; k++) begin
+      voq_c q;
+      q = voqs[k];
+      sent_before[k] = q.sent;
+      q.eg_granted   = q.recv + 8;
+      queue_grant_always(q, 1'b0);
+      queue_grant_always(q, 1'b1);
+    end
+    settle();
+    for (int k = 0; k < nvoqs; k++) begin
+      if (int'(voqs[k].sent - sent_before[k]) != 8)
+        fail($sformatf(
+             "close: VOQ %0d sent %0d of 8 cells after a refreshed closing grant",
+             k,
+             voqs[k].sent - sent_before[k]
+             ));
+      check_settled("refresh", voqs[k], k);
+    end
+    $display("phase close     a refreshed grant kept the flag");
+
+    // a closing grant forwarded into the slot of a VOQ that is sending
+    begin
+      voq_c q;
+      longint taken;
+      int     after;
+      q = voqs[0];
+      for (int r = 0; r < 8; r++) begin
+        direct_q.push_back(0);
+        direct_q.push_back(PayloadWords);
+      end
+      while (direct_q.size() > 0) @(posedge clk);
+      rd_ready_pct = 10;
+      sent_before[0] = q.sent;
+      q.eg_granted = q.recv + 6;
+      queue_grant_always(q, 1'b0);
+      while (q.sent == sent_before[0]) @(posedge clk);
+      q.eg_granted = q.recv + 6;
+      queue_grant_always(q, 1'b1);
+      while (!q.close) @(posedge clk);
+      taken = cycle;
+      after = 0;
+      sent_before[0] = q.sent;
+      rd_ready_pct = 100;
+      settle();
+      after = int'(q.sent - sent_before[0]);
+      // the close lands within a few cells at a read every ten cycles
+      if (after == 0 || after > 4)
+        fail($sformatf("close: %0d cells sent after a closing grant reached the slot", after));
+      check_settled("slot", q, 0);
+      if (int'(q.recv - q.sent - q.st_c) != 0) fail("close: slot kept credit after its close");
+      $display("phase close     forwarded close took %0d cells, returned %0d", after,
+               q.st_c);
+    end
+
+    // a VOQ that empties while a closing grant is in flight
+    begin
+      voq_c   q;
+      count_t returned_before;
+      q = voqs[1];
+      q.eg_granted = q.recv + count_t'(q.pages.size() - q.sent_index);
+      queue_grant_always(q, 1'b0);
+      settle();
+      direct_q.push_back(1);
+      direct_q.push_back(70);
+      settle();
+      returned_before = q.st_c;
+      sent_before[1] = q.sent;
+      expect_cells[1] = q.pages.size() - q.sent_index;
+      q.eg_granted = q.recv + count_t'(expect_cells[1]);
+      queue_grant_always(q, 1'b0);
+      while (q.sent != sent_before[1] + count_t'(expect_cells[1])) @(posedge clk);
+      q.eg_granted = q.eg_granted + 8;
+      queue_grant_always(q, 1'b1);
+      settle();
+      if (q.st_c - returned_before != 8)
+        fail($sformatf("close: emptied VOQ returned %0d of 8", q.st_c - returned_before));
+      // pages that come later wait for a newer grant
+      direct_q.push_back(1);
+      direct_q.push_back(70);
+      settle();
+      if (q.sent != sent_before[1] + count_t'(expect_cells[1]))
+        fail("close: pages committed after the return were sent without a newer grant");
+      check_settled("empty", q, 1);
+      $display("phase close     emptied VOQ returned the closing grant");
+    end
+
+    grant_pct = 60;
+    egress_on = 1;
+    drain("close");
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -774,6 +1038,9 @@ module tb_fl_deq;
     egress_on     = 0;
     focus         = -1;
     focus_pct     = 0;
+    close_pct     = 0;
+    exact_pct     = 0;
+    close_check   = 1;
     knobs(0, 20, 0, 0, 0, 100, 100, 0);
     do_reset();
 
@@ -826,6 +1093,8 @@ module tb_fl_deq;
       drain("in_flight");
     end
 
+    close_phase();
+
     // small packets at low load: partial tails are sealed after their wait
     make_voqs(24, 16);
     knobs(8, 12, 60, 0, 0, 100, 100, 20);
@@ -837,9 +1106,13 @@ module tb_fl_deq;
     // lost and duplicated grant entries, backpressure everywhere
     make_voqs(40, 32);
     knobs(50, 80, 50, 10, 10, 60, 40, 10);
+    close_pct  = 30;
+    exact_pct  = 20;
     commits_on = 1;
     repeat (12000) @(posedge clk);
     drain("lossy");
+    close_pct = 0;
+    exact_pct = 0;
 
     // reachability changing under traffic
     make_voqs(16, 4);
