@@ -23,6 +23,14 @@ LOG         ?=
 VERILATOR   ?= verilator
 SLANG       ?= slang
 
+# Compiler cache for the simulator's C++: benches share the runtime library,
+# and a mutant copy recompiles only the module it changes
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE         ?= ccache
+export CCACHE_BASEDIR   ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= true
+endif
+
 FULL_LIST    := rtl/fl_fic.f
 REDUCED_LIST := rtl/fl_fic_reduced.f
 WAIVERS      := rtl/lint_waivers.vlt
