@@ -77,7 +77,16 @@ module fl_ram_1p #(
     logic [        RowBits-1:0]                      row;
     logic [        RowBits-1:0]                      read_row_q;
     logic [Cols*MacroWidth-1:0]                      wdata_padded;
-    logic [           Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
+
+    // Rows rounded up to a power of two, the spare rows reading zero, so the
+    // row select never passes the end of the array
+    localparam int SelectRows = 2 ** RowBits;
+
+    logic [SelectRows-1:0][Cols*MacroWidth-1:0] row_rdata;
+
+    if (SelectRows > Rows) begin : g_spare_rows
+      assign row_rdata[SelectRows-1:Rows] = '0;
+    end
 
     assign wide_addr  = WideAddrBits'(addr);
     assign macro_addr = wide_addr[MacroAddrBits-1:0];

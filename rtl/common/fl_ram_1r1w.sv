@@ -20,33 +20,32 @@ module fl_ram_1r1w #(
   // Arrays up to this size stay in flops, as the flow refuses larger ones
   localparam int FlopMaxBits = 4096;
 
-  // Past this many register-file macros the array is left behavioral
-  localparam int RegfileMaxTiles = 16;
-
+  // Register-file macros, with their areas in thousandths of a square micron
   localparam int RegfileTypes = 3;
   localparam int RegfileDepths[RegfileTypes] = '{128, 64, 32};
   localparam int RegfileWidths[RegfileTypes] = '{64, 64, 46};
+  localparam int RegfileAreas[RegfileTypes] = '{275188, 229324, 82413};
 
   // Least macro area that covers the array, then fewest macros. The function
   // runs at elaboration only, so coverage does not count it.
   /* verilator coverage_off */
   function automatic int pick_regfile();
     int best;
-    longint best_bits;
+    longint best_area;
     int best_tiles;
     best       = 0;
-    best_bits  = 0;
+    best_area  = 0;
     best_tiles = 0;
     for (int m = 0; m < RegfileTypes; m++) begin
       int     rows;
       int     cols;
-      longint bits;
+      longint area;
       rows = (Depth + RegfileDepths[m] - 1) / RegfileDepths[m];
       cols = (Width + RegfileWidths[m] - 1) / RegfileWidths[m];
-      bits = longint'(rows) * cols * RegfileDepths[m] * RegfileWidths[m];
-      if (m == 0 || bits < best_bits || (bits == best_bits && rows * cols < best_tiles)) begin
+      area = longint'(rows) * cols * RegfileAreas[m];
+      if (m == 0 || area < best_area || (area == best_area && rows * cols < best_tiles)) begin
         best       = m;
-        best_bits  = bits;
+        best_area  = area;
         best_tiles = rows * cols;
       end
     end
@@ -72,8 +71,7 @@ module fl_ram_1r1w #(
 
   localparam int Build = (!MacrosEnabled || ((Depth * Width) <= FlopMaxBits)) ? BuildArray :
                          EvenOddBanks                                       ? BuildBanks :
-                         (Rows * Cols <= RegfileMaxTiles)                   ? BuildRegfiles :
-                                                                              BuildArray;
+                                                                              BuildRegfiles;
 
   if (Build == BuildBanks) begin : g_banks
 
@@ -135,7 +133,16 @@ module fl_ram_1r1w #(
     logic [        RowBits-1:0]                      read_row;
     logic [        RowBits-1:0]                      read_row_q;
     logic [Cols*MacroWidth-1:0]                      wdata_padded;
-    logic [           Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
+
+    // Rows rounded up to a power of two, the spare rows reading zero, so the
+    // row select never passes the end of the array
+    localparam int SelectRows = 2 ** RowBits;
+
+    logic [SelectRows-1:0][Cols*MacroWidth-1:0] row_rdata;
+
+    if (SelectRows > Rows) begin : g_spare_rows
+      assign row_rdata[SelectRows-1:Rows] = '0;
+    end
 
     assign wide_waddr = WideAddrBits'(waddr);
     assign wide_raddr = WideAddrBits'(raddr);
