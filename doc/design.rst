@@ -141,9 +141,11 @@ fl_ram_1r1w   rdata      Word of the last read.
 
 Without the define ``FL_MACROS`` both wrappers hold a behavioral array. With
 it, each wrapper picks its build from its size as the following table shows.
-Macros are tiled by depth and by width, and among the fitting macros the one
-with the fewest total bits is chosen, then the one with the fewest instances.
-Simulation models of the macros are in ``rtl/common/macros/``
+Macros are tiled by depth and by width. A one-port array takes the fakeram
+macro with the fewest total bits, then the fewest instances. A
+one-read-one-write array takes the register file with the least total macro
+area, then the fewest instances, which is fakeregfile 128x64 for every array
+of the design. Simulation models of the macros are in ``rtl/common/macros/``
 (``rtl/common/macros.f``).
 
 ==============  ===============================  =============================
@@ -155,21 +157,64 @@ fl_ram_1p       over 4,096 bits                  fakeram7 256x256, 64x256,
 fl_ram_1r1w     up to 4,096 bits                 Flops
 fl_ram_1r1w     over 4,096 bits, with            Two ``fl_ram_1p`` banks by
                 ``EvenOddBanks``                 address bit 0
-fl_ram_1r1w     over 4,096 bits, up to 16        fakeregfile 128x64, 64x64 or
-                register-file macros             32x46
-fl_ram_1r1w     larger                           Behavioral array
+fl_ram_1r1w     over 4,096 bits                  fakeregfile 128x64, 64x64 or
+                                                 32x46
 ==============  ===============================  =============================
 
-A one-read-one-write array larger than sixteen register-file macros (128 Kbit
-at most) cannot be built from one-port macros unless a read and a write are
-kept apart. The two-bank build is stall-free only for a caller that never
-reads and writes addresses of the same parity in one cycle, and it must set
-``EvenOddBanks`` only then. The wrapper asserts that rule in simulation. Every
-other array of that size stays behavioral, and the layout flow refuses it
-because it is over 4,096 bits. This holds for the per-VOQ and per-page tables
-of fl_adm, the per-flow tables of fl_credit and the page and flow tables of
-fl_egq in the full build. Each of them needs its own stall rule, a banked
-structure in its unit or a smaller array before it can be laid out.
+The register files have a read port and a write port of their own, so the
+register-file build needs no stall or bank rule and holds an array of any
+size. The two-bank build is stall-free only for a caller that never reads and
+writes addresses of the same parity in one cycle, and it must set
+``EvenOddBanks`` only then. The wrapper asserts that rule in simulation. Flop
+arrays are rounded up to a power of two in depth, and the row select of a
+macro array to a power of two in rows, so no read passes the end of an array.
+
+The following table lists every array over 4,096 bits, in depth x width, with
+its macro and the macros per instance. The count gives the instances of the
+wrapper. A dash marks an array of 4,096 bits or less in that build.
+
+=============================  =====  ============  ============  ===========  =============================
+Array                          Count  Full build    Tiles (full)  Reduced      Macro, tiles (reduced)
+=============================  =====  ============  ============  ===========  =============================
+fl_adm freed pages             3      8192x17       64            1024x17      regfile 128x64, 8
+fl_adm error bits              1      65536x1       512           \-           \-
+fl_adm free page FIFO          1      65536x16      512           4096x16      regfile 128x64, 32
+fl_adm page links              1      65536x27      512           4096x27      regfile 128x64, 32
+fl_adm page owners             1      65536x13      512           4096x13      regfile 128x64, 32
+fl_adm VOQ tails               4      4096x55       32            512x55       regfile 128x64, 4
+fl_credit open cell counts     1      8192x6        2 x 16        1024x6       two flop banks
+fl_credit flow state           1      8192x72       2 x 4         1024x72      2 banks of fakeram 256x32, 2 x 6
+fl_deq commit counts           1      8192x18       64            1024x18      regfile 128x64, 8
+fl_deq restart marks           1      8192x16       64            1024x16      regfile 128x64, 8
+fl_deq commit tails            1      8192x39       64            1024x39      regfile 128x64, 8
+fl_deq parked entries          1      8192x16       64            1024x16      regfile 128x64, 8
+fl_deq VOQ heads               1      8192x115      128           1024x115     regfile 128x64, 16
+fl_egq cell buffer banks       4      1024x1920     240           256x1920     fakeram 128x64, 60
+fl_egq bank free lists         4      1024x10       8             \-           \-
+fl_egq page links              1      4096x12       32            1024x12      regfile 128x64, 8
+fl_egq page ports              1      4096x3        32            \-           \-
+fl_egq batches                 1      4096x199      128           1024x199     regfile 128x64, 32
+fl_egq batch links             1      4096x12       32            1024x12      regfile 128x64, 8
+fl_egq flow heads              1      8192x14       64            1024x14      regfile 128x64, 8
+fl_egq flow links              1      8192x13       64            1024x10      regfile 128x64, 8
+fl_egq flow tails (two)        2      8192x12       64            1024x12      regfile 128x64, 8
+fl_egq transmit links          1      4096x12       32            1024x12      regfile 128x64, 8
+fl_mem read buffer, lower      2      128x1024      16            128x1024     regfile 128x64, 16
+fl_mem read buffer, upper      2      128x896       14            128x896      regfile 128x64, 14
+fl_reseq flow state            1      8192x100      128           1024x100     regfile 128x64, 16
+fl_reseq expiry records        1      2048x31       16            256x31       regfile 128x64, 2
+fl_reseq slot maps (two)       2      2048x64       16            256x64       regfile 128x64, 2
+fl_reseq slot metadata         1      4096x124      64            1024x124     regfile 128x64, 16
+fl_reseq window slots          1      131072x12     1024          16384x12     regfile 128x64, 128
+=============================  =====  ============  ============  ===========  =============================
+
+In the full build every array above uses fakeregfile 128x64 but three: the
+egress cell buffer uses fakeram 128x64, and the two fl_credit tables use two
+one-port banks each (fakeram 256x32 for the open cell counts, fakeram 2048x39
+for the flow state). The full build holds 5,620 macros and the reduced build
+754. Deep and narrow arrays (the fl_adm error bits, page tables and free page
+FIFO, and the fl_reseq window slots) use a small part of each register file,
+and they account for most of the macro count.
 
 4 Line receive (fl_rx)
 ======================
