@@ -300,10 +300,12 @@ wait, the two alternate, so neither is starved.
 Stage 2 processes lane 0 and then lane 1 in one cycle. Lane 1 is worked out
 from lane 0's results whether or not lane 0 goes, and goes only after it.
 Lane 1 waits for the next cycle when its resources run out after lane 0: free
-pages in the supply pool (two), room in the page event queue (four), commit
-tags, memory beats (three a cycle) and room in the port queues. It also waits
-when both lanes end packets of different VOQs whose tails sit in the same bank
-of the tail table. When lane 0 itself cannot go, the stage holds.
+pages in the supply pool (two), room in the page event queue (four, two a
+cycle), commit tags, memory beats (three a cycle) and room in the port queues.
+It also waits when both lanes end packets of different VOQs whose tails sit in
+the same bank of the tail table, and when it starts a packet after lane 0 took
+two pages, because admission counts at most one page taken before it. When
+lane 0 itself cannot go, the stage holds.
 
 The tail table is written one cycle after stage 2 decides a write, so it sees
 a read and a write per copy and bank each cycle. Stage 1 takes the entry from
@@ -350,8 +352,18 @@ twice, with disjoint strobes.
 
 When the record fills word 29 of a page, the next page is taken and linked
 at once, even if the packet ends there. A VOQ therefore always holds a tail
-page with room, which is empty after a page fill or a seal. The first page
-of a VOQ is taken at its first admitted packet.
+page with room, which is empty after a page fill, a seal or a pad. The first
+page of a VOQ is taken at its first admitted packet.
+
+A page ends a packet when its last record ends in it: the record fills word
+29, the page is sealed, or the rest of the page is padding. The page's
+metadata then has ``ends_packet`` set. Each tail entry counts the pages the
+VOQ has filled since its last page that ended a packet, saturating at 32. A
+packet that ends with the count at 32 pads its end page: the page is linked
+with the words written as its ``fill``, the next page is taken, and the commit
+reports the end page as full (``tail_words`` 30), so the next record of the
+VOQ starts at word 0 of the new page. Padding is never written to memory.
+A lane that crosses a page and pads takes two pages and two page events.
 
 5.4 Page tables and free list
 -----------------------------
@@ -361,19 +373,20 @@ After reset the pages are handed out from a counter, and pages returned on
 through, so reset needs no sweep. A pool of two pages in flops feeds stage 2,
 refilled by one page a cycle.
 
-Stage 2 pushes one page event per lane, through a register, into a queue that
-writes one event a cycle. An event carries the link and metadata of the page that was filled or
-sealed, the owner of the page that was taken and the seal response. The
-following table lists the arrays of the full build.
+Stage 2 pushes up to two page events a cycle, through a register, into a
+queue that writes one event a cycle. An event carries the link and metadata of
+the page that was filled, padded or sealed, the owner of the page that was
+taken and the seal response. The following table lists the arrays of the full
+build.
 
 ====================  ================  ===================  ==========================
 Array                 Size              Access a cycle       Written by
 ====================  ================  ===================  ==========================
-Tail table            4 x 4,096 x 49    1 read, 1 write      Stage 2, two banks by VOQ
+Tail table            4 x 4,096 x 55    1 read, 1 write      Stage 2, two banks by VOQ
                                         each                 parity, one copy per lane
 Freed page counts     3 x 8,192 x 17    1 read, 1 write      Page returns, one copy per
                                         each                 reader
-Page links            65,536 x 26       1 read, 1 write      Page events
+Page links            65,536 x 27       1 read, 1 write      Page events
 Page error bits       65,536 x 1        1 read, 1 write      Write errors, pages handed
                                                              out
 Page owners           65,536 x 13       1 read, 1 write      Page events

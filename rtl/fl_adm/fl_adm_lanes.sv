@@ -39,7 +39,7 @@ module fl_adm_lanes #(
     input logic [1:0][QueueCountW-1:0] queue_space,
     // decisions
     output logic [fl_adm_pkg::Lanes-1:0] lane_go,
-    output logic [fl_adm_pkg::Lanes-1:0] lane_alloc,
+    output logic [fl_adm_pkg::Lanes-1:0][1:0] lane_alloc,
     output fl_pkg::class_t [fl_adm_pkg::Lanes-1:0] lane_alloc_cls,
     // tail writes of the lanes, valid whether or not the lane goes
     output logic [fl_adm_pkg::Lanes-1:0] lane_write,
@@ -82,6 +82,7 @@ module fl_adm_lanes #(
     page_t       first_page;
     logic        first_done;
     logic        first_carried;
+    since_t      since;
     logic [1:0]  pages_used;
   } run_t;
 
@@ -99,6 +100,7 @@ module fl_adm_lanes #(
   page_t                        pkt_first_page;
   logic                         pkt_first_done;
   logic                         pkt_first_carried;
+  since_t                       pkt_since;
   int                           pages_used;
   int                           events_used;
   int                           tags_used;
@@ -111,17 +113,18 @@ module fl_adm_lanes #(
   // ==========================================================================
 
   always_comb begin
-    logic        chain;
-    logic        forward_we;
-    logic        forward_bank;
-    voq_idx_t    forward_voq;
-    tail_t       forward_data;
-    run_t        start;
-    run_t        snap           [Lanes];
-    run_t        final_state;
-    logic        prior_emit_acc;
-    page_count_t prior_alloc;
-    logic        prior_cross;
+    logic              chain;
+    logic              forward_we;
+    logic              forward_bank;
+    voq_idx_t          forward_voq;
+    tail_t             forward_data;
+    run_t              start;
+    run_t              snap           [Lanes];
+    run_t              final_state;
+    logic              prior_emit_acc;
+    page_count_t       prior_alloc;
+    logic        [1:0] prior_extra;
+    logic              prior_pad;
 
     pkt_active        = open_in.active;
     pkt_write         = open_in.write;
@@ -137,9 +140,11 @@ module fl_adm_lanes #(
     pkt_first_page    = open_in.first_page;
     pkt_first_done    = open_in.first_done;
     pkt_first_carried = open_in.first_carried;
+    pkt_since         = open_in.since;
     prior_emit_acc    = 1'b0;
     prior_alloc       = '0;
-    prior_cross       = 1'b0;
+    prior_extra       = '0;
+    prior_pad         = 1'b0;
     prior_class       = '0;
     lane_alloc        = '0;
     lane_write        = '0;
@@ -193,7 +198,10 @@ module fl_adm_lanes #(
       page_t             w_first_page;
       logic              w_first_done;
       logic              w_first_carried;
+      since_t            w_since;
       logic              carry;
+      logic              pad;
+      page_t             pad_page;
       int                tag_beats;
       int                need_pages;
       int                need_events;
@@ -206,6 +214,7 @@ module fl_adm_lanes #(
       tail_t             write_data;
       logic              has_event;
       page_event_t       lane_event;
+      page_event_t       pad_event;
       lane_plan_t        lane_plan;
       logic              lane_end;
       commit_t           lane_info;
@@ -249,7 +258,10 @@ module fl_adm_lanes #(
       w_first_page    = pkt_first_page;
       w_first_done    = pkt_first_done;
       w_first_carried = pkt_first_carried;
+      w_since         = pkt_since;
       carry           = 1'b0;
+      pad             = 1'b0;
+      pad_page        = '0;
       tag_beats       = 0;
       need_pages      = 0;
       need_events     = 0;
@@ -262,6 +274,7 @@ module fl_adm_lanes #(
       write_data      = '0;
       has_event       = 1'b0;
       lane_event      = '0;
+      pad_event       = '0;
       lane_plan       = '0;
       lane_end        = 1'b0;
       lane_info       = '0;
@@ -315,23 +328,25 @@ module fl_adm_lanes #(
         lane_event.seal_rsp.ok = seal_ok;
         lane_event.seal_rsp.words = seal_ok ? tail.word : '0;
         if (seal_ok) begin
-          need_pages                = 1;
-          lane_event.close          = 1'b1;
-          lane_event.close_page     = tail.page;
-          lane_event.link.next      = supply_page[(pages_used>0)?1 : 0];
-          lane_event.link.first_off = tail.first_off;
-          lane_event.link.fill      = tail.word;
-          lane_event.own            = 1'b1;
-          lane_event.own_page       = supply_page[(pages_used>0)?1 : 0];
-          lane_event.own_voq        = s2_voq[0];
-          write_tail                = 1'b1;
-          write_voq                 = s2_voq[0];
-          write_bank                = s2_bank[0];
-          write_data.page           = supply_page[(pages_used>0)?1 : 0];
-          write_data.word           = '0;
-          write_data.first_off      = NoRecord;
-          write_data.allocated      = tail.allocated + PageCountW'(1);
-          write_data.last_tag       = tail.last_tag;
+          need_pages                  = 1;
+          lane_event.close            = 1'b1;
+          lane_event.close_page       = tail.page;
+          lane_event.link.next        = supply_page[(pages_used>0)?1 : 0];
+          lane_event.link.first_off   = tail.first_off;
+          lane_event.link.fill        = tail.word;
+          lane_event.link.ends_packet = 1'b1;
+          lane_event.own              = 1'b1;
+          lane_event.own_page         = supply_page[(pages_used>0)?1 : 0];
+          lane_event.own_voq          = s2_voq[0];
+          write_tail                  = 1'b1;
+          write_voq                   = s2_voq[0];
+          write_bank                  = s2_bank[0];
+          write_data.page             = supply_page[(pages_used>0)?1 : 0];
+          write_data.word             = '0;
+          write_data.first_off        = NoRecord;
+          write_data.allocated        = tail.allocated + PageCountW'(1);
+          write_data.last_tag         = tail.last_tag;
+          write_data.since            = '0;
         end
 
       end else if (!s2_seal && seg.valid) begin
@@ -346,8 +361,7 @@ module fl_adm_lanes #(
           // start and page crossing, both ready before lane 0's write
           if (forward_hit) begin
             held = prior_alloc - freed_base[l];
-            voq_room  = prior_cross ? ((held + PageCountW'(1)) < voq_limit[lane_cls]) :
-                                      (held < voq_limit[lane_cls]);
+            voq_room = (held + PageCountW'(prior_extra)) < voq_limit[lane_cls];
           end else begin
             held     = tail_exists ? tail.allocated - freed_base[l] : '0;
             voq_room = held < voq_limit[lane_cls];
@@ -368,8 +382,8 @@ module fl_adm_lanes #(
           if (lane_admit) begin
             // The last beat of the record that ended in lane 0 becomes this
             // record's first beat when both lie in one memory beat
-            carry           = (l == 1) && !s2_done[0] && prior_emit_acc && forward_we &&
-                (forward_voq == s2_voq[l]);
+            carry           = (l == 1) && !s2_done[0] && prior_emit_acc && !prior_pad &&
+                forward_we && (forward_voq == s2_voq[l]);
             w_first_carried = carry;
             need_tags = 1;
             w_tag = commit_tag_t'(int'(tag_next) + tags_used);
@@ -378,6 +392,7 @@ module fl_adm_lanes #(
               w_word      = tail.word;
               w_first_off = tail.first_off;
               w_alloc     = tail.allocated;
+              w_since     = tail.since;
             end else begin
               // first page of the VOQ
               need_pages          = 1;
@@ -392,6 +407,7 @@ module fl_adm_lanes #(
               w_word              = '0;
               w_first_off         = NoRecord;
               w_alloc             = PageCountW'(1);
+              w_since             = '0;
             end
             if (w_first_off == NoRecord) begin
               w_first_off = w_word;
@@ -429,22 +445,28 @@ module fl_adm_lanes #(
             if (count > page_room) begin
               w_new_pages = w_new_pages + 6'd1;
             end
-            need_pages                = need_pages + 1;
-            need_events               = need_events + 1;
-            has_event                 = 1'b1;
-            lane_event.close          = 1'b1;
-            lane_event.close_page     = w_page;
-            lane_event.link.next      = next_page;
-            lane_event.link.first_off = w_first_off;
-            lane_event.link.fill      = word_idx_t'(PayloadWords);
-            lane_event.own            = 1'b1;
-            lane_event.own_page       = next_page;
-            lane_event.own_voq        = w_voq;
-            lane_event.has_tag        = 1'b1;
-            lane_event.tag            = w_tag;
-            w_alloc                   = start_alloc + PageCountW'(1);
-            end_page                  = next_page;
-            end_word                  = word_idx_t'(count - page_room);
+            need_pages                  = need_pages + 1;
+            need_events                 = need_events + 1;
+            has_event                   = 1'b1;
+            lane_event.close            = 1'b1;
+            lane_event.close_page       = w_page;
+            lane_event.link.next        = next_page;
+            lane_event.link.first_off   = w_first_off;
+            lane_event.link.fill        = word_idx_t'(PayloadWords);
+            lane_event.link.ends_packet = seg.eop && (count == page_room);
+            lane_event.own              = 1'b1;
+            lane_event.own_page         = next_page;
+            lane_event.own_voq          = w_voq;
+            lane_event.has_tag          = 1'b1;
+            lane_event.tag              = w_tag;
+            w_alloc                     = start_alloc + PageCountW'(1);
+            end_page                    = next_page;
+            end_word                    = word_idx_t'(count - page_room);
+            if (seg.eop && (count == page_room)) begin
+              w_since = '0;
+            end else if (w_since != since_t'(PadPages)) begin
+              w_since = w_since + since_t'(1);
+            end
           end else begin
             end_page = w_page;
             end_word = w_word + word_idx_t'(count);
@@ -496,20 +518,46 @@ module fl_adm_lanes #(
           w_len  = length;
 
           if (seg.eop) begin
+            // Pad the end page after a long run of pages with no packet end,
+            // so the next record starts at word 0 of a fresh page
+            pad = w_since == since_t'(PadPages);
+            if (pad) begin
+              pad_page                   = supply_page[(pages_used+need_pages>0)?1 : 0];
+              need_pages                 = need_pages + 1;
+              need_events                = need_events + 1;
+              pad_event.close            = 1'b1;
+              pad_event.close_page       = end_page;
+              pad_event.link.next        = pad_page;
+              pad_event.link.first_off   = w_first_off;
+              pad_event.link.fill        = end_word;
+              pad_event.link.ends_packet = 1'b1;
+              pad_event.own              = 1'b1;
+              pad_event.own_page         = pad_page;
+              pad_event.own_voq          = w_voq;
+              pad_event.has_tag          = 1'b1;
+              pad_event.tag              = w_tag;
+              w_alloc                    = w_alloc + PageCountW'(1);
+              w_since                    = '0;
+            end
             write_tail = 1'b1;
             write_voq = w_voq;
             write_bank = w_bank;
-            write_data.page = end_page;
-            write_data.word = end_word;
-            write_data.first_off = w_first_off;
+            write_data.page = pad ? pad_page : end_page;
+            write_data.word = pad ? '0 : end_word;
+            write_data.first_off = pad ? NoRecord : w_first_off;
             write_data.allocated = w_alloc;
             write_data.last_tag = w_tag;
+            write_data.since = w_since;
             lane_end = 1'b1;
             lane_info.voq = fl_voq_t'(w_voq);
             lane_info.first_page = w_first_page;
-            lane_info.tail_page = (page_cross && (spill == '0)) ? lane_plan.page : end_page;
-            lane_info.tail_words = (page_cross && (spill == '0)) ? word_idx_t'(PayloadWords) :
-                                                              end_word;
+            if (page_cross && (spill == '0)) begin
+              lane_info.tail_page  = lane_plan.page;
+              lane_info.tail_words = word_idx_t'(PayloadWords);
+            end else begin
+              lane_info.tail_page  = end_page;
+              lane_info.tail_words = pad ? word_idx_t'(PayloadWords) : end_word;
+            end
             lane_info.new_pages = w_new_pages;
           end
         end
@@ -526,10 +574,17 @@ module fl_adm_lanes #(
 
       fits = (pages_used + need_pages <= int'(supply_valid[0]) + int'(supply_valid[1])) &&
              (events_used + need_events <= int'(event_space)) &&
+             (events_used + need_events <= Lanes) &&
              (tags_used + need_tags <= int'(tags_free)) &&
              (emits_used + need_port[0] + need_port[1] <= MaxEmits) &&
              (port_used[0] + need_port[0] <= int'(queue_space[0])) &&
              (port_used[1] + need_port[1] <= int'(queue_space[1]));
+
+      // A start behind a lane that took two pages waits, as the page limits
+      // are checked for at most one page taken before it
+      if (seg.sop && !s2_seal && (pages_used > 1)) begin
+        fits = 1'b0;
+      end
 
       // One tail write per bank a cycle; a second lane of the same VOQ
       // replaces the first lane's write
@@ -567,6 +622,7 @@ module fl_adm_lanes #(
         pkt_first_page    = w_first_page;
         pkt_first_done    = w_first_done;
         pkt_first_carried = w_first_carried;
+        pkt_since         = w_since;
       end
       snap[l].active        = pkt_active;
       snap[l].write         = pkt_write;
@@ -582,6 +638,7 @@ module fl_adm_lanes #(
       snap[l].first_page    = pkt_first_page;
       snap[l].first_done    = pkt_first_done;
       snap[l].first_carried = pkt_first_carried;
+      snap[l].since         = pkt_since;
       snap[l].pages_used    = 2'(pages_used + (s2_done[l] ? 0 : need_pages));
 
       if (lane_go[l]) begin
@@ -593,6 +650,10 @@ module fl_adm_lanes #(
         if (has_event) begin
           event_valid[events_used] = 1'b1;
           event_data[events_used]  = lane_event;
+        end
+        if (pad) begin
+          event_valid[events_used+int'(has_event)] = 1'b1;
+          event_data[events_used+int'(has_event)]  = pad_event;
         end
         if (need_tags != 0) begin
           tag_alloc[tags_used]     = 1'b1;
@@ -617,11 +678,12 @@ module fl_adm_lanes #(
       if (!s2_done[l]) begin
         prior_emit_acc = lane_plan.valid && lane_plan.eop && lane_plan.emit_acc;
         prior_alloc    = start_alloc;
-        prior_cross    = page_cross;
+        prior_extra    = 2'(page_cross) + 2'(pad);
+        prior_pad      = pad;
         if (need_pages != 0) begin
           prior_class[s2_seal?class_t'(s2_voq[0]) : class_t'(w_voq)] = 1'b1;
         end
-        lane_alloc[l]     = need_pages != 0;
+        lane_alloc[l]     = 2'(need_pages);
         lane_alloc_cls[l] = s2_seal ? class_t'(s2_voq[0]) : class_t'(w_voq);
         pages_used        = pages_used + need_pages;
         events_used       = events_used + need_events;
@@ -647,6 +709,7 @@ module fl_adm_lanes #(
     start.first_page       = open_in.first_page;
     start.first_done       = open_in.first_done;
     start.first_carried    = open_in.first_carried;
+    start.since            = open_in.since;
     start.pages_used       = '0;
     final_state            = lane_go[1] ? snap[1] : lane_go[0] ? snap[0] : start;
 
@@ -664,6 +727,7 @@ module fl_adm_lanes #(
     pkt_first_page         = final_state.first_page;
     pkt_first_done         = final_state.first_done;
     pkt_first_carried      = final_state.first_carried;
+    pkt_since              = final_state.since;
     supply_take            = final_state.pages_used;
 
     open_out.active        = pkt_active;
@@ -680,6 +744,7 @@ module fl_adm_lanes #(
     open_out.first_page    = pkt_first_page;
     open_out.first_done    = pkt_first_done;
     open_out.first_carried = pkt_first_carried;
+    open_out.since         = pkt_since;
   end
 
   // ==========================================================================

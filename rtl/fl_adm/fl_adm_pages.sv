@@ -309,11 +309,11 @@ module fl_adm_pages #(
 
   always_ff @(posedge clk) begin
     if (meta_stage_q) begin
-      meta_rd_data.next      <= link_read.next;
-      meta_rd_data.first_off <= link_read.first_off;
-      meta_rd_data.fill      <= link_read.fill;
-      meta_rd_data.err       <= err_bit;
-      meta_rd_data.ends_packet <= 1'b0;
+      meta_rd_data.next        <= link_read.next;
+      meta_rd_data.first_off   <= link_read.first_off;
+      meta_rd_data.fill        <= link_read.fill;
+      meta_rd_data.err         <= err_bit;
+      meta_rd_data.ends_packet <= link_read.ends_packet;
     end
   end
 

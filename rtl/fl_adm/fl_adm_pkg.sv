@@ -20,10 +20,13 @@ package fl_adm_pkg;
   localparam int Lanes = 2;
   localparam int OutstandingW = 8;
   localparam int MaxEmits = 3;
+  localparam int PadPages = 32;
+  localparam int SinceW = $clog2(PadPages + 1);
 
   typedef logic [PageCountW-1:0] page_count_t;
   typedef logic [VoqW-1:0] voq_idx_t;
   typedef logic [LaneWordsW-1:0] lane_words_t;
+  typedef logic [SinceW-1:0] since_t;
 
   // ==========================================================================
   // VOQ tail entry
@@ -35,6 +38,7 @@ package fl_adm_pkg;
     word_idx_t   first_off;
     page_count_t allocated;
     commit_tag_t last_tag;
+    since_t      since;
   } tail_t;
 
   // ==========================================================================
@@ -56,6 +60,7 @@ package fl_adm_pkg;
     page_t       first_page;
     logic        first_done;
     logic        first_carried;
+    since_t      since;
   } open_pkt_t;
 
   // ==========================================================================
@@ -66,6 +71,7 @@ package fl_adm_pkg;
     page_t     next;
     word_idx_t first_off;
     word_idx_t fill;
+    logic      ends_packet;
   } link_t;
 
   typedef struct packed {

@@ -243,7 +243,7 @@ module fl_adm_tail #(
   page_count_t  [     Lanes-1:0]                 freed_base;
   fl_adm_stat_t                                  stat_d;
   fl_adm_stat_t                                  stat_d_q;
-  logic         [     Lanes-1:0]                 lane_alloc;
+  logic         [     Lanes-1:0][           1:0] lane_alloc;
   logic         [     Lanes-1:0][     Lanes-1:0] s2_hit;
   class_t       [     Lanes-1:0]                 lane_alloc_cls;
   logic         [           1:0][NumClasses-1:0] pool_room;
@@ -334,13 +334,14 @@ module fl_adm_tail #(
       logic        first;
       logic        second;
       base = pool_q[c] - PageCountW'(class_freed_valid && (class_freed == class_t'(c)));
-      first = lane_alloc[0] && !s2_done_q[0] && (lane_alloc_cls[0] == class_t'(c));
-      second = lane_alloc[1] && (lane_alloc_cls[1] == class_t'(c));
-      pool[c] = lane_go[1] ? base + PageCountW'(first) + PageCountW'(second) :
-                lane_go[0] ? base + PageCountW'(first) : base;
+      first = !s2_done_q[0] && (lane_alloc_cls[0] == class_t'(c));
+      second = lane_alloc_cls[1] == class_t'(c);
+      pool[c] = lane_go[1] ? base + (first ? PageCountW'(lane_alloc[0]) : '0) +
+                (second ? PageCountW'(lane_alloc[1]) : '0) :
+                lane_go[0] ? base + (first ? PageCountW'(lane_alloc[0]) : '0) : base;
     end
     in_use = in_use_q - PageCountW'(page_freed) +
-             (lane_go[1] ? PageCountW'(lane_alloc[0] && !s2_done_q[0]) + PageCountW'(lane_alloc[1]) :
+             (lane_go[1] ? (s2_done_q[0] ? '0 : PageCountW'(lane_alloc[0])) + PageCountW'(lane_alloc[1]) :
               lane_go[0] ? PageCountW'(lane_alloc[0]) : '0);
   end
 

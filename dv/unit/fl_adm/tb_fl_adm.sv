@@ -13,6 +13,8 @@ module tb_fl_adm;
   localparam int PagePayloadWords = PayloadWords;
   localparam longint WatchdogCycles = 1000000;
   localparam int MetaLatency = 2;
+  // Pages written with no packet end before the tail is padded
+  localparam int PadAfter = 32;
 
   typedef logic [VoqW-1:0] voq_t;
 
@@ -125,10 +127,12 @@ module tb_fl_adm;
   } packet_t;
 
   // per VOQ: expected words, page position and pages held
-  stream_word_t stream     [voq_t] [$];
-  int           model_pos  [voq_t];
-  int           model_alloc[voq_t];
-  int           model_freed[voq_t];
+  stream_word_t stream        [voq_t] [$];
+  int           model_pos     [voq_t];
+  int           model_alloc   [voq_t];
+  int           model_freed   [voq_t];
+  int           model_since   [voq_t];
+  int           pads_seen = 0;
   typedef struct {
     voq_t voq;
     int   words;
@@ -192,19 +196,41 @@ module tb_fl_adm;
     predicted_admits++;
   endfunction
 
-  // Page accounting follows commits; a granted seal cuts the page there
-  function automatic void model_commit(voq_t voq, int words);
+  // Page accounting follows commits; a granted seal cuts the page there.
+  // Returns the words of the padded end page, or 0 when it is not padded.
+  function automatic int model_commit(voq_t voq, int words);
+    int fills;
+    int end_pos;
     if (!model_alloc.exists(voq)) begin
       model_alloc[voq] = 1;
       model_freed[voq] = 0;
       model_pos[voq]   = 0;
+      model_since[voq] = 0;
     end
     offset_seen[model_pos[voq]] = 1'b1;
-    model_pos[voq] += words;
-    while (model_pos[voq] >= PagePayloadWords) begin
-      model_pos[voq] -= PagePayloadWords;
-      model_alloc[voq]++;
+    end_pos = model_pos[voq] + words;
+    fills = end_pos / PagePayloadWords;
+    for (int i = 0; i < fills; i++) begin
+      if (i == fills - 1 && end_pos % PagePayloadWords == 0) model_since[voq] = 0;
+      else if (model_since[voq] < PadAfter) model_since[voq]++;
     end
+    model_alloc[voq] += fills;
+    model_pos[voq] = end_pos % PagePayloadWords;
+    if (model_pos[voq] != 0 && model_since[voq] >= PadAfter) begin
+      int padded_words = model_pos[voq];
+      model_alloc[voq]++;
+      model_pos[voq]   = 0;
+      model_since[voq] = 0;
+      pads_seen++;
+      return padded_words;
+    end
+    return 0;
+  endfunction
+
+  // Tail words a commit reports: a padded end page counts as full
+  function automatic int model_tail_words(voq_t voq, int padded_words);
+    if (padded_words != 0 || model_pos[voq] == 0) return PagePayloadWords;
+    return model_pos[voq];
   endfunction
 
   function automatic void model_reset();
@@ -212,6 +238,7 @@ module tb_fl_adm;
     model_pos.delete();
     model_alloc.delete();
     model_freed.delete();
+    model_since.delete();
     admitted_order.delete();
   endfunction
 
@@ -414,6 +441,7 @@ module tb_fl_adm;
 
   deq_voq_t deq                   [voq_t];
   int       sealed                [int];
+  int       padded                [int];
   int       committed_words       [int];
   page_t    free_queue            [    $];
   bit       consume_enable = 1;
@@ -443,11 +471,19 @@ module tb_fl_adm;
   function automatic void consume_page(voq_t v, int page, fl_page_meta_t meta);
     int fill;
     int first;
-    fill = sealed.exists(page) ? sealed[page] : PagePayloadWords;
+    bit ends;
+    fill = sealed.exists(page) ? sealed[page] :
+        padded.exists(page) ? padded[page] : PagePayloadWords;
     if (int'(meta.fill) != fill) begin
       fail($sformatf("page %0d fill %0d, expected %0d", page, meta.fill, fill));
     end
     if (stream[v].size() < fill) fail($sformatf("page %0d holds more words than were sent", page));
+    // the last record of the page ends in it
+    ends = sealed.exists(page) || padded.exists(page) || stream[v].size() == fill ||
+        stream[v][fill].start;
+    if (meta.ends_packet != ends) begin
+      fail($sformatf("page %0d ends_packet %0b, expected %0b", page, meta.ends_packet, ends));
+    end
     first = NoRecord;
     if (!mem.exists(page)) fail($sformatf("page %0d was never written", page));
     for (int w = 0; w < fill; w++) begin
@@ -477,6 +513,7 @@ module tb_fl_adm;
       free_queue.delete();
       deq.delete();
       sealed.delete();
+      padded.delete();
       committed_words.delete();
       seal_active = 0;
     end else begin
@@ -485,17 +522,26 @@ module tb_fl_adm;
       if (commit_valid) begin
         voq_t      v;
         admitted_t expected;
+        int        padded_words;
         v = voq_t'(commit.voq);
         commits_seen++;
         if (admitted_order.size() == 0) fail("commit without an admitted packet");
         expected = admitted_order.pop_front();
         if (expected.voq != v)
           fail($sformatf("commit of VOQ %0h, expected VOQ %0h", v, expected.voq));
-        model_commit(v, expected.words);
+        padded_words = model_commit(v, expected.words);
         if (!deq.exists(v)) deq[v] = '{default: 0};
-        if (commit.tail_words == 0 || int'(commit.tail_words) > PagePayloadWords) begin
-          fail("commit tail words out of range");
+        if (int'(commit.tail_words) != model_tail_words(v, padded_words)) begin
+          fail($sformatf(
+               "commit of VOQ %0h with %0d tail words, expected %0d",
+               v,
+               commit.tail_words,
+               model_tail_words(
+                   v, padded_words
+               )
+               ));
         end
+        if (padded_words != 0) padded[int'(commit.tail_page)] = padded_words;
         if (deq[v].queued == 0) deq[v].head = int'(commit.first_page);
         deq[v].queued += int'(commit.new_pages);
         deq[v].tail_page = int'(commit.tail_page);
@@ -525,6 +571,7 @@ module tb_fl_adm;
         deq[mp.voq].busy = 0;
         model_freed[mp.voq]++;
         sealed.delete(mp.page);
+        padded.delete(mp.page);
         page_err.delete(mp.page);
         free_queue.push_back(page_t'(mp.page));
       end
@@ -577,7 +624,8 @@ module tb_fl_adm;
           end
           sealed[int'(seal_rsp.page)] = int'(seal_rsp.words);
           model_alloc[voq_t'(seal_rsp.voq)]++;
-          model_pos[voq_t'(seal_rsp.voq)] = 0;
+          model_pos[voq_t'(seal_rsp.voq)]   = 0;
+          model_since[voq_t'(seal_rsp.voq)] = 0;
           seals_ok++;
         end else begin
           seals_refused++;
@@ -747,10 +795,16 @@ module tb_fl_adm;
     for (int k = 0; k < 64; k++) begin
       tx_queue.push_back(make_packet(v, 64 + (k % 31) * 8 + (k % 8), 1'b0));
     end
-    tx_queue.push_back(make_packet(v, 9216, 1'b0));
     for (int k = 0; k < 40; k++) begin
       tx_queue.push_back(make_packet(v, 64 + 8 * k + 1, k[0]));
     end
+    // a jumbo passes 32 pages, so the tail is padded after it and the
+    // records behind it start at words 0, 7, 12 and 22
+    tx_queue.push_back(make_packet(v, 9216, 1'b0));
+    tx_queue.push_back(make_packet(v, 281, 1'b0));
+    tx_queue.push_back(make_packet(v, 265, 1'b0));
+    tx_queue.push_back(make_packet(v, 305, 1'b0));
+    tx_queue.push_back(make_packet(v, 64, 1'b0));
   endtask
 
   // One packet at a time against a threshold, decisions from the model
@@ -975,6 +1029,16 @@ module tb_fl_adm;
     drain(50000);
     check_pages("after the seal race");
 
+    // long runs of pages with no record ending on a page end
+    seal_percent = 0;
+    for (int k = 0; k < 200; k++) begin
+      tx_queue.push_back(make_packet(make_voq(3, 2, 1), 1001, 1'b0));
+    end
+    wait_idle(100000);
+    drain(100000);
+    check_pages("after the padded runs");
+    if (pads_seen == 0) fail("no tail page was padded");
+
     // random traffic with backpressure, write errors and seals
     err_percent  = 10;
     seal_percent = 5;
@@ -995,8 +1059,9 @@ module tb_fl_adm;
     check_pages("after reset in mid-traffic");
 
     $display(
-        "packets %0d, commits %0d, pages read %0d, seals %0d granted %0d refused, %0d write errors",
-        starts_accepted, commits_seen, pages_consumed, seals_ok, seals_refused, errors_injected);
+        "packets %0d, commits %0d, pages read %0d, seals %0d granted %0d refused, %0d write errors, %0d pads",
+        starts_accepted, commits_seen, pages_consumed, seals_ok, seals_refused, errors_injected,
+        pads_seen);
     if (seals_ok == 0 || seals_refused == 0) fail("seal race did not exercise both outcomes");
     if (errors_injected == 0) fail("no write error was injected");
     $display("PASS");
