@@ -14,9 +14,11 @@ module tb_fl_adm_spec;
   localparam int FreeLag = 8;
   // A seal asked this soon after the VOQ's last commit may still be refused
   localparam int CommitLag = 4;
-  // The tail is padded after 32 pages with no packet boundary; two more
-  // allow for either reading of where the count starts
-  localparam int PadPages = 34;
+  // The tail page is padded at the end of a packet once 32 pages have been
+  // written since the last page that ended a packet, so of any 72 pages in
+  // a row at least one ends a packet
+  localparam int PadAfter = 32;
+  localparam int PadPages = 72;
   localparam longint WatchdogCycles = 600000;
   localparam int DrainLimit = 30000;
 
@@ -149,6 +151,7 @@ module tb_fl_adm_spec;
     bit     placed;      // every segment placed
     int     end_word;    // tail words after the record
     int     new_pages;
+    bit     padded;      // the tail page is padded after the record
     longint t_commit;
     longint t_end;       // last segment taken
   } packet_t;
@@ -395,6 +398,8 @@ module tb_fl_adm_spec;
   int offsets_seen[Words];
   int since_boundary[int];
   bit check_padding = 1'b0;
+  int pad_count = 0;
+  int ends_seen = 0;
   int edge_seen[3][2];
 
   function automatic int held(int voq);
@@ -597,6 +602,14 @@ module tb_fl_adm_spec;
           pkts[s.serial].end_word  = (total - 1) % Words + 1;
           pkts[s.serial].new_pages = ceil_div(total, Words) - (pkt.start_word > 0 ? 1 : 0);
           pkts[s.serial].placed    = 1'b1;
+          // a long run without a page that ends a packet is cut here
+          if (words_v[voq] != 0 && since_boundary.exists(voq) && since_boundary[voq] >= PadAfter) begin
+            pkts[s.serial].padded = 1'b1;
+            take_page(voq);
+            words_v[voq] = 0;
+            since_boundary[voq] = 0;
+            pad_count++;
+          end
           open_serial = -1;
         end
       end
@@ -637,7 +650,9 @@ module tb_fl_adm_spec;
       if (int'(c.voq) != pkt.voq)
         fail($sformatf("commit for VOQ %0h, expected packet %0d of VOQ %0h", c.voq, serial, pkt.voq
              ));
-      if (int'(c.tail_words) != pkt.end_word || int'(c.new_pages) != pkt.new_pages)
+      // a padded tail page may be committed as full
+      if (int'(c.tail_words) != pkt.end_word && !(pkt.padded && int'(c.tail_words) == Words) ||
+          int'(c.new_pages) != pkt.new_pages)
         fail($sformatf(
              "commit of packet %0d (VOQ %0h, %0d bytes from word %0d): tail_words %0d new_pages %0d, expected %0d and %0d",
              serial,
@@ -694,6 +709,7 @@ module tb_fl_adm_spec;
       page_done[first] = first == int'(c.tail_page) ? int'(c.tail_words) : Words;
       page_done[int'(c.tail_page)] = int'(c.tail_words);
       commit_tail_page[serial] = int'(c.tail_page);
+      if (pkt.padded) padded[int'(c.tail_page)] = pkt.end_word;
       pkts[serial].t_commit = t;
       commits_checked++;
       note_commit(c, t);
@@ -734,6 +750,7 @@ module tb_fl_adm_spec;
   reader_t    rd                  [int];
   int         voqs_active         [$];
   int         sealed              [int];  // page to frozen words
+  int         padded              [int];  // page to words before the padding
   longint     sealed_at           [int];
   meta_read_t meta_pipe           [$];
   free_t      free_q              [$];
@@ -766,7 +783,8 @@ module tb_fl_adm_spec;
   function automatic bit sendable(int voq);
     reader_t r = rd[voq];
     if (r.queued == 0 || !r.head_known || r.busy) return 1'b0;
-    return r.head != r.tail_page || r.tail_words == Words || sealed.exists(r.head);
+    return r.head != r.tail_page || r.tail_words == Words || sealed.exists(r.head) ||
+        padded.exists(r.head);
   endfunction
 
   // One page of records: delimiters, packet bytes and zero padding
@@ -852,7 +870,8 @@ module tb_fl_adm_spec;
     while (meta_pipe.size() != 0 && meta_pipe[0].due == cycle) begin
       meta_read_t    m = meta_pipe.pop_front();
       fl_page_meta_t meta = meta_rd_data;
-      int            fill = sealed.exists(m.page) ? sealed[m.page] : Words;
+      int            fill = sealed.exists(m.page) ? sealed[m.page] :
+          padded.exists(m.page) ? padded[m.page] : Words;
       bit            err_expect = page_err.exists(m.page) && page_err[m.page];
       if (int'(meta.fill) != fill)
         fail($sformatf("page %0d of VOQ %0h: fill %0d, expected %0d", m.page, m.voq, meta.fill, fill
@@ -861,6 +880,19 @@ module tb_fl_adm_spec;
         fail($sformatf(
              "page %0d of VOQ %0h: err %0b, expected %0b", m.page, m.voq, meta.err, err_expect));
       parse_page(m.voq, m.page, fill, int'(meta.first_off));
+      // the page ends a packet when its last record ends in it
+      if (meta.ends_packet != (rd[m.voq].rec_word == 0))
+        fail($sformatf(
+             "page %0d of VOQ %0h (fill %0d, sealed %0b, padded %0b): ends_packet %0b, its last record %s",
+             m.page,
+             m.voq,
+             fill,
+             sealed.exists(m.page),
+             padded.exists(m.page),
+             meta.ends_packet,
+             rd[m.voq].rec_word == 0 ? "ends in it" : "goes on"
+             ));
+      if (meta.ends_packet) ends_seen++;
       if (!m.was_tail) begin
         if (int'(meta.next) == m.page) fail($sformatf("page %0d links to itself", m.page));
         own(int'(meta.next), m.voq, "link");
@@ -881,7 +913,7 @@ module tb_fl_adm_spec;
       reader_t r = rd[voq];
       if (r.seal_open || r.busy || !r.head_known || r.queued != 1 || r.head != r.tail_page)
         continue;
-      if (r.tail_words == Words || sealed.exists(r.head)) continue;
+      if (r.tail_words == Words || sealed.exists(r.head) || padded.exists(r.head)) continue;
       if (!chance(seal_percent)) continue;
       seal_stim.push_back('{voq: voq, page: r.tail_page, stale: 1'b0, default: 0});
       rd[voq].seal_open = 1'b1;
@@ -1104,6 +1136,7 @@ module tb_fl_adm_spec;
       page_done.delete(f.page);
       sealed.delete(f.page);
       sealed_at.delete(f.page);
+      padded.delete(f.page);
       free_held = 1'b0;
     end
 
@@ -1173,6 +1206,7 @@ module tb_fl_adm_spec;
     voqs_active.delete();
     sealed.delete();
     sealed_at.delete();
+    padded.delete();
     meta_pipe.delete();
     free_q.delete();
     free_held = 1'b0;
@@ -1338,6 +1372,16 @@ module tb_fl_adm_spec;
     stale_seal_percent = 0;
     seal_percent = 5;
 
+    // long page runs: 240-byte and 9,216-byte packets rarely end on a page
+    if (check_padding) begin
+      int pads_before = pad_count;
+      choose_voqs(2, 8);
+      for (int n = 0; n < 400; n++) void'(new_packet(voq_set[0], 240));
+      for (int n = 0; n < 40; n++) void'(new_packet(voq_set[1], chance(80) ? 9216 : pick(4000, 9216)));
+      drain("long page runs");
+      if (pad_count == pads_before) fail("long page runs: no tail page was padded");
+    end
+
     // admission at each threshold, reader stopped
     choose_voqs(1, 8);
     regs.adm_voq_limit[voq_class(voq_set[0])] = 17'(pick(2, 12));
@@ -1414,8 +1458,9 @@ module tb_fl_adm_spec;
       drain($sformatf("reset %0d", round));
     end
 
-    $display("%0d packets decided (%0d exactly), %0d records read back", starts_seen,
-             exact_decisions, records_read);
+    $display(
+        "%0d packets decided (%0d exactly), %0d records read back, %0d pages ended a packet, %0d padded",
+        starts_seen, exact_decisions, records_read, ends_seen, pad_count);
     if (bad_refusals != 0)
       fail($sformatf(
            "%0d seals refused with no packet of the VOQ open, up to %0d cycles after the last commit; first: %s",
