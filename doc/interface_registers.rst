@@ -36,24 +36,38 @@ Offset   Name                    Acc   Reset         Description
 0x0160   PORT_RATE[p]            RW    682,667       [23:0] line bytes per
          (p = 0 to 7, step 4)                        cycle, 16 fraction bits.
 0x0180   CREDIT_MARGIN           RW    4             [5:0] in 1/64.
-0x0184   EGQ_PORT_LIMIT          RW    1,024         [12:0] pages.
-0x0188   EGQ_GLOBAL_LIMIT        RW    3,584         [12:0] pages.
-0x018C   EGQ_COMPLETE_RESERVE    RW    256           [12:0] pages.
-0x0190   ACTIVE_FLOW_LIMIT       RW    12            [10:0] flows per port.
+0x0184   EGQ_PORT_LIMIT          RW    P / 4         [12:0] pages.
+0x0188   EGQ_GLOBAL_LIMIT        RW    P - P / 8     [12:0] pages.
+0x018C   EGQ_COMPLETE_RESERVE    RW    P / 16        [12:0] pages.
+0x0190   ACTIVE_FLOW_LIMIT       RW    see below     [10:0] flows per port.
 0x01A0   CLASS_QUANTUM[c]        RW    8             [15:0] cells, classes
          (c = 0 to 5, step 4)                        0 to 5.
 0x01B8   FLOW_QUANTUM            RW    9,216         [15:0] bytes.
+0x01BC   ACTIVE_QUANTUM          RW    64            [15:0] cells.
 =======  ======================  ====  ============  ==========================
 
 A register written with a value outside its field is truncated to the field.
-``ADM_POOL_LIMIT`` resets to the number of external pages (65,536 in the full
-build). ``EGQ_*`` limits apply to the 4,096-page buffer of the full build; in
-the reduced build they reset to one quarter of the values above.
+Some reset values follow the build. ``ADM_POOL_LIMIT`` resets to the number of
+external pages. P is the number of egress buffer pages, and
+``ACTIVE_FLOW_LIMIT`` resets to (P - P / 8) / (8 x 40), with every division
+rounded down. The following table gives the values of both builds.
+
+======================  ==========  =============
+Register                Full build  Reduced build
+======================  ==========  =============
+ADM_POOL_LIMIT[c]       65,536      4,096
+EGQ_PORT_LIMIT          1,024       256
+EGQ_GLOBAL_LIMIT        3,584       896
+EGQ_COMPLETE_RESERVE    256         64
+ACTIVE_FLOW_LIMIT       11          2
+======================  ==========  =============
 
 12.2 Counters
 -------------
 
 Counters are 32 bits, read only, wrap at 2^32, and are cleared only by reset.
+An event is registered before it is counted, so a read shows the events up to
+two cycles before the cycle in which the read data is sampled.
 Peak registers hold the largest value seen since reset or since they were last
 written (any write clears them). The following table lists them.
 
@@ -73,7 +87,8 @@ Offset   Name                    Counts
 0x1064   ENTRY_DROP              Control entries dropped with a full queue.
 0x1068   RESEQ_WINDOW_DROP       Stale and duplicate cells.
 0x106C   RESEQ_TIMEOUT_CELLS     Sequence numbers declared lost.
-0x1070   RESEQ_DISCARD_PACKETS   Packets removed at the egress.
+0x1070   RESEQ_DISCARD_PACKETS   Packets removed at the egress whose
+                                 delimiter arrived (section 9.2).
 0x1080   TX_PACKETS[p]           Packets sent on egress port p.
 0x10A0   TX_BYTES[p]             Bytes sent on egress port p.
 0x10C0   TX_CLASS_PACKETS[c]     Packets sent in class c.
@@ -82,7 +97,19 @@ Offset   Name                    Counts
 0x10E8   PEAK_ADM                Peak external pages in use.
 0x10EC   DATA_CELLS_TX           Data cells sent to the fabric.
 0x10F0   CTRL_CELLS_TX           Control cells sent to the fabric.
+0x10F4   ADM_ADMIT               Packets accepted by admission.
+0x1100   SYNC_LOST[l]            Losses of cell alignment on link l.
+0x1120   CREDIT_GRANTS[p]        Credit grants for egress port p.
+0x1140   CREDIT_GRANT_CELLS[c]   Cells granted in class c.
+0x1160   CREDIT_CLOSE_GRANTS     Grants that close a flow.
+0x1164   CREDIT_REFUSED          Picks of the credit scheduler refused.
+0x1168   CREDIT_RESTARTS         Restart requests of source cards handled.
+0x116C   CREDIT_PEER_DOWN        Source cards taken down.
+0x1170   CREDIT_CELLS_TX         Credit control cells sent to the fabric.
 =======  ======================  ==============================================
+
+Arrays of counters (``[c]``, ``[l]``, ``[p]``) have eight entries at a step
+of 4 bytes.
 
 12.3 Interrupts
 ---------------
@@ -103,7 +130,13 @@ Bit  Name                  Set by
 7    MEM_RD_ERR            A memory read error response.
 8    UNREACH               A data cell with no link to its destination.
 9    ENTRY_DROP            A control entry dropped.
+10   SYNC_LOST             A link lost cell alignment.
+11   PEER_DOWN             A source card taken down by the credit scheduler.
 ===  ====================  ==================================================
+
+Events are registered once before they reach ``IRQ_STATUS``. A clear and an
+event of the same bit that reach ``IRQ_STATUS`` in the same cycle leave the
+bit set, and so does an event that arrives in the cycle of the clear.
 
 12.4 Drop reasons
 -----------------
@@ -112,5 +145,7 @@ A packet given to the block is either sent on its egress port or counted under
 exactly one of these reasons: admission (``ADM_DROP``), malformed
 (``RX_MALFORMED``), truncated and discarded (``RX_TRUNCATED`` at the ingress,
 then ``RESEQ_DISCARD_PACKETS`` at the egress), or removed at the egress after a
-lost, corrupted, unreachable or void cell (``RESEQ_DISCARD_PACKETS``). The
-egress buffer never overflows, so there is no egress drop reason.
+lost, corrupted, unreachable or void cell (``RESEQ_DISCARD_PACKETS``). A packet
+that starts in a lost cell is the exception: it is removed without being
+counted (section 9.2). The egress buffer never overflows, so there is no
+egress drop reason.

@@ -37,7 +37,15 @@ module fl_csr #(
   // ===========================================================================
 
   localparam logic [31:0] IdValue = 32'h464C_0100;
-  localparam int EgqScale = int'(CFG.egq_pages);
+
+  // Reset values that follow the build
+  localparam int EgqPages = int'(CFG.egq_pages);
+  localparam int EgqPortReset = EgqPages / 4;
+  localparam int EgqGlobalReset = EgqPages - EgqPages / 8;
+  localparam int EgqReserveReset = EgqPages / 16;
+  localparam int ActiveFlowsPerPort = 40;
+  localparam int ActiveLimitReset = EgqGlobalReset / (int'(CFG.ports) * ActiveFlowsPerPort);
+  localparam int ActiveQuantumReset = 64;
 
   localparam logic [15:0] AddrId = 16'h0000;
   localparam logic [15:0] AddrCard = 16'h0004;
@@ -66,7 +74,8 @@ module fl_csr #(
   localparam int CfgActiveLimit = 37;
   localparam int CfgClassQuantum = 38;
   localparam int CfgFlowQuantum = 44;
-  localparam int NumCfg = 45;
+  localparam int CfgActiveQuantum = 45;
+  localparam int NumCfg = 46;
 
   typedef struct packed {
     logic [15:0] addr;
@@ -79,7 +88,7 @@ module fl_csr #(
     int k;
     e = '0;
     if (index == CfgIrqEnable) begin
-      e = '{16'h0014, 32'h0000_03FF, 32'd0};
+      e = '{16'h0014, 32'h0000_0FFF, 32'd0};
     end else if (index < CfgPoolLimit) begin
       k = index - CfgVoqLimit;
       e = '{16'h0100 + 16'(4 * k), 32'h0001_FFFF, 32'd4096};
@@ -108,18 +117,20 @@ module fl_csr #(
     end else if (index == CfgMargin) begin
       e = '{16'h0180, 32'h0000_003F, 32'd4};
     end else if (index == CfgEgqPort) begin
-      e = '{16'h0184, 32'h0000_1FFF, 1024 * EgqScale / 4096};
+      e = '{16'h0184, 32'h0000_1FFF, 32'(EgqPortReset)};
     end else if (index == CfgEgqGlobal) begin
-      e = '{16'h0188, 32'h0000_1FFF, 3584 * EgqScale / 4096};
+      e = '{16'h0188, 32'h0000_1FFF, 32'(EgqGlobalReset)};
     end else if (index == CfgEgqReserve) begin
-      e = '{16'h018C, 32'h0000_1FFF, 256 * EgqScale / 4096};
+      e = '{16'h018C, 32'h0000_1FFF, 32'(EgqReserveReset)};
     end else if (index == CfgActiveLimit) begin
-      e = '{16'h0190, 32'h0000_07FF, 32'd12};
+      e = '{16'h0190, 32'h0000_07FF, 32'(ActiveLimitReset)};
     end else if (index < CfgFlowQuantum) begin
       k = index - CfgClassQuantum;
       e = '{16'h01A0 + 16'(4 * k), 32'h0000_FFFF, 32'd8};
-    end else begin
+    end else if (index == CfgFlowQuantum) begin
       e = '{16'h01B8, 32'h0000_FFFF, 32'd9216};
+    end else begin
+      e = '{16'h01BC, 32'h0000_FFFF, 32'(ActiveQuantumReset)};
     end
     return e;
   endfunction
@@ -142,7 +153,16 @@ module fl_csr #(
   localparam int CntTxClass = 42;
   localparam int CntDataCells = 50;
   localparam int CntCtrlCells = 51;
-  localparam int NumCnt = 52;
+  localparam int CntAdmAdmit = 52;
+  localparam int CntSyncLost = 53;
+  localparam int CntGrants = 61;
+  localparam int CntGrantCells = 69;
+  localparam int CntGrantClose = 77;
+  localparam int CntRefused = 78;
+  localparam int CntRestart = 79;
+  localparam int CntPeerDown = 80;
+  localparam int CntCreditCells = 81;
+  localparam int NumCnt = 82;
 
   function automatic logic [15:0] counter_addr(int index);
     if (index < CntAdmDrop) begin
@@ -161,8 +181,16 @@ module fl_csr #(
       return 16'h10A0 + 16'(4 * (index - CntTxBytes));
     end else if (index < CntDataCells) begin
       return 16'h10C0 + 16'(4 * (index - CntTxClass));
+    end else if (index < CntSyncLost) begin
+      return 16'h10EC + 16'(4 * (index - CntDataCells));
+    end else if (index < CntGrants) begin
+      return 16'h1100 + 16'(4 * (index - CntSyncLost));
+    end else if (index < CntGrantCells) begin
+      return 16'h1120 + 16'(4 * (index - CntGrants));
+    end else if (index < CntGrantClose) begin
+      return 16'h1140 + 16'(4 * (index - CntGrantCells));
     end
-    return 16'h10EC + 16'(4 * (index - CntDataCells));
+    return 16'h1160 + 16'(4 * (index - CntGrantClose));
   endfunction
 
   // ===========================================================================
@@ -248,7 +276,7 @@ module fl_csr #(
       regs.class_quantum[c] = 16'(cfg_q[CfgClassQuantum+c]);
     end
     regs.flow_quantum = 16'(cfg_q[CfgFlowQuantum]);
-    regs.active_quantum = 16'd64;
+    regs.active_quantum = 16'(cfg_q[CfgActiveQuantum]);
   end
 
   // ===========================================================================
@@ -258,6 +286,7 @@ module fl_csr #(
   localparam int IncW = 16;
 
   logic [NumCnt-1:0][IncW-1:0] increment;
+  logic [NumCnt-1:0][IncW-1:0] increment_q;
   logic [NumCnt-1:0][    31:0] counter_q;
   logic [NumCnt-1:0]           counter_hit;
 
@@ -291,6 +320,19 @@ module fl_csr #(
     end
     increment[CntDataCells] = IncW'(spray_stat.data_cell);
     increment[CntCtrlCells] = IncW'(spray_stat.ctrl_cell);
+    increment[CntAdmAdmit] = IncW'(adm_stat.admit[0]) + IncW'(adm_stat.admit[1]);
+    for (int l = 0; l < NumLinks; l++) begin
+      increment[CntSyncLost+l] = IncW'(frx_stat.sync_lost[l]);
+    end
+    if (credit_stat.grant) begin
+      increment[CntGrants+int'(credit_stat.grant_port)] = IncW'(1);
+      increment[CntGrantCells+int'(credit_stat.grant_cls)] = IncW'(credit_stat.grant_cells);
+    end
+    increment[CntGrantClose]  = IncW'(credit_stat.grant_close);
+    increment[CntRefused]     = IncW'(credit_stat.refused);
+    increment[CntRestart]     = IncW'(credit_stat.restart);
+    increment[CntPeerDown]    = IncW'(credit_stat.peer_down);
+    increment[CntCreditCells] = IncW'(credit_stat.ctrl_cell);
   end
 
   always_comb begin
@@ -299,12 +341,16 @@ module fl_csr #(
     end
   end
 
+  // Events are registered before they are added, so the unit outputs and the
+  // counter carries fall in separate cycles; a read sees them one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      counter_q <= '0;
+      increment_q <= '0;
+      counter_q   <= '0;
     end else begin
+      increment_q <= increment;
       for (int i = 0; i < NumCnt; i++) begin
-        counter_q[i] <= counter_q[i] + 32'(increment[i]);
+        counter_q[i] <= counter_q[i] + 32'(increment_q[i]);
       end
     end
   end
@@ -316,9 +362,25 @@ module fl_csr #(
   logic [31:0] peak_reseq_q;
   logic [31:0] peak_egq_q;
   logic [31:0] peak_adm_q;
+  logic [31:0] held_cells_q;
+  logic [31:0] egq_pages_q;
+  logic [31:0] adm_pages_q;
   logic        peak_write;
 
   assign peak_write = complete && pwrite;
+
+  // levels registered as the events are
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_cells_q <= '0;
+      egq_pages_q  <= '0;
+      adm_pages_q  <= '0;
+    end else begin
+      held_cells_q <= 32'(reseq_stat.held_cells);
+      egq_pages_q  <= 32'(egq_stat.pages_used);
+      adm_pages_q  <= 32'(adm_stat.pages_used);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,18 +390,18 @@ module fl_csr #(
     end else begin
       if (peak_write && paddr == AddrPeakReseq) begin
         peak_reseq_q <= '0;
-      end else if (32'(reseq_stat.held_cells) > peak_reseq_q) begin
-        peak_reseq_q <= 32'(reseq_stat.held_cells);
+      end else if (held_cells_q > peak_reseq_q) begin
+        peak_reseq_q <= held_cells_q;
       end
       if (peak_write && paddr == AddrPeakEgq) begin
         peak_egq_q <= '0;
-      end else if (32'(egq_stat.pages_used) > peak_egq_q) begin
-        peak_egq_q <= 32'(egq_stat.pages_used);
+      end else if (egq_pages_q > peak_egq_q) begin
+        peak_egq_q <= egq_pages_q;
       end
       if (peak_write && paddr == AddrPeakAdm) begin
         peak_adm_q <= '0;
-      end else if (32'(adm_stat.pages_used) > peak_adm_q) begin
-        peak_adm_q <= 32'(adm_stat.pages_used);
+      end else if (adm_pages_q > peak_adm_q) begin
+        peak_adm_q <= adm_pages_q;
       end
     end
   end
@@ -348,9 +410,10 @@ module fl_csr #(
   // Interrupts
   // ===========================================================================
 
-  localparam int IrqBits = 10;
+  localparam int IrqBits = 12;
 
   logic [IrqBits-1:0] irq_event;
+  logic [IrqBits-1:0] irq_event_q;
   logic [IrqBits-1:0] irq_status_q;
   logic [IrqBits-1:0] irq_clear;
 
@@ -366,17 +429,21 @@ module fl_csr #(
     irq_event[7] = mem_stat.rd_err;
     irq_event[8] = spray_stat.unreachable_drop;
     irq_event[9] = frx_stat.entry_drop;
+    irq_event[10] = |frx_stat.sync_lost;
+    irq_event[11] = credit_stat.peer_down;
     irq_clear = (complete && pwrite && paddr == AddrIrqStatus) ? IrqBits'(pwdata & byte_mask) : '0;
   end
 
-  // An event in the cycle of a clear keeps its bit set
+  // An event that reaches the status in the cycle of a clear keeps its bit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      irq_event_q  <= '0;
       irq_status_q <= '0;
       irq          <= 1'b0;
     end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
-      irq          <= |(((irq_status_q & ~irq_clear) | irq_event) & IrqBits'(cfg_q[CfgIrqEnable]));
+      irq_event_q  <= irq_event;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event_q;
+      irq          <= |(((irq_status_q & ~irq_clear) | irq_event_q) & IrqBits'(cfg_q[CfgIrqEnable]));
     end
   end
 

@@ -17,7 +17,7 @@
 
 #define FL_IRQ_STATUS                  0x0010u
 #define FL_IRQ_ENABLE                  0x0014u
-#define FL_IRQ_MASK                    0x000003FFu
+#define FL_IRQ_MASK                    0x00000FFFu
 #define FL_IRQ_RESET                   0x00000000u
 
 #define FL_IRQ_ADM_DROP                (1u << 0)
@@ -30,6 +30,8 @@
 #define FL_IRQ_MEM_RD_ERR              (1u << 7)
 #define FL_IRQ_UNREACH                 (1u << 8)
 #define FL_IRQ_ENTRY_DROP              (1u << 9)
+#define FL_IRQ_SYNC_LOST               (1u << 10)
+#define FL_IRQ_PEER_DOWN               (1u << 11)
 
 /* ----------------------------------------------------------------------------
  * Configuration
@@ -87,22 +89,23 @@
 
 #define FL_EGQ_PORT_LIMIT              0x0184u
 #define FL_EGQ_PORT_LIMIT_MASK         0x00001FFFu
-#define FL_EGQ_PORT_LIMIT_RESET        1024u
+#define FL_EGQ_PORT_LIMIT_RESET        1024u                  /* egress pages / 4 */
 #define FL_EGQ_PORT_LIMIT_RESET_REDUCED 256u
 
 #define FL_EGQ_GLOBAL_LIMIT            0x0188u
 #define FL_EGQ_GLOBAL_LIMIT_MASK       0x00001FFFu
-#define FL_EGQ_GLOBAL_LIMIT_RESET      3584u
+#define FL_EGQ_GLOBAL_LIMIT_RESET      3584u                  /* pages - pages / 8 */
 #define FL_EGQ_GLOBAL_LIMIT_RESET_REDUCED 896u
 
 #define FL_EGQ_COMPLETE_RESERVE        0x018Cu
 #define FL_EGQ_COMPLETE_RESERVE_MASK   0x00001FFFu
-#define FL_EGQ_COMPLETE_RESERVE_RESET  256u
+#define FL_EGQ_COMPLETE_RESERVE_RESET  256u                   /* egress pages / 16 */
 #define FL_EGQ_COMPLETE_RESERVE_RESET_REDUCED 64u
 
 #define FL_ACTIVE_FLOW_LIMIT           0x0190u
 #define FL_ACTIVE_FLOW_LIMIT_MASK      0x000007FFu
-#define FL_ACTIVE_FLOW_LIMIT_RESET     12u
+#define FL_ACTIVE_FLOW_LIMIT_RESET     11u                    /* (pages - pages / 8) / 320 */
+#define FL_ACTIVE_FLOW_LIMIT_RESET_REDUCED 2u
 
 #define FL_CLASS_QUANTUM(c)            (0x01A0u + 4u * (c))   /* c = 0 to 5 */
 #define FL_CLASS_QUANTUM_MASK          0x0000FFFFu
@@ -111,6 +114,10 @@
 #define FL_FLOW_QUANTUM                0x01B8u
 #define FL_FLOW_QUANTUM_MASK           0x0000FFFFu
 #define FL_FLOW_QUANTUM_RESET          9216u
+
+#define FL_ACTIVE_QUANTUM              0x01BCu
+#define FL_ACTIVE_QUANTUM_MASK         0x0000FFFFu
+#define FL_ACTIVE_QUANTUM_RESET        64u                    /* cells */
 
 /* ----------------------------------------------------------------------------
  * Counters (32 bits, read only, cleared by reset)
@@ -133,6 +140,15 @@
 #define FL_TX_CLASS_PACKETS(c)         (0x10C0u + 4u * (c))   /* c = 0 to 7 */
 #define FL_DATA_CELLS_TX               0x10ECu
 #define FL_CTRL_CELLS_TX               0x10F0u
+#define FL_ADM_ADMIT                   0x10F4u
+#define FL_SYNC_LOST(l)                (0x1100u + 4u * (l))   /* l = 0 to 7 */
+#define FL_CREDIT_GRANTS(p)            (0x1120u + 4u * (p))   /* p = 0 to 7 */
+#define FL_CREDIT_GRANT_CELLS(c)       (0x1140u + 4u * (c))   /* c = 0 to 7 */
+#define FL_CREDIT_CLOSE_GRANTS         0x1160u
+#define FL_CREDIT_REFUSED              0x1164u
+#define FL_CREDIT_RESTARTS             0x1168u
+#define FL_CREDIT_PEER_DOWN            0x116Cu
+#define FL_CREDIT_CELLS_TX             0x1170u
 
 /* Peaks since reset or the last write to them (any write clears) */
 #define FL_PEAK_RESEQ                  0x10E0u

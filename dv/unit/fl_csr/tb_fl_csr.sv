@@ -109,13 +109,19 @@ module tb_fl_csr;
     table_q.push_back(r);
   endfunction
 
+  // Reset values of the map that follow the egress buffer size
+  int egq_pages;
+  int active_limit_reset;
+
   function automatic void build_table();
-    int quarter;
-    quarter = int'(CFG.egq_pages) == 4096 ? 1 : 0;
+    egq_pages = int'(CFG.egq_pages);
+    active_limit_reset = (egq_pages - egq_pages / 8) / (8 * 40);
+    if (egq_pages == 4096 && active_limit_reset != 11) $fatal(1, "full build limit");
+    if (egq_pages == 1024 && active_limit_reset != 2) $fatal(1, "reduced build limit");
     add("ID", 'h0000, 32'hFFFF_FFFF, 32'h464C_0100, K_RO);
     add("CARD", 'h0004, 'h7F, 'h5A, K_RO);
-    add("IRQ_STATUS", 'h0010, 'h3FF, 0, K_W1C);
-    add("IRQ_ENABLE", 'h0014, 'h3FF, 0, K_RW);
+    add("IRQ_STATUS", 'h0010, 'hFFF, 0, K_W1C);
+    add("IRQ_ENABLE", 'h0014, 'hFFF, 0, K_RW);
     for (int c = 0; c < 8; c++)
     add($sformatf("ADM_VOQ_LIMIT%0d", c), 'h0100 + 4 * c, 'h1FFFF, 4096, K_RW);
     for (int c = 0; c < 8; c++)
@@ -131,13 +137,14 @@ module tb_fl_csr;
     for (int p = 0; p < 8; p++)
     add($sformatf("PORT_RATE%0d", p), 'h0160 + 4 * p, 'hFF_FFFF, 682667, K_RW);
     add("CREDIT_MARGIN", 'h0180, 'h3F, 4, K_RW);
-    add("EGQ_PORT_LIMIT", 'h0184, 'h1FFF, quarter ? 1024 : 256, K_RW);
-    add("EGQ_GLOBAL_LIMIT", 'h0188, 'h1FFF, quarter ? 3584 : 896, K_RW);
-    add("EGQ_COMPLETE_RESERVE", 'h018C, 'h1FFF, quarter ? 256 : 64, K_RW);
-    add("ACTIVE_FLOW_LIMIT", 'h0190, 'h7FF, 12, K_RW);
+    add("EGQ_PORT_LIMIT", 'h0184, 'h1FFF, egq_pages / 4, K_RW);
+    add("EGQ_GLOBAL_LIMIT", 'h0188, 'h1FFF, egq_pages - egq_pages / 8, K_RW);
+    add("EGQ_COMPLETE_RESERVE", 'h018C, 'h1FFF, egq_pages / 16, K_RW);
+    add("ACTIVE_FLOW_LIMIT", 'h0190, 'h7FF, active_limit_reset, K_RW);
     for (int c = 0; c < 6; c++)
     add($sformatf("CLASS_QUANTUM%0d", c), 'h01A0 + 4 * c, 'hFFFF, 8, K_RW);
     add("FLOW_QUANTUM", 'h01B8, 'hFFFF, 9216, K_RW);
+    add("ACTIVE_QUANTUM", 'h01BC, 'hFFFF, 64, K_RW);
     add("RX_PACKETS", 'h1000, -1, 0, K_COUNTER);
     add("RX_MALFORMED", 'h1004, -1, 0, K_COUNTER);
     add("RX_TRUNCATED", 'h1008, -1, 0, K_COUNTER);
@@ -160,6 +167,17 @@ module tb_fl_csr;
     add("PEAK_ADM", 'h10E8, -1, 0, K_PEAK);
     add("DATA_CELLS_TX", 'h10EC, -1, 0, K_COUNTER);
     add("CTRL_CELLS_TX", 'h10F0, -1, 0, K_COUNTER);
+    add("ADM_ADMIT", 'h10F4, -1, 0, K_COUNTER);
+    for (int l = 0; l < 8; l++) add($sformatf("SYNC_LOST%0d", l), 'h1100 + 4 * l, -1, 0, K_COUNTER);
+    for (int p = 0; p < 8; p++)
+    add($sformatf("CREDIT_GRANTS%0d", p), 'h1120 + 4 * p, -1, 0, K_COUNTER);
+    for (int c = 0; c < 8; c++)
+    add($sformatf("CREDIT_GRANT_CELLS%0d", c), 'h1140 + 4 * c, -1, 0, K_COUNTER);
+    add("CREDIT_CLOSE_GRANTS", 'h1160, -1, 0, K_COUNTER);
+    add("CREDIT_REFUSED", 'h1164, -1, 0, K_COUNTER);
+    add("CREDIT_RESTARTS", 'h1168, -1, 0, K_COUNTER);
+    add("CREDIT_PEER_DOWN", 'h116C, -1, 0, K_COUNTER);
+    add("CREDIT_CELLS_TX", 'h1170, -1, 0, K_COUNTER);
   endfunction
 
   function automatic int find(string name);
@@ -227,7 +245,16 @@ module tb_fl_csr;
     reseq_stat.packet_discard = ($urandom % 4) == 0;
     reseq_stat.held_cells = 11'($urandom);
     egq_stat.pages_used = 13'($urandom);
+    adm_stat.admit = 2'($urandom);
+    frx_stat.sync_lost = 8'($urandom) & 8'($urandom) & 8'($urandom);
     credit_stat.grant = $urandom % 2;
+    credit_stat.grant_port = 3'($urandom);
+    credit_stat.grant_cls = 3'($urandom);
+    credit_stat.grant_cells = 4'($urandom);
+    credit_stat.grant_close = ($urandom % 4) == 0;
+    credit_stat.refused = ($urandom % 4) == 0;
+    credit_stat.restart = ($urandom % 8) == 0;
+    credit_stat.peer_down = ($urandom % 8) == 0;
     credit_stat.ctrl_cell = $urandom % 2;
   endtask
 
@@ -254,6 +281,17 @@ module tb_fl_csr;
     bump("RESEQ_DISCARD_PACKETS", reseq_stat.packet_discard);
     bump("DATA_CELLS_TX", spray_stat.data_cell);
     bump("CTRL_CELLS_TX", spray_stat.ctrl_cell);
+    bump("ADM_ADMIT", int'(adm_stat.admit[0]) + int'(adm_stat.admit[1]));
+    for (int l = 0; l < 8; l++) bump($sformatf("SYNC_LOST%0d", l), frx_stat.sync_lost[l]);
+    if (credit_stat.grant) begin
+      bump($sformatf("CREDIT_GRANTS%0d", credit_stat.grant_port), 1);
+      bump($sformatf("CREDIT_GRANT_CELLS%0d", credit_stat.grant_cls), int'(credit_stat.grant_cells));
+    end
+    bump("CREDIT_CLOSE_GRANTS", credit_stat.grant_close);
+    bump("CREDIT_REFUSED", credit_stat.refused);
+    bump("CREDIT_RESTARTS", credit_stat.restart);
+    bump("CREDIT_PEER_DOWN", credit_stat.peer_down);
+    bump("CREDIT_CELLS_TX", credit_stat.ctrl_cell);
     if (int'(reseq_stat.held_cells) > expect_peak[0]) expect_peak[0] = int'(reseq_stat.held_cells);
     if (int'(egq_stat.pages_used) > expect_peak[1]) expect_peak[1] = int'(egq_stat.pages_used);
     if (int'(adm_stat.pages_used) > expect_peak[2]) expect_peak[2] = int'(adm_stat.pages_used);
@@ -267,6 +305,8 @@ module tb_fl_csr;
     expect_irq |= mem_stat.rd_err << 7;
     expect_irq |= spray_stat.unreachable_drop << 8;
     expect_irq |= frx_stat.entry_drop << 9;
+    expect_irq |= (|frx_stat.sync_lost) << 10;
+    expect_irq |= credit_stat.peer_down << 11;
   endtask
 
   // ===========================================================================
@@ -277,8 +317,27 @@ module tb_fl_csr;
   event tick_done;
   bit   ticking;
 
+  // Events of the cycle before, which the block has registered but not yet
+  // added to its counters
+  fl_rx_stat_t     prev_rx_stat;
+  fl_adm_stat_t    prev_adm_stat;
+  fl_mem_stat_t    prev_mem_stat;
+  fl_spray_stat_t  prev_spray_stat;
+  fl_frx_stat_t    prev_frx_stat;
+  fl_reseq_stat_t  prev_reseq_stat;
+  fl_egq_stat_t    prev_egq_stat;
+  fl_credit_stat_t prev_credit_stat;
+
   // Events are driven from this one process, at every falling edge
   always @(negedge clk) begin
+    prev_rx_stat     = rx_stat;
+    prev_adm_stat    = adm_stat;
+    prev_mem_stat    = mem_stat;
+    prev_spray_stat  = spray_stat;
+    prev_frx_stat    = frx_stat;
+    prev_reseq_stat  = reseq_stat;
+    prev_egq_stat    = egq_stat;
+    prev_credit_stat = credit_stat;
     if (ticking) begin
       drive_events(event_density);
       account_events();
@@ -323,7 +382,8 @@ module tb_fl_csr;
     request.sampled = -1;
     foreach (table_q[i]) begin
       if (table_q[i].addr == request.addr && table_q[i].kind == K_COUNTER)
-        request.sampled = expect_count[table_q[i].name] - event_increment(table_q[i].name);
+        request.sampled = expect_count[table_q[i].name] - event_increment(table_q[i].name, 0) -
+            event_increment(table_q[i].name, 1);
     end
     wait_cycles = 0;
     #1;
@@ -360,35 +420,63 @@ module tb_fl_csr;
     sampled = request.sampled;
   endtask
 
-  // increment the current inputs add to a counter
-  function automatic int event_increment(string name);
-    int n;
-    n = 0;
+  // increment that the current inputs, or those of the cycle before, add
+  function automatic int event_increment(string name, bit previous);
+    fl_rx_stat_t     rx;
+    fl_adm_stat_t    adm;
+    fl_mem_stat_t    mem;
+    fl_spray_stat_t  spray;
+    fl_frx_stat_t    frx;
+    fl_reseq_stat_t  reseq;
+    fl_egq_stat_t    egq;
+    fl_credit_stat_t credit;
+    int              n;
+    rx     = previous ? prev_rx_stat : rx_stat;
+    adm    = previous ? prev_adm_stat : adm_stat;
+    mem    = previous ? prev_mem_stat : mem_stat;
+    spray  = previous ? prev_spray_stat : spray_stat;
+    frx    = previous ? prev_frx_stat : frx_stat;
+    reseq  = previous ? prev_reseq_stat : reseq_stat;
+    egq    = previous ? prev_egq_stat : egq_stat;
+    credit = previous ? prev_credit_stat : credit_stat;
+    n      = 0;
     case (name)
-      "RX_PACKETS": n = int'(rx_stat.packet[0]) + int'(rx_stat.packet[1]);
-      "RX_MALFORMED": n = int'(rx_stat.malformed[0]) + int'(rx_stat.malformed[1]);
-      "RX_TRUNCATED": n = int'(rx_stat.truncated[0]) + int'(rx_stat.truncated[1]);
-      "MEM_WR_ERR": n = mem_stat.wr_err;
-      "MEM_RD_ERR": n = mem_stat.rd_err;
-      "UNREACH_DROP": n = spray_stat.unreachable_drop;
-      "ENTRY_DROP": n = frx_stat.entry_drop;
-      "RESEQ_WINDOW_DROP": n = reseq_stat.window_drop;
-      "RESEQ_TIMEOUT_CELLS": n = reseq_stat.timeout_valid ? int'(reseq_stat.timeout_cells) : 0;
-      "RESEQ_DISCARD_PACKETS": n = reseq_stat.packet_discard;
-      "DATA_CELLS_TX": n = spray_stat.data_cell;
-      "CTRL_CELLS_TX": n = spray_stat.ctrl_cell;
+      "RX_PACKETS": n = int'(rx.packet[0]) + int'(rx.packet[1]);
+      "RX_MALFORMED": n = int'(rx.malformed[0]) + int'(rx.malformed[1]);
+      "RX_TRUNCATED": n = int'(rx.truncated[0]) + int'(rx.truncated[1]);
+      "MEM_WR_ERR": n = mem.wr_err;
+      "MEM_RD_ERR": n = mem.rd_err;
+      "UNREACH_DROP": n = spray.unreachable_drop;
+      "ENTRY_DROP": n = frx.entry_drop;
+      "RESEQ_WINDOW_DROP": n = reseq.window_drop;
+      "RESEQ_TIMEOUT_CELLS": n = reseq.timeout_valid ? int'(reseq.timeout_cells) : 0;
+      "RESEQ_DISCARD_PACKETS": n = reseq.packet_discard;
+      "DATA_CELLS_TX": n = spray.data_cell;
+      "CTRL_CELLS_TX": n = spray.ctrl_cell;
+      "ADM_ADMIT": n = int'(adm.admit[0]) + int'(adm.admit[1]);
+      "CREDIT_CLOSE_GRANTS": n = credit.grant_close;
+      "CREDIT_REFUSED": n = credit.refused;
+      "CREDIT_RESTARTS": n = credit.restart;
+      "CREDIT_PEER_DOWN": n = credit.peer_down;
+      "CREDIT_CELLS_TX": n = credit.ctrl_cell;
       default: begin
         for (int i = 0; i < 2; i++) begin
-          if (adm_stat.drop[i] && name == $sformatf("ADM_DROP%0d", adm_stat.drop_cls[i])) n++;
-          if (egq_stat.tx[i].valid) begin
-            if (name == $sformatf("TX_PACKETS%0d", egq_stat.tx[i].port)) n++;
-            if (name == $sformatf("TX_BYTES%0d", egq_stat.tx[i].port))
-              n += int'(egq_stat.tx[i].bytes);
-            if (name == $sformatf("TX_CLASS_PACKETS%0d", egq_stat.tx[i].cls)) n++;
+          if (adm.drop[i] && name == $sformatf("ADM_DROP%0d", adm.drop_cls[i])) n++;
+          if (egq.tx[i].valid) begin
+            if (name == $sformatf("TX_PACKETS%0d", egq.tx[i].port)) n++;
+            if (name == $sformatf("TX_BYTES%0d", egq.tx[i].port)) n += int'(egq.tx[i].bytes);
+            if (name == $sformatf("TX_CLASS_PACKETS%0d", egq.tx[i].cls)) n++;
           end
         end
-        for (int l = 0; l < 8; l++)
-        if (name == $sformatf("CRC_DROP%0d", l)) n = frx_stat.crc_drop[l];
+        for (int l = 0; l < 8; l++) begin
+          if (name == $sformatf("CRC_DROP%0d", l)) n = frx.crc_drop[l];
+          if (name == $sformatf("SYNC_LOST%0d", l)) n = frx.sync_lost[l];
+        end
+        if (credit.grant) begin
+          if (name == $sformatf("CREDIT_GRANTS%0d", credit.grant_port)) n = 1;
+          if (name == $sformatf("CREDIT_GRANT_CELLS%0d", credit.grant_cls))
+            n = int'(credit.grant_cells);
+        end
       end
     endcase
     return n;
@@ -479,12 +567,14 @@ module tb_fl_csr;
     write("ADM_POOL_LIMIT6", 32'h0001_2345, 4'hF);
     write("CELL_LIFETIME", 32'h0004_5678, 4'hF);
     write("ACTIVE_FLOW_LIMIT", 32'h0000_0321, 4'hF);
+    write("ACTIVE_QUANTUM", 32'h0000_BEEF, 4'hF);
     if (regs.port_rate[3] != 24'hABCDEF) fail("PORT_RATE3 not on regs.port_rate[3]");
     if (regs.class_quantum[5] != 16'h1234) fail("CLASS_QUANTUM5 not on regs.class_quantum[5]");
     if (regs.egq_global_limit != 13'hABC) fail("EGQ_GLOBAL_LIMIT not on its field");
     if (regs.adm_pool_limit[6] != 17'h12345) fail("ADM_POOL_LIMIT6 not on its field");
     if (regs.cell_lifetime != 20'h45678) fail("CELL_LIFETIME not on its field");
     if (regs.active_flow_limit != 11'h321) fail("ACTIVE_FLOW_LIMIT not on its field");
+    if (regs.active_quantum != 16'hBEEF) fail("ACTIVE_QUANTUM not on regs.active_quantum");
   endtask
 
   task automatic check_counters(int accesses);
@@ -570,6 +660,31 @@ module tb_fl_csr;
     expect_irq = 32'h8;
     read_check("IRQ_STATUS", expect_irq);
     write("IRQ_STATUS", 32'h8, 4'hF);
+    expect_irq = 0;
+    read_check("IRQ_STATUS", 0);
+
+    // an event one cycle earlier reaches the status register with the clear
+    tick();
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 16'h0010;
+    pwdata = -1;
+    pstrb = 4'hF;
+    tick();
+    penable = 1'b1;
+    credit_stat = '0;
+    credit_stat.peer_down = 1'b1;
+    bump("CREDIT_PEER_DOWN", 1);
+    tick();
+    #1;
+    if (!pready) fail("clear did not complete in one wait state");
+    tick();
+    psel = 1'b0;
+    penable = 1'b0;
+    expect_irq = 32'h800;
+    read_check("IRQ_STATUS", expect_irq);
+    write("IRQ_STATUS", 32'h800, 4'hF);
     expect_irq = 0;
     read_check("IRQ_STATUS", 0);
     event_density = 50;
