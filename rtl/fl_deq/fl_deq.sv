@@ -49,7 +49,6 @@ module fl_deq #(
   import fl_deq_pkg::deq_stat_raw_t;
 
   localparam int Slots = fl_deq_pkg::SlotCount;
-  localparam int SlotW = fl_deq_pkg::SlotW;
   localparam int Cards = CFG.cards;
   localparam int CardIdxW = $clog2(Cards);
   localparam int PcW = fl_pkg::PortW + fl_pkg::ClassW;
@@ -71,62 +70,33 @@ module fl_deq #(
   // VOQ state in flops
   // ==========================================================================
 
-  // data: pages queued, ready: a page may be sendable (not parked for a
-  // seal), credit: positive balance, busy: held by a slot or a pick in
-  // flight, owed: a status entry is due, written: the head table entry exists
-  logic          [ Voqs-1:0]              data_q;
-  logic          [ Voqs-1:0]              ready_q;
-  logic          [ Voqs-1:0]              credit_q;
-  logic          [ Voqs-1:0]              busy_q;
-  logic          [ Voqs-1:0]              owed_q;
-  logic          [ Voqs-1:0]              written_q;
-
-  // ==========================================================================
-  // Destinations
-  // ==========================================================================
-
-  logic                                   clearing_q;
-  fl_pkg::card_t                          clearing_card_q;
-  logic          [Cards-1:0]              dest_ok;
-  logic          [Cards-1:0]              dest_elig_q;
-  logic          [Cards-1:0]              up_q;
-  logic          [Cards-1:0][PerCard-1:0] elig;
-
-  always_comb begin
-    for (int d = 0; d < Cards; d++) begin
-      dest_ok[d] = peer.up[d] && dst_reachable[d] && !(clearing_q && int'(clearing_card_q) == d);
-      elig[d]    = ready_q[d*PerCard+:PerCard] & credit_q[d*PerCard+:PerCard] &
-                   ~busy_q[d*PerCard+:PerCard];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dest_elig_q <= '0;
-      up_q        <= '0;
-    end else begin
-      up_q <= peer.up[Cards-1:0];
-      for (int d = 0; d < Cards; d++) begin
-        dest_elig_q[d] <= dest_ok[d] && (elig[d] != '0);
-      end
-    end
-  end
+  logic            [ Voqs-1:0]              voq_data;
+  logic            [ Voqs-1:0]              voq_ready;
+  logic            [ Voqs-1:0]              voq_credit;
+  logic            [ Voqs-1:0]              voq_busy;
+  logic            [ Voqs-1:0]              voq_owed;
+  logic            [ Voqs-1:0]              voq_written;
+  logic                                     clearing;
+  fl_pkg::card_t                            clearing_card;
+  logic            [Cards-1:0]              dest_ok;
+  logic            [Cards-1:0]              dest_elig;
+  logic            [Cards-1:0][PerCard-1:0] elig;
 
   // ==========================================================================
   // Commits
   // ==========================================================================
 
-  logic            [Slots-1:0] slot_owned;
-  fl_pkg::fl_voq_t [Slots-1:0] slot_voq;
-  deq_cfwd_t                   cfwd;
-  logic                        commit_set_data;
-  logic                        commit_set_ready;
-  logic                        commit_set_owed;
-  vidx_t                       commit_index;
-  logic                        tail_rd_valid;
-  vidx_t                       tail_rd_index;
-  deq_tail_t                   tail_rd_tail;
-  fl_pkg::page_t               tail_rd_restart;
+  logic            [Slots-1:0]              slot_owned;
+  fl_pkg::fl_voq_t [Slots-1:0]              slot_voq;
+  deq_cfwd_t                                cfwd;
+  logic                                     commit_set_data;
+  logic                                     commit_set_ready;
+  logic                                     commit_set_owed;
+  vidx_t                                    commit_index;
+  logic                                     tail_rd_valid;
+  vidx_t                                    tail_rd_index;
+  deq_tail_t                                tail_rd_tail;
+  fl_pkg::page_t                            tail_rd_restart;
 
   fl_deq_commit #(
       .CFG     (CFG),
@@ -136,7 +106,7 @@ module fl_deq #(
       .rst_n       (rst_n),
       .commit_valid(commit_valid),
       .commit      (commit),
-      .has_data    (data_q),
+      .has_data    (voq_data),
       .slot_owned  (slot_owned),
       .slot_voq    (slot_voq),
       .cfwd        (cfwd),
@@ -179,7 +149,7 @@ module fl_deq #(
     if (!rst_n) begin
       waiting_q <= 1'b0;
     end else begin
-      waiting_q <= (dest_elig_q != '0) && (free_slots == '0);
+      waiting_q <= (dest_elig != '0) && (free_slots == '0);
     end
   end
 
@@ -188,11 +158,11 @@ module fl_deq #(
   ) u_pick (
       .clk         (clk),
       .rst_n       (rst_n),
-      .dest_elig   (dest_elig_q),
+      .dest_elig   (dest_elig),
       .dest_ok     (dest_ok),
       .elig        (elig),
-      .ready       (ready_q),
-      .credit      (credit_q),
+      .ready       (voq_ready),
+      .credit      (voq_credit),
       .free_slots  (free_slots),
       .mark_valid  (mark_valid),
       .mark_index  (mark_index),
@@ -312,172 +282,63 @@ module fl_deq #(
   end
 
   // A status owed when the VOQ is loaded moves into the slot
-  assign load_owed = owed_q[load_index];
+  assign load_owed = voq_owed[load_index];
 
   // ==========================================================================
-  // Cell decisions, one a cycle over the slots
+  // Cell decisions and metadata reads, one each a cycle over the slots
   // ==========================================================================
 
-  logic [SlotW-1:0] send_turn_q;
-  logic [SlotW-1:0] send_pick;
-  logic             send_any;
-  logic             rd_in_ready;
+  logic          decide_valid;
+  fl_pkg::card_t decide_card;
 
-  always_comb begin
-    send_any  = 1'b0;
-    send_pick = '0;
-    for (int k = Slots - 1; k >= 0; k--) begin
-      if (send_req[send_turn_q+SlotW'(k)]) begin
-        send_any  = 1'b1;
-        send_pick = send_turn_q + SlotW'(k);
-      end
-    end
-    send_grant = '0;
-    send_grant[send_pick] = send_any && rd_in_ready;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      send_turn_q <= '0;
-    end else if (send_any && rd_in_ready) begin
-      send_turn_q <= send_pick + 1'b1;
-    end
-  end
-
-  fl_skid #(
-      .T(rd_req_t)
-  ) u_rd_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (send_any && rd_in_ready),
-      .in_ready (rd_in_ready),
-      .in_data  (send_cell[send_pick]),
-      .out_valid(rd_req_valid),
-      .out_ready(rd_req_ready),
-      .out_data (rd_req)
+  fl_deq_arb #(
+      .rd_req_t   (rd_req_t),
+      .MetaLatency(MetaLatency)
+  ) u_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .send_req     (send_req),
+      .send_cell    (send_cell),
+      .send_grant   (send_grant),
+      .decide_valid (decide_valid),
+      .decide_card  (decide_card),
+      .rd_req_valid (rd_req_valid),
+      .rd_req_ready (rd_req_ready),
+      .rd_req       (rd_req),
+      .meta_req     (meta_req),
+      .meta_page    (meta_page),
+      .meta_grant   (meta_grant),
+      .meta_ret     (meta_ret),
+      .meta_rd_valid(meta_rd_valid),
+      .meta_rd_page (meta_rd_page)
   );
 
   // ==========================================================================
-  // Metadata reads, one a cycle over the slots
+  // Grants and peer clears
   // ==========================================================================
 
-  logic [      SlotW-1:0] meta_turn_q;
-  logic [      SlotW-1:0] meta_pick;
-  logic                   meta_any;
-  logic [MetaLatency-1:0] ret_valid_q;
-  logic [      SlotW-1:0] ret_slot_q  [MetaLatency];
+  logic           grant_take;
+  logic           clear_take;
+  logic [PcW-1:0] clear_pc;
 
-  always_comb begin
-    meta_any  = 1'b0;
-    meta_pick = '0;
-    for (int k = Slots - 1; k >= 0; k--) begin
-      if (meta_req[meta_turn_q+SlotW'(k)]) begin
-        meta_any  = 1'b1;
-        meta_pick = meta_turn_q + SlotW'(k);
-      end
-    end
-    meta_grant = '0;
-    meta_grant[meta_pick] = meta_any;
-    meta_ret = '0;
-    meta_ret[ret_slot_q[MetaLatency-1]] = ret_valid_q[MetaLatency-1];
-  end
-
-  assign meta_rd_valid = meta_any;
-  assign meta_rd_page  = meta_page[meta_pick];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meta_turn_q <= '0;
-      ret_valid_q <= '0;
-    end else begin
-      if (meta_any) begin
-        meta_turn_q <= meta_pick + 1'b1;
-      end
-      ret_valid_q <= MetaLatency'({ret_valid_q, meta_any});
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ret_slot_q[0] <= meta_pick;
-    for (int i = 1; i < MetaLatency; i++) begin
-      ret_slot_q[i] <= ret_slot_q[i-1];
-    end
-  end
-
-  // ==========================================================================
-  // Grants, dropped here when the card is not up
-  // ==========================================================================
-
-  logic grant_take;
-  logic grant_card_up;
-  logic grant_hold;
-  logic clear_queue_valid;
-
-  fl_fifo #(
-      .T    (grant_t),
-      .Depth(4)
+  fl_deq_grants #(
+      .CFG    (CFG),
+      .grant_t(grant_t)
   ) u_grants (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (grant_valid),
-      .in_ready (grant_ready),
-      .in_data  (grant),
-      .out_valid(grant_out_valid),
-      .out_ready(grant_take || !grant_card_up),
-      .out_data (grant_out),
-      .count    ()
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .peer         (peer),
+      .grant_valid  (grant_valid),
+      .grant_ready  (grant_ready),
+      .grant        (grant),
+      .apply_valid  (grant_out_valid),
+      .apply_grant  (grant_out),
+      .apply_take   (grant_take),
+      .clearing     (clearing),
+      .clearing_card(clearing_card),
+      .clear_pc     (clear_pc),
+      .clear_take   (clear_take)
   );
-
-  assign grant_card_up = int'(grant_out.card) < Cards && peer.up[grant_out.card];
-
-  // A card may come up with its clear, so a grant behind a clear is from the
-  // new session. Grants wait while a clear is queued or running, because the
-  // walk would zero a grant applied ahead of it.
-  assign grant_hold = clearing_q || clear_queue_valid;
-
-  // ==========================================================================
-  // Peer clear: the slots apply it at once, the table one VOQ a cycle
-  // ==========================================================================
-
-  logic                    clear_take;
-  logic          [PcW-1:0] clear_pc_q;
-  fl_pkg::card_t           clear_queue_card;
-
-  fl_fifo #(
-      .T    (fl_pkg::card_t),
-      .Depth(4)
-  ) u_clears (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (peer.clear_valid),
-      .in_ready (),
-      .in_data  (peer.clear_card),
-      .out_valid(clear_queue_valid),
-      .out_ready(!clearing_q && clear_queue_valid),
-      .out_data (clear_queue_card),
-      .count    ()
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clearing_q <= 1'b0;
-      clear_pc_q <= '0;
-    end else if (!clearing_q) begin
-      clearing_q <= clear_queue_valid;
-      clear_pc_q <= '0;
-    end else if (clear_take) begin
-      clear_pc_q <= clear_pc_q + 1'b1;
-      if (clear_pc_q == '1) begin
-        clearing_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!clearing_q && clear_queue_valid) begin
-      clearing_card_q <= clear_queue_card;
-    end
-  end
 
   // ==========================================================================
   // Seal timers
@@ -504,7 +365,7 @@ module fl_deq #(
       .park_voq      (park_voq),
       .park_page     (park_page),
       .check_voq     (check_voq),
-      .check_parked  (data_q[index_of(check_voq)] && !ready_q[index_of(check_voq)]),
+      .check_parked  (voq_data[index_of(check_voq)] && !voq_ready[index_of(check_voq)]),
       .seal_req_valid(seal_req_valid),
       .seal_req_ready(seal_req_ready),
       .seal_req      (seal_req),
@@ -531,8 +392,8 @@ module fl_deq #(
       .clk             (clk),
       .rst_n           (rst_n),
       .refresh_interval(regs.refresh_interval),
-      .owed            (owed_q),
-      .busy            (busy_q),
+      .owed            (voq_owed),
+      .busy            (voq_busy),
       .scan_valid      (scan_valid),
       .scan_index      (scan_index),
       .scan_take       (scan_take),
@@ -592,21 +453,21 @@ module fl_deq #(
       .stat_grant      (stat_grant),
       .grant_fwd       (grant_fwd),
       .seal_fwd        (seal_fwd),
-      .clear_valid     (clearing_q),
-      .clear_index     ({clearing_card_q[CardIdxW-1:0], clear_pc_q}),
+      .clear_valid     (clearing),
+      .clear_index     ({clearing_card[CardIdxW-1:0], clear_pc}),
       .clear_take      (clear_take),
       .seal_valid      (seal_op_valid),
       .seal_rsp        (seal_op_rsp),
       .seal_take       (seal_take),
-      .grant_valid     (grant_out_valid && grant_card_up && !grant_hold),
+      .grant_valid     (grant_out_valid),
       .grant           (grant_out),
       .grant_take      (grant_take),
       .scan_valid      (scan_valid),
       .scan_index      (scan_index),
       .scan_take       (scan_take),
       .scan_done       (scan_done),
-      .has_data        (data_q),
-      .busy            (busy_q),
+      .has_data        (voq_data),
+      .busy            (voq_busy),
       .park_room       (park_room),
       .tail_rd_valid   (tail_rd_valid),
       .tail_rd_index   (tail_rd_index),
@@ -629,91 +490,62 @@ module fl_deq #(
       .upd_owed        (upd_owed),
       .written_valid   (written_valid),
       .written_index   (written_index),
-      .written         (written_q),
+      .written         (voq_written),
       .entry_valid     (entry_valid),
       .entry_ready     (entry_ready),
       .entry           (entry)
   );
 
   // ==========================================================================
-  // Flop updates
+  // Flag updates
   // ==========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_q    <= '0;
-      ready_q   <= '0;
-      credit_q  <= '0;
-      busy_q    <= '0;
-      owed_q    <= '0;
-      written_q <= '0;
-    end else begin
-      // write-back
-      if (wb_valid) begin
-        data_q[wb_index]   <= wb_set_data;
-        ready_q[wb_index]  <= wb_set_ready;
-        credit_q[wb_index] <= wb_set_credit;
-        busy_q[wb_index]   <= 1'b0;
-      end
-
-      // picks
-      if (mark_valid) begin
-        busy_q[mark_index] <= 1'b1;
-      end
-      if (unmark_valid) begin
-        busy_q[unmark_index] <= 1'b0;
-      end
-
-      // commits
-      if (commit_set_data) begin
-        data_q[commit_index] <= 1'b1;
-      end
-      if (commit_set_ready) begin
-        ready_q[commit_index] <= 1'b1;
-      end
-
-      // grants and seals
-      if (upd_valid && upd_ready) begin
-        ready_q[upd_index] <= 1'b1;
-      end
-      if (upd_valid && upd_credit_valid) begin
-        credit_q[upd_index] <= upd_credit;
-      end
-      if (peer.clear_valid && int'(peer.clear_card) < Cards) begin
-        credit_q[peer.clear_card[CardIdxW-1:0]*PerCard+:PerCard] <= '0;
-      end
-
-      // status, a new reason wins over a scan in the same cycle
-      if (sweep) begin
-        owed_q <= owed_q | data_q;
-      end
-      // entries dropped while a card was down are owed again when it comes up
-      for (int d = 0; d < Cards; d++) begin
-        if (peer.up[d] && !up_q[d]) begin
-          owed_q[d*PerCard+:PerCard] <= owed_q[d*PerCard+:PerCard] | data_q[d*PerCard+:PerCard];
-        end
-      end
-      if (scan_done) begin
-        owed_q[scan_index] <= 1'b0;
-      end
-      if (load_taken) begin
-        owed_q[load_index] <= 1'b0;
-      end
-      if (wb_valid && wb_set_owed) begin
-        owed_q[wb_index] <= 1'b1;
-      end
-      if (commit_set_owed) begin
-        owed_q[commit_index] <= 1'b1;
-      end
-      if (upd_valid && upd_owed) begin
-        owed_q[upd_index] <= 1'b1;
-      end
-
-      if (written_valid) begin
-        written_q[written_index] <= 1'b1;
-      end
-    end
-  end
+  fl_deq_flags #(
+      .CFG(CFG)
+  ) u_flags (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .peer            (peer),
+      .dst_reachable   (dst_reachable),
+      .clearing        (clearing),
+      .clearing_card   (clearing_card),
+      .wb_valid        (wb_valid),
+      .wb_index        (wb_index),
+      .wb_set_data     (wb_set_data),
+      .wb_set_ready    (wb_set_ready),
+      .wb_set_credit   (wb_set_credit),
+      .wb_set_owed     (wb_set_owed),
+      .mark_valid      (mark_valid),
+      .mark_index      (mark_index),
+      .unmark_valid    (unmark_valid),
+      .unmark_index    (unmark_index),
+      .commit_set_data (commit_set_data),
+      .commit_set_ready(commit_set_ready),
+      .commit_set_owed (commit_set_owed),
+      .commit_index    (commit_index),
+      .upd_valid       (upd_valid),
+      .upd_index       (upd_index),
+      .upd_credit_valid(upd_credit_valid),
+      .upd_credit      (upd_credit),
+      .upd_ready       (upd_ready),
+      .upd_owed        (upd_owed),
+      .sweep           (sweep),
+      .scan_done       (scan_done),
+      .scan_index      (scan_index),
+      .load_taken      (load_taken),
+      .load_index      (load_index),
+      .written_valid   (written_valid),
+      .written_index   (written_index),
+      .data            (voq_data),
+      .ready           (voq_ready),
+      .credit          (voq_credit),
+      .busy            (voq_busy),
+      .owed            (voq_owed),
+      .written         (voq_written),
+      .dest_ok         (dest_ok),
+      .dest_elig       (dest_elig),
+      .elig            (elig)
+  );
 
   // ==========================================================================
   // Status cells
@@ -769,7 +601,7 @@ module fl_deq #(
   else $error("seal request changed before it was taken");
 
   a_mark_free :
-  assert property (@(posedge clk) disable iff (!rst_n) mark_valid |-> !busy_q[mark_index])
+  assert property (@(posedge clk) disable iff (!rst_n) mark_valid |-> !voq_busy[mark_index])
   else $error("pick of a VOQ already held or in flight");
 
   a_alloc_has_slot :
@@ -778,8 +610,7 @@ module fl_deq #(
 
   a_send_card_up :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send_any && rd_in_ready |-> peer.up[send_cell[send_pick].voq.dst] &&
-      dst_reachable[send_cell[send_pick].voq.dst])
+      decide_valid |-> peer.up[decide_card] && dst_reachable[decide_card])
   else $error("cell decided for a card that is down or unreachable");
 
   for (genvar a = 0; a < Slots; a++) begin : g_slot_pairs

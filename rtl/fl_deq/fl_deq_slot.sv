@@ -96,20 +96,6 @@ module fl_deq_slot #(
   fl_pkg::fl_voq_t                   voq_q;
   logic                              load_issued_q;
 
-  // events seen while the load is in flight
-  logic                              fwd_tail_valid_q;
-  deq_tail_t                         fwd_tail_q;
-  logic                              fwd_first_valid_q;
-  fl_pkg::page_t                     fwd_first_page_q;
-  fl_pkg::count_t                    fwd_first_cp_old_q;
-  logic                              fwd_recv_valid_q;
-  fl_pkg::count_t                    fwd_recv_q;
-  logic                              fwd_close_q;
-  logic                              fwd_seal_valid_q;
-  logic                              fwd_seal_ok_q;
-  fl_pkg::page_t                     fwd_seal_page_q;
-  logic                              fwd_clear_q;
-
   // credit
   fl_pkg::count_t                    recv_q;
   logic                              close_q;
@@ -132,7 +118,7 @@ module fl_deq_slot #(
   logic                              fetch_known_q;
   logic                              wait_commit_q;
   logic            [            1:0] pending_q;
-  queued_page_t                      queue_q            [QueueDepth];
+  queued_page_t                      queue_q       [QueueDepth];
   logic            [ QueueDepth-1:0] queue_meta_q;
   logic            [ QueueDepth-1:0] queue_link_q;
   logic            [  QueuePtrW-1:0] head_ptr_q;
@@ -224,48 +210,7 @@ module fl_deq_slot #(
   // Load merge
   // ==========================================================================
 
-  logic           fwd_tail_valid_n;
-  deq_tail_t      fwd_tail_n;
-  logic           fwd_first_valid_n;
-  fl_pkg::page_t  fwd_first_page_n;
-  fl_pkg::count_t fwd_first_cp_old_n;
-  logic           fwd_recv_valid_n;
-  fl_pkg::count_t fwd_recv_n;
-  logic           fwd_close_n;
-  logic           fwd_seal_valid_n;
-  logic           fwd_seal_ok_n;
-  fl_pkg::page_t  fwd_seal_page_n;
-  logic           fwd_clear_n;
-
-  always_comb begin
-    fwd_tail_valid_n   = fwd_tail_valid_q || cmatch;
-    fwd_tail_n         = cmatch ? cfwd.tail : fwd_tail_q;
-    fwd_first_valid_n  = fwd_first_valid_q || cmatch;
-    fwd_first_page_n   = fwd_first_page_q;
-    fwd_first_cp_old_n = fwd_first_cp_old_q;
-    if (cmatch && !fwd_first_valid_q) begin
-      fwd_first_page_n   = cfwd.first_page;
-      fwd_first_cp_old_n = cfwd.cp_old;
-    end
-    fwd_recv_valid_n = fwd_recv_valid_q;
-    fwd_recv_n       = fwd_recv_q;
-    fwd_close_n      = fwd_close_q;
-    if (grant_fwd && (!fwd_recv_valid_q || fl_pkg::count_after(grant_granted, fwd_recv_q))) begin
-      fwd_recv_valid_n = 1'b1;
-      fwd_recv_n       = grant_granted;
-      fwd_close_n      = grant_close;
-    end
-    fwd_seal_valid_n = fwd_seal_valid_q || seal_fwd;
-    fwd_seal_ok_n    = seal_fwd ? seal_ok : fwd_seal_ok_q;
-    fwd_seal_page_n  = seal_fwd ? seal_page : fwd_seal_page_q;
-    fwd_clear_n      = fwd_clear_q || clear_hit;
-    if (clear_hit) begin
-      fwd_recv_valid_n = 1'b0;
-    end
-  end
-
   deq_tail_t      merge_tail;
-  logic           merge_newer;
   fl_pkg::count_t merge_recv;
   logic           merge_close;
   fl_pkg::count_t merge_bal;
@@ -273,30 +218,36 @@ module fl_deq_slot #(
   fl_pkg::page_t  merge_head;
   logic           merge_sealed;
   logic           merge_owed;
+  logic           merge_clear;
 
-  always_comb begin
-    merge_tail  = fwd_tail_valid_n ? fwd_tail_n : load_tail;
-    merge_newer = fwd_recv_valid_n && fl_pkg::count_after(fwd_recv_n, load_head.recv);
-    merge_recv  = merge_newer ? fwd_recv_n : load_head.recv;
-    merge_close = merge_newer ? fwd_close_n : load_head.close;
-    merge_bal   = merge_newer ? (fwd_recv_n - load_head.spent) : (load_head.recv - load_head.spent);
-    merge_known = 1'b1;
-    merge_head  = load_head.head_page;
-    if (!load_head.head_valid) begin
-      if (fwd_first_valid_n) begin
-        merge_head = (fwd_first_cp_old_n == load_head.dpages) ? fwd_first_page_n : load_restart;
-      end else if (load_tail.cpages != load_head.dpages) begin
-        merge_head = load_restart;
-      end else begin
-        merge_known = 1'b0;
-      end
-    end
-    merge_sealed = fwd_seal_valid_n ?
-        (fwd_seal_ok_n && fwd_seal_page_n == merge_tail.tail_page) :
-        (load_head.seal_ok && load_head.seal_page == merge_tail.tail_page);
-    merge_owed = load_owed || fwd_recv_valid_n || grant_fwd ||
-                 (fwd_first_valid_n && fwd_first_cp_old_n == load_head.dpages);
-  end
+  fl_deq_slot_merge u_merge (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (state_q == SLOT_FREE && alloc),
+      .loading      (state_q == SLOT_LOAD),
+      .cmatch       (cmatch),
+      .cfwd         (cfwd),
+      .grant_fwd    (grant_fwd),
+      .grant_granted(grant_granted),
+      .grant_close  (grant_close),
+      .seal_fwd     (seal_fwd),
+      .seal_ok      (seal_ok),
+      .seal_page    (seal_page),
+      .clear_hit    (clear_hit),
+      .load_head    (load_head),
+      .load_tail    (load_tail),
+      .load_restart (load_restart),
+      .load_owed    (load_owed),
+      .merge_tail   (merge_tail),
+      .merge_recv   (merge_recv),
+      .merge_close  (merge_close),
+      .merge_bal    (merge_bal),
+      .merge_known  (merge_known),
+      .merge_head   (merge_head),
+      .merge_sealed (merge_sealed),
+      .merge_owed   (merge_owed),
+      .merge_clear  (merge_clear)
+  );
 
   // ==========================================================================
   // Write-back contents
@@ -367,41 +318,31 @@ module fl_deq_slot #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q           <= SLOT_FREE;
-      load_issued_q     <= 1'b0;
-      fwd_tail_valid_q  <= 1'b0;
-      fwd_first_valid_q <= 1'b0;
-      fwd_recv_valid_q  <= 1'b0;
-      fwd_seal_valid_q  <= 1'b0;
-      fwd_clear_q       <= 1'b0;
-      delta_valid_q     <= 1'b0;
-      close_q           <= 1'b0;
-      visit_q           <= '0;
-      fetch_known_q     <= 1'b0;
-      wait_commit_q     <= 1'b0;
-      pending_q         <= '0;
-      queue_meta_q      <= '0;
-      queue_link_q      <= '0;
-      head_ptr_q        <= '0;
-      tail_ptr_q        <= '0;
-      ret_ptr_q         <= '0;
-      count_q           <= '0;
-      owed_q            <= 1'b0;
-      idle_leave_q      <= 1'b0;
-      unpark_q          <= 1'b0;
-      sealed_q          <= 1'b0;
+      state_q       <= SLOT_FREE;
+      load_issued_q <= 1'b0;
+      delta_valid_q <= 1'b0;
+      close_q       <= 1'b0;
+      visit_q       <= '0;
+      fetch_known_q <= 1'b0;
+      wait_commit_q <= 1'b0;
+      pending_q     <= '0;
+      queue_meta_q  <= '0;
+      queue_link_q  <= '0;
+      head_ptr_q    <= '0;
+      tail_ptr_q    <= '0;
+      ret_ptr_q     <= '0;
+      count_q       <= '0;
+      owed_q        <= 1'b0;
+      idle_leave_q  <= 1'b0;
+      unpark_q      <= 1'b0;
+      sealed_q      <= 1'b0;
     end else begin
       case (state_q)
         SLOT_FREE: begin
           if (alloc) begin
-            state_q           <= SLOT_LOAD;
-            load_issued_q     <= 1'b0;
-            fwd_tail_valid_q  <= 1'b0;
-            fwd_first_valid_q <= 1'b0;
-            fwd_recv_valid_q  <= 1'b0;
-            fwd_seal_valid_q  <= 1'b0;
-            fwd_clear_q       <= 1'b0;
-            owed_q            <= 1'b0;
+            state_q       <= SLOT_LOAD;
+            load_issued_q <= 1'b0;
+            owed_q        <= 1'b0;
           end
         end
 
@@ -409,16 +350,11 @@ module fl_deq_slot #(
           if (load_grant) begin
             load_issued_q <= 1'b1;
           end
-          fwd_tail_valid_q  <= fwd_tail_valid_n;
-          fwd_first_valid_q <= fwd_first_valid_n;
-          fwd_recv_valid_q  <= fwd_recv_valid_n;
-          fwd_seal_valid_q  <= fwd_seal_valid_n;
-          fwd_clear_q       <= fwd_clear_n;
           if (load_valid) begin
             state_q       <= SLOT_ACTIVE;
             delta_valid_q <= 1'b0;
-            close_q       <= merge_close && !fwd_clear_n;
-            visit_q       <= fwd_clear_n ? '0 : merge_bal;
+            close_q       <= merge_close && !merge_clear;
+            visit_q       <= merge_clear ? '0 : merge_bal;
             fetch_known_q <= merge_known;
             wait_commit_q <= !merge_known;
             pending_q     <= '0;
@@ -538,18 +474,11 @@ module fl_deq_slot #(
       end
 
       SLOT_LOAD: begin
-        fwd_tail_q         <= fwd_tail_n;
-        fwd_first_page_q   <= fwd_first_page_n;
-        fwd_first_cp_old_q <= fwd_first_cp_old_n;
-        fwd_recv_q         <= fwd_recv_n;
-        fwd_close_q        <= fwd_close_n;
-        fwd_seal_ok_q      <= fwd_seal_ok_n;
-        fwd_seal_page_q    <= fwd_seal_page_n;
         if (load_valid) begin
-          recv_q       <= fwd_clear_n ? '0 : merge_recv;
-          sent_q       <= fwd_clear_n ? '0 : load_head.sent;
-          spent_q      <= fwd_clear_n ? '0 : load_head.spent;
-          bal_q        <= fwd_clear_n ? '0 : merge_bal;
+          recv_q       <= merge_clear ? '0 : merge_recv;
+          sent_q       <= merge_clear ? '0 : load_head.sent;
+          spent_q      <= merge_clear ? '0 : load_head.spent;
+          bal_q        <= merge_clear ? '0 : merge_bal;
           dpages_q     <= load_head.dpages;
           fcc_q        <= load_head.fcc;
           tail_q       <= merge_tail;
