@@ -299,7 +299,7 @@ etype    3:0      1 status, 2 grant. Other values are ignored.
 port     6:4      Port of the flow.
 cls      9:7      Class of the flow.
 a        27:10    Status: ``demand``. Grant: ``granted``.
-b        45:28    Status: ``sent``. Grant: zero.
+b        45:28    Status: ``sent``. Grant: close flag in bit 0, zero above.
 c        63:46    Status: ``returned``. Grant: zero.
 =======  =======  ============================================================
 
