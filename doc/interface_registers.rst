@@ -66,8 +66,9 @@ ACTIVE_FLOW_LIMIT       11          2
 -------------
 
 Counters are 32 bits, read only, wrap at 2^32, and are cleared only by reset.
-An event is registered before it is counted, so a read shows the events up to
-two cycles before the cycle in which the read data is sampled.
+An event passes two registers before it is counted, so a read returns the
+count of the events up to three cycles before the cycle in which the read data
+is sampled.
 Peak registers hold the largest value seen since reset or since they were last
 written (any write clears them). The following table lists them.
 

@@ -135,64 +135,6 @@ module fl_csr #(
     return e;
   endfunction
 
-  // Counters, in the order of the map
-  localparam int CntRxPackets = 0;
-  localparam int CntRxMalformed = 1;
-  localparam int CntRxTruncated = 2;
-  localparam int CntAdmDrop = 3;
-  localparam int CntMemWrErr = 11;
-  localparam int CntMemRdErr = 12;
-  localparam int CntCrcDrop = 13;
-  localparam int CntUnreach = 21;
-  localparam int CntEntryDrop = 22;
-  localparam int CntWindowDrop = 23;
-  localparam int CntTimeoutCells = 24;
-  localparam int CntDiscard = 25;
-  localparam int CntTxPackets = 26;
-  localparam int CntTxBytes = 34;
-  localparam int CntTxClass = 42;
-  localparam int CntDataCells = 50;
-  localparam int CntCtrlCells = 51;
-  localparam int CntAdmAdmit = 52;
-  localparam int CntSyncLost = 53;
-  localparam int CntGrants = 61;
-  localparam int CntGrantCells = 69;
-  localparam int CntGrantClose = 77;
-  localparam int CntRefused = 78;
-  localparam int CntRestart = 79;
-  localparam int CntPeerDown = 80;
-  localparam int CntCreditCells = 81;
-  localparam int NumCnt = 82;
-
-  function automatic logic [15:0] counter_addr(int index);
-    if (index < CntAdmDrop) begin
-      return 16'h1000 + 16'(4 * index);
-    end else if (index < CntMemWrErr) begin
-      return 16'h1010 + 16'(4 * (index - CntAdmDrop));
-    end else if (index < CntCrcDrop) begin
-      return 16'h1030 + 16'(4 * (index - CntMemWrErr));
-    end else if (index < CntUnreach) begin
-      return 16'h1040 + 16'(4 * (index - CntCrcDrop));
-    end else if (index < CntTxPackets) begin
-      return 16'h1060 + 16'(4 * (index - CntUnreach));
-    end else if (index < CntTxBytes) begin
-      return 16'h1080 + 16'(4 * (index - CntTxPackets));
-    end else if (index < CntTxClass) begin
-      return 16'h10A0 + 16'(4 * (index - CntTxBytes));
-    end else if (index < CntDataCells) begin
-      return 16'h10C0 + 16'(4 * (index - CntTxClass));
-    end else if (index < CntSyncLost) begin
-      return 16'h10EC + 16'(4 * (index - CntDataCells));
-    end else if (index < CntGrants) begin
-      return 16'h1100 + 16'(4 * (index - CntSyncLost));
-    end else if (index < CntGrantCells) begin
-      return 16'h1120 + 16'(4 * (index - CntGrants));
-    end else if (index < CntGrantClose) begin
-      return 16'h1140 + 16'(4 * (index - CntGrantCells));
-    end
-    return 16'h1160 + 16'(4 * (index - CntGrantClose));
-  endfunction
-
   // ===========================================================================
   // APB access: one wait state, read data sampled in the wait state
   // ===========================================================================
@@ -275,7 +217,7 @@ module fl_csr #(
     for (int c = 0; c < 6; c++) begin
       regs.class_quantum[c] = 16'(cfg_q[CfgClassQuantum+c]);
     end
-    regs.flow_quantum = 16'(cfg_q[CfgFlowQuantum]);
+    regs.flow_quantum   = 16'(cfg_q[CfgFlowQuantum]);
     regs.active_quantum = 16'(cfg_q[CfgActiveQuantum]);
   end
 
@@ -283,77 +225,57 @@ module fl_csr #(
   // Event counters
   // ===========================================================================
 
-  localparam int IncW = 16;
+  // Unit events are registered here once, so no unit output reaches logic
+  // of this block in the cycle it is driven
+  fl_rx_stat_t     rx_stat_q;
+  fl_adm_stat_t    adm_stat_q;
+  fl_mem_stat_t    mem_stat_q;
+  fl_spray_stat_t  spray_stat_q;
+  fl_frx_stat_t    frx_stat_q;
+  fl_reseq_stat_t  reseq_stat_q;
+  fl_egq_stat_t    egq_stat_q;
+  fl_credit_stat_t credit_stat_q;
 
-  logic [NumCnt-1:0][IncW-1:0] increment;
-  logic [NumCnt-1:0][IncW-1:0] increment_q;
-  logic [NumCnt-1:0][    31:0] counter_q;
-  logic [NumCnt-1:0]           counter_hit;
-
-  // A field may carry two events in one cycle, and both are counted
-  always_comb begin
-    increment = '0;
-    increment[CntRxPackets] = IncW'(rx_stat.packet[0]) + IncW'(rx_stat.packet[1]);
-    increment[CntRxMalformed] = IncW'(rx_stat.malformed[0]) + IncW'(rx_stat.malformed[1]);
-    increment[CntRxTruncated] = IncW'(rx_stat.truncated[0]) + IncW'(rx_stat.truncated[1]);
-    for (int i = 0; i < 2; i++) begin
-      if (adm_stat.drop[i]) begin
-        increment[CntAdmDrop+int'(adm_stat.drop_cls[i])] += IncW'(1);
-      end
-    end
-    increment[CntMemWrErr] = IncW'(mem_stat.wr_err);
-    increment[CntMemRdErr] = IncW'(mem_stat.rd_err);
-    for (int l = 0; l < NumLinks; l++) begin
-      increment[CntCrcDrop+l] = IncW'(frx_stat.crc_drop[l]);
-    end
-    increment[CntUnreach]    = IncW'(spray_stat.unreachable_drop);
-    increment[CntEntryDrop]  = IncW'(frx_stat.entry_drop);
-    increment[CntWindowDrop] = IncW'(reseq_stat.window_drop);
-    increment[CntTimeoutCells] = reseq_stat.timeout_valid ? IncW'(reseq_stat.timeout_cells) : '0;
-    increment[CntDiscard] = IncW'(reseq_stat.packet_discard);
-    for (int i = 0; i < 2; i++) begin
-      if (egq_stat.tx[i].valid) begin
-        increment[CntTxPackets+int'(egq_stat.tx[i].port)] += IncW'(1);
-        increment[CntTxBytes+int'(egq_stat.tx[i].port)] += IncW'(egq_stat.tx[i].bytes);
-        increment[CntTxClass+int'(egq_stat.tx[i].cls)] += IncW'(1);
-      end
-    end
-    increment[CntDataCells] = IncW'(spray_stat.data_cell);
-    increment[CntCtrlCells] = IncW'(spray_stat.ctrl_cell);
-    increment[CntAdmAdmit] = IncW'(adm_stat.admit[0]) + IncW'(adm_stat.admit[1]);
-    for (int l = 0; l < NumLinks; l++) begin
-      increment[CntSyncLost+l] = IncW'(frx_stat.sync_lost[l]);
-    end
-    if (credit_stat.grant) begin
-      increment[CntGrants+int'(credit_stat.grant_port)] = IncW'(1);
-      increment[CntGrantCells+int'(credit_stat.grant_cls)] = IncW'(credit_stat.grant_cells);
-    end
-    increment[CntGrantClose]  = IncW'(credit_stat.grant_close);
-    increment[CntRefused]     = IncW'(credit_stat.refused);
-    increment[CntRestart]     = IncW'(credit_stat.restart);
-    increment[CntPeerDown]    = IncW'(credit_stat.peer_down);
-    increment[CntCreditCells] = IncW'(credit_stat.ctrl_cell);
-  end
-
-  always_comb begin
-    for (int i = 0; i < NumCnt; i++) begin
-      counter_hit[i] = paddr == counter_addr(i);
-    end
-  end
-
-  // Events are registered before they are added, so the unit outputs and the
-  // counter carries fall in separate cycles; a read sees them one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      increment_q <= '0;
-      counter_q   <= '0;
+      rx_stat_q     <= '0;
+      adm_stat_q    <= '0;
+      mem_stat_q    <= '0;
+      spray_stat_q  <= '0;
+      frx_stat_q    <= '0;
+      reseq_stat_q  <= '0;
+      egq_stat_q    <= '0;
+      credit_stat_q <= '0;
     end else begin
-      increment_q <= increment;
-      for (int i = 0; i < NumCnt; i++) begin
-        counter_q[i] <= counter_q[i] + 32'(increment_q[i]);
-      end
+      rx_stat_q     <= rx_stat;
+      adm_stat_q    <= adm_stat;
+      mem_stat_q    <= mem_stat;
+      spray_stat_q  <= spray_stat;
+      frx_stat_q    <= frx_stat;
+      reseq_stat_q  <= reseq_stat;
+      egq_stat_q    <= egq_stat;
+      credit_stat_q <= credit_stat;
     end
   end
+
+  logic        counter_mapped;
+  logic [31:0] counter_value;
+
+  fl_csr_count u_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .paddr      (paddr),
+      .rx_stat    (rx_stat_q),
+      .adm_stat   (adm_stat_q),
+      .mem_stat   (mem_stat_q),
+      .spray_stat (spray_stat_q),
+      .frx_stat   (frx_stat_q),
+      .reseq_stat (reseq_stat_q),
+      .egq_stat   (egq_stat_q),
+      .credit_stat(credit_stat_q),
+      .mapped     (counter_mapped),
+      .value      (counter_value)
+  );
 
   // ===========================================================================
   // Peaks
@@ -362,25 +284,9 @@ module fl_csr #(
   logic [31:0] peak_reseq_q;
   logic [31:0] peak_egq_q;
   logic [31:0] peak_adm_q;
-  logic [31:0] held_cells_q;
-  logic [31:0] egq_pages_q;
-  logic [31:0] adm_pages_q;
   logic        peak_write;
 
   assign peak_write = complete && pwrite;
-
-  // levels registered as the events are
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_cells_q <= '0;
-      egq_pages_q  <= '0;
-      adm_pages_q  <= '0;
-    end else begin
-      held_cells_q <= 32'(reseq_stat.held_cells);
-      egq_pages_q  <= 32'(egq_stat.pages_used);
-      adm_pages_q  <= 32'(adm_stat.pages_used);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,18 +296,18 @@ module fl_csr #(
     end else begin
       if (peak_write && paddr == AddrPeakReseq) begin
         peak_reseq_q <= '0;
-      end else if (held_cells_q > peak_reseq_q) begin
-        peak_reseq_q <= held_cells_q;
+      end else if (32'(reseq_stat_q.held_cells) > peak_reseq_q) begin
+        peak_reseq_q <= 32'(reseq_stat_q.held_cells);
       end
       if (peak_write && paddr == AddrPeakEgq) begin
         peak_egq_q <= '0;
-      end else if (egq_pages_q > peak_egq_q) begin
-        peak_egq_q <= egq_pages_q;
+      end else if (32'(egq_stat_q.pages_used) > peak_egq_q) begin
+        peak_egq_q <= 32'(egq_stat_q.pages_used);
       end
       if (peak_write && paddr == AddrPeakAdm) begin
         peak_adm_q <= '0;
-      end else if (adm_pages_q > peak_adm_q) begin
-        peak_adm_q <= adm_pages_q;
+      end else if (32'(adm_stat_q.pages_used) > peak_adm_q) begin
+        peak_adm_q <= 32'(adm_stat_q.pages_used);
       end
     end
   end
@@ -413,37 +319,34 @@ module fl_csr #(
   localparam int IrqBits = 12;
 
   logic [IrqBits-1:0] irq_event;
-  logic [IrqBits-1:0] irq_event_q;
   logic [IrqBits-1:0] irq_status_q;
   logic [IrqBits-1:0] irq_clear;
 
   always_comb begin
     irq_event = '0;
-    irq_event[0] = |adm_stat.drop;
-    irq_event[1] = |rx_stat.malformed;
-    irq_event[2] = |rx_stat.truncated;
-    irq_event[3] = |frx_stat.crc_drop;
-    irq_event[4] = reseq_stat.timeout_valid;
-    irq_event[5] = reseq_stat.window_drop;
-    irq_event[6] = mem_stat.wr_err;
-    irq_event[7] = mem_stat.rd_err;
-    irq_event[8] = spray_stat.unreachable_drop;
-    irq_event[9] = frx_stat.entry_drop;
-    irq_event[10] = |frx_stat.sync_lost;
-    irq_event[11] = credit_stat.peer_down;
+    irq_event[0] = |adm_stat_q.drop;
+    irq_event[1] = |rx_stat_q.malformed;
+    irq_event[2] = |rx_stat_q.truncated;
+    irq_event[3] = |frx_stat_q.crc_drop;
+    irq_event[4] = reseq_stat_q.timeout_valid;
+    irq_event[5] = reseq_stat_q.window_drop;
+    irq_event[6] = mem_stat_q.wr_err;
+    irq_event[7] = mem_stat_q.rd_err;
+    irq_event[8] = spray_stat_q.unreachable_drop;
+    irq_event[9] = frx_stat_q.entry_drop;
+    irq_event[10] = |frx_stat_q.sync_lost;
+    irq_event[11] = credit_stat_q.peer_down;
     irq_clear = (complete && pwrite && paddr == AddrIrqStatus) ? IrqBits'(pwdata & byte_mask) : '0;
   end
 
-  // An event that reaches the status in the cycle of a clear keeps its bit
+  // An event in the cycle of a clear keeps its bit set
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq_event_q  <= '0;
       irq_status_q <= '0;
       irq          <= 1'b0;
     end else begin
-      irq_event_q  <= irq_event;
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event_q;
-      irq          <= |(((irq_status_q & ~irq_clear) | irq_event_q) & IrqBits'(cfg_q[CfgIrqEnable]));
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+      irq          <= |(((irq_status_q & ~irq_clear) | irq_event) & IrqBits'(cfg_q[CfgIrqEnable]));
     end
   end
 
@@ -472,11 +375,9 @@ module fl_csr #(
         read_value = cfg_q[i];
       end
     end
-    for (int i = 0; i < NumCnt; i++) begin
-      if (counter_hit[i]) begin
-        mapped     = 1'b1;
-        read_value = counter_q[i];
-      end
+    if (counter_mapped) begin
+      mapped     = 1'b1;
+      read_value = counter_value;
     end
     if (paddr == AddrPeakReseq) begin
       mapped     = 1'b1;

@@ -317,27 +317,39 @@ module tb_fl_csr;
   event tick_done;
   bit   ticking;
 
-  // Events of the cycle before, which the block has registered but not yet
-  // added to its counters
-  fl_rx_stat_t     prev_rx_stat;
-  fl_adm_stat_t    prev_adm_stat;
-  fl_mem_stat_t    prev_mem_stat;
-  fl_spray_stat_t  prev_spray_stat;
-  fl_frx_stat_t    prev_frx_stat;
-  fl_reseq_stat_t  prev_reseq_stat;
-  fl_egq_stat_t    prev_egq_stat;
-  fl_credit_stat_t prev_credit_stat;
+  // Events of the two cycles before, which the block holds in its pipeline
+  // but has not yet added to its counters (index 0 is the cycle before)
+  localparam int Pipeline = 2;
+
+  fl_rx_stat_t     prev_rx_stat     [Pipeline];
+  fl_adm_stat_t    prev_adm_stat    [Pipeline];
+  fl_mem_stat_t    prev_mem_stat    [Pipeline];
+  fl_spray_stat_t  prev_spray_stat  [Pipeline];
+  fl_frx_stat_t    prev_frx_stat    [Pipeline];
+  fl_reseq_stat_t  prev_reseq_stat  [Pipeline];
+  fl_egq_stat_t    prev_egq_stat    [Pipeline];
+  fl_credit_stat_t prev_credit_stat [Pipeline];
 
   // Events are driven from this one process, at every falling edge
   always @(negedge clk) begin
-    prev_rx_stat     = rx_stat;
-    prev_adm_stat    = adm_stat;
-    prev_mem_stat    = mem_stat;
-    prev_spray_stat  = spray_stat;
-    prev_frx_stat    = frx_stat;
-    prev_reseq_stat  = reseq_stat;
-    prev_egq_stat    = egq_stat;
-    prev_credit_stat = credit_stat;
+    for (int k = Pipeline - 1; k > 0; k--) begin
+      prev_rx_stat[k]     = prev_rx_stat[k-1];
+      prev_adm_stat[k]    = prev_adm_stat[k-1];
+      prev_mem_stat[k]    = prev_mem_stat[k-1];
+      prev_spray_stat[k]  = prev_spray_stat[k-1];
+      prev_frx_stat[k]    = prev_frx_stat[k-1];
+      prev_reseq_stat[k]  = prev_reseq_stat[k-1];
+      prev_egq_stat[k]    = prev_egq_stat[k-1];
+      prev_credit_stat[k] = prev_credit_stat[k-1];
+    end
+    prev_rx_stat[0]     = rx_stat;
+    prev_adm_stat[0]    = adm_stat;
+    prev_mem_stat[0]    = mem_stat;
+    prev_spray_stat[0]  = spray_stat;
+    prev_frx_stat[0]    = frx_stat;
+    prev_reseq_stat[0]  = reseq_stat;
+    prev_egq_stat[0]    = egq_stat;
+    prev_credit_stat[0] = credit_stat;
     if (ticking) begin
       drive_events(event_density);
       account_events();
@@ -383,7 +395,7 @@ module tb_fl_csr;
     foreach (table_q[i]) begin
       if (table_q[i].addr == request.addr && table_q[i].kind == K_COUNTER)
         request.sampled = expect_count[table_q[i].name] - event_increment(table_q[i].name, 0) -
-            event_increment(table_q[i].name, 1);
+            event_increment(table_q[i].name, 1) - event_increment(table_q[i].name, 2);
     end
     wait_cycles = 0;
     #1;
@@ -420,8 +432,8 @@ module tb_fl_csr;
     sampled = request.sampled;
   endtask
 
-  // increment that the current inputs, or those of the cycle before, add
-  function automatic int event_increment(string name, bit previous);
+  // increment that the current inputs (age 0) or those of an earlier cycle add
+  function automatic int event_increment(string name, int age);
     fl_rx_stat_t     rx;
     fl_adm_stat_t    adm;
     fl_mem_stat_t    mem;
@@ -431,14 +443,14 @@ module tb_fl_csr;
     fl_egq_stat_t    egq;
     fl_credit_stat_t credit;
     int              n;
-    rx     = previous ? prev_rx_stat : rx_stat;
-    adm    = previous ? prev_adm_stat : adm_stat;
-    mem    = previous ? prev_mem_stat : mem_stat;
-    spray  = previous ? prev_spray_stat : spray_stat;
-    frx    = previous ? prev_frx_stat : frx_stat;
-    reseq  = previous ? prev_reseq_stat : reseq_stat;
-    egq    = previous ? prev_egq_stat : egq_stat;
-    credit = previous ? prev_credit_stat : credit_stat;
+    rx     = (age > 0) ? prev_rx_stat[age-1] : rx_stat;
+    adm    = (age > 0) ? prev_adm_stat[age-1] : adm_stat;
+    mem    = (age > 0) ? prev_mem_stat[age-1] : mem_stat;
+    spray  = (age > 0) ? prev_spray_stat[age-1] : spray_stat;
+    frx    = (age > 0) ? prev_frx_stat[age-1] : frx_stat;
+    reseq  = (age > 0) ? prev_reseq_stat[age-1] : reseq_stat;
+    egq    = (age > 0) ? prev_egq_stat[age-1] : egq_stat;
+    credit = (age > 0) ? prev_credit_stat[age-1] : credit_stat;
     n      = 0;
     case (name)
       "RX_PACKETS": n = int'(rx.packet[0]) + int'(rx.packet[1]);
