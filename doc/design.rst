@@ -571,9 +571,9 @@ Page count          table     pages committed (``cpages``)         commit pipeli
 Committed tail      table     ``cpages``, tail page, tail words    commit pipeline
 Restart page        table     head after the VOQ was empty         commit pipeline
 Parked page         table     page of the VOQ's last park          write-backs
-Head and credit     table     ``recv``, ``sent``, ``spent``,       head table pipeline
-                              ``dpages``, head page, ``fcc``,
-                              sealed page
+Head and credit     table     ``recv``, close flag, ``sent``,      head table pipeline
+                              ``spent``, ``dpages``, head page,
+                              ``fcc``, sealed page
 ==================  ========  ===================================  ======================
 
 Counts are 18-bit and cumulative. ``spent`` is ``sent`` plus ``returned``,
@@ -621,6 +621,14 @@ balance is positive and the destination is up and reachable. It carries the
 page's ``first_off``, ``fill`` and ``err`` (as ``void_cell``), and the VOQ's
 flow cell count, which then advances.
 
+A queued page ends a packet when its metadata has ``ends_packet`` set or when
+it was the sealed tail as its metadata was read. The slot keeps the close
+flag of the newest grant it has taken. When a page that ends a packet is sent
+while the flag is set, the slot sets ``spent`` to ``recv``, which returns the
+rest of the balance, and owes a status entry. With the balance at zero the
+slot leaves, and the VOQ is picked again only after a newer grant. Pages read
+beyond the closing page are dropped and read again on the next visit.
+
 A slot leaves when its balance is zero, its destination is not usable, or it
 has nothing to send or to read. A visit is also bounded by the balance the
 slot loaded. Once that many cells are sent while an eligible VOQ finds every
@@ -651,9 +659,9 @@ Seal          A seal answer for a VOQ not in a slot. If the page is still the
               tail, stores the sealed page and sets ``ready``.
 Load          Delivers the entry, the committed tail and the restart page to
               a slot.
-Grant         ``recv`` takes the grant when it is newer. A positive balance
-              sets ``credit``, or is returned at once when the VOQ is empty.
-              Marks a status entry owed.
+Grant         ``recv`` and the close flag take the grant when it is newer.
+              A positive balance sets ``credit``, or is returned at once when
+              the VOQ is empty. Marks a status entry owed.
 Slot status   Status entry from a slot's own counters.
 Scan          Status entry of an owed VOQ not in a slot.
 ============  ===============================================================
@@ -695,8 +703,9 @@ later.
 
 A status entry is owed when a VOQ turns backlogged (a commit to an empty VOQ),
 when it turns empty, when a send brings its balance to zero while pages
-remain, when it returns credit, and for every grant entry received, including
-one that changes nothing. Every ``REFRESH_INTERVAL`` cycles the owed bits of
+remain, when it returns credit (also after the page that ends a closing
+grant), and for every grant entry received, including one that changes
+nothing. Every ``REFRESH_INTERVAL`` cycles the owed bits of
 all backlogged VOQs are set (a value of 0 turns the sweep off). A slot keeps its own owed flag and sends its
 entry through a table operation. The owed bits of VOQs not in a slot are
 scanned one destination row at a time. Several triggers before an entry
@@ -727,10 +736,15 @@ The following table lists the stated limits.
 ===================================  ============================================
 Case                                 Limit
 ===================================  ============================================
-One VOQ alone                        One cell every two cycles, because each
-                                     page link takes a two-cycle ``meta_rd``.
-                                     With a one-cycle ``meta_rd``
-                                     (``MetaLatency`` 1) it is one a cycle.
+One VOQ alone                        One cell every two cycles. A page's
+                                     address is the ``next`` of the page
+                                     before it, and ``meta_rd`` returns it two
+                                     cycles after the read, so one chain is
+                                     walked at one page every two cycles
+                                     however far ahead it is read. A one-cycle
+                                     ``meta_rd`` (``MetaLatency`` 1), or
+                                     metadata that also names the page after
+                                     next, would give one a cycle.
 Two or more VOQs                     One cell a cycle.
 Table operations                     One a cycle. A slot visit costs a load and
                                      a write-back, so VOQs that send one cell a
@@ -743,6 +757,42 @@ Seal timers                          64 in flight. A full queue leaves the VOQ
 The unit testbench (``dv/unit/fl_deq``) measured 0.50 cells a cycle for one
 backlogged VOQ and 1.00 for eight. The longest wait for the status entry
 that answers a grant was under 300 cycles with backpressure on every stream.
+
+7.10 Arrays
+-----------
+
+The per-VOQ tables are held in ``fl_ram_1r1w``. The following table lists
+them for the full build.
+
+==================  ========  ======  ==========================================
+Table               Entries   Bits    Ports
+==================  ========  ======  ==========================================
+Head and credit     8,192     115     operation read, write two cycles later
+Page count          8,192     18      commit read, write a cycle later
+Committed tail      8,192     39      commit write, operation read
+Restart page        8,192     16      commit write, operation read
+Parked page         8,192     16      write-back write, seal timer read
+==================  ========  ======  ==========================================
+
+Each of them is built from register-file macros (section 3.2), whose
+separate read and write ports need no stall rule.
+
+The arrays below stay in flops although each is over 4,096 bits.
+
+==================  ======  ====================================================
+Array               Bits    Reason
+==================  ======  ====================================================
+data, ready,        8,192   Read as whole 64-bit rows for the eligibility of
+credit, busy        each    each destination, reduced for all 128 destinations
+                            every cycle, and written at several VOQs a cycle.
+owed                8,192   Set for every backlogged VOQ at once by the sweep
+                            and when a card comes up, and scanned by rows.
+written, commit     8,192   Mark the table entries written since reset. They
+valid               each    must be cleared by reset, which RAM contents are
+                            not.
+Status buffers      7,680   Four buffers of 30 entries. A closed buffer leaves
+                            as one control cell with all 30 entries at once.
+==================  ======  ====================================================
 
 8 Fabric transmit (fl_spray)
 ============================
