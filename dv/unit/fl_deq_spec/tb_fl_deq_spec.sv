@@ -18,6 +18,10 @@ module tb_fl_deq_spec;
   localparam longint WatchdogCycles = 400000;
   localparam int DrainLimit = 30000;
   localparam int CountMask = (1 << CountW) - 1;
+  // A grant taken this many cycles before a cell may not yet govern it
+  localparam int CloseLag = 8;
+  // Cells two VOQs of one card may differ by over a window of equal credit
+  localparam int FairBound = 4 * GrantCells;
 
   // ==========================================================================
   // Clock, reset and failure
@@ -128,6 +132,8 @@ module tb_fl_deq_spec;
   int unsigned err_percent = 2;
   int unsigned extra_grant_percent = 3;  // grant to a VOQ that may be empty
   int unsigned grant_gap = 4;  // most cycles between grant entries
+  int unsigned close_percent = 0;  // grant entries with the close flag
+  bit          feed_on = 1'b0;  // top every VOQ up to the same credit
   longint      next_grant = 0;
   int          max_record = 1153;
   bit          commits_on = 1'b1;
@@ -142,9 +148,11 @@ module tb_fl_deq_spec;
     int first_off;
     int fill;
     bit err;
+    bit ends;
   } meta_t;
 
   meta_t meta_of[int];
+  longint queued_at[int];
   int    free_pages[$];
   int    recycle_page[$];
   longint recycle_due[$];
@@ -157,7 +165,8 @@ module tb_fl_deq_spec;
         next: $urandom % PoolPages,
         first_off: int'(NoRecord),
         fill: 0,
-        err: chance(err_percent)
+        err: chance(err_percent),
+        ends: 1'b0
     };
     return page;
   endfunction
@@ -189,6 +198,18 @@ module tb_fl_deq_spec;
     bit     seal_open;
     longint last_send;
     longint eligible_since;
+    // closing grants
+    bit     close;           // flag of the newest grant taken
+    longint close_since;
+    bit     closed;          // the page ending a packet has been sent
+    int     close_recv;      // recv when the VOQ stopped
+    int     close_sent;
+    longint return_due;      // return of the balance owed, or 0
+    int     close_stops;
+    bit     last_ends;       // the last cell sent ended a packet
+    int     accept_sent;     // cells sent when the newest grant was taken
+    longint filled_at;       // the queue last turned backlogged
+    longint empty_at;        // the last page queued was sent
   } voq_t;
 
   voq_t voqs[int];
@@ -208,6 +229,13 @@ module tb_fl_deq_spec;
     v.answer_due     = 0;
     v.last_send      = 0;
     v.eligible_since = cycle;
+    v.close          = 1'b0;
+    v.closed         = 1'b0;
+    v.return_due     = 0;
+    v.close_stops    = 0;
+    v.last_ends      = 1'b0;
+    v.filled_at      = 0;
+    v.empty_at       = 0;
     voqs[voq]        = v;
     voq_list.push_back(voq);
   endfunction
@@ -230,6 +258,7 @@ module tb_fl_deq_spec;
       voqs[voq].spare = -1;
       voqs[voq].tail_sealed = 1'b0;
       voqs[voq].queue.push_back(page);
+      queued_at[page] = cycle;
       voqs[voq].tail_since = cycle;
       pages = 1;
     end else begin
@@ -246,10 +275,12 @@ module tb_fl_deq_spec;
       page = next;
       start = 0;
       voqs[voq].queue.push_back(page);
+      queued_at[page] = cycle;
       voqs[voq].tail_since = cycle;
       pages++;
     end
     meta_of[page].fill   = start + left;
+    meta_of[page].ends   = start + left == Words;
     voqs[voq].tail_page  = page;
     voqs[voq].tail_words = start + left;
     voqs[voq].has_tail   = 1'b1;
@@ -310,9 +341,44 @@ module tb_fl_deq_spec;
     return peer.up[card] && dst_reachable[card];
   endfunction
 
+  // Equal credit: a VOQ of the fed set gets the next grant once it has
+  // spent the last one
+  int feed_set[$];
+
+  function automatic void feed_grants();
+    int start;
+    if (grant_q.size() > 2 || feed_set.size() == 0) return;
+    start = $urandom % feed_set.size();
+    for (int i = 0; i < feed_set.size(); i++) begin
+      int   voq = feed_set[(i+start)%feed_set.size()];
+      voq_t v = voqs[voq];
+      bit   pending = 1'b0;
+      foreach (grant_voq[k]) if (grant_voq[k] == voq) pending = 1'b1;
+      if (pending || v.granted - v.sent - v.returned > 0 || v.queue.size() == 0) continue;
+      voqs[voq].granted += GrantCells;
+      push_grant(voq, voqs[voq].granted, 1'b0);
+      return;
+    end
+  endfunction
+
+  function automatic void push_grant(int voq, int granted, bit close);
+    fl_grant_t g;
+    g.card    = card_t'(voqs[voq].card);
+    g.port    = port_t'(voq >> 3);
+    g.cls     = class_t'(voq);
+    g.granted = count_t'(granted);
+    g.close   = close;
+    grant_q.push_back(g);
+    grant_voq.push_back(voq);
+  endfunction
+
   // Credit the VOQs that have pages and too little balance
   function automatic void plan_grants();
     int order[$];
+    if (feed_on) begin
+      feed_grants();
+      return;
+    end
     if (!grants_on || grant_q.size() > 2 || cycle < next_grant) return;
     next_grant = cycle + pick(1, grant_gap);
     order = voq_list;
@@ -332,6 +398,7 @@ module tb_fl_deq_spec;
         g.card = card_t'(v.card);
         g.port = port_t'(voq >> 3);
         g.cls  = class_t'(voq);
+        g.close = close_percent != 0 && chance(close_percent);
         // a repeated or older grant must change nothing
         if (chance(5) && voqs[voq].granted > 3)
           g.granted = count_t'(voqs[voq].granted - pick(0, 3));
@@ -365,6 +432,7 @@ module tb_fl_deq_spec;
       int voq = commit_q.pop_front();
       int rec = commit_q.pop_front();
       bit was_empty = voqs[voq].queue.size() == 0;
+      if (was_empty) voqs[voq].filled_at = cycle;
       commit_valid = 1'b1;
       commit       = make_commit(voq, rec);
       if (voq == trace_voq)
@@ -383,6 +451,7 @@ module tb_fl_deq_spec;
       int voq = voq_list[pick(0, voq_list.size()-1)];
       int rec = chance(50) ? 9 : pick(9, max_record);
       bit was_empty = voqs[voq].queue.size() == 0;
+      if (was_empty) voqs[voq].filled_at = cycle;
       commit_valid = 1'b1;
       commit       = make_commit(voq, rec);
       if (voq == trace_voq)
@@ -429,6 +498,7 @@ module tb_fl_deq_spec;
         );
       if (grant_it) begin
         voqs[job.voq].tail_sealed = 1'b1;
+        meta_of[job.page].ends = 1'b1;
         voqs[job.voq].spare = take_page();
         meta_of[job.page].next = voqs[job.voq].spare;
         seal_grants++;
@@ -445,6 +515,7 @@ module tb_fl_deq_spec;
       meta_rd_data.first_off = word_idx_t'(m.first_off);
       meta_rd_data.fill      = word_idx_t'(m.fill);
       meta_rd_data.err       = m.err;
+      meta_rd_data.ends_packet = m.ends;
     end
 
     rd_req_ready      = chance(rd_ready_percent);
@@ -532,12 +603,35 @@ module tb_fl_deq_spec;
       fail($sformatf("cell of VOQ %0h while card %0d is not up", voq, v.card));
     if (!dst_reachable[v.card] && cycle - unreachable_since[card_slot(v.card)] > GateLag)
       fail($sformatf("cell of VOQ %0h while card %0d is not reachable", voq, v.card));
-    if (voq == trace_voq) $display("%0d VOQ %0h cell page %0d", cycle, voq, page);
+    if (v.close && v.closed)
+      fail($sformatf(
+           "cell of VOQ %0h page %0d after the page that ended a packet under its closing grant (%0d sent then, grant %0d)",
+           voq,
+           page,
+           v.close_sent,
+           v.recv
+           ));
+    if (voq == trace_voq)
+      $display("%0d VOQ %0h cell page %0d ends %0b close %0b", cycle, voq, page, m.ends, v.close);
+    voqs[voq].last_ends = m.ends;
+    // the first page ending a packet under a closing grant stops the VOQ
+    if (v.close && m.ends && cycle > v.close_since + CloseLag) begin
+      voqs[voq].closed     = 1'b1;
+      voqs[voq].close_sent = v.sent + 1;
+      voqs[voq].close_recv = v.recv;
+      voqs[voq].close_stops++;
+      if (v.recv - v.sent - 1 - v.returned > 0 && v.queue.size() > 1)
+        voqs[voq].return_due = cycle + answer_limit();
+      if (voqs[voq].answer_due == 0) voqs[voq].answer_due = cycle + answer_limit();
+    end
     voqs[voq].fcc_known = 1'b1;
     voqs[voq].fcc = int'(rd_req.fcc);
     voqs[voq].sent++;
     voqs[voq].last_send = cycle;
     void'(voqs[voq].queue.pop_front());
+    // the design may have seen the VOQ empty when it chose this cell
+    if (voqs[voq].queue.size() == 0 || queued_at[voqs[voq].queue[0]] > cycle - CloseLag)
+      voqs[voq].empty_at = cycle;
 
     // turning empty, or spending the balance with pages left, owes a status entry
     if ((voqs[voq].queue.size() == 0 || voqs[voq].recv == voqs[voq].sent + voqs[voq].returned) &&
@@ -546,6 +640,7 @@ module tb_fl_deq_spec;
     recycle_page.push_back(page);
     recycle_due.push_back(cycle + pick(20, 200));
     meta_of.delete(page);
+    queued_at.delete(page);
     cells++;
   endfunction
 
@@ -589,7 +684,21 @@ module tb_fl_deq_spec;
              v.demand,
              v.rep_demand
              ));
-      if (int'(e.c) > v.returned) returns_seen++;
+      if (int'(e.c) > v.returned) begin
+        // an empty VOQ returns its balance, and so does one stopped by a
+        // closing grant after a page that ends a packet
+        if (v.queue.size() != 0 && cycle - v.filled_at > answer_limit() + CloseLag &&
+            cycle - v.empty_at > answer_limit() + CloseLag && !v.closed &&
+            !(v.close && v.last_ends && v.last_send >= v.close_since))
+          fail($sformatf(
+               "status of VOQ %0h returns %0d cells while backlogged (%0d pages) with no closing grant",
+               voq,
+               int'(e.c) - v.returned,
+               v.queue.size()
+               ));
+        returns_seen++;
+      end
+      if (v.return_due != 0 && int'(e.c) + v.close_sent >= v.close_recv) voqs[voq].return_due = 0;
       if (voq == trace_voq)
         $display("%0d VOQ %0h status demand %0d sent %0d returned %0d", cycle, voq, e.a, e.b, e.c);
       voqs[voq].rep_demand = int'(e.a);
@@ -630,6 +739,8 @@ module tb_fl_deq_spec;
 
   int cycles_out_of_reset = 0;
   bit trace = 1'b0;
+  string test_name;
+  string case_name;
   int trace_voq = -1;
 
   typedef struct {
@@ -680,8 +791,16 @@ module tb_fl_deq_spec;
     if (grant_valid && grant_ready) begin
       fl_grant_t g = grant_q.pop_front();
       int        voq = grant_voq.pop_front();
-      if (count_after(g.granted, count_t'(voqs[voq].recv))) voqs[voq].recv = int'(g.granted);
-      if (voq == trace_voq) $display("%0d VOQ %0h grant %0d", cycle, voq, g.granted);
+      // grant entries from a card that is not up are dropped
+      if (peer.up[voqs[voq].card] && count_after(g.granted, count_t'(voqs[voq].recv))) begin
+        voqs[voq].recv        = int'(g.granted);
+        voqs[voq].close       = g.close;
+        voqs[voq].close_since = cycle;
+        voqs[voq].closed      = 1'b0;
+        voqs[voq].accept_sent = voqs[voq].sent;
+      end
+      if (voq == trace_voq)
+        $display("%0d VOQ %0h grant %0d close %0b", cycle, voq, g.granted, g.close);
       if (voqs[voq].answer_due == 0) voqs[voq].answer_due = cycle + answer_limit();
       grant_held = 1'b0;
       grants_given++;
@@ -697,7 +816,7 @@ module tb_fl_deq_spec;
           voq, v.queue[0]
       ) && v.recv - v.sent - v.returned > 0 && card_usable(
           v.card
-      );
+      ) && !(v.close && v.closed);
       if (!eligible || v.last_send > v.eligible_since) voqs[voq].eligible_since = cycle;
       else if (cycle - v.eligible_since > StarveLimit)
         fail($sformatf(
@@ -718,6 +837,14 @@ module tb_fl_deq_spec;
     // owed status entries
     foreach (voq_list[i]) begin
       voq_t v = voqs[voq_list[i]];
+      if (v.return_due != 0 && cycle > v.return_due && peer.up[v.card])
+        fail($sformatf(
+             "VOQ %0h stopped by its closing grant at %0d cells sent of %0d granted, no return within %0d cycles",
+             voq_list[i],
+             v.close_sent,
+             v.close_recv,
+             answer_limit()
+             ));
       if (v.answer_due != 0 && cycle > v.answer_due && peer.up[v.card])
         fail($sformatf(
              "no status entry for VOQ %0h within %0d cycles of its grant or backlog",
@@ -745,6 +872,7 @@ module tb_fl_deq_spec;
     voqs.delete();
     voq_list.delete();
     meta_of.delete();
+    queued_at.delete();
     grant_q.delete();
     grant_voq.delete();
     grant_held = 1'b0;
@@ -877,6 +1005,7 @@ module tb_fl_deq_spec;
       g.port    = port_t'(voq >> 3);
       g.cls     = class_t'(voq);
       g.granted = count_t'(voqs[voq].granted);
+      g.close   = 1'b0;
       grant_q.push_back(g);
       grant_voq.push_back(voq);
     end
@@ -905,6 +1034,246 @@ module tb_fl_deq_spec;
     drain(phase);
     if (measured < floor)
       fail($sformatf("%s: %.2f cells a cycle, below %.2f", phase, measured, floor));
+  endtask
+
+  // Round robin within one card: VOQs with long backlogs and the same
+  // credit each get the same cells within FairBound
+  task automatic fairness(int count, int window);
+    int card = cards[pick(0, Cards - 1)];
+    int set[$];
+    int base[$];
+    int first;
+    int low;
+    int high;
+    commits_on = 1'b0;
+    grants_on  = 1'b0;
+    while (grant_q.size() != 0 || grant_held) @(negedge clk);
+    while (set.size() < count) begin
+      int voq = card << 6 | pick(0, 63);
+      if (!voqs.exists(voq)) begin
+        add_voq(voq);
+        set.push_back(voq);
+      end
+    end
+    foreach (set[i])
+      for (int n = 0; n < ceil_div(window / count + 400, 38); n++) begin
+        commit_q.push_back(set[i]);
+        commit_q.push_back(1153);
+      end
+    while (commit_q.size() != 0) @(negedge clk);
+    feed_set = set;
+    feed_on  = 1'b1;
+    first    = cells;
+    while (cells - first < 50 * count) @(negedge clk);
+    foreach (set[i]) base.push_back(voqs[set[i]].sent);
+    first = cells;
+    while (cells - first < window) begin
+      @(negedge clk);
+      foreach (set[i])
+        if (voqs[set[i]].queue.size() < 40)
+          fail($sformatf("fairness: VOQ %0h ran short of pages", set[i]));
+    end
+    low  = 1 << 30;
+    high = 0;
+    foreach (set[i]) begin
+      int got = voqs[set[i]].sent - base[i];
+      $display("fairness: VOQ %0h sent %0d cells", set[i], got);
+      if (got < low) low = got;
+      if (got > high) high = got;
+    end
+    $display("fairness: %0d VOQs of card %0d, %0d cells, %0d to %0d each", count, card, window,
+             low, high);
+    if (high - low > FairBound)
+      fail($sformatf(
+           "fairness: VOQs of card %0d with equal credit got %0d to %0d cells of %0d, bound %0d",
+           card,
+           low,
+           high,
+           window,
+           FairBound
+           ));
+    feed_on   = 1'b0;
+    grants_on = 1'b1;
+    drain("fairness");
+  endtask
+
+  // Wait for a VOQ to send a number of cells
+  task automatic wait_sent(int voq, int count, int limit);
+    int waited = 0;
+    while (voqs[voq].sent < count) begin
+      @(negedge clk);
+      if (++waited > limit)
+        fail($sformatf("VOQ %0h sent %0d cells, expected %0d", voq, voqs[voq].sent, count));
+    end
+  endtask
+
+  task automatic wait_grants();
+    while (grant_q.size() != 0 || grant_held) @(negedge clk);
+  endtask
+
+  // A VOQ stopped by a closing grant: balance handed back, last cell ends
+  // a packet, pages still queued
+  task automatic expect_stopped(string phase, int voq, int sent);
+    voq_t v;
+    repeat (answer_limit() + 50) @(negedge clk);
+    v = voqs[voq];
+    $display("%s: VOQ %0h sent %0d, %0d returned of %0d granted, %0d pages queued", phase, voq,
+             v.sent, v.returned, v.recv, v.queue.size());
+    if (v.sent != sent || v.sent + v.returned != v.recv || !v.last_ends || v.queue.size() == 0)
+      fail($sformatf(
+           "%s: VOQ %0h sent %0d cells (expected %0d) and reported %0d returned of %0d granted, last page ends a packet %0b",
+           phase,
+           voq,
+           v.sent,
+           sent,
+           v.returned,
+           v.recv,
+           v.last_ends
+           ));
+  endtask
+
+  // Closing grants on one VOQ at a time
+  task automatic closing();
+    int a;
+    int b;
+    int sent;
+    commits_on = 1'b0;
+    grants_on  = 1'b0;
+    wait_grants();
+    a = cards[0] << 6 | 6'h2B;
+    b = cards[1] << 6 | 6'h15;
+    add_voq(a);
+    add_voq(b);
+
+    // records of ten pages: every tenth page ends a packet
+    for (int n = 0; n < 6; n++) begin
+      commit_q.push_back(a);
+      commit_q.push_back(10 * Words);
+    end
+    while (commit_q.size() != 0) @(negedge clk);
+
+    // closing grant while the VOQ is being served
+    voqs[a].granted = 16;
+    push_grant(a, 16, 1'b0);
+    wait_sent(a, 1, 2000);
+    voqs[a].granted = 32;
+    push_grant(a, 32, 1'b1);
+    wait_grants();
+    // the next page ending a packet after the grant was taken
+    sent = (voqs[a].accept_sent / 10 + 1) * 10;
+    $display("close while served: grant taken after %0d cells, stop expected at %0d",
+             voqs[a].accept_sent, sent);
+    expect_stopped("close while served", a, sent);
+
+    // refreshed grants, open and closing, leave the VOQ stopped
+    push_grant(a, 32, 1'b0);
+    wait_grants();
+    expect_stopped("refreshed open grant", a, sent);
+    push_grant(a, 32, 1'b1);
+    wait_grants();
+    expect_stopped("refreshed closing grant", a, sent);
+
+    // a newer open grant resumes it, past the next packet end
+    voqs[a].granted = 40;
+    push_grant(a, 40, 1'b0);
+    wait_sent(a, sent + 8, 2000);
+    repeat (answer_limit()) @(negedge clk);
+    if (voqs[a].sent != sent + 8)
+      fail($sformatf(
+           "open grant after a stop: VOQ %0h sent %0d of %0d", a, voqs[a].sent, sent + 8));
+
+    // a refreshed closing grant while open does not close it
+    voqs[a].granted = 56;
+    push_grant(a, 56, 1'b0);
+    push_grant(a, 56, 1'b1);
+    wait_sent(a, sent + 24, 2000);
+    repeat (answer_limit()) @(negedge clk);
+    if (voqs[a].sent != sent + 24 || voqs[a].returned + voqs[a].sent != voqs[a].recv)
+      fail($sformatf(
+           "refreshed closing grant while open: VOQ %0h sent %0d of %0d, %0d returned of %0d",
+           a,
+           voqs[a].sent,
+           sent + 24,
+           voqs[a].returned,
+           voqs[a].recv
+           ));
+
+    // a closing grant that finds the VOQ empty: the VOQ hands it back and
+    // later sends only to the next packet end of a newer closing grant
+    commit_q.push_back(b);
+    commit_q.push_back(Words);
+    while (commit_q.size() != 0) @(negedge clk);
+    voqs[b].granted = 8;
+    push_grant(b, 8, 1'b0);
+    wait_sent(b, 1, 2000);
+    voqs[b].granted = 16;
+    push_grant(b, 16, 1'b1);
+    wait_grants();
+    repeat (answer_limit() + 50) @(negedge clk);
+    if (voqs[b].returned != 15)
+      fail($sformatf("empty VOQ %0h under a closing grant returned %0d of 15", b,
+                     voqs[b].returned));
+    for (int n = 0; n < 4; n++) begin
+      commit_q.push_back(b);
+      commit_q.push_back(3 * Words / 2);
+    end
+    while (commit_q.size() != 0) @(negedge clk);
+    repeat (300) @(negedge clk);
+    if (voqs[b].sent != 1) fail("VOQ sent with no balance after its closing grant");
+    voqs[b].granted = 24;
+    push_grant(b, 24, 1'b1);
+    wait_grants();
+    expect_stopped("closing grant after emptying", b, 4);
+
+    // the rest goes with open grants
+    grants_on = 1'b1;
+    drain("closing grants");
+  endtask
+
+  // Counterexample of the protocol model, replayed at the ingress: a grant
+  // of the old session lands after a reset, while the card is not up
+  task automatic replay_case();
+    int    fd = $fopen({"dv/tests/cases/", case_name, ".txt"}, "r");
+    string line;
+    int    card = cards[0];
+    int    voq = card << 6 | 6'h11;
+    if (fd == 0) fail($sformatf("case file of %s not found", case_name));
+    void'($fgets(line, fd));
+    $fclose(fd);
+    $display("case %s: %s", case_name, line.substr(0, line.len() - 2));
+    if (case_name != "protocol_stale_grant")
+      fail($sformatf("case %s does not concern the ingress", case_name));
+    commits_on = 1'b0;
+    grants_on  = 1'b0;
+    add_voq(voq);
+    commit_q.push_back(voq);
+    commit_q.push_back(Words);
+    while (commit_q.size() != 0) @(negedge clk);
+    repeat (200) @(negedge clk);
+
+    // the reset clears the VOQ; the card knows no peer afterwards
+    peer.up[card] = 1'b0;
+    down_since[0] = cycle;
+    apply_reset(3);
+    add_voq(voq);
+    commit_q.push_back(voq);
+    commit_q.push_back(Words);
+    while (commit_q.size() != 0) @(negedge clk);
+    push_grant(voq, 8, 1'b0);
+    wait_grants();
+    repeat (100) @(negedge clk);
+    if (voqs[voq].recv != 0 || voqs[voq].sent != 0) fail("case: the old grant was taken");
+
+    // the handshake completes: no data before a grant of the new session
+    peer.up[card] = 1'b1;
+    repeat (1000) @(negedge clk);
+    if (voqs[voq].sent != 0)
+      fail($sformatf("case: VOQ %0h sent %0d cells on a grant of the old session", voq,
+                     voqs[voq].sent));
+    voqs[voq].granted = 8;
+    push_grant(voq, 8, 1'b0);
+    wait_sent(voq, 1, 2000);
+    $display("case %s: the VOQ sent only after the grant of the new session", case_name);
   endtask
 
   task automatic traffic(int cycles);
@@ -945,6 +1314,9 @@ module tb_fl_deq_spec;
         voqs[voq].demand = voqs[voq].queue.size();
         voqs[voq].rep_demand = 0;
         voqs[voq].fcc_known = 1'b0;
+        voqs[voq].close = 1'b0;
+        voqs[voq].closed = 1'b0;
+        voqs[voq].return_due = 0;
       end
     begin
       claim_t rest[$];
@@ -983,6 +1355,31 @@ module tb_fl_deq_spec;
     for (int i = 0; i < Cards; i++) peer.up[cards[i]] = 1'b1;
     clear_models();
 
+    void'($value$plusargs("close=%d", close_percent));
+    if ($value$plusargs("case=%s", case_name)) begin
+      repeat (4) @(negedge clk);
+      #2;
+      rst_n = 1'b1;
+      replay_case();
+      $display("PASS");
+      $finish;
+    end
+    if ($value$plusargs("test=%s", test_name)) begin
+      repeat (4) @(negedge clk);
+      #2;
+      rst_n = 1'b1;
+      case (test_name)
+        "fair": begin
+          fairness(6, 3000);
+          fairness(3, 2000);
+        end
+        "close": closing();
+        default: fail($sformatf("unknown test %s", test_name));
+      endcase
+      $display("PASS");
+      $finish;
+    end
+
     // one backlogged VOQ alone, a cell every cycle
     if ($test$plusargs("alone")) begin
       repeat (4) @(negedge clk);
@@ -999,7 +1396,7 @@ module tb_fl_deq_spec;
     commit_q.push_back(40);
     voqs[voq_list[1]].granted = 8;
     grant_q.push_back('{card: card_t'(voqs[voq_list[1]].card), port: port_t'(voq_list[1] >> 3),
-                      cls: class_t'(voq_list[1]), granted: count_t'(8)});
+                      cls: class_t'(voq_list[1]), granted: count_t'(8), close: 1'b0});
     grant_voq.push_back(voq_list[1]);
     repeat (4) @(negedge clk);
     #2;
