@@ -59,7 +59,10 @@ module fl_ram_1p #(
   endfunction
   /* verilator coverage_on */
 
-  localparam bit UseMacros = MacrosEnabled && ((Depth * Width) > FlopMaxBits);
+  // The flop array is rounded up to a power of two in depth, and that size
+  // decides
+  localparam int FlopBits = (2 ** AddrBits) * Width;
+  localparam bit UseMacros = MacrosEnabled && (FlopBits > FlopMaxBits);
 
   if (UseMacros) begin : g_macros
 

@@ -69,7 +69,11 @@ module fl_ram_1r1w #(
   localparam bit MacrosEnabled = 1'b0;
 `endif
 
-  localparam int Build = (!MacrosEnabled || ((Depth * Width) <= FlopMaxBits)) ? BuildArray :
+  // The flop array is rounded up to a power of two in depth, and that size
+  // decides
+  localparam int FlopBits = (2 ** AddrBits) * Width;
+
+  localparam int Build = (!MacrosEnabled || (FlopBits <= FlopMaxBits)) ? BuildArray :
                          EvenOddBanks                                       ? BuildBanks :
                                                                               BuildRegfiles;
 

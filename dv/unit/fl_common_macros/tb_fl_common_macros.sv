@@ -14,12 +14,12 @@ module tb_fl_common_macros;
   // the macro instances below fail the build when the wrapper picks another.
   localparam int OnePortCount = 8;
   localparam int OnePortDepths[OnePortCount] = '{512, 64, 4000, 128, 300, 600, 64, 100};
-  localparam int OnePortWidths[OnePortCount] = '{256, 512, 39, 64, 32, 32, 32, 40};
+  localparam int OnePortWidths[OnePortCount] = '{256, 512, 39, 64, 32, 32, 32, 32};
 
-  localparam int TwoPortCount = 9;
-  localparam int TwoPortDepths[TwoPortCount] = '{4096, 64, 32, 96, 8192, 1024, 60, 160, 2048};
-  localparam int TwoPortWidths[TwoPortCount] = '{64, 100, 140, 46, 1, 64, 8, 30, 64};
-  localparam bit TwoPortBanks[TwoPortCount] = '{0, 0, 0, 0, 0, 1, 0, 0, 0};
+  localparam int TwoPortCount = 10;
+  localparam int TwoPortDepths[TwoPortCount] = '{4096, 64, 32, 96, 8192, 1024, 60, 160, 2048, 60};
+  localparam int TwoPortWidths[TwoPortCount] = '{64, 100, 140, 46, 1, 64, 8, 30, 64, 67};
+  localparam bit TwoPortBanks[TwoPortCount] = '{0, 0, 0, 0, 0, 1, 0, 0, 0, 0};
 
   int one_port_operations[OnePortCount];
   int two_port_operations[TwoPortCount];
@@ -59,7 +59,7 @@ module tb_fl_common_macros;
   wire one_port_256x32 = g_one_port[4].u_check.u_dut.g_macros.g_row[1].g_col[0].g_256x32.u_macro.ce_in;
   wire one_port_spare_row = g_one_port[5].u_check.u_dut.g_macros.g_row[2].g_col[0].g_256x32.u_macro.ce_in;
   wire [31:0] one_port_flops = g_one_port[6].u_check.u_dut.g_array.mem[63];
-  wire [39:0] one_port_padded = g_one_port[7].u_check.u_dut.g_array.mem[127];
+  wire [31:0] one_port_padded = g_one_port[7].u_check.u_dut.g_array.mem[127];
 
   // Register files, one-port banks, flops for small arrays
   wire two_port_128x64 = g_two_port[0].u_check.u_dut.g_regfiles.g_row[31].g_col[0].g_128x64.u_macro.wen_in;
@@ -72,6 +72,7 @@ module tb_fl_common_macros;
   wire [7:0] two_port_flops = g_two_port[6].u_check.u_dut.g_array.mem[63];
   wire two_port_five_rows = g_two_port[7].u_check.u_dut.g_regfiles.g_row[4].g_col[0].g_32x46.u_macro.wen_in;
   wire two_port_sixteen = g_two_port[8].u_check.u_dut.g_regfiles.g_row[15].g_col[0].g_128x64.u_macro.wen_in;
+  wire two_port_rounded = g_two_port[9].u_check.u_dut.g_regfiles.g_row[1].g_col[1].g_32x46.u_macro.wen_in;
 
   // ---------------------------------------------------------------------------
   // Traffic check
