@@ -152,25 +152,28 @@ of the design. Simulation models of the macros are in ``rtl/common/macros/``
 Wrapper         Array                            Build
 ==============  ===============================  =============================
 fl_ram_1p       up to 4,096 bits                 Flops
-fl_ram_1p       over 4,096 bits                  fakeram7 256x256, 64x256,
+fl_ram_1p       larger                           fakeram7 256x256, 64x256,
                                                  2048x39, 128x64 or 256x32
 fl_ram_1r1w     up to 4,096 bits                 Flops
-fl_ram_1r1w     over 4,096 bits, with            Two ``fl_ram_1p`` banks by
-                ``EvenOddBanks``                 address bit 0
-fl_ram_1r1w     over 4,096 bits                  fakeregfile 128x64, 64x64 or
+fl_ram_1r1w     larger, with ``EvenOddBanks``    Two ``fl_ram_1p`` banks by
+                                                 address bit 0
+fl_ram_1r1w     larger                           fakeregfile 128x64, 64x64 or
                                                  32x46
 ==============  ===============================  =============================
+
+The size that decides is that of the flop array, whose depth is rounded up to
+a power of two.
 
 The register files have a read port and a write port of their own, so the
 register-file build needs no stall or bank rule and holds an array of any
 size. The two-bank build is stall-free only for a caller that never reads and
 writes addresses of the same parity in one cycle, and it must set
-``EvenOddBanks`` only then. The wrapper asserts that rule in simulation. Flop
-arrays are rounded up to a power of two in depth, and the row select of a
-macro array to a power of two in rows, so no read passes the end of an array.
+``EvenOddBanks`` only then. The wrapper asserts that rule in simulation. The
+row select of a macro array is also rounded up to a power of two, with the
+spare rows reading zero, so no read passes the end of an array.
 
-The following table lists every array over 4,096 bits, in depth x width, with
-its macro and the macros per instance. The count gives the instances of the
+The following table lists every array over 4,096 bits (after rounding), in
+depth x width, with its macro and the macros per instance. The count gives the instances of the
 wrapper. A dash marks an array of 4,096 bits or less in that build.
 
 =============================  =====  ============  ============  ===========  =============================
@@ -199,6 +202,7 @@ fl_egq flow heads              1      8192x14       64            1024x14      r
 fl_egq flow links              1      8192x13       64            1024x10      regfile 128x64, 8
 fl_egq flow tails (two)        2      8192x12       64            1024x12      regfile 128x64, 8
 fl_egq transmit links          1      4096x12       32            1024x12      regfile 128x64, 8
+fl_frx status queue            1      60x67         4             60x67        regfile 32x46, 4
 fl_mem read buffer, lower      2      128x1024      16            128x1024     regfile 128x64, 16
 fl_mem read buffer, upper      2      128x896       14            128x896      regfile 128x64, 14
 fl_reseq flow state            1      8192x100      128           1024x100     regfile 128x64, 16
@@ -208,11 +212,11 @@ fl_reseq slot metadata         1      4096x124      64            1024x124     r
 fl_reseq window slots          1      131072x12     1024          16384x12     regfile 128x64, 128
 =============================  =====  ============  ============  ===========  =============================
 
-In the full build every array above uses fakeregfile 128x64 but three: the
-egress cell buffer uses fakeram 128x64, and the two fl_credit tables use two
-one-port banks each (fakeram 256x32 for the open cell counts, fakeram 2048x39
-for the flow state). The full build holds 5,620 macros and the reduced build
-754. Deep and narrow arrays (the fl_adm error bits, page tables and free page
+In the full build every array above uses fakeregfile 128x64 but four: the
+fl_frx status queue uses fakeregfile 32x46, the egress cell buffer uses
+fakeram 128x64, and the two fl_credit tables use two one-port banks each
+(fakeram 256x32 for the open cell counts, fakeram 2048x39 for the flow state).
+The full build holds 5,624 macros and the reduced build 758. Deep and narrow arrays (the fl_adm error bits, page tables and free page
 FIFO, and the fl_reseq window slots) use a small part of each register file,
 and they account for most of the macro count.
 
