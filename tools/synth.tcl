@@ -101,9 +101,13 @@ close $chan
 section $report summary
 report_results >> $report
 section $report failing
+set chan [open $report a]
+puts $chan "limit 500"
+close $chan
 report_checks -path_count 500 -slack_max 0 >> $report
 section $report worst
 report_checks -path_count 1 >> $report
 section $report end
+report_estimate -path_count 4 > $out_dir/$top.estimate.rpt
 report_cell_usage > $out_dir/$top.cells.rpt
 report_memories > $out_dir/$top.memories.rpt
