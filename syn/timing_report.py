@@ -20,6 +20,7 @@ PATTERNS = {
     "required": re.compile(rf"^\s*{NUMBER}\s+required$"),
     "slack": re.compile(rf"^\s*{NUMBER}\s+slack \((met|violated|VIOLATED)\)$"),
     "none": re.compile(r"^no path is found$"),
+    "limit": re.compile(r"^limit \d+$"),
 }
 SUMMARY = re.compile(rf"^(cells|registers|area|worst slack|total negative slack|cpu|peak memory) (.*)$"
                      r"|^(slacks are by ideal clocks) .*$")
@@ -73,6 +74,12 @@ def parse(path):
     if "worst slack" not in summary:
         raise ReportError(f"{path}: summary has no worst slack")
 
+    # The failing section lists at most so many end points
+    failing = sections["failing"]
+    if not failing or not PATTERNS["limit"].match(failing[0][1]):
+        raise ReportError(f"{path}: failing section has no limit line")
+    summary["limit"] = int(failing[0][1].split()[1])
+
     paths = {}
     for name in ("failing", "worst"):
         paths[name] = parse_paths(path, sections[name])
@@ -124,7 +131,9 @@ def main(paths):
             groups[unit_of(top, entry["end"])].append(entry)
         for unit in sorted(groups, key=lambda u: min(e["slack"] for e in groups[u])):
             entries = sorted(groups[unit], key=lambda e: e["slack"])
-            print(f"  {unit}: {len(entries)} failing end points, worst {entries[0]['slack']:.1f} ps")
+            more = " or more" if len(found["failing"]) >= summary["limit"] else ""
+            print(f"  {unit}: {len(entries)}{more} failing end points, "
+                  f"worst {entries[0]['slack']:.1f} ps")
             for entry in entries[:5]:
                 print(f"    {entry['slack']:9.1f}  {entry['start']} -> {entry['end']}")
         if groups:
