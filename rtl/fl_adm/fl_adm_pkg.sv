@@ -114,6 +114,33 @@ package fl_adm_pkg;
   } lane_plan_t;
 
   // ==========================================================================
+  // Lane chain: resources taken, lane results and the tail forward
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [1:0]      pages;
+    logic [1:0]      events;
+    logic [1:0]      tags;
+    logic [1:0]      emits;
+    logic [1:0][1:0] port;
+  } lane_use_t;
+
+  typedef struct packed {
+    logic                  emit_acc;
+    page_count_t           alloc;
+    logic [1:0]            extra;
+    logic                  pad;
+    logic [NumClasses-1:0] cls;
+  } lane_prior_t;
+
+  typedef struct packed {
+    logic     we;
+    voq_idx_t voq;
+    logic     bank;
+    tail_t    data;
+  } tail_fwd_t;
+
+  // ==========================================================================
   // Memory beat toward a port queue
   // ==========================================================================
 
