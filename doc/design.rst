@@ -397,6 +397,22 @@ Page owners           65,536 x 13       1 read, 1 write      Page events
 Free page FIFO        65,536 x 16       1 push, 1 pop        Page returns
 ====================  ================  ===================  ==========================
 
+Every array above is held in a RAM wrapper. Three arrays of more than 4,096
+bits stay in flops, for the reasons given in the following table.
+
+========================  ==============  ==============================================
+Array                     Size            Reason
+========================  ==============  ==============================================
+Tail entry valid bits     8,192 x 1       Cleared by reset in one cycle, so the tail
+                                          table needs no sweep after reset. A RAM would
+                                          hold off the rx stream for 4,096 cycles.
+Freed count valid bits    8,192 x 1       The same, for the freed page counts (8,192
+                                          cycles).
+Port queues               2 x 8 x 1,175   Each queue takes up to three beats a cycle
+                                          at consecutive entries and gives one, so every
+                                          entry has its own write enable.
+========================  ==============  ==============================================
+
 ``meta_rd`` reads the link and error bit of a page and registers them, so
 ``meta_rd_data`` follows two cycles later. A page's error bit is cleared when
 the page leaves the free list and set by a write response with ``err``. The
@@ -507,6 +523,13 @@ Cell metadata      128        19         issue write, release read
 Page of each read  128        16         issue write, last-beat read
 Free pages         128        16         FIFO, one push and one pop
 =================  =========  =========  =======================================
+
+These are held in RAM wrappers. The cell output queue (four cells of 1,952
+bits) stays in flops. It is the last stage of the release pipeline and writes
+and reads a whole cell a cycle, and at four words deep a register file built
+from the PDK's macros would be 43 macros wide. The per-read state of
+section 6.3 stays in flops because every issue compares the VOQ of all 256
+reads, and no single field of it holds more than 4,096 bits.
 
 6.3 Release order
 -----------------
