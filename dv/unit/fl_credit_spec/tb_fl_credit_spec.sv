@@ -18,6 +18,13 @@ module tb_fl_credit_spec;
   localparam int WindowCells = 1024;
   localparam int GateHistory = 64;
   localparam int RestartSlack = 64;
+  localparam int CountMask = (1 << CountW) - 1;
+  // A grant may be decided on a status this many cycles older than its cell
+  localparam int GrantLag = CtrlWait + 64;
+  // Reset value of ACTIVE_FLOW_LIMIT for the build
+  localparam int ActiveLimit = (CFG.egq_pages - CFG.egq_pages / 8) / (CFG.ports * 40);
+  localparam int ActiveQuantum = 64;
+  localparam int FullVoq = 65536;
 
   // ==========================================================================
   // Clock, reset, run control
@@ -141,6 +148,19 @@ module tb_fl_credit_spec;
     int     received;
     longint grants_total;
     longint measured;
+    // closing grants at the source: flag of the newest grant, position in
+    // the packet being sent
+    bit     close;
+    bit     close_sent;
+    int     src_pos;
+    // giving way: cells granted since the flow last became active
+    int     used;
+    longint first_grant;
+    // status snapshots taken by the design: cycle, demand, sent, returned
+    longint snap_t    [$];
+    int     snap_demand [$];
+    int     snap_sent   [$];
+    int     snap_ret    [$];
   endclass
 
   class Entry;
@@ -150,6 +170,7 @@ module tb_fl_credit_spec;
     fl_status_t st;
     fl_entry_t  entries  [$];
     restart_e   code;
+    bit         bogus;
   endclass
 
   class Arrival;
@@ -188,6 +209,12 @@ module tb_fl_credit_spec;
   bit       silent_checked = 1'b0;
 
   // knobs
+  int       restarted              [          $];
+  int       data_delay = 0;
+  bit       hold_ack               [int];
+  longint   acks_seen              [int];
+  string    case_name = "";
+  string    test_name = "";
   int       ctrl_loss_pm = 0;
   int       delay_min = 10;
   int       delay_max = 40;
@@ -202,13 +229,19 @@ module tb_fl_credit_spec;
     return (card << 6) | (port << 3) | cls;
   endfunction
 
+  int card_flows[int][$];
+  int port_flows[NumPorts][$];
+
   function automatic Flow add_flow(int card, int port, int cls);
     Flow f = new;
     f.card                           = card;
     f.port                           = port_t'(port);
     f.cls                            = class_t'(cls);
     f.packet_cells                   = 1;
+    f.first_grant                    = -1;
     flow_at[key_of(card, port, cls)] = flows.size();
+    card_flows[card].push_back(flows.size());
+    port_flows[port].push_back(flows.size());
     flows.push_back(f);
     return f;
   endfunction
@@ -263,6 +296,7 @@ module tb_fl_credit_spec;
       f.sent     = 0;
       f.returned = 0;
       f.demand   = f.backlog;
+      f.close    = 1'b0;
     end
   endfunction
 
@@ -283,6 +317,8 @@ module tb_fl_credit_spec;
       f.rep_sent     = 0;
       f.rep_returned = 0;
       f.received     = 0;
+      f.used         = 0;
+      clear_snaps(f);
 
       // the open packet is dropped and the rest of it is skipped on arrival
       if (f.in_packet > 0) begin
@@ -307,6 +343,114 @@ module tb_fl_credit_spec;
 
   function automatic int outstanding(Flow f);
     return count_diff(f.granted, f.rep_sent) - count_diff(f.rep_returned, 0);
+  endfunction
+
+  function automatic int need(Flow f);
+    return count_diff(f.rep_demand, f.rep_sent) - outstanding(f);
+  endfunction
+
+  function automatic bit active(Flow f);
+    return coverage(f) > 0 || f.open_now;
+  endfunction
+
+  function automatic int min3(int a, int b, int c);
+    int m = a < b ? a : b;
+    return m < c ? m : c;
+  endfunction
+
+  function automatic void clear_snaps(Flow f);
+    f.snap_t.delete();
+    f.snap_demand.delete();
+    f.snap_sent.delete();
+    f.snap_ret.delete();
+  endfunction
+
+  // Keep the status the design took, and the newest one older than GrantLag
+  function automatic void take_snap(Flow f);
+    f.snap_t.push_back(cycle);
+    f.snap_demand.push_back(f.rep_demand);
+    f.snap_sent.push_back(f.rep_sent);
+    f.snap_ret.push_back(f.rep_returned);
+    while (f.snap_t.size() > 1 && f.snap_t[1] <= cycle - GrantLag) begin
+      void'(f.snap_t.pop_front());
+      void'(f.snap_demand.pop_front());
+      void'(f.snap_sent.pop_front());
+      void'(f.snap_ret.pop_front());
+    end
+  endfunction
+
+  // A grant is min(8, need, 8 - outstanding): the status now gives the
+  // upper end, the one taken GrantLag ago the lower end
+  function automatic void check_size(Flow f, int g, bit close);
+    int upper = min3(GrantCells, need(f), FlowCap - outstanding(f));
+    int lower = 0;
+    int k = -1;
+    foreach (f.snap_t[i]) if (f.snap_t[i] <= cycle - GrantLag) k = i;
+    if (k >= 0) begin
+      int old_out = count_diff(f.granted, f.snap_sent[k]) - count_diff(f.snap_ret[k], 0);
+      int old_need = count_diff(f.snap_demand[k], f.snap_sent[k]) - old_out;
+      lower = min3(GrantCells, old_need, FlowCap - old_out);
+    end
+    if (g > upper)
+      violation($sformatf(
+                "grant of %0d cells to %0d/%0d/%0d, more than min(8, need %0d, 8 - outstanding %0d)",
+                g,
+                f.card,
+                f.port,
+                f.cls,
+                need(
+                    f
+                ),
+                outstanding(
+                    f
+                )
+                ));
+    if (g < lower)
+      violation($sformatf(
+                "grant of %0d cells to %0d/%0d/%0d (close %0b), a full grant is at least %0d",
+                g,
+                f.card,
+                f.port,
+                f.cls,
+                close,
+                lower
+                ));
+  endfunction
+
+  // Ports with a flow shut out, and since when
+  longint shut_since[NumPorts];
+  int     giving_way_grants = 0;
+  int     closing_grants = 0;
+
+  function automatic void update_shut();
+    for (int p = 0; p < NumPorts; p++) begin
+      int count = 0;
+      bit shut = 1'b0;
+      foreach (port_flows[p][i]) if (peer.up[flows[port_flows[p][i]].card] && active(flows[port_flows[p][i]])) count++;
+      if (count >= int'(regs.active_flow_limit))
+        foreach (port_flows[p][i]) begin
+          Flow o = flows[port_flows[p][i]];
+          if (peer.up[o.card] && !active(o) && need(o) > 0) shut = 1'b1;
+        end
+      if (!shut) shut_since[p] = -1;
+      else if (shut_since[p] < 0) shut_since[p] = cycle;
+    end
+  endfunction
+
+  // An active flow granted ACTIVE_QUANTUM cells gives way while its port
+  // has a shut-out flow: only closing grants
+  function automatic void check_giving_way(Flow f, int used_before, bit close);
+    if (close || used_before < int'(regs.active_quantum) + GrantCells) return;
+    if (shut_since[f.port] < 0 || cycle - shut_since[f.port] <= GrantLag + 16) return;
+    violation($sformatf(
+              "open grant to %0d/%0d/%0d after %0d cells granted while port %0d has had a shut-out flow for %0d cycles",
+              f.card,
+              f.port,
+              f.cls,
+              used_before,
+              f.port,
+              cycle - shut_since[f.port]
+              ));
   endfunction
 
   function automatic int min_hist(ref int hist[GateHistory]);
@@ -397,14 +541,18 @@ module tb_fl_credit_spec;
         fail($sformatf("restart request to card %0d while silent after reset", dst));
       if (peer.up[dst]) fail($sformatf("restart request to card %0d while it is up", dst));
       if (!request_seen.exists(dst)) request_seen[dst] = cycle;
-      if (flow_known_card(dst) && peers_answer && !lost()) begin
+      if (acks_seen.exists(dst)) acks_seen.delete(dst);
+      if (flow_known_card(dst) && peers_answer && !hold_ack.exists(dst) && !lost()) begin
         source_clear(dst);
         source_sees_up[dst] = 1'b1;
         send_restart(dst, RESTART_ACK, fabric_delay());
       end
     end
     if (cc.restart == RESTART_ACK && restart_asked.exists(dst)) restart_asked.delete(dst);
-    if (cc.restart == RESTART_ACK) source_sees_up[dst] = 1'b1;
+    if (cc.restart == RESTART_ACK) begin
+      source_sees_up[dst] = 1'b1;
+      acks_seen[dst] = cycle;
+    end
 
     // grant entries
     for (int i = 0; i < int'(cc.count); i++) begin
@@ -412,19 +560,55 @@ module tb_fl_credit_spec;
       int        key;
       Flow       f;
       int        g;
+      bit        close;
       if (en.etype != ENTRY_GRANT) continue;
       key = key_of(dst, en.port, en.cls);
       if (!flow_at.exists(key))
         fail($sformatf("grant for flow %0d/%0d/%0d that never asked", dst, en.port, en.cls));
       f = flows[flow_at[key]];
+      close = en.b[0];
+      if (en.b[CountW-1:1] != 0 || en.c != 0)
+        violation($sformatf(
+                  "grant entry for %0d/%0d/%0d with b %0h and c %0h", dst, en.port, en.cls, en.b, en.c));
+      check_repair(key, int'(en.a), close);
       g = count_diff(int'(en.a), f.granted);
       if (g < 0) continue;
-      if (g > 0) begin
+      if (g == 0) begin
+        // a refresh carries the flag of the newest grant
+        if (close != f.close_sent && f.granted != 0)
+          violation($sformatf(
+                    "refresh of %0d/%0d/%0d at %0d carries close %0b, the grant had %0b",
+                    dst,
+                    en.port,
+                    en.cls,
+                    en.a,
+                    close,
+                    f.close_sent
+                    ));
+        continue;
+      end
+      begin
+        int used_before = active(f) ? f.used : 0;
+        check_size(f, g, close);
+        f.used = used_before + g;
         f.granted = int'(en.a);
+        f.close_sent = close;
         f.grants_total += g;
+        if (f.first_grant < 0) f.first_grant = cycle;
         if (measuring) f.measured += g;
         grants_seen += g;
+        if (close) closing_grants++;
         check_grant(f, g);
+        check_giving_way(f, used_before, close);
+        if (close && drop_closing > 0 && !repair_due.exists(key)) begin
+          drop_closing--;
+          repair_due[key] = cycle;
+          repair_count[key] = int'(en.a);
+          cc.entries[i].etype = ENTRY_NONE;
+          $display("[%0d] closing grant %0d to %0d/%0d/%0d dropped", cycle, en.a, dst, en.port,
+                   en.cls);
+        end
+        if (close && restart_on_close > 0 && --restart_on_close == 0) restart_card_now = dst;
       end
     end
     if (cc.count > 0 && flow_known_card(dst) && !lost()) begin
@@ -435,6 +619,38 @@ module tb_fl_credit_spec;
       for (int i = 0; i < int'(cc.count); i++) e.entries.push_back(cc.entries[i]);
       grant_pool.push_back(e);
     end
+  endfunction
+
+  // Closing grants dropped on purpose: the refresh must resend them closing
+  int     drop_closing = 0;
+  longint repair_due   [int];
+  int     repair_count [int];
+  int     repaired = 0;
+  int     restart_on_close = 0;
+  int     restart_card_now = -1;
+
+  function automatic void check_repair(int key, int a, bit close);
+    if (!repair_due.exists(key)) return;
+    if (count_after(count_t'(repair_count[key]), count_t'(a))) return;
+    if (a == repair_count[key] && !close)
+      violation($sformatf("lost closing grant %0d resent without its close flag", a));
+    $display("[%0d] closing grant %0d resent after %0d cycles (close %0b)", cycle, a,
+             cycle - repair_due[key], close);
+    repair_due.delete(key);
+    repaired++;
+  endfunction
+
+  function automatic void check_repairs();
+    foreach (repair_due[key])
+      if (cycle - repair_due[key] > 2 * Refresh + GrantLag + 200) begin
+        violation($sformatf(
+                  "closing grant %0d to flow %0h lost and not resent within %0d cycles",
+                  repair_count[key],
+                  key,
+                  cycle - repair_due[key]
+                  ));
+        repair_due.delete(key);
+      end
   endfunction
 
   function automatic bit flow_known_card(int card);
@@ -450,7 +666,10 @@ module tb_fl_credit_spec;
       Flow       f;
       if (en.etype != ENTRY_GRANT || !flow_at.exists(key)) continue;
       f = flows[flow_at[key]];
-      if (after(int'(en.a), f.recv)) f.recv = int'(en.a);
+      if (after(int'(en.a), f.recv)) begin
+        f.recv  = int'(en.a);
+        f.close = en.b[0];
+      end
       owe_status(f);
     end
   endfunction
@@ -462,18 +681,26 @@ module tb_fl_credit_spec;
   function automatic void source_step();
     foreach (peers[p]) begin
       int card = peers[p];
-      int start = $urandom_range(flows.size() - 1);
-      if (!peer.up[card] || !source_sees_up[card]) continue;
-      for (int k = 0; k < flows.size(); k++) begin
-        Flow f = flows[(start+k)%flows.size()];
+      int list[$];
+      int start;
+      if (!peer.up[card] || !source_sees_up[card] || !card_flows.exists(card)) continue;
+      list  = card_flows[card];
+      start = $urandom_range(list.size() - 1);
+      for (int k = 0; k < list.size(); k++) begin
+        Flow f = flows[list[(start+k)%list.size()]];
         int  balance;
-        if (f.card != card) continue;
         balance = count_diff(f.recv, f.sent) - f.returned;
         if (balance > 0 && f.backlog > 0) begin
           Arrival a = new;
           f.sent++;
           f.backlog--;
-          a.due  = fabric_delay();
+          f.src_pos = (f.src_pos + 1) % f.packet_cells;
+          // under a closing grant the VOQ stops after a page that ends a packet
+          if (f.close && f.src_pos == 0 && f.backlog > 0 && count_diff(f.recv, f.sent) - f.returned > 0) begin
+            f.returned += count_diff(f.recv, f.sent) - f.returned;
+            owe_status(f);
+          end
+          a.due  = fabric_delay() + data_delay;
           a.flow = flow_at[key_of(f.card, f.port, f.cls)];
           arrivals.push_back(a);
           if (count_diff(f.recv, f.sent) - f.returned == 0 && f.backlog > 0) owe_status(f);
@@ -529,14 +756,27 @@ module tb_fl_credit_spec;
     end
     f.open_now  = f.position != 0 && f.skip_cells == 0 && keep;
     f.remaining = f.open_now ? f.packet_cells - f.position : 0;
-    if (keep && (f.open_now != was_open || f.remaining != was_rem)) begin
+    if (keep) begin
       ev.src       = card_t'(f.card);
       ev.port      = f.port;
       ev.cls       = f.cls;
       ev.open      = f.open_now;
       ev.remaining = 6'(f.remaining);
-      open_queue.push_back(ev);
+      ev.received  = count_t'(f.received);
+      post_open(ev);
     end
+  endfunction
+
+  // One open event a cycle leaves; a newer step of a flow replaces one
+  // still waiting, as it carries the newer counts
+  function automatic void post_open(fl_open_t ev);
+    int key = key_of(int'(ev.src), int'(ev.port), int'(ev.cls));
+    foreach (open_queue[i])
+      if (key_of(int'(open_queue[i].src), int'(open_queue[i].port), int'(open_queue[i].cls)) == key) begin
+        open_queue[i] = ev;
+        return;
+      end
+    open_queue.push_back(ev);
   endfunction
 
   function automatic void drain_step();
@@ -583,12 +823,14 @@ module tb_fl_credit_spec;
       if (status_valid && status_ready) begin
         automatic int key = key_of(int'(cur_status.st.card), cur_status.st.port, cur_status.st.cls);
         automatic Flow f = flows[flow_at[key]];
-        if (peer.up[f.card]) begin
+        // a status whose demand is more than a full VOQ ahead of sent is dropped
+        if (peer.up[f.card] && !cur_status.bogus) begin
           if (after(int'(cur_status.st.demand), f.rep_demand))
             f.rep_demand = int'(cur_status.st.demand);
           if (after(int'(cur_status.st.sent), f.rep_sent)) f.rep_sent = int'(cur_status.st.sent);
           if (after(int'(cur_status.st.returned), f.rep_returned))
             f.rep_returned = int'(cur_status.st.returned);
+          take_snap(f);
         end
         cur_status = null;
       end
@@ -659,6 +901,16 @@ module tb_fl_credit_spec;
       end
       source_step();
       drain_step();
+      if (cycle % 8 == 0) update_shut();
+      check_repairs();
+      if (restart_card_now >= 0) begin
+        $display("[%0d] card %0d restarts while a flow of it is being closed", cycle,
+                 restart_card_now);
+        expect_clear[restart_card_now] = 1'b1;
+        source_restart(restart_card_now);
+        restarted.push_back(restart_card_now);
+        restart_card_now = -1;
+      end
 
       // source refresh sweep over backlogged VOQs
       if (cycle % Refresh == 0) foreach (flows[i]) if (flows[i].backlog > 0) owe_status(flows[i]);
@@ -769,6 +1021,9 @@ module tb_fl_credit_spec;
       f.received     = 0;
       f.open_now     = 1'b0;
       f.remaining    = 0;
+      f.used         = 0;
+      f.close_sent   = 1'b0;
+      clear_snaps(f);
     end
     foreach (peers[i]) begin
       source_clear(peers[i]);
@@ -808,7 +1063,8 @@ module tb_fl_credit_spec;
     r.egq_port_limit       = 13'd1024;
     r.egq_global_limit     = 13'd3584;
     r.egq_complete_reserve = 13'd256;
-    r.active_flow_limit    = 11'd12;
+    r.active_flow_limit    = 11'(ActiveLimit);
+    r.active_quantum       = 16'(ActiveQuantum);
     for (int c = 0; c < 6; c++) r.class_quantum[c] = 16'd8;
     r.flow_quantum = 16'd9216;
     return r;
@@ -903,10 +1159,17 @@ module tb_fl_credit_spec;
     trace = $test$plusargs("trace");
     void'($value$plusargs("bring_up_extra=%d", bring_up_extra));
     regs = default_regs();
-    for (int p = 0; p < NumPorts; p++) drain_credit[p] = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      drain_credit[p] = 0;
+      shut_since[p]   = -1;
+    end
 
-    // peers: the card range edges and random ones
+    void'($value$plusargs("test=%s", test_name));
+
+    // peers: the card range edges and random ones, or every card
     peers = '{0, 127};
+    if (test_name == "many")
+      for (int card = 1; card < 127; card++) if (card != OwnCard) peers.push_back(card);
     while (peers.size() < 10) begin
       automatic int card = $urandom_range(126, 1);
       automatic bit dup = (card == OwnCard);
@@ -924,6 +1187,16 @@ module tb_fl_credit_spec;
     // Restart handshake after reset
     // ------------------------------------------------------------------------
     bring_up(-1);
+
+    if ($value$plusargs("case=%s", case_name)) begin
+      replay_case();
+      finish_run();
+    end
+
+    if (test_name == "many") begin
+      many_flows();
+      finish_run();
+    end else if (test_name != "") fail($sformatf("unknown test %s", test_name));
 
     // ------------------------------------------------------------------------
     // Fairness among seven sources on one port and class
@@ -964,6 +1237,34 @@ module tb_fl_credit_spec;
         fail($sformatf("port granted %0.4f cells a cycle, drain %0.4f", rate, expect_rate));
     end
     settle("fairness", 60000);
+
+    // ------------------------------------------------------------------------
+    // A status with demand more than a full VOQ ahead of sent is dropped
+    // ------------------------------------------------------------------------
+    begin
+      automatic Flow    f = flows[0];
+      automatic Entry   e = new;
+      automatic longint granted_before = f.grants_total;
+      e.due         = cycle;
+      e.card        = f.card;
+      e.st.card     = card_t'(f.card);
+      e.st.port     = f.port;
+      e.st.cls      = f.cls;
+      e.st.demand   = count_t'(f.sent + FullVoq + 1);
+      e.st.sent     = count_t'(f.sent);
+      e.st.returned = count_t'(f.returned);
+      e.bogus       = 1'b1;
+      status_pool.push_back(e);
+      repeat (2000) @(posedge clk);
+      if (f.grants_total != granted_before)
+        violation($sformatf(
+                  "status of %0d/%0d/%0d with demand a full VOQ ahead of sent was taken: %0d cells granted",
+                  f.card,
+                  f.port,
+                  f.cls,
+                  f.grants_total - granted_before
+                  ));
+    end
 
     // ------------------------------------------------------------------------
     // Many flows with open 9,216-byte packets, lossy and reordered control
@@ -1081,11 +1382,275 @@ module tb_fl_credit_spec;
     foreach (flows[i]) owe_status(flows[i]);
     settle("after reset", 100000);
 
-    $display("grants %0d cells, %0d cells arrived", grants_seen, cells_arrived);
+    finish_run();
+  end
+
+  task automatic finish_run();
+    $display("grants %0d cells (%0d closing grants), %0d cells arrived", grants_seen,
+             closing_grants, cells_arrived);
     if (peak_active > 0) $display("peak active flows on a port %0d", peak_active);
     if (violations > 0) fail($sformatf("%0d findings, first: %s", violations, first_violation));
     $display("PASS");
     $finish;
-  end
+  endtask
+
+  // ==========================================================================
+  // Counterexamples of the protocol model, replayed at the egress
+  // ==========================================================================
+
+  task automatic wait_up(int card, longint limit, string what);
+    longint start = cycle;
+    while (!peer.up[card]) begin
+      if (cycle - start > limit) fail($sformatf("%s: card %0d not up after %0d cycles", what, card, limit));
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic replay_case();
+    int fd = $fopen({"dv/tests/cases/", case_name, ".txt"}, "r");
+    string line;
+    int a = peers[2];
+    if (fd == 0) fail($sformatf("case file of %s not found", case_name));
+    void'($fgets(line, fd));
+    $fclose(fd);
+    $display("case %s against card %0d: %s", case_name, a, line.substr(0, line.len() - 2));
+    case (case_name)
+      "protocol_active_in_flight": case_active_in_flight(a);
+      "protocol_starvation": case_starvation(a);
+      "protocol_quarantine_edge": case_quarantine_edge(a);
+      "protocol_window_reopen": case_window_reopen(a);
+      "protocol_double_reset": case_double_reset(a);
+      "protocol_both_reset": case_both_reset(a);
+      default: fail($sformatf("case %s does not concern the egress", case_name));
+    endcase
+  endtask
+
+  // Flow 0's last cells, the second opening a packet, are in the fabric
+  // after its status reports them sent: coverage keeps it active, so flow 1
+  // of the same port gets nothing while the active limit is 1
+  task automatic case_active_in_flight(int a);
+    Flow    f0;
+    Flow    f1;
+    longint stop_at;
+    regs.active_flow_limit = 11'd1;
+    f0 = add_flow(a, 0, 0);
+    f1 = add_flow(a, 0, 1);
+    f0.packet_cells = 3;
+    data_delay = 1500;
+    add_demand(f0, 2);
+    while (f0.first_grant < 0) @(posedge clk);
+    add_demand(f1, 2);
+    while (f0.sent < 2) @(posedge clk);
+    stop_at = cycle + 1500 + 400;
+    while (cycle < stop_at) begin
+      if (f1.first_grant >= 0 && f1.first_grant == cycle - 1)
+        violation($sformatf(
+                  "grant to flow 1 at cycle %0d while flow 0 had %0d cells in flight or an open packet",
+                  f1.first_grant,
+                  f0.sent - f0.received
+                  ));
+      @(posedge clk);
+    end
+    if (!f0.open_now) fail("case: flow 0 has no open packet after its cells landed");
+    data_delay = 0;
+    add_demand(f0, 1);
+    settle("protocol_active_in_flight", 40000);
+  endtask
+
+  // Flow 0 stays backlogged and ends a packet only every third cell: once
+  // it has had ACTIVE_QUANTUM cells it gives way, and flow 1 is granted
+  // within three grants of the port
+  task automatic case_starvation(int a);
+    Flow f0;
+    Flow f1;
+    int  port_grants = 0;
+    longint mark;
+    longint start;
+    regs.active_flow_limit = 11'd1;
+    regs.active_quantum    = 16'd8;
+    f0 = add_flow(a, 0, 0);
+    f1 = add_flow(a, 0, 1);
+    f0.packet_cells = 3;
+    add_demand(f0, 201);
+    while (f0.grants_total < 8) @(posedge clk);
+    add_demand(f1, 1);
+    mark = f0.grants_total;
+    start = cycle;
+    while (f1.first_grant < 0) begin
+      @(posedge clk);
+      if (f0.grants_total != mark) begin
+        port_grants++;
+        mark = f0.grants_total;
+      end
+      if (port_grants > 3) begin
+        violation($sformatf("flow 1 not granted within 3 grants of port 0 (flow 0 got %0d cells)",
+                            f0.grants_total));
+        break;
+      end
+      if (cycle - start > 20000) fail("case: flow 1 not granted within 20,000 cycles");
+    end
+    $display("flow 1 granted after %0d more grants to flow 0", port_grants);
+    settle("protocol_starvation", 100000);
+  endtask
+
+  // A request from a peer that is up starts a quarantine of L + T, so a
+  // status the peer sent just before lands before the acknowledgement
+  task automatic case_quarantine_edge(int b);
+    longint asked;
+    expect_clear[b] = 1'b1;
+    source_restart(b);
+    while (!restart_asked.exists(b)) @(posedge clk);
+    asked = restart_asked[b];
+    while (!acks_seen.exists(b) || acks_seen[b] < asked) @(posedge clk);
+    $display("acknowledgement %0d cycles after the request, quarantine L + T is %0d",
+             acks_seen[b] - asked, Lifetime + Refresh);
+    if (acks_seen[b] - asked < Lifetime + Refresh - 8)
+      violation($sformatf(
+                "acknowledgement %0d cycles after the request, before the quarantine of %0d ended",
+                acks_seen[b] - asked,
+                Lifetime + Refresh
+                ));
+    wait_up(b, 4 * Lifetime + 4 * Refresh, "case");
+    settle("protocol_quarantine_edge", 40000);
+  endtask
+
+  // The first acknowledgement is lost; a repeated request inside the window
+  // restarts it, so a request that lands after the first window but inside
+  // the second is answered without a quarantine
+  task automatic case_window_reopen(int b);
+    longint first_ack;
+    longint second;
+    expect_clear[b] = 1'b1;
+    source_restart(b);
+    while (!acks_seen.exists(b)) @(posedge clk);
+    first_ack = acks_seen[b];
+    source_sees_up[b] = 1'b0;
+    repeat (100) @(posedge clk);
+    send_restart(b, RESTART_REQUEST, cycle + 1);
+    second = cycle + 1;
+    while (cycle < first_ack + 2 * Lifetime + Refresh + 50) @(posedge clk);
+    if (second + 2 * Lifetime + Refresh <= cycle + 30) fail("case: bench timing, the second window is over");
+    send_restart(b, RESTART_REQUEST, cycle + 1);
+    repeat (Lifetime + Refresh + 200) begin
+      @(posedge clk);
+      if (!peer.up[b]) begin
+        violation("a request inside the restarted window took the peer down");
+        break;
+      end
+    end
+    source_sees_up[b] = 1'b1;
+    foreach (card_flows[b][k]) owe_status(flows[card_flows[b][k]]);
+    settle("protocol_window_reopen", 40000);
+  endtask
+
+  // An acknowledgement from the previous life lands while the card is
+  // silent after its second reset, and is ignored
+  task automatic case_double_reset(int b);
+    longint release_at;
+    reset_request = 5;
+    while (rst_n) @(posedge clk);
+    wait (rst_n);
+    reset_release = cycle;
+    bring_up(-1);
+    repeat (100) @(posedge clk);
+    reset_request = 5;
+    while (rst_n) @(posedge clk);
+    wait (rst_n);
+    reset_release = cycle;
+    release_at = cycle;
+    send_restart(b, RESTART_ACK, cycle + 20);
+    while (cycle < release_at + 3 * Lifetime + Refresh - 8) begin
+      if (peer.up[b]) begin
+        violation($sformatf("acknowledgement taken %0d cycles after reset, while silent",
+                            cycle - release_at));
+        break;
+      end
+      @(posedge clk);
+    end
+    bring_up(-1);
+  endtask
+
+  // The peer's request is answered while the card's own request is still
+  // unanswered: the peer stays down until the card's request is acknowledged
+  task automatic case_both_reset(int b);
+    longint release_at;
+    hold_ack[b] = 1'b1;
+    reset_request = 5;
+    while (rst_n) @(posedge clk);
+    wait (rst_n);
+    reset_release = cycle;
+    release_at = cycle;
+    source_sees_up[b] = 1'b0;
+    send_restart(b, RESTART_REQUEST, cycle + 20);
+    while (!acks_seen.exists(b)) begin
+      if (cycle - release_at > 20000) fail("case: the peer's request never answered");
+      @(posedge clk);
+    end
+    $display("peer's request answered %0d cycles after reset", acks_seen[b] - release_at);
+    if (acks_seen[b] - release_at > Lifetime + Refresh + 20 + RestartSlack)
+      violation($sformatf(
+                "request taken while silent answered %0d cycles after reset, quarantine is %0d",
+                acks_seen[b] - release_at,
+                Lifetime + Refresh
+                ));
+    release_at = cycle;
+    while (cycle < release_at + 3 * Lifetime + 3 * Refresh) begin
+      if (peer.up[b]) begin
+        violation($sformatf(
+                  "peer marked up %0d cycles after reset with the own request unanswered",
+                  cycle - release_at
+                  ));
+        break;
+      end
+      @(posedge clk);
+    end
+    hold_ack.delete(b);
+    bring_up(-1);
+  endtask
+
+  // Every class of every peer card backlogged on one port: each flow is
+  // served, active flows give way, a lost closing grant is resent, and a
+  // source restarts while one of its flows is being closed
+  task automatic many_flows();
+    int     port = 5;
+    longint start;
+    longint last_first = 0;
+    regs.active_quantum  = 16'd16;
+    regs.port_rate[port] = 24'(200 << 16);
+    drop_closing         = 3;
+    restart_on_close     = 40;
+    foreach (peers[i])
+      for (int c = 0; c < NumClasses; c++) begin
+        automatic Flow f = add_flow(peers[i], port, c);
+        f.packet_cells = 5;
+        add_demand(f, 24);
+      end
+    $display("many flows: %0d flows on port %0d", flows.size(), port);
+    start = cycle;
+    fork
+      settle("every flow of one port", 300000);
+      while (1) begin
+        @(posedge clk);
+        foreach (restarted[i])
+          if (peer.up[restarted[i]]) begin
+            foreach (card_flows[restarted[i]][k]) owe_status(flows[card_flows[restarted[i]][k]]);
+            restarted.delete(i);
+            break;
+          end
+      end
+    join_any
+    disable fork;
+    foreach (flows[i]) begin
+      if (flows[i].first_grant < 0)
+        fail($sformatf("flow %0d/%0d/%0d never granted", flows[i].card, flows[i].port, flows[i].cls));
+      if (flows[i].first_grant > last_first) last_first = flows[i].first_grant;
+    end
+    $display("many flows: every flow granted, the last first grant %0d cycles after the demand",
+             last_first - start);
+    if (closing_grants == 0) fail("many flows: no closing grant while flows were shut out");
+    if (drop_closing != 0 || repaired != 3)
+      violation($sformatf("many flows: %0d of 3 dropped closing grants resent", repaired));
+    if (restart_on_close != 0) violation("many flows: no source restart during a closing grant");
+  endtask
 
 endmodule
