@@ -74,92 +74,87 @@ module fl_egq_queue #(
   // Declarations
   // --------------------------------------------------------------------------
 
-  logic         [   Flows-1:0]             member_q;
+  logic         [   Flows-1:0]                 member_q;
 
-  logic                                    e1_valid_q;
-  logic         [   FlowW-1:0]             e1_flow_q;
-  egq_page_t                               e1_batch_q;
-  batch_t                                  e1_data_q;
-  logic                                    last_valid_q;
-  logic         [   FlowW-1:0]             last_flow_q;
-  egq_page_t                               last_batch_q;
-  egq_page_t                               tail_a_rdata;
+  logic                                        e1_valid_q;
+  logic         [   FlowW-1:0]                 e1_flow_q;
+  egq_page_t                                   e1_batch_q;
+  batch_t                                      e1_data_q;
+  logic                                        last_valid_q;
+  logic         [   FlowW-1:0]                 last_flow_q;
+  egq_page_t                                   last_batch_q;
+  egq_page_t                                   tail_a_rdata;
   // verilator lint_off UNUSEDSIGNAL
   // Page numbers keep their full width in the reduced build
-  egq_page_t                               e1_tail;
+  egq_page_t                                   e1_tail;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                    e1_member;
-  logic                                    e1_link;
-  logic                                    e1_append;
+  logic                                        e1_member;
+  logic                                        e1_link;
+  logic                                        e1_append;
 
-  logic         [   Lists-1:0]             list_nonempty_q;
-  logic         [   Lists-1:0][ FlowW-1:0] list_head_q;
-  logic         [   Lists-1:0][ FlowW-1:0] list_tail_q;
-  logic                                    pending_head_q;
-  logic         [   ListW-1:0]             pending_list_q;
+  logic         [   Lists-1:0]                 list_nonempty_q;
+  logic                                        pending_head_q;
+  logic         [   ListW-1:0]                 pending_list_q;
 
-  logic                                    append_valid;
-  logic         [   FlowW-1:0]             append_flow;
-  head_t                                   append_head;
-  logic         [   ListW-1:0]             append_list;
+  logic                                        append_valid;
+  logic         [   FlowW-1:0]                 append_flow;
+  head_t                                       append_head;
 
-  logic                                    pop_valid;
-  logic         [NumPorts-1:0]             pop_req;
-  logic         [NumPorts-1:0]             pop_grant;
-  logic         [   PortW-1:0]             pop_port;
-  logic         [   ListW-1:0]             pop_list;
-  logic         [   FlowW-1:0]             pop_flow;
-  logic                                    pop_last;
-  logic         [   FlowW-1:0]             next_flow_rdata;
-  head_t                                   head_rdata;
-  egq_page_t                               tail_b_rdata;
+  logic                                        pop_valid;
+  logic         [NumPorts-1:0]                 pop_req;
+  logic         [NumPorts-1:0]                 pop_grant;
+  logic         [   FlowW-1:0]                 pop_flow;
+  head_t                                       head_rdata;
+  egq_page_t                                   tail_b_rdata;
 
-  logic         [NumPorts-1:0]             batch_req;
-  logic         [NumPorts-1:0]             batch_grant;
-  logic         [   PortW-1:0]             batch_port;
-  logic                                    batch_read;
-  batch_t                                  batch_rdata;
-  logic         [NumPorts-1:0]             link_req;
-  logic         [NumPorts-1:0]             link_grant;
-  logic         [   PortW-1:0]             link_port;
-  logic                                    link_read;
-  egq_page_t                               link_rdata;
-  logic         [NumPorts-1:0]             reappend_req;
-  logic         [NumPorts-1:0]             reappend_grant;
-  logic         [   PortW-1:0]             reappend_port;
+  logic         [NumPorts-1:0]                 batch_req;
+  logic         [NumPorts-1:0]                 batch_grant;
+  logic         [   PortW-1:0]                 batch_port;
+  logic                                        batch_read;
+  batch_t                                      batch_rdata;
+  logic         [NumPorts-1:0]                 link_req;
+  logic         [NumPorts-1:0]                 link_grant;
+  logic         [   PortW-1:0]                 link_port;
+  logic                                        link_read;
+  egq_page_t                                   link_rdata;
+  logic         [NumPorts-1:0]                 reappend_req;
+  logic         [NumPorts-1:0]                 reappend_grant;
+  logic         [   PortW-1:0]                 reappend_port;
 
-  port_state_e  [NumPorts-1:0]             state_q;
-  logic         [NumPorts-1:0][ FlowW-1:0] flow_q;
-  egq_page_t    [NumPorts-1:0]             batch_q;
-  logic         [NumPorts-1:0][       2:0] index_q;
-  batch_t       [NumPorts-1:0]             data_q;
-  egq_page_t    [NumPorts-1:0]             tail_q;
-  logic         [NumPorts-1:0]             snooped_q;
-  logic         [NumPorts-1:0][      16:0] bytes_q;
-  logic         [NumPorts-1:0]             append_after_q;
-  fetch_state_e [NumPorts-1:0]             fetch_q;
-  egq_page_t    [NumPorts-1:0]             next_batch_q;
-  batch_t       [NumPorts-1:0]             next_data_q;
-  logic         [NumPorts-1:0]             swap;
+  port_state_e  [NumPorts-1:0]                 state_q;
+  logic         [NumPorts-1:0][     FlowW-1:0] flow_q;
+  egq_page_t    [NumPorts-1:0]                 batch_q;
+  logic         [NumPorts-1:0][           2:0] index_q;
+  batch_t       [NumPorts-1:0]                 data_q;
+  egq_page_t    [NumPorts-1:0]                 tail_q;
+  logic         [NumPorts-1:0]                 snooped_q;
+  logic         [NumPorts-1:0][          16:0] bytes_q;
+  logic         [NumPorts-1:0]                 append_after_q;
+  fetch_state_e [NumPorts-1:0]                 fetch_q;
+  egq_page_t    [NumPorts-1:0]                 next_batch_q;
+  batch_t       [NumPorts-1:0]                 next_data_q;
+  logic         [NumPorts-1:0]                 swap;
   // verilator lint_off UNUSEDSIGNAL
   // Page numbers keep their full width in the reduced build
-  egq_page_t                               batch_addr;
+  egq_page_t                                   batch_addr;
   // verilator lint_on UNUSEDSIGNAL
-  logic         [NumPorts-1:0]             snoop;
+  logic         [NumPorts-1:0]                 snoop;
 
-  deficit_t     [NumPorts-1:0][       5:0] class_deficit_q;
-  logic         [NumPorts-1:0][       2:0] class_pointer_q;
-  logic         [NumPorts-1:0]             class_round;
-  logic         [NumPorts-1:0]             class_pick_valid;
-  logic         [NumPorts-1:0][ClassW-1:0] class_pick;
+  // Classes 6 and 7 keep no deficit. Their entries stay at zero so a 3-bit
+  // class indexes the array without reading past its end.
+  deficit_t     [NumPorts-1:0][NumClasses-1:0] class_deficit_q;
+  logic         [NumPorts-1:0][           2:0] class_pointer_q;
+  logic         [NumPorts-1:0]                 class_round;
+  logic         [NumPorts-1:0]                 class_pick_valid;
+  logic         [NumPorts-1:0][    ClassW-1:0] class_pick;
 
-  deficit_t     [NumPorts-1:0]             port_deficit_q;
-  logic         [NumPorts-1:0]             port_ready;
-  logic         [NumPorts-1:0]             port_eligible;
-  logic         [   PortW-1:0]             pick_port;
-  logic                                    pick;
-  logic                                    port_round;
-  fl_egq_pkt_t                             pick_pkt;
+  deficit_t     [NumPorts-1:0]                 port_deficit_q;
+  logic         [NumPorts-1:0]                 port_ready;
+  logic         [NumPorts-1:0]                 port_eligible;
+  logic         [   PortW-1:0]                 pick_port;
+  logic                                        pick;
+  logic                                        port_round;
+  fl_egq_pkt_t                                 pick_pkt;
 
   // ==========================================================================
   // Intake: completed packets join their flow's batch chain
@@ -246,7 +241,6 @@ module fl_egq_queue #(
       append_flow = flow_q[reappend_port];
       append_head = '{batch: batch_q[reappend_port], index: SlotW'(index_q[reappend_port])};
     end
-    append_list = ListW'(append_flow);
   end
 
   fl_rr_arb #(
@@ -262,19 +256,6 @@ module fl_egq_queue #(
 
   fl_ram_1r1w #(
       .Depth(Flows),
-      .Width($bits(head_t))
-  ) u_flow_head (
-      .clk  (clk),
-      .we   (append_valid),
-      .waddr(append_flow),
-      .wdata(append_head),
-      .re   (pop_valid),
-      .raddr(pop_flow),
-      .rdata(head_rdata)
-  );
-
-  fl_ram_1r1w #(
-      .Depth(Flows),
       .Width(EgqPageW)
   ) u_tail_b (
       .clk  (clk),
@@ -286,66 +267,25 @@ module fl_egq_queue #(
       .rdata(tail_b_rdata)
   );
 
-  fl_ram_1r1w #(
-      .Depth(Flows),
-      .Width(FlowW)
-  ) u_flow_next (
-      .clk(clk),
-      .we   (append_valid && list_nonempty_q[append_list] &&
-             !(pop_valid && pop_list == append_list && pop_last)),
-      .waddr(list_tail_q[append_list]),
-      .wdata(append_flow),
-      .re(pop_valid && !pop_last),
-      .raddr(pop_flow),
-      .rdata(next_flow_rdata)
+  fl_egq_lists #(
+      .CFG   (CFG),
+      .head_t(head_t)
+  ) u_lists (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .append_valid (append_valid),
+      .append_flow  (append_flow),
+      .append_head  (append_head),
+      .pop_req      (pop_req),
+      .class_pick   (class_pick),
+      .pop_grant    (pop_grant),
+      .pop_valid    (pop_valid),
+      .pop_flow     (pop_flow),
+      .head_rdata   (head_rdata),
+      .list_nonempty(list_nonempty_q),
+      .pending_head (pending_head_q),
+      .pending_list (pending_list_q)
   );
-
-  // Pops: one a cycle, a list not popped again until its next head is read
-  fl_rr_arb #(
-      .N(NumPorts)
-  ) u_pop_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (pop_req),
-      .accept     (1'b1),
-      .grant      (pop_grant),
-      .grant_index(pop_port)
-  );
-
-  assign pop_valid = pop_req != '0;
-  assign pop_list  = {pop_port, class_pick[pop_port]};
-  assign pop_flow  = list_head_q[pop_list];
-  assign pop_last  = list_head_q[pop_list] == list_tail_q[pop_list];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      list_nonempty_q <= '0;
-      pending_head_q  <= 1'b0;
-    end else begin
-      pending_head_q <= pop_valid && !pop_last;
-      if (pop_valid && pop_last) begin
-        list_nonempty_q[pop_list] <= 1'b0;
-      end
-      if (append_valid) begin
-        list_nonempty_q[append_list] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pop_valid) begin
-      pending_list_q <= pop_list;
-    end
-    if (pending_head_q) begin
-      list_head_q[pending_list_q] <= next_flow_rdata;
-    end
-    if (append_valid) begin
-      list_tail_q[append_list] <= append_flow;
-      if (!list_nonempty_q[append_list] || (pop_valid && pop_list == append_list && pop_last)) begin
-        list_head_q[append_list] <= append_flow;
-      end
-    end
-  end
 
   // ==========================================================================
   // Flow membership: in a list or in a visit
@@ -376,7 +316,7 @@ module fl_egq_queue #(
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       logic [NumClasses-1:0] ready;
-      logic [           5:0] positive;
+      logic [NumClasses-1:0] positive;
       logic                  found;
       logic [           2:0] turn;
       ready    = '0;
@@ -704,10 +644,6 @@ module fl_egq_queue #(
       enq_valid |-> enq_count != '0 && enq_count <= 3'(EgqBatchPkts))
   else $error("batch of %0d packets", enq_count);
 
-  a_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> list_nonempty_q[pop_list])
-  else $error("pop of an empty list");
-
   a_pop_member :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> member_q[pop_flow])
   else $error("flow %0d in a list without membership", pop_flow);
@@ -716,10 +652,6 @@ module fl_egq_queue #(
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> state_q[pick_port] == P_ACTIVE)
   else $error("packet picked from a port without a visit");
 
-  a_one_pop_per_list :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid && pending_head_q |-> pop_list != pending_list_q)
-  else $error("list popped while its head is being read");
 `endif
 
 endmodule
