@@ -1003,7 +1003,8 @@ load each have a read port. A word valid bit per (source, word) in flops marks
 the words written since the head last entered them, so the map needs no sweep
 after reset or a window clear. When the head crosses into the next word, that
 word is read into the head flops and its valid bit is cleared, since the same
-table word then serves the next lap of the window.
+table word then serves the next lap of the window. A window of fewer than 128
+cells, as in the proof, keeps two words of half a window each.
 
 The following table lists the large arrays of the unit (full build).
 
@@ -1015,8 +1016,23 @@ Arrival map (x2)    2,048     64      arrival read and write, head load read
 Page header fields  4,096     124     arrival write, release read
 Exposure records    2,048     31      frontier write, record load read
 Last control cell   128       29      control cell write, hole read
-Flow state          8,192     82      one read-modify-write
+Flow state          8,192     100     one read-modify-write
 ==================  ========  ======  ======================================
+
+The arrays below stay in flops although each is over 4,096 bits (full build).
+
+==================  ======  ====================================================
+Array               Bits    Reason
+==================  ======  ====================================================
+Head map words      8,192   The release choice needs the head bit of all 128
+                            sources every cycle, and an arrival sets a bit of
+                            its source's word in the same cycle.
+Flow valid          8,192   Marks the flow state entries written since reset,
+                            so it must be cleared by reset, which RAM contents
+                            are not.
+Flow open           8,192   Read 64 flows at a time when a hole stays unnamed
+                            (10.5), and cleared by reset.
+==================  ======  ====================================================
 
 The slot of sequence number ``s`` from card ``c`` is ``{c, s mod 1024}`` and
 holds the egress page of the cell. It is read only for a sequence number whose
@@ -1060,9 +1076,11 @@ merge, a hole can expire up to ``HOLE_TIMEOUT`` / 8 cycles early, and never
 late. ``HOLE_TIMEOUT`` must stay below 32,768 cycles (the time stamps are 17
 bits).
 
-Expiry is checked for 8 sources a cycle (a pass takes 16 cycles) and for the
+Expiry is checked for 32 sources a cycle (a pass takes 4 cycles) and for the
 source released in the previous cycle, so holes left behind a run of cells are
-declared one after another without waiting for the pass.
+declared one after another without waiting for the pass. The expiry flag is
+set within 4 cycles of the deadline, and the hole is declared in that cycle
+unless another source holds the release.
 
 10.4 Release
 ------------
@@ -1085,9 +1103,10 @@ every release in flight.
 
 Flow state is read one cycle after the operation enters and written in the
 next, with the last write forwarded. A valid bit per flow in flops marks the
-entries written since reset. The state holds the expected flow cell count,
-whether a record is open or being skipped, the open record's remaining words,
-start page and word, length, pages touched, second page and last page.
+entries written since reset. The state holds the received count, the expected
+flow cell count, whether a record is open or being skipped, the open record's
+remaining words, start page and word, length, pages touched, second page and
+last page. An open bit per flow in flops mirrors whether a record is open.
 
 A hole does not name its flow. The next released cell of the same source names
 it through its ``prev_*`` fields, and then two operations run: a loss on the
@@ -1095,6 +1114,12 @@ named flow and the cell on its own flow. A hole whose number is just before
 the last control cell's ``seq`` takes the flow from that control cell's
 ``prev_*`` fields. A loss discards the flow's open packet and makes its next
 cell enter at ``first_off``.
+
+A hole stays unnamed when the next release of its source is another hole (or
+a cell without ``prev_*``). Before that release is handled, the open bits of
+the source's 64 flows are copied and every flow found open is sent through
+the pipeline once, one a cycle, to discard its open packet. The flow cell
+count is left as it was, so a later gap still counts the lost cells.
 
 For a cell of a flow, the following rules apply in this order.
 
@@ -1118,8 +1143,14 @@ the field is 3 bits). For a void cell the packets counted are those whose
 delimiters the parsed record starts show. Packets that start in a lost cell
 are invisible to the egress and are not counted.
 
-An ``open`` event is given whenever a flow's open state or remaining cell
-count changes. The remaining cells are the remaining record words divided by
+The received count of a flow goes up by one for each cell and each named
+loss, plus the cells skipped in the flow cell count since the flow's last
+cell. A flow without state (after reset or a window clear) starts from zero
+and counts no skipped cells before its first one.
+
+An ``open`` event is given for every cell and loss of a flow, and whenever a
+flow's open state or remaining cell count changes. It carries the received
+count. The remaining cells are the remaining record words divided by
 30 and rounded up, computed by a multiplication with 2,185 / 65,536, which is
 exact for every record length. A record being skipped is not reported as open.
 
@@ -1176,9 +1207,12 @@ not read in that cycle. The read address is registered a cycle ahead, so the
 choice needs no arbitration, and one write and one read proceed every cycle.
 ``cw_ready`` is low only when every free page lies in the bank being read.
 
-Each page has a 3-bit reference count in flops, set by the step that names the
-page. Sent packets, discard walks and pages with no reference share one
-release port, sent packets first. A page whose count reaches 0 is freed one
+Each page has a 3-bit reference count in flops (12,288 bits), set by the step
+that names the page. Sent packets, discard walks and pages with no reference
+share one release port, sent packets first. The release port reads, lowers
+and writes a count in one cycle, so the counts stay in flops. Moving them to
+the RAM wrappers needs a read stage ahead of the release port, which has not
+been built. A page whose count reaches 0 is freed one
 cycle later, after its port is looked up for the occupancy count. A discard
 walk follows the page links from its first page, one page a cycle.
 

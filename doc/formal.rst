@@ -53,7 +53,7 @@ one proof run side by side.
    * - ``reseq``
      - ``fl_reseq_win``
      - smtbmc (yices)
-     - 4 sources, 128-cell window, 16 buffer pages
+     - 4 sources, 16-cell window, 16 buffer pages
      - 10 cycles
      - passes, bounded
    * - ``deq_credit``
@@ -120,11 +120,12 @@ cycles, which shows that the check is not vacuous.
 3.1 Smallest configuration
 --------------------------
 
-``fl_reseq_win`` keeps its hold bitmap in words of 64 bits and indexes them by
-``$clog2(reseq_window / 64)``. A window of 16 cells gives no bitmap word and a
-window of 64 gives an index of zero width, so neither elaborates correctly.
-The smallest window it supports is 128 cells, and the proof runs there with 4
-sources.
+The proof runs at 4 sources and a 16-cell window, with 16 buffer pages.
+``fl_reseq_win`` keeps its arrival map in words of 64 bits for windows of 128
+cells and more, and in two words of half a window below that, so the 16-cell
+window has two map words of 8 bits. The proof covers ``fl_reseq_win`` and the
+release pipeline ``fl_reseq_rel`` beneath it. It is bounded at a depth of 10
+cycles, which the proof task reaches within its 280-second limit.
 
 3.2 Properties
 --------------

@@ -31,11 +31,23 @@ removes exactly the packets whose bytes it carried: the open packet of its
 flow and any packet that starts in it; the flow's next cell is entered at its
 first record. The flow of a lost cell is found from the ``prev_*`` fields of
 the cell after it; a gap in a flow's cell count removes the flow's open packet
-too. A void cell removes the packets it touches in the same way. Every packet
-removed is counted in ``RESEQ_DISCARD_PACKETS``, and each is removed no later
-than ``HOLE_TIMEOUT`` + 32 cycles after its loss became visible (section
-9.1). Errored records are removed and counted the same way. No other packet
-is removed.
+too. A void cell removes the packets it touches in the same way. Errored
+records are removed as well. No other packet is removed, except in the case
+below.
+
+When the cell after a lost cell is lost too, and no control cell names the
+first one, the flow of the first one cannot be known. The open packet of every
+flow of that source is then removed, because any of them may have lost its
+next cell. This can remove a packet that the lost cell did not touch.
+
+Each packet is removed no later than ``HOLE_TIMEOUT`` + 32 cycles after its
+loss became visible (section 9.1). Where the open packets of a whole source
+are removed, one more cycle is allowed for each of them.
+
+``RESEQ_DISCARD_PACKETS`` counts every removed packet whose delimiter reached
+the egress in a data cell or a void cell. A packet that starts in a lost cell
+is removed but not counted, since the egress cannot tell how many records a
+lost cell held.
 
 9.3 Egress scheduling
 ---------------------

@@ -21,7 +21,7 @@ module fl_reseq_formal (
   import fl_pkg::*;
 
   localparam int Sources = 4;
-  localparam int Window = 128;
+  localparam int Window = 16;
   localparam int Pages = 16;
 
   localparam fl_cfg_t Cfg = '{
@@ -196,7 +196,7 @@ module fl_reseq_formal (
   // the released cell names the page it was written to
   a_release_page :
   assert property (@(posedge clk)
-      !rst_n || !track_r2_q || (u_win.r2_kind_q == REL_CELL && u_win.r2_page_q == track_page_q));
+      !rst_n || !track_r2_q || (u_win.u_rel.r2_kind_q == REL_CELL && u_win.u_rel.r2_page_q == track_page_q));
 
   // reachability of the checked events
   c_release_cell :

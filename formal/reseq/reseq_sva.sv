@@ -132,6 +132,6 @@ bind fl_reseq_win fl_reseq_sva #(
     .pick_flush(pick_flush),
     .finish_any(finish_any),
     .finish_src(finish_src),
-    .r2_kind_q (r2_kind_q),
-    .r2_page_q (r2_page_q)
+    .r2_kind_q (u_rel.r2_kind_q),
+    .r2_page_q (u_rel.r2_page_q)
 );

@@ -33,14 +33,18 @@ module fl_reseq_flow #(
   localparam int EvDepth = 8;
   localparam int FlowsPerSource = NumPorts * NumClasses;
 
-  typedef enum logic [1:0] {
-    OP_CELL  = 2'd0,
-    OP_LOSS  = 2'd1,
-    OP_RESET = 2'd2,
-    OP_FREE  = 2'd3
+  typedef enum logic [2:0] {
+    OP_CELL   = 3'd0,
+    OP_LOSS   = 3'd1,
+    OP_RESET  = 3'd2,
+    OP_FREE   = 3'd3,
+    OP_ORPHAN = 3'd4
   } op_e;
 
+  typedef logic [FlowsPerSource-1:0] source_mask_t;
+
   typedef struct packed {
+    count_t               received;
     fcc_t                 exp_fcc;
     logic                 open;
     logic                 skip;
@@ -65,31 +69,40 @@ module fl_reseq_flow #(
   // Declarations
   // --------------------------------------------------------------------------
 
-  logic   [          Sources-1:0] pending_hole_q;
-  logic                           second_q;
-  logic   [                  5:0] clear_index_q;
+  logic         [          Sources-1:0] pending_hole_q;
+  logic                                 second_q;
+  logic         [                  5:0] clear_index_q;
+  logic                                 orphan_wait;
+  logic                                 sweep_q;
+  source_mask_t                         sweep_mask_q;
+  source_mask_t                         sweep_pick;
+  logic         [                  5:0] sweep_index;
+  logic                                 sweep_start;
+  logic                                 sweep_done;
+  logic         [            Flows-1:0] open_q;
 
-  logic                           op_valid;
-  op_t                            op;
-  logic                           op_pop;
-  logic                           room;
-  logic   [$clog2(EvDepth+1)-1:0] ev_count;
+  logic                                 op_valid;
+  op_t                                  op;
+  logic                                 op_pop;
+  logic                                 room;
+  logic         [$clog2(EvDepth+1)-1:0] ev_count;
 
-  logic   [            Flows-1:0] fvalid_q;
-  logic                           f1_valid_q;
-  op_t                            f1_q;
-  state_t                         state_rdata;
-  logic                           last_valid_q;
-  logic   [            FlowW-1:0] last_flow_q;
-  state_t                         last_state_q;
+  logic         [            Flows-1:0] fvalid_q;
+  logic                                 f1_valid_q;
+  op_t                                  f1_q;
+  state_t                               state_rdata;
+  logic                                 last_valid_q;
+  logic         [            FlowW-1:0] last_flow_q;
+  state_t                               last_state_q;
 
-  logic                           in_valid;
-  state_t                         old_state;
-  state_t                         new_state;
-  logic                           new_valid;
-  ev_t                            step;
-  logic                           step_valid;
-  logic   [                  2:0] discards;
+  logic                                 in_valid;
+  state_t                               old_state;
+  state_t                               new_state;
+  logic                                 new_valid;
+  ev_t                                  step;
+  logic                                 step_valid;
+  logic         [                  2:0] discards;
+  fcc_t                                 missed;
 
   // ==========================================================================
   // Operations from released sequence numbers
@@ -104,6 +117,24 @@ module fl_reseq_flow #(
 
   assign room = 32'(ev_count) + 32'(f1_valid_q) < EvDepth - 1;
 
+  // A hole followed by another hole, or by a cell that names nothing, keeps
+  // its flow unknown. The open packet of every flow of the source is removed
+  // first, one flow a cycle, since any of them may have lost its next cell.
+  assign orphan_wait = rel_valid && pending_hole_q[rel.src[SrcW-1:0]] &&
+      (rel.kind == REL_HOLE || (rel.kind == REL_CELL && !rel.meta.prev_valid));
+  assign sweep_start = orphan_wait && !sweep_q && room && !f1_valid_q;
+  assign sweep_done = sweep_q && room && sweep_mask_q == '0;
+  assign sweep_pick = sweep_mask_q & (~sweep_mask_q + source_mask_t'(1));
+
+  always_comb begin
+    sweep_index = '0;
+    for (int f = 0; f < FlowsPerSource; f++) begin
+      if (sweep_pick[f]) begin
+        sweep_index = 6'(f);
+      end
+    end
+  end
+
   always_comb begin
     logic named_cell;
     op_valid   = 1'b0;
@@ -112,7 +143,11 @@ module fl_reseq_flow #(
     op.page    = rel.page;
     op.meta    = rel.meta;
     named_cell = pending_hole_q[rel.src[SrcW-1:0]] && rel.meta.prev_valid;
-    if (rel_valid && room) begin
+    if (sweep_q) begin
+      op_valid = room && sweep_mask_q != '0;
+      op.kind  = OP_ORPHAN;
+      op.flow  = {rel.src[SrcW-1:0], sweep_index};
+    end else if (rel_valid && room && !orphan_wait) begin
       case (rel.kind)
         REL_CELL: begin
           op_valid = 1'b1;
@@ -155,10 +190,26 @@ module fl_reseq_flow #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sweep_q      <= 1'b0;
+      sweep_mask_q <= '0;
+    end else if (sweep_start) begin
+      sweep_q      <= 1'b1;
+      sweep_mask_q <= open_q[{rel.src[SrcW-1:0], 6'd0}+:FlowsPerSource];
+    end else if (sweep_done) begin
+      sweep_q <= 1'b0;
+    end else if (op_valid && sweep_q) begin
+      sweep_mask_q <= sweep_mask_q & ~sweep_pick;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       pending_hole_q <= '0;
       second_q       <= 1'b0;
       clear_index_q  <= '0;
-    end else if (rel_valid && room) begin
+    end else if (sweep_done) begin
+      pending_hole_q[rel.src[SrcW-1:0]] <= 1'b0;
+    end else if (rel_valid && room && !orphan_wait && !sweep_q) begin
       case (rel.kind)
         REL_CELL: begin
           second_q <= op.kind == OP_LOSS;
@@ -198,11 +249,13 @@ module fl_reseq_flow #(
       f1_valid_q   <= 1'b0;
       last_valid_q <= 1'b0;
       fvalid_q     <= '0;
+      open_q       <= '0;
     end else begin
       f1_valid_q   <= op_valid;
       last_valid_q <= f1_valid_q && f1_q.kind != OP_FREE;
       if (f1_valid_q && f1_q.kind != OP_FREE) begin
         fvalid_q[f1_q.flow] <= new_valid;
+        open_q[f1_q.flow]   <= new_valid && new_state.open;
       end
     end
   end
@@ -245,6 +298,13 @@ module fl_reseq_flow #(
     return 6'(product >> 16);
   endfunction
 
+  // Cells of the flow skipped before this one, known only once the flow has state
+  always_comb begin
+    fcc_t this_fcc;
+    this_fcc = (f1_q.kind == OP_CELL) ? f1_q.meta.fcc : f1_q.fcc;
+    missed   = in_valid ? this_fcc - old_state.exp_fcc : '0;
+  end
+
   always_comb begin
     logic                           gap;
     logic                           discard_open;
@@ -253,6 +313,7 @@ module fl_reseq_flow #(
     logic        [             2:0] count;
     logic        [    EgqRefsW-1:0] refs;
     fl_egq_pkt_t [EgqBatchPkts-1:0] pkts;
+    logic        [            10:0] stop;
 
     new_state    = old_state;
     new_valid    = 1'b1;
@@ -266,6 +327,7 @@ module fl_reseq_flow #(
     count        = '0;
     refs         = '0;
     pkts         = '0;
+    stop         = '0;
 
     step.src     = card_t'(f1_q.flow >> (PortW + ClassW));
     step.port    = PortW'(f1_q.flow >> ClassW);
@@ -273,12 +335,13 @@ module fl_reseq_flow #(
 
     case (f1_q.kind)
       OP_CELL: begin
-        gap               = in_valid && f1_q.meta.fcc != old_state.exp_fcc;
-        discard_open      = old_state.open && (gap || f1_q.meta.void_cell);
-        cont              = old_state.open && !gap && !f1_q.meta.void_cell;
-        new_state.exp_fcc = f1_q.meta.fcc + 1'b1;
-        new_state.open    = 1'b0;
-        new_state.skip    = 1'b0;
+        gap                = in_valid && f1_q.meta.fcc != old_state.exp_fcc;
+        discard_open       = old_state.open && (gap || f1_q.meta.void_cell);
+        cont               = old_state.open && !gap && !f1_q.meta.void_cell;
+        new_state.exp_fcc  = f1_q.meta.fcc + 1'b1;
+        new_state.received = old_state.received + count_t'(missed) + count_t'(1);
+        new_state.open     = 1'b0;
+        new_state.skip     = 1'b0;
 
         // the open record continues into this page
         if (cont) begin
@@ -312,7 +375,6 @@ module fl_reseq_flow #(
           new_state.skip = 1'b1;
         end else if (!still_open) begin
           for (int i = 0; i < MaxRecStarts; i++) begin
-            logic [10:0] stop;
             stop = 11'(f1_q.meta.recs[i].offset) + record_words_of(f1_q.meta.recs[i].len);
             if (f1_q.meta.recs[i].valid) begin
               if (stop <= 11'(f1_q.meta.fill)) begin
@@ -361,11 +423,20 @@ module fl_reseq_flow #(
       end
 
       OP_LOSS: begin
-        discard_open      = old_state.open;
-        new_state.open    = 1'b0;
-        new_state.skip    = 1'b1;
-        new_state.exp_fcc = f1_q.fcc + 1'b1;
-        step_valid        = discard_open;
+        discard_open       = old_state.open;
+        new_state.open     = 1'b0;
+        new_state.skip     = 1'b1;
+        new_state.exp_fcc  = f1_q.fcc + 1'b1;
+        new_state.received = old_state.received + count_t'(missed) + count_t'(1);
+        step_valid         = discard_open;
+      end
+
+      OP_ORPHAN: begin
+        discard_open   = old_state.open;
+        new_valid      = in_valid;
+        new_state.open = 1'b0;
+        new_state.skip = old_state.skip || old_state.open;
+        step_valid     = discard_open;
       end
 
       OP_RESET: begin
@@ -421,7 +492,8 @@ module fl_reseq_flow #(
       is_open   = f1_q.kind != OP_FREE && new_valid && new_state.open;
       was_cells = was_open ? cells_for(old_state.rem) : '0;
       is_cells  = is_open ? cells_for(new_state.rem) : '0;
-      open_valid     <= f1_valid_q && (was_open != is_open || was_cells != is_cells);
+      open_valid     <= f1_valid_q && (f1_q.kind == OP_CELL || f1_q.kind == OP_LOSS ||
+                                       was_open != is_open || was_cells != is_cells);
       packet_discard <= f1_valid_q ? discards : '0;
     end
   end
@@ -435,7 +507,7 @@ module fl_reseq_flow #(
       open.remaining <= (f1_q.kind != OP_FREE && new_valid && new_state.open) ? cells_for(
           new_state.rem
       ) : '0;
-      open.received <= '0;
+      open.received <= (f1_q.kind != OP_FREE && new_valid) ? new_state.received : '0;
     end
   end
 

@@ -45,137 +45,111 @@ module fl_reseq_win #(
   import fl_pkg::*;
 
   localparam int Window = CFG.reseq_window;
-  localparam int WinW = $clog2(Window);
-  localparam int MapBits = 64;
-  localparam int MapBitW = 6;
+  // Small windows for the proof use two map words of half a window each
+  localparam int MapBits = (Window >= 128) ? 64 : Window / 2;
+  localparam int MapBitW = $clog2(MapBits);
   localparam int MapWords = Window / MapBits;
   localparam int MapWordW = $clog2(MapWords);
   localparam int TimeW = 17;
-  localparam int ScanGroups = 16;
+  // Four groups keep the expiry check within four cycles of each deadline
+  localparam int ScanGroups = 4;
+  localparam int ScanW = $clog2(ScanGroups);
   localparam int ScanPer = (Sources + ScanGroups - 1) / ScanGroups;
-  localparam int RelDepth = 8;
-  localparam int Pages = CFG.egq_pages;
-  localparam int PageIdxW = $clog2(Pages);
 
   typedef logic [MapBits-1:0] map_t;
   typedef logic [TimeW-1:0] time_t;
   typedef logic [SrcW-1:0] src_t;
 
-  typedef struct packed {
-    seq_t   next_seq;
-    logic   prev_valid;
-    port_t  prev_port;
-    class_t prev_cls;
-    fcc_t   prev_fcc;
-  } name_t;
 
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
 
-  seq_t                                    head_q         [Sources];
-  seq_t                                    front_q        [Sources];
-  logic           [                  10:0] held_q         [Sources];
-  map_t                                    hbits_q        [Sources];
-  logic           [           Sources-1:0] loading_q;
-  logic           [          MapWords-1:0] wvalid_q       [Sources];
-  logic           [           Sources-1:0] force_q;
-  seq_t                                    target_q       [Sources];
-  logic           [           Sources-1:0] flush_q;
-  logic           [           Sources-1:0] expired_q;
-  logic           [           Sources-1:0] name_set_q;
-  time_t                                   now_q;
-  logic           [                  10:0] held_total_q;
+  seq_t                          head_q        [Sources];
+  seq_t                          front_q       [Sources];
+  logic           [        10:0] held_q        [Sources];
+  map_t                          hbits_q       [Sources];
+  logic           [ Sources-1:0] loading_q;
+  logic           [MapWords-1:0] wvalid_q      [Sources];
+  logic           [ Sources-1:0] force_q;
+  seq_t                          target_q      [Sources];
+  logic           [ Sources-1:0] flush_q;
+  logic           [ Sources-1:0] expired_q;
+  logic           [ Sources-1:0] name_set_q;
+  time_t                         now_q;
+  logic           [        10:0] held_total_q;
 
-  logic                                    live_q;
-  logic                                    a1_valid_q;
-  rcell_t                                  a1_cell_q;
-  logic                                    a1_first_q;
-  logic                                    a1_read_q;
-  map_t                                    a1_hold_q;
-  map_t                                    map_a_rdata;
-  map_t                                    a1_map;
-  src_t                                    a1_src;
-  seq_t                                    a1_seq;
-  seq_t                                    a1_dist;
-  logic                                    a1_up;
-  logic                                    a1_behind;
-  logic                                    a1_inwin;
-  logic                                    a1_beyond;
-  logic                                    a1_head_word;
-  logic                                    a1_present;
-  logic                                    a1_wait;
-  logic                                    a1_commit;
-  logic                                    a1_drop;
-  logic                                    a1_advance;
-  logic                                    take_cell;
-  src_t                                    in_src;
-  logic           [          MapWordW-1:0] in_word;
+  logic                          live_q;
+  logic                          a1_valid_q;
+  rcell_t                        a1_cell_q;
+  logic                          a1_first_q;
+  logic                          a1_read_q;
+  map_t                          a1_hold_q;
+  map_t                          map_a_rdata;
+  map_t                          a1_map;
+  src_t                          a1_src;
+  seq_t                          a1_seq;
+  seq_t                          a1_dist;
+  logic                          a1_up;
+  logic                          a1_behind;
+  logic                          a1_inwin;
+  logic                          a1_beyond;
+  logic                          a1_head_word;
+  logic                          a1_present;
+  logic                          a1_wait;
+  logic                          a1_commit;
+  logic                          a1_drop;
+  logic                          a1_advance;
+  logic                          take_cell;
+  src_t                          in_src;
+  logic           [MapWordW-1:0] in_word;
 
-  logic                                    last_valid_q;
-  src_t                                    last_src_q;
-  logic           [          MapWordW-1:0] last_word_q;
-  map_t                                    last_map_q;
+  logic                          last_valid_q;
+  src_t                          last_src_q;
+  logic           [MapWordW-1:0] last_word_q;
+  map_t                          last_map_q;
 
-  logic                                    front_move;
-  src_t                                    front_src;
-  seq_t                                    front_seq;
-  seq_t                                    front_new;
-  logic                                    front_hole;
-  logic           [           Sources-1:0] htime_valid;
-  time_t                                   htime          [Sources];
-  logic           [           Sources-1:0] expo_busy;
-  logic                                    take_seqinfo;
-  seq_t                                    si_last;
+  logic                          front_move;
+  src_t                          front_src;
+  seq_t                          front_seq;
+  seq_t                          front_new;
+  logic                          front_hole;
+  logic           [ Sources-1:0] htime_valid;
+  time_t                         htime         [Sources];
+  logic           [ Sources-1:0] expo_busy;
+  logic                          take_seqinfo;
+  seq_t                          si_last;
 
-  logic           [           Sources-1:0] cur_bit;
-  logic           [           Sources-1:0] masked;
-  logic           [           Sources-1:0] cell_ready;
-  logic           [           Sources-1:0] hole_ready;
-  src_t                                    cell_index;
-  src_t                                    hole_index;
-  logic                                    lock_valid_q;
-  src_t                                    lock_src_q;
-  logic                                    lock_hole;
-  logic                                    lock_pick;
-  logic                                    pick;
-  src_t                                    pick_src;
-  logic                                    pick_cell;
-  logic                                    pick_flush;
-  logic                                    pick_cross;
-  seq_t                                    pick_seq;
-  logic           [          MapWordW-1:0] load_word;
-  logic                                    finish_any;
-  src_t                                    finish_src;
-  logic                                    rel_room;
-  logic           [$clog2(RelDepth+1)-1:0] rel_count;
+  logic           [ Sources-1:0] cur_bit;
+  logic           [ Sources-1:0] masked;
+  logic           [ Sources-1:0] cell_ready;
+  logic           [ Sources-1:0] hole_ready;
+  src_t                          cell_index;
+  src_t                          hole_index;
+  logic                          lock_valid_q;
+  src_t                          lock_src_q;
+  logic                          lock_hole;
+  logic                          lock_pick;
+  logic                          pick;
+  src_t                          pick_src;
+  logic                          pick_cell;
+  logic                          pick_flush;
+  logic                          pick_cross;
+  seq_t                          pick_seq;
+  logic           [MapWordW-1:0] load_word;
+  logic                          finish_any;
+  src_t                          finish_src;
+  logic                          rel_room;
 
-  logic                                    load_q;
-  src_t                                    load_src_q;
-  logic                                    load_map_q;
-  map_t                                    map_b_rdata;
+  logic                          load_q;
+  src_t                          load_src_q;
+  logic                          load_map_q;
+  map_t                          map_b_rdata;
 
-  logic                                    r1_valid_q;
-  fl_reseq_rel_e                           r1_kind_q;
-  src_t                                    r1_src_q;
-  seq_t                                    r1_seq_q;
-  logic                                    r1_name_q;
-  egq_page_t                               slot_rdata;
-  name_t                                   name_rdata;
-  logic                                    r2_valid_q;
-  fl_reseq_rel_e                           r2_kind_q;
-  src_t                                    r2_src_q;
-  egq_page_t                               r2_page_q;
-  logic                                    r2_name_q;
-  port_t                                   r2_name_port_q;
-  class_t                                  r2_name_cls_q;
-  fcc_t                                    r2_name_fcc_q;
-  fl_reseq_meta_t                          meta_rdata;
-  fl_reseq_meta_t                          a1_meta;
-  rel_t                                    rel_in;
-  logic           [                   3:0] scan_q;
-  logic                                    recheck_q;
-  src_t                                    recheck_src_q;
+  fl_reseq_meta_t                a1_meta;
+  logic           [   ScanW-1:0] scan_q;
+  logic                          recheck_q;
+  src_t                          recheck_src_q;
 
   // ==========================================================================
   // Arrival: bitmap word read on entry, decision one cycle later
@@ -285,32 +259,6 @@ module fl_reseq_win #(
     a1_meta.recs       = a1_cell_q.recs;
   end
 
-  fl_ram_1r1w #(
-      .Depth(Sources * Window),
-      .Width(EgqPageW)
-  ) u_slots (
-      .clk  (clk),
-      .we   (a1_commit),
-      .waddr({a1_src, WinW'(a1_seq)}),
-      .wdata(cw_page),
-      .re   (pick && pick_cell),
-      .raddr({pick_src, WinW'(pick_seq)}),
-      .rdata(slot_rdata)
-  );
-
-  fl_ram_1r1w #(
-      .Depth(Pages),
-      .Width($bits(fl_reseq_meta_t))
-  ) u_meta (
-      .clk  (clk),
-      .we   (a1_commit),
-      .waddr(PageIdxW'(cw_page)),
-      .wdata(a1_meta),
-      .re   (r1_valid_q && r1_kind_q == REL_CELL),
-      .raddr(PageIdxW'(slot_rdata)),
-      .rdata(meta_rdata)
-  );
-
   // ==========================================================================
   // Frontier and hole exposure times
   // ==========================================================================
@@ -356,26 +304,9 @@ module fl_reseq_win #(
       .busy        (expo_busy)
   );
 
-  fl_ram_1r1w #(
-      .Depth(Sources),
-      .Width($bits(name_t))
-  ) u_names (
-      .clk(clk),
-      .we(take_seqinfo),
-      .waddr(src_t'(seqinfo.src)),
-      .wdata({
-        seqinfo.next_seq, seqinfo.prev_valid, seqinfo.prev_port, seqinfo.prev_cls, seqinfo.prev_fcc
-      }),
-      .re(pick && !pick_cell && !flush_q[pick_src] && name_set_q[pick_src]),
-      .raddr(pick_src),
-      .rdata(name_rdata)
-  );
-
   // ==========================================================================
   // Release choice: the locked source, then expired holes, then cells
   // ==========================================================================
-
-  assign rel_room = 32'(rel_count) + 32'(r1_valid_q) + 32'(r2_valid_q) < RelDepth - 1;
 
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
@@ -491,7 +422,7 @@ module fl_reseq_win #(
       scan_q        <= scan_q + 1'b1;
       load_q        <= pick && pick_cross;
 
-      // expiry scan, sixteen cycles per pass, and the source released last
+      // expiry scan, four cycles per pass, and the source released last
       // cycle at once, so holes behind a burst of cells expire back to back
       recheck_q     <= pick;
       recheck_src_q <= pick_src;
@@ -603,88 +534,40 @@ module fl_reseq_win #(
   end
 
   // ==========================================================================
-  // Release pipeline: slot, then page header fields
+  // Release pipeline
   // ==========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r1_valid_q <= 1'b0;
-      r2_valid_q <= 1'b0;
-    end else begin
-      r1_valid_q <= finish_any || (pick && (!pick_flush || pick_cell));
-      r2_valid_q <= r1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (finish_any) begin
-      r1_kind_q <= REL_CLEAR;
-      r1_src_q  <= finish_src;
-      r1_name_q <= 1'b0;
-    end else if (pick) begin
-      r1_kind_q <= pick_flush ? REL_FREE : pick_cell ? REL_CELL : REL_HOLE;
-      r1_src_q  <= pick_src;
-      r1_seq_q  <= pick_seq;
-      r1_name_q <= !pick_cell && !pick_flush && name_set_q[pick_src];
-    end
-    if (r1_valid_q) begin
-      r2_kind_q <= r1_kind_q;
-      r2_src_q <= r1_src_q;
-      r2_page_q <= slot_rdata;
-      r2_name_q <= r1_name_q && name_rdata.prev_valid && name_rdata.next_seq == r1_seq_q + 1'b1;
-      r2_name_port_q <= name_rdata.prev_port;
-      r2_name_cls_q <= name_rdata.prev_cls;
-      r2_name_fcc_q <= name_rdata.prev_fcc;
-    end
-  end
-
-  always_comb begin
-    rel_in.kind       = r2_kind_q;
-    rel_in.src        = card_t'(r2_src_q);
-    rel_in.page       = r2_page_q;
-    rel_in.meta       = meta_rdata;
-    rel_in.name_valid = r2_name_q;
-    rel_in.name_port  = r2_name_port_q;
-    rel_in.name_cls   = r2_name_cls_q;
-    rel_in.name_fcc   = r2_name_fcc_q;
-  end
-
-  fl_fifo #(
-      .T    (rel_t),
-      .Depth(RelDepth)
-  ) u_rel_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (r2_valid_q),
-      .in_ready (),
-      .in_data  (rel_in),
-      .out_valid(rel_valid),
-      .out_ready(rel_ready),
-      .out_data (rel),
-      .count    (rel_count)
+  fl_reseq_rel #(
+      .CFG      (CFG),
+      .seqinfo_t(seqinfo_t),
+      .rel_t    (rel_t)
+  ) u_rel (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_valid     (a1_commit),
+      .wr_src       (a1_src),
+      .wr_seq       (a1_seq),
+      .wr_page      (cw_page),
+      .wr_meta      (a1_meta),
+      .info_valid   (take_seqinfo),
+      .info         (seqinfo),
+      .pick         (pick),
+      .pick_src     (pick_src),
+      .pick_seq     (pick_seq),
+      .pick_cell    (pick_cell),
+      .pick_flush   (pick_flush),
+      .pick_named   (name_set_q[pick_src]),
+      .finish_any   (finish_any),
+      .finish_src   (finish_src),
+      .room         (rel_room),
+      .rel_valid    (rel_valid),
+      .rel_ready    (rel_ready),
+      .rel          (rel),
+      .retire_valid (retire_valid),
+      .retire       (retire),
+      .timeout_valid(timeout_valid),
+      .timeout_src  (timeout_src)
   );
-
-  // ==========================================================================
-  // Retire and counters
-  // ==========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retire_valid  <= 1'b0;
-      timeout_valid <= 1'b0;
-    end else begin
-      retire_valid  <= pick && !pick_flush;
-      timeout_valid <= pick && !pick_flush && !pick_cell;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick) begin
-      retire.src   <= card_t'(pick_src);
-      retire.count <= 11'd1;
-      timeout_src  <= card_t'(pick_src);
-    end
-  end
 
   assign held_cells = held_total_q;
 
@@ -706,10 +589,6 @@ module fl_reseq_win #(
       cw
   ))
   else $error("cell write changed while waiting");
-
-  a_rel_room :
-  assert property (@(posedge clk) disable iff (!rst_n) r2_valid_q |-> 32'(rel_count) < RelDepth)
-  else $error("release queue overflow");
 
   a_held_bound :
   assert property (@(posedge clk) disable iff (!rst_n) a1_commit |-> held_q[a1_src] < 11'(Window))

@@ -80,6 +80,8 @@ package fl_egress_tb_pkg;
     int             prev_fcc;
     bit             void_cell;
     bit             lost;
+    bit             named;
+    bit             orphan;
     logic    [63:0] words      [PayloadWords];
     packet_c        word_packet[PayloadWords];
     packet_c        touched    [           $];
@@ -301,6 +303,49 @@ package fl_egress_tb_pkg;
         foreach (flows[id].all[k]) begin
           if (flows[id].all[k].err) begin
             flows[id].all[k].removed = 1'b1;
+          end
+        end
+      end
+    endfunction
+
+    // A lost cell whose next cell is lost too names no flow, so every packet
+    // of its source that is open across it is removed as well
+    function void mark_orphans(bit info_at_end);
+      cell_c   following[int];
+      int      first_at [int];
+      int      last_at  [int];
+      packet_c by_key   [int];
+      for (int i = cells.size() - 1; i >= 0; i--) begin
+        cell_c c;
+        c = cells[i];
+        if (c.lost) begin
+          if (following.exists(c.src)) begin
+            c.named  = !following[c.src].lost && following[c.src].prev_valid;
+            c.orphan = !c.named;
+          end else begin
+            c.named  = info_at_end;
+            c.orphan = 1'b0;
+          end
+        end
+        following[c.src] = c;
+      end
+      foreach (cells[i]) begin
+        foreach (cells[i].touched[k]) begin
+          packet_c p;
+          p = cells[i].touched[k];
+          if (!first_at.exists(p.key)) begin
+            first_at[p.key] = i;
+            by_key[p.key]   = p;
+          end
+          last_at[p.key] = i;
+        end
+      end
+      foreach (cells[i]) begin
+        if (cells[i].lost && cells[i].orphan) begin
+          foreach (first_at[key]) begin
+            if (by_key[key].src == cells[i].src && first_at[key] < i && last_at[key] > i) begin
+              by_key[key].removed = 1'b1;
+            end
           end
         end
       end

@@ -362,6 +362,7 @@ module tb_fl_egress;
       end
     end
     t.mark_removed();
+    t.mark_orphans(1'b1);
   endfunction
 
   traffic_c previous;

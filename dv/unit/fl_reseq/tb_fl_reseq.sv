@@ -118,6 +118,11 @@ module tb_fl_reseq;
   packet_c expect_q  [int]                     [$];
   int      delivered;
 
+  // Received count per flow: the model's and the last one reported
+  int      recv_model[int];
+  int      recv_next [int];
+  int      recv_seen [int];
+
   function automatic void reset_model();
     free_q.delete();
     for (int p = 0; p < Pages; p++) begin
@@ -130,7 +135,105 @@ module tb_fl_reseq;
     open_state.delete();
     open_cells.delete();
     expect_q.delete();
+    recv_model.delete();
+    recv_next.delete();
+    recv_seen.delete();
   endfunction
+
+  // A retired cell counts with the cells its flow skipped since the last one
+  function automatic void count_retired(cell_c c);
+    int id;
+    id = (c.src << 6) | (c.port << 3) | c.cls;
+    if (!recv_model.exists(id)) begin
+      recv_model[id] = 0;
+    end
+    if (recv_next.exists(id)) begin
+      recv_model[id] += (c.fcc - recv_next[id] + 256) % 256;
+    end
+    recv_model[id] = (recv_model[id] + 1) % (1 << CountW);
+    recv_next[id]  = (c.fcc + 1) % 256;
+  endfunction
+
+  // A lost cell counts only where the next cell of its source, or the control
+  // cell at the end, names it
+  function automatic void model_received(traffic_c t, bit info_at_end);
+    cell_c following[int];
+    for (int i = t.cells.size() - 1; i >= 0; i--) begin
+      cell_c c;
+      bit    named;
+      c = t.cells[i];
+      if (c.lost) begin
+        if (following.exists(c.src)) begin
+          named    = !following[c.src].lost && following[c.src].prev_valid;
+          c.orphan = !named;
+        end else begin
+          named    = info_at_end;
+          c.orphan = 1'b0;
+        end
+        c.named = named;
+      end
+      following[c.src] = c;
+    end
+    foreach (t.cells[i]) begin
+      if (!t.cells[i].lost || t.cells[i].named) begin
+        count_retired(t.cells[i]);
+      end
+    end
+  endfunction
+
+  // A lost cell whose flow stays unknown removes every packet of its source
+  // that is open across it
+  function automatic void model_orphans(traffic_c t);
+    int      first_at[int];
+    int      last_at [int];
+    packet_c by_key  [int];
+    foreach (t.cells[i]) begin
+      foreach (t.cells[i].touched[k]) begin
+        packet_c p;
+        p = t.cells[i].touched[k];
+        if (!first_at.exists(p.key)) begin
+          first_at[p.key] = i;
+          by_key[p.key]   = p;
+        end
+        last_at[p.key] = i;
+      end
+    end
+    foreach (t.cells[i]) begin
+      if (t.cells[i].lost && t.cells[i].orphan) begin
+        foreach (first_at[key]) begin
+          if (by_key[key].src == t.cells[i].src && first_at[key] < i && last_at[key] > i) begin
+            by_key[key].removed = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void forget_source(int src);
+    foreach (recv_model[id]) begin
+      if ((id >> 6) == src) begin
+        recv_model.delete(id);
+        recv_next.delete(id);
+        recv_seen.delete(id);
+      end
+    end
+  endfunction
+
+  task automatic check_received(string what);
+    foreach (recv_model[id]) begin
+      if (!recv_seen.exists(id)) begin
+        fail($sformatf("%s: flow %0d never reported its received count", what, id));
+      end else if (recv_seen[id] != recv_model[id]) begin
+        fail($sformatf(
+             "%s: flow %0d reports %0d cells received, expected %0d",
+             what,
+             id,
+             recv_seen[id],
+             recv_model[id]
+             ));
+      end
+    end
+  endtask
 
   function automatic void release_page(int page, int count);
     if (!page_refs.exists(page) || page_refs[page] < count) begin
@@ -274,6 +377,7 @@ module tb_fl_reseq;
         end
         open_state[id] = open.open;
         open_cells[id] = int'(open.remaining);
+        recv_seen[id]  = int'(open.received);
       end
     end
   end
@@ -390,7 +494,9 @@ module tb_fl_reseq;
         items.push_back(it);
       end
     end
+    model_received(t, info_at_end);
     t.mark_removed();
+    model_orphans(t);
     foreach (t.flows[id]) begin
       foreach (t.flows[id].all[k]) begin
         if (!t.flows[id].all[k].removed) begin
@@ -430,6 +536,7 @@ module tb_fl_reseq;
         fail($sformatf("%s: flow %0d still reported open", what, id));
       end
     end
+    check_received(what);
   endtask
 
   // Removal times against the cycles the losses became visible
@@ -553,6 +660,29 @@ module tb_fl_reseq;
     check_removal("trailing loss", visible);
 
     // ------------------------------------------------------------------------
+    // Two lost cells in a row: the last cell of one flow's packet, then the
+    // first cell of another flow. The first flow sends nothing more, so only
+    // the unnamed hole can remove its open packet.
+    // ------------------------------------------------------------------------
+    t = new_traffic(8);
+    t.seal_percent = 0;
+    void'(t.add_packet(4, 1, 1, 1500, 0));
+    t.emit_all(4, 1, 1);
+    void'(t.add_packet(4, 2, 2, 2000, 0));
+    t.emit_all(4, 2, 2);
+    if (t.cells.size() != 16 || t.cells[6].cls != 1 || t.cells[7].cls != 2) begin
+      fail("orphan: unexpected cell layout");
+    end
+    t.cells[6].lost = 1'b1;
+    t.cells[7].lost = 1'b1;
+    build_items(t, 0, 0, 0, 0, 1);
+    drive_items();
+    visible.delete();
+    visible.push_back(seen_at[item_of(4, t.cells[8].seq)]);
+    wait_drained("orphan");
+    check_removal("orphan", visible);
+
+    // ------------------------------------------------------------------------
     // Sequence numbers wrap across a hole
     // ------------------------------------------------------------------------
     t = new_traffic(8);
@@ -668,6 +798,7 @@ module tb_fl_reseq;
       repeat (10) @(cb);
       peer.clear_valid = 1'b1;
       peer.clear_card  = card_t'(7);
+      forget_source(7);
       @(cb);
       peer.clear_valid = 1'b0;
       repeat (1200) @(cb);
