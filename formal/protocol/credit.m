@@ -21,6 +21,7 @@ const
   PACKET           : 3;     -- cells a packet can span
   QUEUE_MAX        : 2;     -- queued cells per VOQ
   ACTIVE_LIMIT     : 1;     -- active flows per port
+  QUANTUM          : 2;     -- cells granted before an active flow gives way
   WINDOW           : 4;     -- resequencing window
   PORT_LIMIT       : 5;     -- port threshold
   GLOBAL_LIMIT     : 5;     -- global threshold
@@ -33,18 +34,21 @@ const
   LOSE_CONTROL     : 1;
   DUPLICATE        : 1;
   LOSE_DATA        : 1;
-  PAD_PAGES        : 2;     -- boundary at least every PAD_PAGES cells
-  STARVE_BOUND     : 6;     -- grants to others while a needy flow is shut out
+  LATE_NAMING      : 0;     -- losses named late or never, expiry
+  PAD_PAGES        : 2;     -- page end at least every PAD_PAGES cells
+  STARVE_BOUND     : 6;     -- grants to others while a needy flow waits
   CHECK_STARVE     : 0;
   CHECK_LIVE       : 1;
   -- rules as fixed, 0 restores the first wording of each
   FIX_DROP_CONTROL : 1;     -- drop grants and status from a peer that is down
   FIX_HOLDOFF      : 1;     -- silence and ignored acks for 3 lifetimes after reset
   FIX_MARK_UP      : 1;     -- up only after both handshakes of a pair
-  FIX_ROTATION     : 1;     -- padded boundaries and completion-only grants
+  FIX_ROTATION     : 1;     -- padded page ends and giving way
   FIX_MARGIN       : 1;     -- restart timers one tick longer than their bound
   FIX_WINDOW       : 1;     -- each repeated request restarts the window
   FIX_ACTIVE       : 1;     -- activity and port gate count cells not yet arrived
+  FIX_GIVE_WAY     : 1;     -- closing grants only while the open packet is uncovered
+  FIX_EXPIRY       : 1;     -- expiry only once no reported cell is in flight
 
 -- Refresh sweeps only matter where an entry can be lost or dropped.
 const
@@ -68,6 +72,7 @@ type
     kind     : kind_t;
     flow     : flow_t;
     granted  : count_t;
+    close    : boolean;
     demand   : count_t;
     sent     : count_t;
     returned : count_t;
@@ -84,6 +89,7 @@ type
 
   voq_t     : record
     recv     : count_t;
+    close    : boolean;
     sent     : count_t;
     returned : count_t;
     demand   : count_t;
@@ -94,13 +100,18 @@ type
 
   egress_t  : record
     granted  : count_t;
+    close    : boolean;
+    used     : 0..QUANTUM;
     demand   : count_t;
     sent     : count_t;
     returned : count_t;
-    received : count_t;  -- cells retired for the flow
+    received : count_t;  -- as held by the credit scheduler
+    retired  : count_t;  -- as counted by reassembly
+    unnamed  : 0..FLOW_CAP;
     need     : cont_t;   -- cells still to arrive for the open packet
     held     : 0..PACKET;
     discard  : boolean;
+    dead     : boolean;  -- open packet whose next cell expired
     starve   : 0..STARVE_BOUND+1;  -- ghost
   end;
 
@@ -183,9 +194,20 @@ begin
               add(card[c].flow[f].sent, card[c].flow[f].returned));
 end;
 
+-- cells the flow needs beyond its outstanding credit
+function want(c: card_t; f: flow_t): count_t;
+var q: count_t;
+    o: count_t;
+begin
+  q := diff(card[c].flow[f].demand, card[c].flow[f].sent);
+  o := outstanding(c, f);
+  if q > o & o < HALF then return q - o; endif;
+  return 0;
+end;
+
 function needy(c: card_t; f: flow_t): boolean;
 begin
-  return diff(card[c].flow[f].demand, card[c].flow[f].sent) > outstanding(c, f);
+  return want(c, f) > 0;
 end;
 
 -- credit that still covers cells of the flow, from the egress view
@@ -202,9 +224,14 @@ begin
   return outstanding(c, f);
 end;
 
+function open_packet(c: card_t; f: flow_t): boolean;
+begin
+  return card[c].flow[f].need > 0 & !card[c].flow[f].dead;
+end;
+
 function active(c: card_t; f: flow_t): boolean;
 begin
-  return card[c].flow[f].need > 0 | held_credit(c, f) > 0;
+  return open_packet(c, f) | held_credit(c, f) > 0;
 end;
 
 function active_count(c: card_t): 0..FLOWS;
@@ -217,20 +244,12 @@ begin
   return n;
 end;
 
-function uncovered(c: card_t; f: flow_t): 0..PACKET;
+-- the open packet has cells that no credit covers yet
+function uncovered(c: card_t; f: flow_t): boolean;
 var covered: count_t;
 begin
   covered := coverage(c, f);
-  if covered >= HALF | covered >= card[c].flow[f].need then
-    return 0;
-  else
-    return card[c].flow[f].need - covered;
-  endif;
-end;
-
-function open_packet(c: card_t; f: flow_t): boolean;
-begin
-  return uncovered(c, f) > 0;
+  return open_packet(c, f) & covered < HALF & card[c].flow[f].need > covered;
 end;
 
 function pages(c: card_t): 0..BUFFER*2;
@@ -239,6 +258,16 @@ begin
   n := 0;
   for f: flow_t do
     n := n + card[c].flow[f].held;
+  end;
+  return n;
+end;
+
+function open_pages(c: card_t): 0..BUFFER*2;
+var n: 0..BUFFER*2;
+begin
+  n := 0;
+  for f: flow_t do
+    if open_packet(c, f) then n := n + card[c].flow[f].held; endif;
   end;
   return n;
 end;
@@ -275,59 +304,84 @@ begin
   return n;
 end;
 
--- a flow of the port needs credit and cannot become active
-function waiting(c: card_t): boolean;
+function flow_in_flight(c: card_t; f: flow_t): 0..DATA_SLOTS;
+var n: 0..DATA_SLOTS;
 begin
-  return exists f: flow_t do
-           needy(c, f) & !active(c, f) & active_count(c) >= ACTIVE_LIMIT
-         end;
+  n := 0;
+  for i: 0..DATA_SLOTS-1 do
+    if data[c][i].valid & data[c][i].flow = f then n := n + 1; endif;
+  end;
+  return n;
+end;
+
+function shut_out(c: card_t; f: flow_t): boolean;
+begin
+  return needy(c, f) & !active(c, f) & active_count(c) >= ACTIVE_LIMIT;
+end;
+
+function port_waits(c: card_t): boolean;
+begin
+  return exists h: flow_t do shut_out(c, h) end;
+end;
+
+-- waits is port_waits(c), passed in to keep guards cheap
+function giving_way(c: card_t; f: flow_t; waits: boolean): boolean;
+begin
+  return FIX_ROTATION = 1 & waits & active(c, f) &
+         card[c].flow[f].used >= QUANTUM;
 end;
 
 function grant_size(c: card_t; f: flow_t): 0..GRANT;
+var g: count_t;
+    o: count_t;
 begin
-  if open_packet(c, f) then
-    if uncovered(c, f) < GRANT then return uncovered(c, f); endif;
-    return GRANT;
-  endif;
-  if FIX_ROTATION = 1 & waiting(c) then return 0; endif;
-  return GRANT;
+  o := outstanding(c, f);
+  if o >= FLOW_CAP then return 0; endif;
+  g := want(c, f);
+  if g > FLOW_CAP - o then g := FLOW_CAP - o; endif;
+  if g > GRANT then g := GRANT; endif;
+  return g;
 end;
 
-function completes(c: card_t; f: flow_t): boolean;
+-- window, port and global gates
+function gates(c: card_t; f: flow_t; g: 0..GRANT): boolean;
 begin
-  return open_packet(c, f) & uncovered(c, f) <= GRANT;
-end;
-
-function eligible(c: card_t; f: flow_t): boolean;
-var g: 0..GRANT;
-begin
-  g := grant_size(c, f);
-  if g = 0 | !needy(c, f) then return false; endif;
-  if outstanding(c, f) + g > FLOW_CAP then return false; endif;
-  if !active(c, f) & active_count(c) >= ACTIVE_LIMIT then return false; endif;
   if reservation(c) + g > WINDOW then return false; endif;
   if pages(c) + port_credit(c) + g > PORT_LIMIT then return false; endif;
-  if completes(c, f) then
+  if open_packet(c, f) & coverage(c, f) < HALF &
+     card[c].flow[f].need <= coverage(c, f) + g then
     return pages(c) + reservation(c) + g <= BUFFER;
   endif;
   return pages(c) + reservation(c) + g <= GLOBAL_LIMIT;
 end;
 
--- round robin from the pointer, which stays on a flow with an open packet
+function eligible(c: card_t; f: flow_t; full: boolean; waits: boolean): boolean;
+var g: 0..GRANT;
+begin
+  g := grant_size(c, f);
+  if g = 0 then return false; endif;
+  if full & !active(c, f) then return false; endif;
+  if FIX_GIVE_WAY = 1 & giving_way(c, f, waits) & !uncovered(c, f) then
+    return false;
+  endif;
+  return gates(c, f, g);
+end;
+
+-- round robin from the pointer, which advances only on a grant
 function pick(c: card_t): 0..FLOWS;
 var f: flow_t;
+    full: boolean;
+    waits: boolean;
 begin
-  f := card[c].pointer;
-  if open_packet(c, f) then
-    if eligible(c, f) then return f; endif;
-    return FLOWS;
-  endif;
+  full := active_count(c) >= ACTIVE_LIMIT;
+  waits := port_waits(c);
   for i: 0..FLOWS-1 do
     f := (card[c].pointer + i) % FLOWS;
-    if eligible(c, f) then return f; endif;
+    if eligible(c, f, full, waits) then return f; endif;
   end;
   return FLOWS;
 end;
+
 
 -- ----------------------------------------------------------------------------
 -- Channels
@@ -359,6 +413,7 @@ begin
   if kind = GRANT_ENTRY then
     control[c][i].flow := f;
     control[c][i].granted := card[c].flow[f].granted;
+    control[c][i].close := card[c].flow[f].close;
   elsif kind = STATUS_ENTRY then
     control[c][i].flow := f;
     control[c][i].demand := card[c].voq[f].demand;
@@ -425,13 +480,18 @@ begin
   for f: flow_t do
     z := zero[peer(c)][f];
     card[c].flow[f].granted := add(z.sent, z.returned);
+    card[c].flow[f].close := false;
+    card[c].flow[f].used := 0;
     card[c].flow[f].demand := z.sent;
     card[c].flow[f].sent := z.sent;
     card[c].flow[f].returned := z.returned;
     card[c].flow[f].received := z.sent;
+    card[c].flow[f].retired := z.sent;
+    card[c].flow[f].unnamed := 0;
     card[c].flow[f].need := 0;
     card[c].flow[f].held := 0;
     card[c].flow[f].discard := true;
+    card[c].flow[f].dead := false;
     card[c].flow[f].starve := 0;
   end;
   card[c].pointer := 0;
@@ -445,6 +505,7 @@ begin
     z := zero[c][f];
     card[c].voq[f].demand := add(z.sent, queued(c, f));
     card[c].voq[f].recv := add(z.sent, z.returned);
+    card[c].voq[f].close := false;
     card[c].voq[f].sent := z.sent;
     card[c].voq[f].returned := z.returned;
     card[c].voq[f].pending := true;
@@ -455,12 +516,12 @@ end;
 -- Counter rotation
 -- ----------------------------------------------------------------------------
 -- Every rule and property reads the counters of a flow through differences
--- that stay fixed when the sent family (sent, demand, received) moves by s,
--- the returned family by r and the credit family (recv, granted) by s + r.
--- Moving them so the source's sent and returned are zero, at both cards and
--- in the entries in flight, gives an equivalent state. A clear writes the
--- rotated zero, which is chosen freely at the first reset and forgotten once
--- no further clear can happen.
+-- that stay fixed when the sent family (sent, demand, received, retired)
+-- moves by s, the returned family by r and the credit family (recv, granted)
+-- by s + r. Moving them so the source's sent and returned are zero, at both
+-- cards and in the entries in flight, gives an equivalent state. A clear
+-- writes the rotated zero, which is chosen freely at the first reset and
+-- forgotten once no further clear can happen.
 
 procedure rotate(c: card_t; f: flow_t);
 var s: count_t;
@@ -482,6 +543,7 @@ begin
   card[d].flow[f].sent := diff(card[d].flow[f].sent, s);
   card[d].flow[f].returned := diff(card[d].flow[f].returned, r);
   card[d].flow[f].received := diff(card[d].flow[f].received, s);
+  card[d].flow[f].retired := diff(card[d].flow[f].retired, s);
   if !isundefined(zero[c][f].sent) then
     zero[c][f].sent := diff(zero[c][f].sent, s);
     zero[c][f].returned := diff(zero[c][f].returned, r);
@@ -500,6 +562,20 @@ begin
   end;
 end;
 
+-- Fields that no rule reads in the present state are set to one value, so
+-- states that differ only there are one state.
+procedure tidy();
+begin
+  for c: card_t do
+    for f: flow_t do
+      if balance(c, f) = 0 then card[c].voq[f].close := false; endif;
+      if outstanding(c, f) = 0 then card[c].flow[f].close := false; endif;
+      if !active(c, f) then card[c].flow[f].used := 0; endif;
+      if card[c].flow[f].need = 0 then card[c].flow[f].dead := false; endif;
+    end;
+  end;
+end;
+
 procedure normalize();
 begin
   if NORMALIZE = 1 then
@@ -509,6 +585,7 @@ begin
       end;
     end;
   endif;
+  tidy();
 end;
 
 -- ----------------------------------------------------------------------------
@@ -520,6 +597,7 @@ begin
   for c: card_t do
     for f: flow_t do
       card[c].voq[f].recv := 0;
+      card[c].voq[f].close := false;
       card[c].voq[f].sent := 0;
       card[c].voq[f].returned := 0;
       card[c].voq[f].demand := 0;
@@ -529,13 +607,18 @@ begin
     end;
     for f: flow_t do
       card[c].flow[f].granted := 0;
+      card[c].flow[f].close := false;
+      card[c].flow[f].used := 0;
       card[c].flow[f].demand := 0;
       card[c].flow[f].sent := 0;
       card[c].flow[f].returned := 0;
       card[c].flow[f].received := 0;
+      card[c].flow[f].retired := 0;
+      card[c].flow[f].unnamed := 0;
       card[c].flow[f].need := 0;
       card[c].flow[f].held := 0;
       card[c].flow[f].discard := false;
+      card[c].flow[f].dead := false;
       card[c].flow[f].starve := 0;
     end;
     card[c].pointer := 0;
@@ -568,6 +651,13 @@ end;
 -- ----------------------------------------------------------------------------
 -- Ingress
 -- ----------------------------------------------------------------------------
+
+-- credit a closing VOQ hands back after sending a cell that ends with k owed
+function hand_back(c: card_t; f: flow_t; k: cont_t): count_t;
+begin
+  if card[c].voq[f].close & k = 0 then return balance(c, f) - 1; endif;
+  return 0;
+end;
 
 ruleset c: card_t; f: flow_t do
 
@@ -603,7 +693,8 @@ ruleset c: card_t; f: flow_t do
 
 end;
 
--- k is the cont of the cell sent: cells still owed by its last packet
+-- k is the cont of the cell sent: cells still owed by its last packet, 0 when
+-- the page ends a packet
 ruleset c: card_t; f: flow_t; k: cont_t do
 
   rule "send data"
@@ -614,10 +705,12 @@ ruleset c: card_t; f: flow_t; k: cont_t do
     (FIX_ROTATION = 1 & card[c].voq[f].run >= PAD_PAGES - 1 &
      card[c].voq[f].cont <= 1 -> k = 0) &
     !stale_status(c, f, card[c].voq[f].demand, add(card[c].voq[f].sent, 1),
-                  card[c].voq[f].returned)
+                  add(card[c].voq[f].returned, hand_back(c, f, k)))
   ==>
   var i: 0..DATA_SLOTS;
+      back: count_t;
   begin
+    back := hand_back(c, f, k);
     i := data_free(c);
     undefine data[c][i];
     data[c][i].valid := true;
@@ -626,13 +719,14 @@ ruleset c: card_t; f: flow_t; k: cont_t do
     data[c][i].start := card[c].voq[f].cont <= 1;
     data[c][i].age := 0;
     card[c].voq[f].sent := add(card[c].voq[f].sent, 1);
+    card[c].voq[f].returned := add(card[c].voq[f].returned, back);
     card[c].voq[f].cont := k;
     if k = 0 then
       card[c].voq[f].run := 0;
     elsif card[c].voq[f].run < PAD_PAGES then
       card[c].voq[f].run := card[c].voq[f].run + 1;
     endif;
-    if queued(c, f) = 0 | balance(c, f) = 0 then
+    if queued(c, f) = 0 | balance(c, f) = 0 | back > 0 then
       card[c].voq[f].pending := true;
     endif;
     normalize();
@@ -644,35 +738,43 @@ end;
 -- Egress credit scheduler
 -- ----------------------------------------------------------------------------
 
-ruleset c: card_t do
+ruleset c: card_t; f: flow_t do
 
   rule "grant"
-    card[c].up & pick(c) < FLOWS &
-    !stale_grant(c, pick(c), add(card[c].flow[pick(c)].granted,
-                                 grant_size(c, pick(c))))
+    card[c].up & control_free(c) < CONTROL_SLOTS & pick(c) = f &
+    !stale_grant(c, f, add(card[c].flow[f].granted, grant_size(c, f)))
   ==>
-  var f: flow_t;
-      g: 0..GRANT;
+  var g: 0..GRANT;
   begin
-    f := pick(c);
     g := grant_size(c, f);
-    -- length of the current stretch in which h is shut out by the limit
+
+    -- grants to others while a needy flow could have been served
     for h: flow_t do
-      if CHECK_STARVE = 1 & h != f & needy(c, h) & !active(c, h) &
-         active_count(c) >= ACTIVE_LIMIT then
-        if card[c].flow[h].starve <= STARVE_BOUND then
-          card[c].flow[h].starve := card[c].flow[h].starve + 1;
-        endif;
-      else
+      if h = f then
         card[c].flow[h].starve := 0;
+      elsif CHECK_STARVE = 1 & needy(c, h) & !active(c, h) &
+            gates(c, h, grant_size(c, h)) &
+            card[c].flow[h].starve <= STARVE_BOUND then
+        card[c].flow[h].starve := card[c].flow[h].starve + 1;
       endif;
     end;
-    card[c].flow[f].granted := add(card[c].flow[f].granted, g);
-    if !open_packet(c, f) then
-      card[c].pointer := (f + 1) % FLOWS;
+
+    card[c].flow[f].close := giving_way(c, f, port_waits(c));
+    if active(c, f) then
+      if card[c].flow[f].used + g >= QUANTUM then
+        card[c].flow[f].used := QUANTUM;
+      else
+        card[c].flow[f].used := card[c].flow[f].used + g;
+      endif;
+    elsif g >= QUANTUM then
+      card[c].flow[f].used := QUANTUM;
+    else
+      card[c].flow[f].used := g;
     endif;
-    card[c].flow[f].starve := 0;
+    card[c].flow[f].granted := add(card[c].flow[f].granted, g);
+    card[c].pointer := (f + 1) % FLOWS;
     send_control(c, GRANT_ENTRY, f);
+    normalize();
   end;
 
 end;
@@ -714,7 +816,10 @@ ruleset c: card_t; i: 0..CONTROL_SLOTS-1 do
     case GRANT_ENTRY:
       if accepts_control(d) then
         f := m.flow;
-        card[d].voq[f].recv := newest(m.granted, card[d].voq[f].recv);
+        if newer(m.granted, card[d].voq[f].recv) then
+          card[d].voq[f].recv := m.granted;
+          card[d].voq[f].close := m.close;
+        endif;
         card[d].voq[f].pending := true;
         assert (balance(d, f) <= FLOW_CAP) "grant leaves a balance over the flow cap";
       endif;
@@ -758,6 +863,7 @@ ruleset c: card_t; i: 0..CONTROL_SLOTS-1 do
       endif;
 
     endswitch;
+    normalize();
   end;
 
   rule "lose control"
@@ -782,7 +888,27 @@ end;
 -- Data delivery
 -- ----------------------------------------------------------------------------
 -- The resequencer restores the order of each source, so the cells of one
--- direction are delivered or lost from the head only.
+-- direction are delivered or lost from the head only. A loss reaches
+-- reassembly at once, or with LATE_NAMING when a later cell of the source
+-- names it, which may never happen.
+
+procedure report(d: card_t; f: flow_t);
+begin
+  card[d].flow[f].received := newest(card[d].flow[f].retired,
+                                     card[d].flow[f].received);
+  card[d].flow[f].dead := false;
+end;
+
+procedure name_loss(d: card_t; f: flow_t);
+begin
+  card[d].flow[f].retired := add(card[d].flow[f].retired,
+                                 card[d].flow[f].unnamed);
+  card[d].flow[f].unnamed := 0;
+  card[d].flow[f].need := 0;
+  card[d].flow[f].held := 0;
+  card[d].flow[f].discard := true;
+  report(d, f);
+end;
 
 ruleset c: card_t do
 
@@ -798,9 +924,13 @@ ruleset c: card_t do
     drop_data_head(c);
     if card[d].up then
       f := m.flow;
+      if card[d].flow[f].unnamed > 0 then
+        name_loss(d, f);
+      endif;
       assert (coverage(d, f) >= 1 & coverage(d, f) < HALF)
              "data cell beyond the credit granted";
-      card[d].flow[f].received := add(card[d].flow[f].received, 1);
+      card[d].flow[f].retired := add(card[d].flow[f].retired, 1);
+      report(d, f);
       if card[d].flow[f].discard then
         if m.start then
           card[d].flow[f].discard := false;
@@ -816,10 +946,12 @@ ruleset c: card_t do
         card[d].flow[f].held := (m.cont > 0 ? 1 : 0);
       endif;
     endif;
+    normalize();
   end;
 
   rule "lose data"
-    LOSE_DATA = 1 & data[c][0].valid
+    LOSE_DATA = 1 & data[c][0].valid &
+    card[peer(c)].flow[data[c][0].flow].unnamed < FLOW_CAP
   ==>
   var d: card_t;
       f: flow_t;
@@ -828,14 +960,46 @@ ruleset c: card_t do
     f := data[c][0].flow;
     drop_data_head(c);
     if card[d].up then
-      card[d].flow[f].received := add(card[d].flow[f].received, 1);
-      card[d].flow[f].need := 0;
-      card[d].flow[f].held := 0;
-      card[d].flow[f].discard := true;
+      card[d].flow[f].unnamed := card[d].flow[f].unnamed + 1;
+      if LATE_NAMING = 0 then
+        name_loss(d, f);
+      endif;
     endif;
+    normalize();
   end;
 
 end;
+
+ruleset c: card_t; f: flow_t do
+
+  rule "name loss"
+    LATE_NAMING = 1 & card[c].up & card[c].flow[f].unnamed > 0
+  ==>
+  begin
+    name_loss(c, f);
+    normalize();
+  end;
+
+  -- Every cell below the reported sent has been retired or lost, which the
+  -- fabric lifetime guarantees after E.
+  rule "expire"
+    LATE_NAMING = 1 & card[c].up & card[peer(c)].up &
+    newer(card[c].flow[f].sent, card[c].flow[f].received) &
+    (FIX_EXPIRY = 0 |
+     flow_in_flight(peer(c), f) <=
+       diff(card[peer(c)].voq[f].sent, card[c].flow[f].sent))
+  ==>
+  begin
+    if newer(card[c].flow[f].sent, card[c].flow[f].retired) &
+       card[c].flow[f].need > 0 then
+      card[c].flow[f].dead := true;
+    endif;
+    card[c].flow[f].received := card[c].flow[f].sent;
+    normalize();
+  end;
+
+end;
+
 
 -- ----------------------------------------------------------------------------
 -- Restart
@@ -865,6 +1029,7 @@ ruleset c: card_t; zs: count_t; zr: count_t do
     endif;
     for f: flow_t do
       card[c].voq[f].recv := add(zero[c][f].sent, zero[c][f].returned);
+      card[c].voq[f].close := false;
       card[c].voq[f].sent := zero[c][f].sent;
       card[c].voq[f].returned := zero[c][f].returned;
       card[c].voq[f].demand := zero[c][f].sent;
@@ -906,6 +1071,7 @@ ruleset c: card_t do
       card[c].up := true;
     endif;
     send_control(c, ACK, 0);
+    normalize();
   end;
 
 end;
@@ -953,22 +1119,14 @@ begin
 end;
 
 -- ----------------------------------------------------------------------------
+
+-- ----------------------------------------------------------------------------
 -- Properties
 -- ----------------------------------------------------------------------------
 
 function both_up(c: card_t): boolean;
 begin
   return card[c].up & card[peer(c)].up;
-end;
-
-function flow_in_flight(c: card_t; f: flow_t): 0..DATA_SLOTS;
-var n: 0..DATA_SLOTS;
-begin
-  n := 0;
-  for i: 0..DATA_SLOTS-1 do
-    if data[c][i].valid & data[c][i].flow = f then n := n + 1; endif;
-  end;
-  return n;
 end;
 
 -- c is the source, its peer the destination
@@ -982,8 +1140,10 @@ invariant "counters of both cards belong to one session"
        diff(card[c].voq[f].returned, card[peer(c)].flow[f].returned) <= FLOW_CAP &
        diff(card[c].voq[f].demand, card[peer(c)].flow[f].demand) <=
          QUEUE_MAX + FLOW_CAP &
-       diff(card[c].voq[f].sent, card[peer(c)].flow[f].received) =
-         flow_in_flight(c, f))
+       diff(card[c].voq[f].sent, card[peer(c)].flow[f].retired) =
+         flow_in_flight(c, f) + card[peer(c)].flow[f].unnamed &
+       diff(card[peer(c)].flow[f].received, card[peer(c)].flow[f].retired) <=
+         card[peer(c)].flow[f].unnamed)
   end end;
 
 invariant "outstanding credit within the flow cap"
@@ -1009,7 +1169,7 @@ invariant "port stays under its threshold"
 
 invariant "open packets bounded by the active limit"
   forall c: card_t do
-    pages(c) <= ACTIVE_LIMIT * (PACKET - 1)
+    open_pages(c) <= ACTIVE_LIMIT * (PACKET - 1)
   end;
 
 invariant "needy flow waits a bounded number of grants"
@@ -1023,6 +1183,6 @@ liveness "traffic drains and credit settles"
     card[c].up & !card[c].requesting &
     forall f: flow_t do
       queued(c, f) = 0 & balance(c, f) = 0 & outstanding(c, f) = 0 &
-      card[c].flow[f].need = 0
+      coverage(c, f) = 0 & (card[c].flow[f].need = 0 | card[c].flow[f].dead)
     end
   end;

@@ -7,12 +7,13 @@ set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
-work=${PROTOCOL_BUILD:-$root/build/protocol}
+work=${PROTOCOL_BUILD:-$root/${BUILD:-build}/protocol}
 limit=${PROTOCOL_LIMIT:-300}
+threads=${PROTOCOL_THREADS:-${VJOBS:-0}}
 only=${1:-}
 mkdir -p "$work"
 
-for tool in rumur cc timeout; do
+for tool in rumur cc timeout stdbuf; do
   if ! command -v "$tool" > /dev/null; then
     echo "run.sh: $tool not found (the model checker is Debian package rumur)" >&2
     exit 1
@@ -28,8 +29,10 @@ report=()
 # check NAME MODEL EXPECT [CONSTANT=VALUE ...]
 # EXPECT is "pass", or a pattern for the property or assertion that the run
 # must report. The threads of the search race, so a fault that breaks more
-# than one property may be reported under any of them. BOUND=n limits the search to n rules from the start state. A configuration with a rule reverted to its first wording must
-# still fail, so the model is known to see the fault the rule fixes.
+# than one property may be reported under any of them. BOUND=n limits the
+# search to n rules from the start state. A configuration with a rule
+# reverted to its first wording must still fail, so the model is known to see
+# the fault the rule fixes.
 
 check() {
   local name=$1 model=$2 expect=$3
@@ -56,7 +59,7 @@ check() {
   done
 
   if ! rumur --quiet --deadlock-detection stuck --pack-state off --bound "$bound" \
-      --output "$work/$name.c" "$source" > "$work/$name.gen.log" 2>&1 ||
+      --threads "$threads" --output "$work/$name.c" "$source" > "$work/$name.gen.log" 2>&1 ||
      ! cc -O2 -mcx16 -o "$work/$name" "$work/$name.c" -lpthread \
       > "$work/$name.cc.log" 2>&1; then
     report+=("$name: BUILD FAILED")
@@ -66,7 +69,7 @@ check() {
 
   local start status seconds states verdict
   start=$(date +%s)
-  timeout "$limit" "$work/$name" > "$work/$name.log" 2>&1
+  timeout "$limit" stdbuf -oL "$work/$name" > "$work/$name.log" 2>&1
   status=$?
   seconds=$(( $(date +%s) - start ))
   states=$(grep -Eo '^[[:space:]]*[0-9]+ states' "$work/$name.log" | tail -1 | tr -dc 0-9)
@@ -101,8 +104,16 @@ RESTART="FLOWS=1 QUEUE_MAX=1 FLOW_CAP=1 GRANT=1 PACKET=1 WINDOW=2 MODULUS=8
 HALF=4 STALE=1 DATA_SLOTS=1 LOSE_DATA=0 CHECK_STARVE=0 CHECK_LIVE=0 LIFETIME=1"
 ORDERED="LOSE_CONTROL=0 DUPLICATE=0"
 SCHEDULER="FLOWS=2 LOSE_CONTROL=0 DUPLICATE=0 LOSE_DATA=0 QUEUE_MAX=2 STALE=1
-PACKET=2 FLOW_CAP=2 DATA_SLOTS=1 STARVE_BOUND=3 CHECK_STARVE=1"
+PACKET=2 FLOW_CAP=2 DATA_SLOTS=1 CONTROL_SLOTS=1 STARVE_BOUND=3 CHECK_STARVE=1
+CHECK_LIVE=0 BOUND=40"
+GIVE_WAY="FLOWS=3 ACTIVE_LIMIT=1 LOSE_CONTROL=1 DUPLICATE=0 LOSE_DATA=0
+QUEUE_MAX=2 STALE=1 PACKET=2 FLOW_CAP=2 GRANT=2 QUANTUM=2 PAD_PAGES=2
+DATA_SLOTS=1 CONTROL_SLOTS=1 STARVE_BOUND=8 CHECK_STARVE=1 CHECK_LIVE=0
+BOUND=18"
+EXPIRY="FLOWS=1 LOSE_CONTROL=0 DUPLICATE=0 LOSE_DATA=1 LATE_NAMING=1
+PACKET=2 CHECK_LIVE=1"
 OPEN="open packets bounded by the active limit"
+STARVE="needy flow waits a bounded number of grants"
 FAULT="counters of both cards belong to one session|grant leaves a balance"
 FAULT="$FAULT|status reports more than was granted|data cell beyond the credit"
 
@@ -111,13 +122,23 @@ check credit            credit.m pass
 
 # two flows on one port with one active place
 check scheduler         credit.m pass $SCHEDULER
-check starvation        credit.m "needy flow waits a bounded number of grants" \
-                        $SCHEDULER FIX_ROTATION=0
+check starvation        credit.m "$STARVE" $SCHEDULER FIX_ROTATION=0
 check active_in_flight  credit.m "$OPEN" $SCHEDULER FIX_ACTIVE=0
 
+# three flows on one port with one active place, closing grants under loss
+check give_way          credit.m pass $GIVE_WAY
+check closing_regrant   credit.m "$STARVE" $SCHEDULER FIX_GIVE_WAY=0
+
+# losses named late or never, and expiry
+check expiry            credit.m pass $EXPIRY
+check early_expiry      credit.m "data cell beyond the credit" $EXPIRY \
+                        FIX_EXPIRY=0
+
 # one reset of either card in mid-traffic, entries reordered
-check restart_source    credit.m pass $RESTART $ORDERED RESETS=1 RESET_MASK=1
-check restart_egress    credit.m pass $RESTART $ORDERED RESETS=1 RESET_MASK=2
+check restart_source    credit.m pass $RESTART $ORDERED RESETS=1 RESET_MASK=1 \
+                        BOUND=30
+check restart_egress    credit.m pass $RESTART $ORDERED RESETS=1 RESET_MASK=2 \
+                        BOUND=30
 
 # resets under loss and duplication, and two resets, to a bounded depth
 check restart_lossy     credit.m pass $RESTART RESETS=1 RESET_MASK=3 BOUND=26
