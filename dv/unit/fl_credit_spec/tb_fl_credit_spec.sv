@@ -263,10 +263,19 @@ module tb_fl_credit_spec;
     return $urandom_range(999) < ctrl_loss_pm;
   endfunction
 
-  // Status entry of a VOQ toward the design
+  // Status entry of a VOQ toward the design; one still in the fabric is
+  // replaced by the newer counts, as a control cell would carry them
   function automatic void owe_status(Flow f);
     Entry e;
     if (!peer.up[f.card] || lost()) return;
+    foreach (status_pool[i])
+      if (!status_pool[i].bogus && status_pool[i].card == f.card && status_pool[i].st.port == f.port &&
+          status_pool[i].st.cls == f.cls) begin
+        status_pool[i].st.demand   = count_t'(f.demand);
+        status_pool[i].st.sent     = count_t'(f.sent);
+        status_pool[i].st.returned = count_t'(f.returned);
+        return;
+      end
     e             = new;
     e.due         = fabric_delay();
     e.card        = f.card;
