@@ -1321,7 +1321,9 @@ fl_credit keeps the cumulative protocol state of every egress flow in one
 RAM of 72 bits a flow (``granted``, ``demand``, ``sent``, ``returned``) and
 the open-packet cell counts in a second RAM of 6 bits a flow. Three bitmaps
 of one bit a flow sit in flops, arranged per (port, class) as one vector of
-sources: eligible, holding credit, and open. The scheduler never searches the
+sources: eligible, holding credit, and open. A fourth bitmap marks the flows
+whose record has been written since reset, and a record not yet written reads
+as zero, so reset needs no sweep of the RAM. The scheduler never searches the
 RAM. It picks from the bitmaps with a round-robin arbiter per (port, class)
 and reads the RAM only for the flow it picked. The unit is split into five
 modules, listed below.
@@ -1333,7 +1335,7 @@ fl_credit_pick       Bitmaps, source arbiters, class choice, token buckets,
                      active-flow counts, the pick register.
 fl_credit_flow       Read-modify-write pipeline, gates, reservations, port
                      outstanding credit, grant entry FIFO.
-fl_credit_sweep      Init sweep, card clear sweep, refresh timer and sweep.
+fl_credit_sweep      Card clear sweep, refresh timer and sweep.
 fl_credit_peer       Restart handshake, peer timers, ``peer`` output.
 fl_credit_cells      Credit cell batching per source card.
 ===================  ========================================================
@@ -1347,8 +1349,8 @@ RAM sees at most one read and one write a cycle. The stages are listed below.
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
-R      Choose one operation: init, card clear, status or grant (alternating
-       when both wait), refresh. Read both RAMs.
+R      Choose one operation: card clear, status or grant (alternating
+       when both wait), refresh. Read both RAMs and the written bit.
 D1     Forward counts from D2, W and W1. Merge a status (each count kept if
        newer in serial arithmetic). Compute outstanding credit and need.
 D2     Forward ``granted`` from W. Size the grant, apply the gates, commit.
@@ -1360,8 +1362,10 @@ W      Write the flow record back. Add the deltas to the reservations and
 Both RAMs are built from two one-port banks by flow parity, so a read and a
 write in one cycle must go to different banks. An operation waits in R for a
 cycle when it would read the bank that W writes, and a grant also waits when
-an open event writes the open-packet bank of its parity. The init and clear
-sweeps step one flow a cycle, so W always writes the other bank from theirs.
+an open event writes the open-packet bank of its parity. The clear sweep
+steps one flow a cycle, so W always writes the other bank from its own. The
+open-packet RAM is written by open events only and is read only while the
+flow's open bit is set, so it needs no clearing either.
 
 A status changes only ``demand``, ``sent`` and ``returned``, and a grant only
 ``granted``, so a grant and a status for one flow in the same or in
@@ -1369,7 +1373,8 @@ neighbouring cycles are both applied, in the order they entered R. The
 counts other than ``granted`` are final when an operation leaves D1.
 ``granted`` is final only after D2, and the one case D1 cannot see (a grant
 in D2 while the status is in D1) is repaired in D2 from the W register. A
-status that reports more cells sent and returned than were granted is
+status that reports more cells sent and returned than were granted, or a
+demand more than a full VOQ (65,536 cells) ahead of its sent count, is
 dropped whole. Statuses and open events of a card that is not up are
 dropped.
 
@@ -1447,9 +1452,8 @@ the deltas of the operations in W and W1 that the registers do not hold
 yet. Retire events are applied as they arrive. A retire larger than the
 reservation clamps it at zero and fires an assertion.
 
-After reset an init sweep writes every flow once (8,192 cycles in the full
-build). Statuses are dropped and restart events are held until it ends. A
-card clear writes the card's 64 flows through the pipeline, then zeroes its
+Statuses, open events and restart events are taken from the first cycle
+after reset, because no sweep runs then. A card clear writes the card's 64 flows through the pipeline, then zeroes its
 reservation and pulses ``peer.clear_valid``. The refresh sweep starts every
 ``REFRESH_INTERVAL`` cycles, loads the credit bits of one source at a time
 and resends the grant entry of each flow with outstanding credit, so a
@@ -1458,15 +1462,19 @@ sweep takes about one cycle per card and one per flow with credit.
 12.5 Restart controller
 -----------------------
 
-Each peer card has a phase, a time stamp and three flags (up, requesting,
-answer). The phases follow the restart states of the protocol section of
-the specification: silent for three lifetimes and one refresh interval
-after the init sweep, quarantine for one lifetime and one refresh interval,
+Each peer card has a phase, a deadline in cycles and three flags (up,
+requesting, answer). The phases follow the restart states of the protocol
+section of the specification: silent for three lifetimes and one refresh
+interval after reset, quarantine for one lifetime and one refresh interval,
 and a window of two lifetimes and one refresh interval after an
-acknowledgement, which a repeated request restarts. A sweep visits one peer
-a cycle and checks its timer, so waits are measured in rounds of 128 cycles
-(16 in the reduced build) and rounded up, and every wait is at least its
-register value. The decisions taken here are these.
+acknowledgement, which a repeated request restarts. A phase sets its
+deadline when it is entered. A sweep checks the deadlines of eight peers a
+cycle, so a wait ends between its register value and one round of 16
+cycles (2 in the reduced build) later. The decisions taken here are these.
+
+* The own card needs no handshake. It is never sent a request, is marked up
+  when the silence after reset ends and is not watched for reachability.
+  Restart codes from the own card are dropped.
 
 * Requests go only to reachable peers, at the refresh ticks.
 * A peer that has been unreachable for one lifetime while up is marked down,
@@ -1487,10 +1495,28 @@ they would be stale once it comes back.
 12.7 Area notes
 ---------------
 
-The three bitmaps take 24,576 flops in the full build and the 64 source
+The four bitmaps take 32,768 flops in the full build and the 64 source
 arbiters 128 inputs each. Four bit selects of 8,192 to 1 read the open and
 credit bits of the flows that change in a cycle, to keep the active-flow
 counts exact.
+
+12.8 Event outputs
+------------------
+
+The ``stat`` output (``fl_credit_stat_t``) is registered and carries one
+cycle of pulses, listed below.
+
+===============  ============================================================
+Field            Pulse
+===============  ============================================================
+``grant``        A grant committed, with ``grant_port``, ``grant_cls`` and
+                 ``grant_cells`` (zero in other cycles).
+``grant_close``  The committed grant is a closing grant.
+``refused``      A picked flow reached the decision and was not granted.
+``restart``      A restart code from a peer was handled.
+``peer_down``    At least one peer went from up to down in the cycle.
+``ctrl_cell``    A credit or handshake cell left toward fl_spray.
+===============  ============================================================
 
 13 Registers (fl_csr)
 =====================

@@ -61,6 +61,10 @@ module fl_credit #(
   logic      [    SrcW-1:0]              commit_src;
   logic      [  GrantW-1:0]              commit_cells;
   logic                                  commit_advance;
+  logic                                  commit_close;
+  logic                                  refused;
+  logic                                  restart_handled;
+  logic                                  peer_down;
   logic      [NumPorts-1:0]              release_port;
   logic                                  event_valid;
   logic      [   FlowW-1:0]              event_flow;
@@ -75,9 +79,6 @@ module fl_credit #(
   logic      [   FlowW-1:0]              pick_flow;
   logic                                  pick_open;
 
-  logic                                  init_valid;
-  logic      [   FlowW-1:0]              init_flow;
-  logic                                  init_done;
   logic                                  clear_req_valid;
   logic                                  clear_req_ready;
   logic      [    SrcW-1:0]              clear_req_card;
@@ -161,9 +162,6 @@ module fl_credit #(
       .pick_flow      (pick_flow),
       .pick_open      (pick_open),
       .pick_take      (pick_take),
-      .init_valid     (init_valid),
-      .init_flow      (init_flow),
-      .init_done      (init_done),
       .clear_valid    (clear_valid),
       .clear_flow     (clear_flow),
       .clear_last     (clear_last),
@@ -186,6 +184,8 @@ module fl_credit #(
       .commit_src     (commit_src),
       .commit_cells   (commit_cells),
       .commit_advance (commit_advance),
+      .commit_close   (commit_close),
+      .refused        (refused),
       .release_port   (release_port),
       .event_valid    (event_valid),
       .event_flow     (event_flow),
@@ -208,9 +208,6 @@ module fl_credit #(
       .up             (up),
       .row_src        (row_src),
       .row_credit     (row_credit),
-      .init_valid     (init_valid),
-      .init_flow      (init_flow),
-      .init_done      (init_done),
       .clear_req_valid(clear_req_valid),
       .clear_req_ready(clear_req_ready),
       .clear_req_card (clear_req_card),
@@ -232,7 +229,7 @@ module fl_credit #(
       .clk            (clk),
       .rst_n          (rst_n),
       .regs           (regs),
-      .init_done      (init_done),
+      .card_id        (card_id),
       .refresh_tick   (refresh_tick),
       .restart_valid  (restart_valid),
       .restart_ready  (restart_ready),
@@ -248,7 +245,9 @@ module fl_credit #(
       .cell_code      (handshake_code),
       .cell_take      (handshake_take),
       .up             (up),
-      .peer           (peer)
+      .peer           (peer),
+      .restart_handled(restart_handled),
+      .peer_down      (peer_down)
   );
 
   fl_credit_cells #(
@@ -280,8 +279,15 @@ module fl_credit #(
     if (!rst_n) begin
       stat <= '0;
     end else begin
-      stat.grant     <= commit_valid;
-      stat.ctrl_cell <= credit_cell_valid && credit_cell_ready;
+      stat.grant       <= commit_valid;
+      stat.grant_port  <= commit_port;
+      stat.grant_cls   <= commit_cls;
+      stat.grant_cells <= commit_valid ? commit_cells : '0;
+      stat.grant_close <= commit_valid && commit_close;
+      stat.refused     <= refused;
+      stat.restart     <= restart_handled;
+      stat.peer_down   <= peer_down;
+      stat.ctrl_cell   <= credit_cell_valid && credit_cell_ready;
     end
   end
 

@@ -35,9 +35,6 @@ module fl_credit_flow #(
     input  logic [FlowW-1:0] pick_flow,
     input  logic             pick_open,
     output logic             pick_take,
-    input  logic             init_valid,
-    input  logic [FlowW-1:0] init_flow,
-    input  logic             init_done,
     input  logic             clear_valid,
     input  logic [FlowW-1:0] clear_flow,
     input  logic             clear_last,
@@ -62,6 +59,8 @@ module fl_credit_flow #(
     output logic           [            SrcW-1:0]              commit_src,
     output logic           [          GrantW-1:0]              commit_cells,
     output logic                                               commit_advance,
+    output logic                                               commit_close,
+    output logic                                               refused,
     output logic           [fl_pkg::NumPorts-1:0]              release_port,
     output logic                                               event_valid,
     output logic           [           FlowW-1:0]              event_flow,
@@ -92,13 +91,13 @@ module fl_credit_flow #(
   localparam int EntryDepth = 8;
   localparam int EntryCountW = $clog2(EntryDepth + 1);
   localparam logic [OutW-1:0] FlowCap = OutW'(GrantCells);
+  localparam count_t FullVoq = count_t'(1 << PageW);
 
   typedef enum logic [2:0] {
     OP_GRANT   = 3'd0,
     OP_STATUS  = 3'd1,
     OP_REFRESH = 3'd2,
-    OP_CLEAR   = 3'd3,
-    OP_INIT    = 3'd4
+    OP_CLEAR   = 3'd3
   } op_e;
 
   typedef struct packed {
@@ -145,12 +144,16 @@ module fl_credit_flow #(
   // ===========================================================================
 
   fl_egq_occ_t occ_q;
+  logic        live_q;
 
+  // live_q is low in reset, so the status input takes nothing until reset ends
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      occ_q <= '0;
+      occ_q  <= '0;
+      live_q <= 1'b0;
     end else begin
-      occ_q <= occ;
+      occ_q  <= occ;
+      live_q <= 1'b1;
     end
   end
 
@@ -171,7 +174,7 @@ module fl_credit_flow #(
       event_prev_flow_q      <= '0;
       event_prev_remaining_q <= '0;
     end else begin
-      event_valid <= open_valid && init_done && (int'(open.src) < Cards) && up[SrcW'(open.src)];
+      event_valid <= open_valid && (int'(open.src) < Cards) && up[SrcW'(open.src)];
       event_flow <= flow_of(SrcW'(open.src), open.port, open.cls);
       event_open <= open.open;
       event_remaining <= open.open ? open.remaining : '0;
@@ -239,21 +242,19 @@ module fl_credit_flow #(
   assign clear_bank_ok = !w_writes || clear_flow[0] != w_flow_q[0];
   assign refresh_bank_ok = !w_writes || refresh_flow[0] != w_flow_q[0];
 
-  assign status_request = init_done && !clear_valid && status_valid && !status_drop
+  assign status_request = live_q && !clear_valid && status_valid && !status_drop
                         && status_bank_ok;
-  assign grant_request = init_done && !clear_valid && pick_valid && entry_room && grant_bank_ok;
+  assign grant_request = !clear_valid && pick_valid && entry_room && grant_bank_ok;
 
   always_comb begin
     pick_take    = 1'b0;
     refresh_take = 1'b0;
     clear_take   = 1'b0;
-    status_ready = init_done && status_valid && status_drop;
+    status_ready = live_q && status_valid && status_drop;
     issue_valid  = 1'b0;
-    issue_op     = OP_INIT;
-    issue_flow   = init_flow;
-    if (init_valid) begin
-      issue_valid = 1'b1;
-    end else if (clear_valid) begin
+    issue_op     = OP_REFRESH;
+    issue_flow   = refresh_flow;
+    if (clear_valid) begin
       if (clear_bank_ok) begin
         issue_valid = 1'b1;
         issue_op    = OP_CLEAR;
@@ -270,7 +271,7 @@ module fl_credit_flow #(
       issue_op    = OP_GRANT;
       issue_flow  = pick_flow;
       pick_take   = 1'b1;
-    end else if (refresh_valid && entry_room && init_done && refresh_bank_ok) begin
+    end else if (refresh_valid && entry_room && refresh_bank_ok) begin
       issue_valid  = 1'b1;
       issue_op     = OP_REFRESH;
       issue_flow   = refresh_flow;
@@ -290,6 +291,32 @@ module fl_credit_flow #(
   // Flow state and open-packet RAMs
   // ===========================================================================
 
+  // A flow record counts as zero until its first write, so reset needs no
+  // sweep of the RAMs, and an unwritten address is never read
+  logic [Flows-1:0] known_q;
+  logic [Flows-1:0] remain_known_q;
+  logic             d1_known_q;
+  logic             d1_remain_known_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_q           <= '0;
+      remain_known_q    <= '0;
+      d1_known_q        <= 1'b0;
+      d1_remain_known_q <= 1'b0;
+    end else begin
+      if (w_writes) begin
+        known_q[w_flow_q] <= 1'b1;
+      end
+      if (event_valid) begin
+        remain_known_q[event_flow] <= 1'b1;
+      end
+      d1_known_q        <= known_q[issue_flow];
+      d1_remain_known_q <= remain_known_q[issue_flow];
+    end
+  end
+
+
   record_t               ram_rdata;
   logic    [RemainW-1:0] remain_rdata;
 
@@ -302,22 +329,22 @@ module fl_credit_flow #(
       .we   (w_valid_q && w_op_q != OP_REFRESH),
       .waddr(w_flow_q),
       .wdata(w_record_q),
-      .re   (issue_valid && issue_op != OP_INIT),
+      .re   (issue_valid && known_q[issue_flow]),
       .raddr(issue_flow),
       .rdata(ram_rdata)
   );
 
-  // Written whole by the init sweep, then by open events only
+  // Written by open events only
   fl_ram_1r1w #(
       .Depth       (Flows),
       .Width       (RemainW),
       .EvenOddBanks(1'b1)
   ) u_remain_ram (
       .clk  (clk),
-      .we   ((w_valid_q && w_op_q == OP_INIT) || event_valid),
-      .waddr((w_valid_q && w_op_q == OP_INIT) ? w_flow_q : event_flow),
-      .wdata((w_valid_q && w_op_q == OP_INIT) ? '0 : event_remaining),
-      .re   (issue_valid && issue_op == OP_GRANT),
+      .we   (event_valid),
+      .waddr(event_flow),
+      .wdata(event_remaining),
+      .re   (issue_valid && issue_op == OP_GRANT && remain_known_q[issue_flow]),
       .raddr(issue_flow),
       .rdata(remain_rdata)
   );
@@ -336,7 +363,7 @@ module fl_credit_flow #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d1_valid_q <= 1'b0;
-      d1_op_q    <= OP_INIT;
+      d1_op_q    <= OP_REFRESH;
       d1_flow_q  <= '0;
       d1_open_q  <= 1'b0;
       d1_demand_q <= '0;
@@ -363,6 +390,7 @@ module fl_credit_flow #(
   record_t               d1_current;
   record_t               d1_merged;
   logic                  d1_bogus;
+  count_t                d1_ahead;
   count_t                d1_out_old;
   count_t                d1_out_base;
   count_t                d1_want_base;
@@ -392,10 +420,7 @@ module fl_credit_flow #(
   // Youngest older writer first. Counts other than granted are final once an
   // operation leaves D1; granted is final only after D2, except for a clear.
   always_comb begin
-    d1_current = ram_rdata;
-    if (d1_op_q == OP_INIT) begin
-      d1_current = '0;
-    end
+    d1_current = d1_known_q ? ram_rdata : '0;
     if (d1_hit_w1_q) begin
       d1_current = w1_record_q;
     end
@@ -406,7 +431,7 @@ module fl_credit_flow #(
       d1_current.demand   = d2_record_q.demand;
       d1_current.sent     = d2_record_q.sent;
       d1_current.returned = d2_record_q.returned;
-      if (d2_op_q == OP_CLEAR || d2_op_q == OP_INIT) begin
+      if (d2_op_q == OP_CLEAR) begin
         d1_current.granted = '0;
       end
     end
@@ -419,15 +444,18 @@ module fl_credit_flow #(
       d1_merged.demand   = newest(d1_demand_q, d1_current.demand);
       d1_merged.sent     = newest(d1_sent_q, d1_current.sent);
       d1_merged.returned = newest(d1_returned_q, d1_current.returned);
-    end else if (d1_op_q == OP_CLEAR || d1_op_q == OP_INIT) begin
+    end else if (d1_op_q == OP_CLEAR) begin
       d1_merged = '0;
     end
     d1_out_old   = d1_current.granted - d1_current.sent - d1_current.returned;
     d1_out_base  = d1_merged.granted - d1_merged.sent - d1_merged.returned;
     d1_want_base = d1_merged.demand - d1_merged.granted + d1_merged.returned;
-    // A status claiming more than was granted is dropped whole. The check
-    // runs beside the merge and picks the old values after it.
-    d1_bogus     = d1_op_q == OP_STATUS && d1_out_base[CountW-1];
+    // A status claiming more than was granted, or a demand more than a full
+    // VOQ ahead of sent, is dropped whole. The check runs beside the merge
+    // and picks the old values after it.
+    d1_ahead     = d1_merged.demand - d1_merged.sent;
+    d1_bogus     = d1_op_q == OP_STATUS
+                 && (d1_out_base[CountW-1] || (!d1_ahead[CountW-1] && d1_ahead > FullVoq));
     if (d1_bogus) begin
       d1_merged    = d1_current;
       d1_out_base  = d1_out_old;
@@ -436,7 +464,7 @@ module fl_credit_flow #(
   end
 
   always_comb begin
-    d1_remaining = remain_rdata;
+    d1_remaining = d1_remain_known_q ? remain_rdata : '0;
     if (event_prev_valid_q && event_prev_flow_q == d1_flow_q) begin
       d1_remaining = event_prev_remaining_q;
     end
@@ -466,7 +494,7 @@ module fl_credit_flow #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d2_valid_q          <= 1'b0;
-      d2_op_q             <= OP_INIT;
+      d2_op_q             <= OP_REFRESH;
       d2_flow_q           <= '0;
       d2_open_q           <= 1'b0;
       d2_record_q         <= '0;
@@ -601,6 +629,8 @@ module fl_credit_flow #(
   assign commit_src     = d2_src;
   assign commit_cells   = grant_cells;
   assign commit_advance = covers;
+  assign commit_close   = 1'b0;
+  assign refused        = d2_valid_q && d2_op_q == OP_GRANT && !grant_commit;
 
   logic signed [  DeltaW:0] reserve_delta;
   logic signed [  DeltaW:0] port_delta;
@@ -621,14 +651,14 @@ module fl_credit_flow #(
     d2_final.granted = d2_granted + count_t'(added);
     out_new = d2_out_base + (OutW + 1)'(added);
     want_new = (d2_want > (WantW + 1)'(added)) ? d2_want - (WantW + 1)'(added) : '0;
-    if (d2_op_q == OP_CLEAR || d2_op_q == OP_INIT) begin
+    if (d2_op_q == OP_CLEAR) begin
       d2_final = '0;
       out_new  = '0;
       want_new = '0;
     end
   end
 
-  assign update_valid    = d2_valid_q && d2_op_q != OP_INIT;
+  assign update_valid    = d2_valid_q && d2_op_q != OP_REFRESH;
   assign update_flow     = d2_flow_q;
   assign update_eligible = want_new != '0 && out_new < (OutW + 1)'(FlowCap);
   assign update_credit   = out_new != '0;
@@ -680,7 +710,7 @@ module fl_credit_flow #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_valid_q          <= 1'b0;
-      w_op_q             <= OP_INIT;
+      w_op_q             <= OP_REFRESH;
       w_flow_q           <= '0;
       w_record_q         <= '0;
       w_cells_q          <= '0;
@@ -731,7 +761,7 @@ module fl_credit_flow #(
       reserve_delta = signed'({1'b0, (DeltaW)'(added)}) - signed'({1'b0, d2_returned_delta_q});
     end
     port_delta = '0;
-    if (d2_valid_q && d2_op_q != OP_INIT && d2_op_q != OP_REFRESH) begin
+    if (d2_valid_q && d2_op_q != OP_REFRESH) begin
       port_delta = signed'((DeltaW + 1)'(out_new)) - signed'((DeltaW + 1)'(d2_out_old));
     end
     retire_amount = (RsvW'(retire.count) > reserve_q[retire_src]) ? reserve_q[retire_src]
@@ -823,7 +853,7 @@ module fl_credit_flow #(
 
   a_outstanding_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      d2_valid_q && d2_op_q != OP_INIT |-> out_new <= (OutW + 1)'(FlowCap))
+      d2_valid_q |-> out_new <= (OutW + 1)'(FlowCap))
   else $error("outstanding credit of a flow above the cap");
 
   a_window :
@@ -846,10 +876,6 @@ module fl_credit_flow #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !clear_done |-> int'(total_q) >= int'(reserve_q[d2_src]))
   else $error("reservation of a source above the total");
-
-  a_one_issue_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !event_valid)
-  else $error("open event applied during the init sweep");
 
 `endif
 

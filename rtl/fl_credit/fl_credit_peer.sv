@@ -11,7 +11,7 @@ module fl_credit_peer #(
     input logic             clk,
     input logic             rst_n,
     input fl_pkg::fl_regs_t regs,
-    input logic             init_done,
+    input fl_pkg::card_t    card_id,
     input logic             refresh_tick,
 
     input  logic     restart_valid,
@@ -34,14 +34,19 @@ module fl_credit_peer #(
     input  logic             cell_take,
 
     output logic             [Cards-1:0] up,
-    output fl_pkg::fl_peer_t             peer
+    output fl_pkg::fl_peer_t             peer,
+    output logic                         restart_handled,
+    output logic                         peer_down
 );
 
   import fl_pkg::*;
 
-  localparam int TimeW = 23;
-  localparam int Shift = SrcW;
-  localparam int TickW = TimeW - Shift + 1;
+  localparam int TimeW = 24;
+  localparam int Lanes = (Cards < 8) ? Cards : 8;
+  localparam int GroupW = (Cards > Lanes) ? $clog2(Cards / Lanes) : 1;
+  localparam int LaneW = (Lanes > 1) ? $clog2(Lanes) : 1;
+
+  typedef logic [TimeW-1:0] time_t;
 
   typedef enum logic [2:0] {
     PH_NONE       = 3'd0,
@@ -56,48 +61,54 @@ module fl_credit_peer #(
   // Time base
   // ===========================================================================
 
-  logic [TimeW-1:0] now_q;
-  logic [TickW-1:0] tick_now;
-  logic [TickW-1:0] life_ticks_q;
-  logic [TickW-1:0] quarantine_ticks_q;
-  logic [TickW-1:0] grace_ticks_q;
-  logic [TimeW-1:0] holdoff_end_q;
-  logic [TimeW-1:0] holdoff_count_q;
-  logic             holdoff_q;
+  // Low in reset, so the restart input takes nothing until reset ends
+  logic live_q;
 
-  assign tick_now = TickW'(now_q >> Shift);
-
-  // Waits are counted in sweep rounds and rounded up by two, so every wait is
-  // at least the register value in cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now_q              <= '0;
-      life_ticks_q       <= '0;
-      quarantine_ticks_q <= '0;
-      grace_ticks_q      <= '0;
-      holdoff_end_q      <= '0;
+      live_q <= 1'b0;
     end else begin
-      now_q <= now_q + TimeW'(1);
-      life_ticks_q <= TickW'(TimeW'(regs.cell_lifetime) >> Shift) + TickW'(2);
-      quarantine_ticks_q <= TickW'((TimeW'(regs.cell_lifetime) + TimeW'(regs.refresh_interval))
-                                   >> Shift) + TickW'(2);
-      grace_ticks_q <= TickW'(((TimeW'(regs.cell_lifetime) << 1) + TimeW'(regs.refresh_interval))
-                              >> Shift) + TickW'(2);
-      holdoff_end_q <= TimeW'(regs.cell_lifetime) + (TimeW'(regs.cell_lifetime) << 1)
-                     + TimeW'(regs.refresh_interval);
+      live_q <= 1'b1;
+    end
+  end
+
+  time_t now_q;
+  time_t life_q;
+  time_t quarantine_q;
+  time_t grace_q;
+  time_t holdoff_end_q;
+  logic  holdoff_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q         <= '0;
+      life_q        <= '0;
+      quarantine_q  <= '0;
+      grace_q       <= '0;
+      holdoff_end_q <= '1;
+    end else begin
+      now_q         <= now_q + time_t'(1);
+      life_q        <= time_t'(regs.cell_lifetime);
+      quarantine_q  <= time_t'(regs.cell_lifetime) + time_t'(regs.refresh_interval);
+      grace_q       <= (time_t'(regs.cell_lifetime) << 1) + time_t'(regs.refresh_interval);
+      holdoff_end_q <= time_t'(regs.cell_lifetime) + (time_t'(regs.cell_lifetime) << 1)
+                     + time_t'(regs.refresh_interval);
     end
   end
 
   // Acknowledgements from before our own reset may still be in the fabric,
   // so requests and acknowledgements wait three lifetimes and a refresh
-  // interval after the init.
+  // interval after reset. The flag clears once and stays clear.
+  // The first requests go out as the silence ends, not at the next tick
+  logic holdoff_ending;
+
+  assign holdoff_ending = holdoff_q && !(now_q < holdoff_end_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      holdoff_count_q <= '0;
-      holdoff_q       <= 1'b1;
-    end else if (init_done && holdoff_q) begin
-      holdoff_count_q <= holdoff_count_q + TimeW'(1);
-      holdoff_q       <= holdoff_count_q + TimeW'(1) < holdoff_end_q;
+      holdoff_q <= 1'b1;
+    end else if (holdoff_ending) begin
+      holdoff_q <= 1'b0;
     end
   end
 
@@ -105,51 +116,68 @@ module fl_credit_peer #(
   // Peer state
   // ===========================================================================
 
-  phase_e [   Cards-1:0]            phase_q;
-  logic   [   Cards-1:0][TickW-1:0] stamp_q;
-  logic   [   Cards-1:0]            up_q;
-  logic   [   Cards-1:0]            requesting_q;
-  logic   [   Cards-1:0]            answer_q;
-  logic   [   Cards-1:0]            ack_pending_q;
-  logic   [   Cards-1:0]            request_pending_q;
-  logic   [    SrcW-1:0]            sweep_q;
+  phase_e [   Cards-1:0] phase_q;
+  time_t  [   Cards-1:0] deadline_q;
+  logic   [   Cards-1:0] up_q;
+  logic   [   Cards-1:0] requesting_q;
+  logic   [   Cards-1:0] answer_q;
+  logic   [   Cards-1:0] ack_pending_q;
+  logic   [   Cards-1:0] request_pending_q;
+  logic   [  GroupW-1:0] group_q;
 
-  logic   [   Cards-1:0]            cell_wanted;
-  logic   [   Cards-1:0]            cell_grant;
-  logic   [    SrcW-1:0]            cell_src;
+  logic   [   Cards-1:0] cell_wanted;
+  logic   [   Cards-1:0] cell_grant;
+  logic   [    SrcW-1:0] cell_src;
 
-  logic                             event_take;
-  logic   [    SrcW-1:0]            event_card;
-  logic                             event_in_range;
-  logic   [   TickW-1:0]            sweep_elapsed;
-  logic                             sweep_reachable;
-  card_t                            sweep_card;
-  logic   [MaxCards-1:0]            up_wide;
+  logic   [    SrcW-1:0] own;
+  logic                  event_take;
+  logic   [    SrcW-1:0] event_card;
+  logic                  event_in_range;
+  logic                  event_own;
+  logic   [MaxCards-1:0] up_wide;
 
+  assign own            = SrcW'(card_id);
   assign event_in_range = int'(restart.card) < Cards;
   assign event_card     = SrcW'(restart.card);
-  assign restart_ready  = init_done && !(clear_done && clear_done_card == event_card);
-  assign event_take     = restart_valid && restart_ready && event_in_range;
+  assign event_own      = event_card == own;
+  assign restart_ready  = live_q && !(clear_done && clear_done_card == event_card);
+  assign event_take     = restart_valid && restart_ready && event_in_range && !event_own;
 
-  assign sweep_elapsed  = tick_now - stamp_q[sweep_q];
+  // Timers are checked for one group of peers a cycle, so a wait ends at
+  // most one round of Cards / Lanes cycles after its deadline.
+  logic [Lanes-1:0][SrcW-1:0] lane_card;
+  logic [Lanes-1:0]           lane_due;
+  logic [Lanes-1:0]           lane_reachable;
+  logic [Lanes-1:0]           lane_busy;
+
   always_comb begin
-    sweep_card           = '0;
-    sweep_card[SrcW-1:0] = sweep_q;
-    sweep_reachable      = card_reachable[sweep_card];
+    for (int k = 0; k < Lanes; k++) begin
+      time_t  late;
+      card_t  wide;
+      lane_card[k]      = SrcW'({group_q, LaneW'(k)});
+      late              = now_q - deadline_q[lane_card[k]];
+      lane_due[k]       = !late[TimeW-1];
+      wide              = '0;
+      wide[SrcW-1:0]    = lane_card[k];
+      lane_reachable[k] = card_reachable[wide];
+      lane_busy[k]      = (event_take && event_card == lane_card[k])
+                        || (clear_done && clear_done_card == lane_card[k])
+                        || lane_card[k] == own;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_q <= '0;
+      group_q <= '0;
     end else begin
-      sweep_q <= (sweep_q == SrcW'(Cards - 1)) ? '0 : sweep_q + SrcW'(1);
+      group_q <= group_q + GroupW'(1);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q           <= {Cards{PH_NONE}};
-      stamp_q           <= '0;
+      deadline_q        <= '0;
       up_q              <= '0;
       requesting_q      <= '1;
       answer_q          <= '0;
@@ -157,41 +185,48 @@ module fl_credit_peer #(
       request_pending_q <= '0;
     end else begin
 
-      // timers, one peer a cycle
-      if (!(event_take && event_card == sweep_q)
-          && !(clear_done && clear_done_card == sweep_q)) begin
-        case (phase_q[sweep_q])
-          PH_QUARANTINE: begin
-            if (sweep_elapsed >= quarantine_ticks_q) begin
-              phase_q[sweep_q] <= PH_CLEAR_WAIT;
+      // timers, one group of peers a cycle
+      for (int k = 0; k < Lanes; k++) begin
+        if (!lane_busy[k]) begin
+          case (phase_q[lane_card[k]])
+            PH_QUARANTINE: begin
+              if (lane_due[k]) begin
+                phase_q[lane_card[k]] <= PH_CLEAR_WAIT;
+              end
             end
-          end
-          PH_GRACE: begin
-            if (sweep_elapsed >= grace_ticks_q) begin
-              phase_q[sweep_q] <= PH_NONE;
+            PH_GRACE: begin
+              if (lane_due[k]) begin
+                phase_q[lane_card[k]] <= PH_NONE;
+              end
             end
-          end
-          PH_NONE: begin
-            if (up_q[sweep_q] && !sweep_reachable) begin
-              phase_q[sweep_q] <= PH_UNREACH;
-              stamp_q[sweep_q] <= tick_now;
+            PH_NONE: begin
+              if (up_q[lane_card[k]] && !lane_reachable[k]) begin
+                phase_q[lane_card[k]]    <= PH_UNREACH;
+                deadline_q[lane_card[k]] <= now_q + life_q;
+              end
             end
-          end
-          PH_UNREACH: begin
-            if (sweep_reachable) begin
-              phase_q[sweep_q] <= PH_NONE;
-            end else if (sweep_elapsed >= life_ticks_q) begin
-              // a card gone for a lifetime is cleared, then asked to restart
-              phase_q[sweep_q]      <= PH_QUARANTINE;
-              stamp_q[sweep_q]      <= tick_now;
-              up_q[sweep_q]         <= 1'b0;
-              requesting_q[sweep_q] <= 1'b1;
-              answer_q[sweep_q]     <= 1'b0;
+            PH_UNREACH: begin
+              if (lane_reachable[k]) begin
+                phase_q[lane_card[k]] <= PH_NONE;
+              end else if (lane_due[k]) begin
+                // a card gone for a lifetime is cleared, then asked to restart
+                phase_q[lane_card[k]]      <= PH_QUARANTINE;
+                deadline_q[lane_card[k]]   <= now_q + quarantine_q;
+                up_q[lane_card[k]]         <= 1'b0;
+                requesting_q[lane_card[k]] <= 1'b1;
+                answer_q[lane_card[k]]     <= 1'b0;
+              end
             end
-          end
-          default: begin
-          end
-        endcase
+            default: begin
+            end
+          endcase
+        end
+      end
+
+      // the own card needs no handshake and comes up when the silence ends
+      requesting_q[own] <= 1'b0;
+      if (!holdoff_q) begin
+        up_q[own] <= 1'b1;
       end
 
       // clear start and completion
@@ -202,7 +237,7 @@ module fl_credit_peer #(
         up_q[clear_done_card] <= !requesting_q[clear_done_card];
         if (answer_q[clear_done_card]) begin
           phase_q[clear_done_card]       <= PH_GRACE;
-          stamp_q[clear_done_card]       <= tick_now;
+          deadline_q[clear_done_card]    <= now_q + grace_q;
           ack_pending_q[clear_done_card] <= 1'b1;
         end else begin
           phase_q[clear_done_card] <= PH_NONE;
@@ -217,13 +252,13 @@ module fl_credit_peer #(
           end
           PH_GRACE: begin
             ack_pending_q[event_card] <= 1'b1;
-            stamp_q[event_card]       <= tick_now;
+            deadline_q[event_card]    <= now_q + grace_q;
           end
           default: begin
-            phase_q[event_card]  <= PH_QUARANTINE;
-            stamp_q[event_card]  <= tick_now;
-            up_q[event_card]     <= 1'b0;
-            answer_q[event_card] <= 1'b1;
+            phase_q[event_card]    <= PH_QUARANTINE;
+            deadline_q[event_card] <= now_q + quarantine_q;
+            up_q[event_card]       <= 1'b0;
+            answer_q[event_card]   <= 1'b1;
           end
         endcase
       end
@@ -236,9 +271,9 @@ module fl_credit_peer #(
       end
 
       // request cells every refresh interval to reachable peers
-      if (refresh_tick && !holdoff_q) begin
+      if ((refresh_tick && !holdoff_q) || holdoff_ending) begin
         for (int s = 0; s < Cards; s++) begin
-          if (requesting_q[s] && card_reachable[s]) begin
+          if (requesting_q[s] && card_reachable[s] && SrcW'(s) != own) begin
             request_pending_q[s] <= 1'b1;
           end
         end
@@ -327,6 +362,8 @@ module fl_credit_peer #(
   end
 
   assign up = up_q;
+  assign restart_handled = event_take;
+  assign peer_down = (peer.up[Cards-1:0] & ~up_q) != '0;
 
   always_comb begin
     up_wide            = '0;

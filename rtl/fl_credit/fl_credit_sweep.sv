@@ -17,11 +17,6 @@ module fl_credit_sweep #(
     output logic [SrcW-1:0] row_src,
     input  logic [    63:0] row_credit,
 
-    // init sweep, which owns the pipeline until it ends
-    output logic             init_valid,
-    output logic [FlowW-1:0] init_flow,
-    output logic             init_done,
-
     // card clear
     input  logic             clear_req_valid,
     output logic             clear_req_ready,
@@ -41,27 +36,8 @@ module fl_credit_sweep #(
 
   import fl_pkg::*;
 
-  localparam int Flows = Cards * NumPorts * NumClasses;
   localparam int RowW = NumPorts * NumClasses;
   localparam int RowIndexW = $clog2(RowW);
-
-  // ===========================================================================
-  // Init sweep
-  // ===========================================================================
-
-  logic [FlowW:0] init_count_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_count_q <= '0;
-    end else if (init_valid) begin
-      init_count_q <= init_count_q + (FlowW + 1)'(1);
-    end
-  end
-
-  assign init_valid = init_count_q < (FlowW + 1)'(Flows);
-  assign init_flow  = init_count_q[FlowW-1:0];
-  assign init_done  = !init_valid;
 
   // ===========================================================================
   // Card clear
@@ -72,7 +48,7 @@ module fl_credit_sweep #(
   logic [     SrcW-1:0] clear_card_q;
   logic [RowIndexW-1:0] clear_index_q;
 
-  assign clear_req_ready = init_done && !clear_active_q && !clear_wait_q;
+  assign clear_req_ready = !clear_active_q && !clear_wait_q;
   assign clear_valid     = clear_active_q;
   assign clear_flow      = {clear_card_q, clear_index_q};
   assign clear_last      = clear_index_q == RowIndexW'(RowW - 1);
@@ -115,9 +91,7 @@ module fl_credit_sweep #(
       refresh_tick    <= 1'b0;
     end else begin
       refresh_tick <= 1'b0;
-      if (!init_done) begin
-        refresh_count_q <= '0;
-      end else if (refresh_count_q + 20'd1 >= regs.refresh_interval) begin
+      if (refresh_count_q + 20'd1 >= regs.refresh_interval) begin
         refresh_count_q <= '0;
         refresh_tick    <= 1'b1;
       end else begin
@@ -195,10 +169,6 @@ module fl_credit_sweep #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_clear_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> init_done)
-  else $error("card clear during the init sweep");
-
   a_clear_request_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       clear_req_valid && !clear_req_ready |=> clear_req_valid && $stable(

@@ -15,6 +15,7 @@ module tb_fl_credit;
   localparam int Cap = GrantCells;
   localparam int Window = int'(CFG.reseq_window);
   localparam int CellPayload = 240;
+  localparam int OwnCard = Cards - 1;
 
   // ===========================================================================
   // Test settings
@@ -64,7 +65,7 @@ module tb_fl_credit;
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .card_id          (7'd0),
+      .card_id          (card_t'(OwnCard)),
       .regs             (regs),
       .status_valid     (status_valid),
       .status_ready     (status_ready),
