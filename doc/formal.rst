@@ -64,10 +64,10 @@ one proof run side by side.
      - passes, bounded
    * - ``credit``
      - ``fl_credit_flow``
-     - smtbmc (yices)
+     - abc bmc3
      - 2 cards (128 flows), 16-cell window
-     - 12 cycles
-     - fails, see 5.3
+     - 11 cycles
+     - passes, bounded
 
 2 Free list
 ===========
@@ -202,15 +202,17 @@ only.
 5.1 Harness
 -----------
 
-The init sweep of ``fl_credit`` writes all flow records in one pass of
-128 cycles at the smallest size (2 cards of 64 flows), which is deeper than
-bounded checking reaches in five minutes, and PDR did not converge on the full
-unit. The harness therefore drives ``fl_credit_flow`` alone, with the init
-sweep ended and the memories zeroed as the sweep leaves them. Picks, refresh
-requests and the open-packet state are free inputs. Statuses concern one
-tracked flow and arrive in order, and none reports more cells returned than
-sent or granted, or more sent than granted plus one. Retires stay within the
-reservation of their source.
+The harness drives ``fl_credit_flow`` alone, because PDR did not converge
+on the full unit. A flow record reads as zero until it is first written, so
+the proof starts at reset and does not depend on the memories' contents.
+Picks, refresh requests and the open-packet state are free inputs, except
+that a port has one decision in flight from its pick until the pipeline
+releases the port, as ``fl_credit_pick`` ensures. Statuses concern one
+tracked flow and arrive in order, and none reports more cells sent and
+returned together than were granted to the flow. Retires are tied to the
+grants: for each source, the cells retired plus the cells the tracked flow
+has returned never exceed the cells granted to the source in earlier cycles,
+because every cell sent or returned was granted first.
 
 5.2 Properties
 --------------
@@ -235,19 +237,16 @@ egress port limit.
 5.3 Result
 ----------
 
-The check fails at cycle 10 on ``a_grant_window``. In the counterexample a
-flow is granted 2 cells, a status of the flow reports 1 cell sent and 1 cell
-returned, and the resequencer then retires 2 cells of that source. When the
-status reaches the second pipeline stage it lowers the reservation, which the
-retire has already brought to zero, to minus one. The window gate adds in
-7 bits, wraps and lets a grant through. The harness holds statuses in order
-and retires within the reservation, but it does not yet tie the retired cells
-to the cells the peer reports sent, so this sequence may not be possible in
-the real system. The result stands as a failed proof, not a confirmed fault.
-It does show that the window gate depends on the reservation never going
-negative, which only ``a_reserve_not_negative`` in the RTL checks.
-``a_grant_port`` failed in the harness for a reason not yet found and was left
-out of it.
+The bounded check passes to a depth of 11 cycles with abc bmc3, in 101
+seconds of process time, and the cover task reaches both cover points with
+smtbmc. On the shared build machine under heavy load the run needed more
+than its 280-second limit of wall time and passed with the limit raised.
+Depth 12 did not finish within the limit. An earlier harness failed at
+cycle 10 on ``a_grant_window``, because it let the resequencer retire cells
+that the peer later reported as returned, which no peer can do. The
+reservation then went below zero and the window gate wrapped.
+``a_grant_port`` failed in the harness for a reason not yet found and was
+left out of it.
 
 6 Simulation of the properties
 ==============================

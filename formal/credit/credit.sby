@@ -5,11 +5,12 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 12
+depth 11
 timeout 280
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS --top fl_credit_formal \

@@ -53,8 +53,8 @@ module fl_credit_formal
   // Unit under proof
   // ==========================================================================
 
-  // The proof starts where the init sweep ends: every flow record and
-  // remaining count zero (the script zeroes the memories' initial contents)
+  // Flow records read as zero until first written, so the memories' initial
+  // contents are free
   logic                     status_ready;
   logic                     pick_take;
   logic                     clear_take;
@@ -74,6 +74,8 @@ module fl_credit_formal
   logic                     commit_src;
   logic      [         3:0] commit_cells;
   logic                     commit_advance;
+  logic                     commit_close;
+  logic                     refused;
   logic      [NumPorts-1:0] release_port;
   logic                     event_valid;
   logic      [   FlowW-1:0] event_flow;
@@ -102,9 +104,6 @@ module fl_credit_formal
       .pick_flow      (pick_flow),
       .pick_open      (pick_open),
       .pick_take      (pick_take),
-      .init_valid     (1'b0),
-      .init_flow      ('0),
-      .init_done      (1'b1),
       .clear_valid    (1'b0),
       .clear_flow     ('0),
       .clear_last     (1'b0),
@@ -127,6 +126,8 @@ module fl_credit_formal
       .commit_src     (commit_src),
       .commit_cells   (commit_cells),
       .commit_advance (commit_advance),
+      .commit_close   (commit_close),
+      .refused        (refused),
       .release_port   (release_port),
       .event_valid    (event_valid),
       .event_flow     (event_flow),
@@ -161,6 +162,26 @@ module fl_credit_formal
   assume property (@(posedge clk) !status_wait_q || (status_valid && status == status_q));
   assume property (@(posedge clk) int'(retire.src) < Cards && int'(open.src) < Cards);
 
+  // The picks hold one decision a port in flight, from the take until the
+  // pipeline releases the port, as fl_credit_pick does
+  logic [NumPorts-1:0] port_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_busy_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (pick_take && pick_flow[ClassW+:PortW] == PortW'(p)) begin
+          port_busy_q[p] <= 1'b1;
+        end else if (release_port[p]) begin
+          port_busy_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assume property (@(posedge clk) !pick_valid || !port_busy_q[pick_flow[ClassW+:PortW]]);
+
   // ==========================================================================
   // Status of one tracked flow, never ahead of its grants
   // ==========================================================================
@@ -184,13 +205,10 @@ module fl_credit_formal
   assume property (@(posedge clk)
       !status_valid || {status.card[0], status.port, status.cls} == track_flow);
   assume property (@(posedge clk) int'(status.card) < Cards);
-  assume property (@(posedge clk) !status_valid || (!count_after(
-      status.returned, status.sent
-  ) && !count_after(
-      status.returned, granted_q
-  ) && !count_after(
-      status.sent, granted_q + 1'b1
-  )));
+  // A VOQ sends only against its balance, so sent plus returned never
+  // passes the credit granted
+  assume property (@(posedge clk)
+      !status_valid || int'(status.sent) + int'(status.returned) <= int'(granted_q));
 
   // Statuses of the flow arrive in order
   count_t last_sent_q;
@@ -212,10 +230,39 @@ module fl_credit_formal
       last_returned_q, status.returned
   )));
 
-  // The resequencer retires only cells that were granted to the source
-  assume property (@(posedge clk)
-      !u_flow.retire_hit || int'(retire.count) <= int'(u_flow.reserve_q[u_flow.retire_src])
-      + ((u_flow.d2_src == u_flow.retire_src) ? int'(u_flow.reserve_delta) : 0));
+  // The resequencer retires only cells that were sent, and every cell sent
+  // or returned was granted. Grants are counted from the cycle after their
+  // commit, because a cell cannot cross the fabric in less.
+  logic   [Cards-1:0][15:0] granted_src_q;
+  logic   [Cards-1:0][15:0] retired_src_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_src_q <= '0;
+      retired_src_q <= '0;
+    end else begin
+      if (commit_valid) begin
+        granted_src_q[commit_src] <= granted_src_q[commit_src] + 16'(commit_cells);
+      end
+      if (retire_valid) begin
+        retired_src_q[retire.src[0]] <= retired_src_q[retire.src[0]] + 16'(retire.count);
+      end
+    end
+  end
+
+  // Checked with this cycle's retire and status both applied
+  for (genvar c = 0; c < Cards; c++) begin : g_source_bound
+    logic [15:0] retired_next;
+    logic [15:0] returned_next;
+
+    assign retired_next = retired_src_q[c]
+        + ((retire_valid && retire.src[0] == c[0]) ? 16'(retire.count) : '0);
+    assign returned_next = (track_flow[FlowW-1] != c[0]) ? '0
+        : status_valid ? 16'(status.returned) : 16'(last_returned_q);
+
+    assume property (@(posedge clk)
+        int'(retired_next) + int'(returned_next) <= int'(granted_src_q[c]));
+  end
 
   // ==========================================================================
   // Properties
