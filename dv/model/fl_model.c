@@ -34,6 +34,8 @@ typedef struct {
   uint32_t  len;
   uint8_t   kind;
   uint8_t   fate;
+  uint8_t   excused;
+  int       delim_id;
   long long offered_at;
 } fl_pkt_t;
 
@@ -43,6 +45,8 @@ typedef struct fl_flow fl_flow_t;
 struct fl_cellrec {
   int           id;
   fl_flow_t    *flow;
+  int           seq;
+  int           old_session;
   int           fcc;
   int           first_off;
   int           fill;
@@ -85,6 +89,7 @@ struct fl_flow {
   int           index;
   uint32_t      rec_len;
   uint32_t      rec_err;
+  int           delim_id;
   fl_cellrec_t *patch;
 };
 
@@ -108,6 +113,9 @@ static char          g_first_error[512];
 static long long     g_counts[FL_MAX_FICS][FL_CNT_LAST][8];
 static long long     g_adm_reported[FL_MAX_FICS][8];
 static int           g_adm_known[FL_MAX_FICS];
+static uint8_t      *g_lost;
+static int           g_old_session[FL_MAX_CARDS][FL_MAX_CARDS];
+static int           g_last_lost_seq[FL_MAX_CARDS][FL_MAX_CARDS];
 
 /* ==========================================================================
  * Helpers
@@ -262,7 +270,10 @@ void fl_model_init(int fics, int gap_wait) {
   if (!g_flows) g_flows = (fl_flow_t **)calloc(FL_FLOW_KEYS, sizeof *g_flows);
   g_cells_cap = 1 << 16;
   g_cells     = (fl_cellrec_t **)calloc((size_t)g_cells_cap, sizeof *g_cells);
+  g_lost      = (uint8_t *)calloc((size_t)g_cells_cap, 1);
   g_ncells    = 1;
+  memset(g_old_session, 0, sizeof g_old_session);
+  memset(g_last_lost_seq, 0xFF, sizeof g_last_lost_seq);
 }
 
 void fl_model_set_card(int fic, int card) {
@@ -292,7 +303,9 @@ int fl_model_offer(int fic, int dst_card, int port, int cls, int len, int kind, 
  * Fates
  * ========================================================================== */
 
-static int fl_lenient(const fl_flow_t *f, long long n) { return f->pkt[n].offered_at < f->lenient_until; }
+static int fl_lenient(const fl_flow_t *f, long long n) {
+  return f->pkt[n].offered_at < f->lenient_until || f->pkt[n].excused;
+}
 
 static void fl_remove(fl_flow_t *f, long long n, const char *why) {
   fl_pkt_t *p;
@@ -306,7 +319,6 @@ static void fl_remove(fl_flow_t *f, long long n, const char *why) {
     return;
   }
   p->fate = FL_FATE_REMOVED;
-  fl_count_add(g_fic_of[f->dst], FL_CNT_REMOVED, 0, 1);
 }
 
 static void fl_skip_range(fl_flow_t *f, long long from, long long to) {
@@ -332,6 +344,7 @@ static void fl_skip_range(fl_flow_t *f, long long from, long long to) {
 
 static void fl_cell_touch(fl_cellrec_t *c, long long n) {
   int i;
+  if (c->old_session && n >= 0) c->flow->pkt[n].excused = 1;
   for (i = 0; i < c->ntouch; i++)
     if (c->touch[i] == n) return;
   if (c->ntouch < FL_MAX_TOUCH) c->touch[c->ntouch++] = n;
@@ -386,6 +399,7 @@ static void fl_resolve(fl_flow_t *f, long long n) {
   f->last_n      = n;
   f->cur_n       = n;
   f->cur_pending = 0;
+  f->pkt[n].delim_id = f->delim_id;
   if (f->pkt[n].fate == FL_FATE_OFFERED) f->pkt[n].fate = FL_FATE_SEEN;
   if (c) {
     int i;
@@ -428,6 +442,7 @@ static void fl_walk_gap(fl_flow_t *f, int counted) {
 
 static void fl_walk_cell(fl_flow_t *f, fl_cellrec_t *c) {
   int w;
+  int start = 0;
 
   /* Cells of a fresh stream start on a record */
   if (!f->started) {
@@ -443,10 +458,14 @@ static void fl_walk_cell(fl_flow_t *f, fl_cellrec_t *c) {
       fl_error("flow %d>%d p%d c%d fcc %d: first_off %d, stream says %d", f->src, f->dst, f->port,
                f->cls, c->fcc, c->first_off, expect);
   } else {
-    /* Resynchronize at the first record of the cell */
+    /* Resynchronize at the first record of the cell; the words before it
+       end a packet whose start was lost */
     if (c->first_off != FL_NO_RECORD && c->first_off < c->fill) {
       f->synced = 1;
       f->rem    = 0;
+      start     = c->first_off;
+    } else {
+      start = c->fill;
     }
   }
 
@@ -461,12 +480,8 @@ static void fl_walk_cell(fl_flow_t *f, fl_cellrec_t *c) {
     return;
   }
 
-  for (w = 0; w < c->fill; w++) {
+  for (w = start; w < c->fill; w++) {
     uint64_t word = c->words[w];
-    if (!f->synced) {
-      if (w >= c->first_off) break;
-      continue;
-    }
     if (f->rem > 0) {
       fl_pkt_t *p;
       uint64_t  mask;
@@ -503,6 +518,7 @@ static void fl_walk_cell(fl_flow_t *f, fl_cellrec_t *c) {
         break;
       }
       f->rem         = fl_words_of(len);
+      f->delim_id    = c->id;
       f->index       = 0;
       f->rec_len     = len;
       f->rec_err     = err;
@@ -581,6 +597,7 @@ int fl_model_cell_in(int plane, int src_fic, const svBitVecVal *cell, long long 
   f = fl_flow_get(src, dst, port, cls);
   c = (fl_cellrec_t *)calloc(1, sizeof *c);
   c->flow      = f;
+  c->seq       = (int)fl_bits(cell, 16, 14);
   c->fcc       = (int)fl_bits(cell, 36, 8);
   c->first_off = (int)fl_bits(cell, 44, 5);
   c->fill      = (int)fl_bits(cell, 49, 5);
@@ -594,6 +611,17 @@ int fl_model_cell_in(int plane, int src_fic, const svBitVecVal *cell, long long 
     g_cells_cap *= 2;
     g_cells = (fl_cellrec_t **)realloc(g_cells, (size_t)g_cells_cap * sizeof *g_cells);
     memset(g_cells + g_ncells, 0, (size_t)(g_cells_cap - g_ncells) * sizeof *g_cells);
+    g_lost = (uint8_t *)realloc(g_lost, (size_t)g_cells_cap);
+    memset(g_lost + g_ncells, 0, (size_t)(g_cells_cap - g_ncells));
+  }
+
+  /* After a reset of the destination, the source's cells belong to the old
+     session until its sequence number toward it restarts at zero */
+  if (g_old_session[src][dst]) {
+    if (c->seq == 0)
+      g_old_session[src][dst] = 0;
+    else
+      c->old_session = 1;
   }
   c->id           = g_ncells++;
   g_cells[c->id]  = c;
@@ -617,6 +645,22 @@ int fl_model_cell_in(int plane, int src_fic, const svBitVecVal *cell, long long 
   return c->id;
 }
 
+/* Two lost cells in a row toward one card hide the flow of the first, so
+   the egress may remove the open packet of every flow of that source */
+static void fl_double_loss(fl_cellrec_t *c) {
+  int src = c->flow->src, dst = c->flow->dst, key;
+  int last = g_last_lost_seq[src][dst];
+  g_last_lost_seq[src][dst] = c->seq;
+  if (last < 0 || (((c->seq - last) & 0x3FFF) != 1 && ((last - c->seq) & 0x3FFF) != 1)) return;
+  for (key = 0; key < FL_FLOW_KEYS; key++) {
+    fl_flow_t *f = g_flows[key];
+    uint32_t   i;
+    if (!f || f->src != src || f->dst != dst) continue;
+    for (i = 0; i < f->npkt; i++)
+      if (f->pkt[i].fate == FL_FATE_SEEN) f->pkt[i].excused = 1;
+  }
+}
+
 void fl_model_cell_lost(int id, int reason, long long now) {
   fl_cellrec_t *c;
   int           i;
@@ -625,7 +669,9 @@ void fl_model_cell_lost(int id, int reason, long long now) {
   if (c->done) return;
   c->lost = 1;
   c->done = 1;
+  g_lost[id] = 1;
   fl_count_add(c->dst_fic, FL_CNT_LOST_DATA, reason, 1);
+  fl_double_loss(c);
   for (i = 0; i < c->ntouch; i++)
     if (c->touch[i] >= 0) fl_remove(c->flow, c->touch[i], "a lost cell carried its bytes");
   fl_cell_release(c);
@@ -669,15 +715,25 @@ void fl_model_flush(void) {
   g_nactive = 0;
 }
 
-/* A reset of one FIC loses what it held and what was on its way to it */
-void fl_model_reset_fic(int fic, long long lenient_until) {
+/* A reset of one FIC loses the packets it had taken in before the reset and
+   those its peers had started to send it before their sessions toward it
+   restarted; packets offered from the start of the reset on must arrive */
+void fl_model_reset_fic(int fic, long long reset_start) {
   int card = g_card_of[fic];
-  int key;
+  int key, peer;
+  for (peer = 0; peer < FL_MAX_CARDS; peer++)
+    if (g_fic_of[peer] >= 0) g_old_session[peer][card] = 1;
   for (key = 0; key < FL_FLOW_KEYS; key++) {
     fl_flow_t *f = g_flows[key];
-    if (!f || (f->src != card && f->dst != card)) continue;
-    if (f->lenient_until < lenient_until) f->lenient_until = lenient_until;
-    if (f->src == card) {
+    if (f && f->dst == card) {
+      uint32_t i;
+      for (i = 0; i < f->npkt; i++)
+        if (f->pkt[i].fate == FL_FATE_SEEN) f->pkt[i].excused = 1;
+      if (f->patch) f->patch->old_session = 1;
+    }
+    if (!f || f->src != card) continue;
+    if (f->lenient_until < reset_start) f->lenient_until = reset_start;
+    {
       while (f->nheld > 0) fl_skip_gap(f);
       if (f->patch) {
         fl_cellrec_t *c = f->patch;
@@ -759,6 +815,7 @@ int fl_model_deliver(int fic, int port, int src_card, int cls, int len, const un
   p->fate           = FL_FATE_DELIVERED;
   f->last_delivered = n;
   fl_count_add(fic, FL_CNT_DELIVERED, 0, 1);
+  fl_count_add(fic, FL_CNT_DELIVERED_CLS, cls, 1);
   return 0;
 }
 
@@ -829,8 +886,38 @@ int fl_model_finish(int drained) {
   return g_errors;
 }
 
+/* RESEQ_DISCARD_PACKETS counts a removed packet only if its delimiter
+   reached the egress. Excused packets may or may not have been removed. */
+static void fl_settle_removed(void) {
+  int key, fic;
+  for (fic = 0; fic < FL_MAX_FICS; fic++) {
+    g_counts[fic][FL_CNT_REMOVED][0]        = 0;
+    g_counts[fic][FL_CNT_REMOVED_UNSEEN][0] = 0;
+    g_counts[fic][FL_CNT_REMOVED_MAYBE][0]  = 0;
+  }
+  for (key = 0; key < FL_FLOW_KEYS; key++) {
+    fl_flow_t *f = g_flows[key];
+    uint32_t   i;
+    if (!f) continue;
+    fic = g_fic_of[f->dst];
+    for (i = 0; i < f->npkt; i++) {
+      fl_pkt_t *p    = &f->pkt[i];
+      int       seen = p->delim_id > 0 && !g_lost[p->delim_id];
+      if (p->fate == FL_FATE_DELIVERED || p->fate == FL_FATE_MALFORMED || p->fate == FL_FATE_ADMISSION ||
+          p->fate == FL_FATE_AMBIGUOUS)
+        continue;
+      if (p->fate == FL_FATE_REMOVED && !p->excused)
+        fl_count_add(fic, seen ? FL_CNT_REMOVED : FL_CNT_REMOVED_UNSEEN, 0, 1);
+      else if (p->excused && seen)
+        fl_count_add(fic, FL_CNT_REMOVED_MAYBE, 0, 1);
+    }
+  }
+}
+
 int fl_model_count(int fic, int what, int index) {
   if (fic < 0 || fic >= FL_MAX_FICS || what < 0 || what >= FL_CNT_LAST) return 0;
+  if (what == FL_CNT_REMOVED || what == FL_CNT_REMOVED_UNSEEN || what == FL_CNT_REMOVED_MAYBE)
+    fl_settle_removed();
   if (index < 0) {
     long long s = 0;
     int       i;

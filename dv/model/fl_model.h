@@ -48,13 +48,16 @@ enum fl_count {
   FL_CNT_ADM_AMBIGUOUS  = 2,  /* by source, per class */
   FL_CNT_RUNTS          = 3,  /* by source */
   FL_CNT_OVERSIZE       = 4,  /* by source */
-  FL_CNT_REMOVED        = 5,  /* by destination */
+  FL_CNT_REMOVED        = 5,  /* by destination, delimiter seen */
   FL_CNT_REMOVED_AMBIG  = 6,  /* by destination */
   FL_CNT_LOST_DATA      = 7,  /* data cells lost toward the destination */
   FL_CNT_GAPS           = 8,  /* cell count gaps seen at the fabric, by source */
   FL_CNT_PENDING        = 9,  /* by destination */
   FL_CNT_DELIVERED      = 10, /* by destination */
-  FL_CNT_LAST           = 11
+  FL_CNT_REMOVED_UNSEEN = 11, /* removed, delimiter in a lost cell */
+  FL_CNT_REMOVED_MAYBE  = 12, /* excused by a reset or a double loss */
+  FL_CNT_DELIVERED_CLS  = 13, /* by destination, per class */
+  FL_CNT_LAST           = 14
 };
 
 /* ==========================================================================
