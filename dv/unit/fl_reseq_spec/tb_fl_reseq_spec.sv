@@ -15,6 +15,7 @@ module tb_fl_reseq_spec;
   // Timing bounds of the resequencer and reassembly
   localparam int SpecDeclareSlack = 16;
   localparam int SpecRemoveSlack = 32;
+  localparam int CountMask = (1 << CountW) - 1;
   localparam int ModelMargin = 8;
 
   // The counter pulses are taken one cycle after the event they report
@@ -225,6 +226,11 @@ module tb_fl_reseq_spec;
     int     d_rem;
     int     exp_events[$];
     int     dut_events[$];
+    // cells retired by reassembly, received or lost
+    int     v_recv;
+    int     d_recv;
+    bit     recv_seen[int];
+    int     dut_recv[$];
   endclass
 
   class Item;
@@ -288,6 +294,8 @@ module tb_fl_reseq_spec;
   int                  late_count = 0;
   string               late_first;
   int                  DeclareSlack = SpecDeclareSlack;
+  bit                  remove_unnamed = 1'b1;
+  string               test_name = "";
   int                  RemoveSlack = SpecRemoveSlack;
 
   // Transmit monitor
@@ -555,12 +563,23 @@ module tb_fl_reseq_spec;
       f.exp_events.push_back(code);
   endfunction
 
+  function automatic void count_recv(Flow f, int k);
+    f.v_recv = (f.v_recv + k) & CountMask;
+    f.recv_seen[f.v_recv] = 1'b1;
+  endfunction
+
+  // Cells skipped in the flow cell count before this one were lost
+  function automatic int fcc_gap(Flow f, fcc_t fcc);
+    return f.v_fresh ? 0 : int'(fcc_t'(fcc - f.v_exp));
+  endfunction
+
   function automatic void view_close(Flow f);
     if (f.v_open) view_min++;
     f.v_open = 1'b0;
   endfunction
 
   function automatic void view_cell(Flow f, Cell c);
+    count_recv(f, fcc_gap(f, c.fcc) + 1);
     if (!f.v_fresh && c.fcc != f.v_exp) view_close(f);
     f.v_fresh = 1'b0;
     f.v_exp   = c.fcc + 1'b1;
@@ -593,6 +612,7 @@ module tb_fl_reseq_spec;
   endfunction
 
   function automatic void view_void(Flow f, Cell c);
+    count_recv(f, fcc_gap(f, c.fcc) + 1);
     if (!f.v_fresh && c.fcc != f.v_exp) view_close(f);
     view_close(f);
     f.v_fresh = 1'b0;
@@ -607,6 +627,7 @@ module tb_fl_reseq_spec;
   endfunction
 
   function automatic void view_hole(Flow f, Cell c, longint deadline);
+    count_recv(f, fcc_gap(f, c.fcc) + 1);
     if (f.v_open && deadline >= 0) add_removal_deadline(deadline);
     view_close(f);
     f.v_fresh = 1'b0;
@@ -654,6 +675,21 @@ module tb_fl_reseq_spec;
     longint deadline;
     s.exp_timeouts++;
     named = (s.arrived.exists(m + 1)) || s.ctrl_named.exists(m);
+    // A hole that nothing names may belong to any flow of the source, so
+    // the open packet of every flow of it goes, one more cycle for each
+    if (!named && remove_unnamed) begin
+      int k = 0;
+      foreach (s.flows[i]) begin
+        Flow o = flows[s.flows[i]];
+        if (!o.v_open) continue;
+        k++;
+        if (!jumped) add_removal_deadline(s.vis[m] + hole_timeout + RemoveSlack + ObserveDelay + k);
+        kill_packet(o.v_pkt);
+        view_close(o);
+        note_state(o, $sformatf("unnamed hole seq %0d", c.seq));
+      end
+      return;
+    end
     if (!named) return;
     deadline = jumped ? -1 : s.vis[m] + hole_timeout + RemoveSlack + ObserveDelay + (lenient ? LenientExtra : 0);
     view_hole(flows[c.flow], c, deadline);
@@ -762,6 +798,11 @@ module tb_fl_reseq_spec;
       f.d_open  = 1'b0;
       f.exp_events.delete();
       f.dut_events.delete();
+      f.v_recv = 0;
+      f.d_recv = 0;
+      f.recv_seen.delete();
+      f.recv_seen[0] = 1'b1;
+      f.dut_recv.delete();
       if (f.cur != null) kill_packet(f.cur.id);
     end
   endfunction
@@ -927,6 +968,17 @@ module tb_fl_reseq_spec;
             open.open,
             open.remaining
         );
+      if (count_after(f.d_recv, open.received))
+        fail($sformatf(
+             "open event %0d/%0d/%0d: received %0d after %0d",
+             open.src,
+             open.port,
+             open.cls,
+             open.received,
+             f.d_recv
+             ));
+      f.d_recv = int'(open.received);
+      f.dut_recv.push_back(f.d_recv);
       f.d_open = open.open;
       f.d_rem  = open.remaining;
       code     = open.open ? 256 + int'(open.remaining) : 0;
@@ -1160,6 +1212,7 @@ module tb_fl_reseq_spec;
       f.idx     = flows.size();
       f.src     = card;
       f.v_fresh = 1'b1;
+      f.recv_seen[0] = 1'b1;
       flows.push_back(f);
       flow_index[key] = f.idx;
       s.flows.push_back(f.idx);
@@ -1303,6 +1356,28 @@ module tb_fl_reseq_spec;
              f.v_open,
              f.v_rem
              ));
+      if (f.d_recv != f.v_recv)
+        fail($sformatf(
+             "%s: flow %0d/%0d/%0d reports %0d cells received, expected %0d",
+             label,
+             f.src,
+             f.port,
+             f.cls,
+             f.d_recv,
+             f.v_recv
+             ));
+      foreach (f.dut_recv[k])
+        if (!f.recv_seen.exists(f.dut_recv[k]))
+          fail($sformatf(
+               "%s: flow %0d/%0d/%0d reported %0d cells received, a count reassembly never reached (now %0d)",
+               label,
+               f.src,
+               f.port,
+               f.cls,
+               f.dut_recv[k],
+               f.v_recv
+               ));
+      f.dut_recv.delete();
       if (f.src == exact_card && f.exp_events != f.dut_events)
         fail($sformatf(
              "%s: flow %0d/%0d/%0d open events %p, expected %p",
@@ -1405,6 +1480,16 @@ module tb_fl_reseq_spec;
 
     wait (rst_n);
     repeat (2) @(posedge clk);
+
+    // ------------------------------------------------------------------------
+    // Two consecutive lost cells of two flows, the first flow then idle
+    // ------------------------------------------------------------------------
+    if ($value$plusargs("test=%s", test_name)) begin
+      if (test_name != "double_loss") fail($sformatf("unknown test %s", test_name));
+      double_loss();
+      $display("PASS");
+      $finish;
+    end
 
     // ------------------------------------------------------------------------
     // Warm-up, then reset in mid-traffic with a cell in the first cycle after
@@ -1560,6 +1645,60 @@ module tb_fl_reseq_spec;
     $display("PASS");
     $finish;
   end
+
+  task automatic double_loss();
+    int     card;
+    Source  s;
+    Flow    a;
+    Flow    b;
+    longint seen;
+    do card = $urandom_range(126, 1); while (sources.exists(card));
+    s = add_source(card, 2);
+    a = flows[s.flows[0]];
+    b = flows[s.flows[1]];
+    force_len_min  = 2000;
+    force_len_max  = 2000;
+    err_permille   = 0;
+    remove_unnamed = 1'b1;
+    for (int i = 0; i < 3; i++) send_flow_cell(a, FateOk, 1'b0);
+    for (int i = 0; i < 2; i++) send_flow_cell(b, FateOk, 1'b0);
+    if (a.cur == null) fail("bench: flow a has no open packet before its loss");
+    seen = cycle;
+    while (!a.d_open) begin
+      if (cycle - seen > 500) fail("double loss: flow a never reported its open packet");
+      @(posedge clk);
+    end
+    send_flow_cell(a, FateLost, 1'b0);
+    send_flow_cell(b, FateLost, 1'b0);
+    for (int i = 0; i < 12; i++) send_flow_cell(b, FateOk, 1'b0);
+    finish_flows(card, 0);
+    if (a.cur != null) kill_packet(a.cur.id);
+    a.cur = null;
+
+    // the first cell behind both holes makes the loss visible
+    seen = cycle;
+    while (!s.vis.exists(5)) begin
+      if (cycle - seen > 2000) fail("double loss: the holes never became visible");
+      @(posedge clk);
+    end
+    seen = s.vis[5];
+    while (cycle < seen + hole_timeout + SpecRemoveSlack + ObserveDelay + 1 + s.flows.size()) @(posedge clk);
+    $display("double loss: card %0d, flow a %0d/%0d open %0b, flow b %0d/%0d open %0b at cycle %0d",
+             card, a.port, a.cls, a.d_open, b.port, b.cls, b.d_open, cycle);
+    if (a.d_open)
+      fail($sformatf(
+           "double loss: the open packet of flow %0d/%0d/%0d, whose cell seq 5 was lost together with the naming cell seq 6, is still open %0d cycles after the loss became visible (HOLE_TIMEOUT %0d + 32 + 1 a flow)",
+           card,
+           a.port,
+           a.cls,
+           cycle - seen,
+           hole_timeout
+           ));
+    quiesce("double loss", card);
+    final_checks();
+    if (late_count > 0)
+      fail($sformatf("%0d cycles past a deadline, first: %s", late_count, late_first));
+  endtask
 
   task automatic final_checks();
     longint max_removed = 0;
