@@ -1590,6 +1590,7 @@ module tb_fl_credit_spec;
     reset_release = cycle;
     release_at = cycle;
     source_sees_up[b] = 1'b0;
+    expect_clear[b] = 1'b1;
     send_restart(b, RESTART_REQUEST, cycle + 20);
     while (!acks_seen.exists(b)) begin
       if (cycle - release_at > 20000) fail("case: the peer's request never answered");
