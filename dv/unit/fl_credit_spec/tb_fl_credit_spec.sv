@@ -1583,6 +1583,7 @@ module tb_fl_credit_spec;
   // unanswered: the peer stays down until the card's request is acknowledged
   task automatic case_both_reset(int b);
     longint release_at;
+    longint asked = -1;
     hold_ack[b] = 1'b1;
     reset_request = 5;
     while (rst_n) @(posedge clk);
@@ -1594,12 +1595,13 @@ module tb_fl_credit_spec;
     send_restart(b, RESTART_REQUEST, cycle + 20);
     while (!acks_seen.exists(b)) begin
       if (cycle - release_at > 20000) fail("case: the peer's request never answered");
+      if (restart_asked.exists(b)) asked = restart_asked[b];
       @(posedge clk);
     end
     $display("peer's request answered %0d cycles after reset", acks_seen[b] - release_at);
-    if (acks_seen[b] - release_at > Lifetime + Refresh + 20 + RestartSlack)
+    if (asked < 0 || acks_seen[b] - asked < Lifetime + Refresh - 8)
       violation($sformatf(
-                "request taken while silent answered %0d cycles after reset, quarantine is %0d",
+                "request taken while silent answered %0d cycles after reset, before a quarantine of %0d",
                 acks_seen[b] - release_at,
                 Lifetime + Refresh
                 ));
