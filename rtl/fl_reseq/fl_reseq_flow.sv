@@ -120,7 +120,11 @@ module fl_reseq_flow #(
   // A hole followed by another hole, or by a cell that names nothing, keeps
   // its flow unknown. The open packet of every flow of the source is removed
   // first, one flow a cycle, since any of them may have lost its next cell.
-  assign orphan_wait = rel_valid && pending_hole_q[rel.src[SrcW-1:0]] &&
+  // A source with no open flow needs no sweep, so a run of lost cells
+  // still leaves at one a cycle
+  assign source_open = open_q[{rel.src[SrcW-1:0], 6'd0}+:FlowsPerSource] != '0 ||
+      (f1_valid_q && f1_q.flow[FlowW-1-:SrcW] == rel.src[SrcW-1:0]);
+  assign orphan_wait = rel_valid && pending_hole_q[rel.src[SrcW-1:0]] && source_open &&
       (rel.kind == REL_HOLE || (rel.kind == REL_CELL && !rel.meta.prev_valid));
   assign sweep_start = orphan_wait && !sweep_q && room && !f1_valid_q;
   assign sweep_done = sweep_q && room && sweep_mask_q == '0;
