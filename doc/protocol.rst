@@ -384,70 +384,113 @@ Bring-up
 ``formal/protocol/credit.m`` is a Murphi model of two cards and the messages
 between them, checked with rumur. ``formal/protocol/run.sh`` (``make model``)
 builds each configuration below, compiles the verifier with ``-O2 -mcx16``,
-runs it for at most five minutes and fails on any error. A configuration
-named after a rule runs with that rule in its earlier wording and must fail,
-so the model is shown to see the fault the rule fixes.
+runs it for at most five minutes and fails on any error. The verifier uses
+``VJOBS`` threads when it is set. A configuration named after a rule runs
+with that rule in its earlier wording and must fail, so the model is shown to
+see the fault the rule fixes.
 
-The model holds two cards. Card A sends data of one or two flows to card B,
-and both cards send control entries. For each flow it holds the VOQ at A, the
-flow state at B, and the credit scheduler of B with its pointer, gates and
-active limit. Reassembly is reduced to the open packet of each flow. Control
-entries are delivered in any order, lost or duplicated. Data cells arrive in
-order, as the resequencer releases them, or are lost (a hole). Time is counted
-in ticks, and no entry or cell lives longer than the lifetime. The
-following properties are checked.
+The model holds two cards. Card A sends data of one to three flows to card B,
+and both cards send control entries. For each flow it holds the VOQ at A, with
+its close flag, page ends and padding, the flow state at B, and the credit
+scheduler of B with full grants, closing grants, ``used``, the round-robin
+pointer, the gates and the active limit. Reassembly is reduced to the open
+packet and the ``received`` count of each flow. Control entries are delivered
+in any order, lost or duplicated. Data cells arrive in order, as the
+resequencer releases them, or are lost. A loss reaches reassembly at once, or
+in one configuration later or never, with expiry. Time is counted in ticks,
+and no entry or cell lives longer than the lifetime. Idle fields (the close
+flags without credit, ``used`` of an inactive flow, entries and cells not in
+flight) are undefined or set to one value, so states that differ only there
+are one state. The following properties are checked.
 
 =============================================  ================================
 Property                                       Checks
 =============================================  ================================
-counters of both cards belong to one session   Ownership: when both cards are
-                                               up, every count at one card is
-                                               the other's past or present.
-cells sent never exceed the credit granted     Data: ``sent <= granted``.
+counters of both cards belong to one session   Ownership and data: when both
+                                               cards are up, every count at one
+                                               card is the other's past or
+                                               present, cells sent never
+                                               exceed the credit granted, and
+                                               ``received`` is exact or ahead
+                                               only by unnamed losses.
 data cell beyond the credit granted            Each arriving cell has coverage.
 outstanding credit within the flow cap         Outstanding and balance at most
                                                the cap.
 reservation covers every cell in flight        Window never overflows.
 egress buffer never overflows                  Pages plus reservations.
 port stays under its threshold                 Pages plus cells in flight.
-open packets bounded by the active limit       Pages of open packets.
-needy flow waits a bounded number of grants    No starvation.
+open packets bounded by the active limit       Pages of open packets at most
+                                               the limit times a packet.
+needy flow waits a bounded number of grants    A flow that needs credit, is
+                                               inactive and passes every gate
+                                               but the active one sees at most
+                                               ``STARVE_BOUND`` grants to
+                                               other flows before its own.
 traffic drains and credit settles              Liveness: from every state, all
                                                queues can drain and all credit
-                                               return to zero.
+                                               and coverage return to zero.
 =============================================  ================================
 
-Stale entries are checked as they are applied: a grant that leaves a balance
-over the cap, a status beyond the credit granted and a cell out of step with
-its packet are errors.
+Together these show the three properties the credit loop must have. Every
+backlogged VOQ is eventually credited: its flow waits a bounded number of
+grants, and from every state the traffic can drain, so grants never stop.
+Outstanding credit stays within the flow cap. The buffer cannot fill with
+open packets, which stay within the active limit and under the buffer's
+bound. Stale entries are checked as they are applied: a grant that leaves a
+balance over the cap, a status beyond the credit granted and a cell out of
+step with its packet are errors.
 
-The configurations are listed below with one run on the shared build
-machine while other jobs ran (load between 30 and 56 on 8 cores).
-restart_source takes about 165 seconds alone. Liveness is checked in the
-first two only.
+The configurations are listed below with one run each on the shared build
+machine while other jobs ran (load between 39 and 55 on 8 cores), with one
+verifier thread each and two or three verifiers at once. A configuration
+that did not finish within five minutes at that load was cut to the depth
+given.
 
-==================  ======================================  =========  =====
-Configuration       Sizes and faults                        States     Time
-==================  ======================================  =========  =====
-credit              1 flow, grant 2, cap 3, packets of up   598,476    166 s
+==================  ======================================  =========  ==========
+Configuration       Sizes and faults                        States     Result
+==================  ======================================  =========  ==========
+credit              1 flow, grant 2, cap 3, packets of up   450,668    221 s, pass
                     to 3 cells, 2 cells queued, counters
                     modulo 16, control loss, duplication
                     and reordering, data loss
-scheduler           2 flows on one port, active limit 1,    256,608    68 s
-                    grant 2, cap 2, packets of up to 2
-                    cells, padding every 2 cells, control
-                    reordering
-restart_source      1 flow, grant 1, cap 1, counters        2,131,452  232 s
+scheduler           2 flows on one port, active limit 1,    54,080     41 s, pass
+                    quantum 2, grant 2, cap 2, packets of
+                    up to 2 cells, page end every 2 cells,
+                    depth 40 rules
+give_way            3 flows on one port, active limit 1,    195,828    124 s, pass
+                    quantum 2, grant 2, cap 2, packets of
+                    up to 2 cells, page end every 2 cells,
+                    control loss, depth 16 rules
+expiry              1 flow, packets of up to 2 cells, data  158,438    82 s, pass
+                    loss named late or never, expiry,
+                    depth 30 rules
+restart_source      1 flow, grant 1, cap 1, counters        302,634    35 s, pass
                     modulo 8, lifetime 1 tick, one reset
-                    of A at any point, control reordering
-restart_egress      As restart_source, one reset of B       926,384    78 s
-restart_lossy       One reset of A or B, control loss and   504,724    22 s
+                    of A at any point, control reordering,
+                    depth 30 rules
+restart_egress      As restart_source, one reset of B       225,507    21 s, pass
+restart_lossy       One reset of A or B, control loss and   473,600    60 s, pass
                     duplication, depth 26 rules
-restart_twice       Two resets of A or B, depth 26 rules    1,076,332  22 s
-==================  ======================================  =========  =====
+restart_twice       Two resets of A or B, depth 26 rules    1,152,922  141 s, pass
+==================  ======================================  =========  ==========
 
-Every configuration above passes. The seven configurations of section 8.7
-fail as they must, each within 50 seconds.
+The configurations that restore a rule's first wording gave the results
+below. Each must fail on the property named.
+
+==================  =========  ==========  ==========================================
+Configuration       States     Time        Result
+==================  =========  ==========  ==========================================
+starvation          33,074     25 s        fails: needy flow waits a bounded number of grants
+active_in_flight    8,117      2 s         fails: open packets bounded by the active limit
+closing_regrant     28,613     6 s         fails: needy flow waits a bounded number of grants
+early_expiry        147        0 s         fails: counters of both cards belong to one session
+stale_grant         466        0 s         fails: grant leaves a balance over the flow cap
+quarantine_edge     34,713     1 s         fails: status reports more than was granted
+window_reopen       460,000    300 s       over 300 s without the failure, so make model fails
+double_reset        109,766    5 s         fails: counters of both cards belong to one session
+both_reset          not run    -           not run in this session
+==================  =========  ==========  ==========================================
+
 
 The model leaves the following out, each covered elsewhere or argued here:
 
@@ -460,14 +503,26 @@ The model leaves the following out, each covered elsewhere or argued here:
   ``returned`` are zero, and where zero lies is chosen freely at the first
   reset. ``returned`` is then placed at 0 or half the range only.
 * Sequence numbers, holes and the resequencing window are not modelled. The
-  resequencer is proved separately.
+  resequencer is proved separately. A loss named late can be named at any
+  time after it, which covers every real order. At most ``FLOW_CAP`` losses
+  of a flow wait unnamed at once.
+* Expiry is taken at a moment when no cell below the reported ``sent`` is
+  still in flight. That E is long enough for this is argued in section 8.3,
+  not checked.
 * Data runs from A to B only. The flows of B toward A stay empty, so the
   model exercises B's VOQs only through their control entries.
-* Two flows share one port and one class, and there is one port.
+* Up to three flows share one port and one class, and there is one port.
+  The order of classes (strict priority and deficit round robin) is not
+  modelled, only round robin among sources.
+* ``ACTIVE_QUANTUM`` is 2 cells and a page end comes at least every 2 cells,
+  against 64 cells and 32 pages.
 * A lifetime is one or two ticks, and entries in flight at a reset are as
   young as possible, which is the worst case for how long they linger.
-* Two resets in one run, and resets under control loss and duplication,
-  are searched to a depth of 26 rules only.
+* The scheduler, the three-flow and the restart configurations are searched
+  to the depth given in rules only. Liveness is checked in credit only.
+* The credit scheduler waits for room in the control queue before it
+  grants. Entries dropped for a full queue in the RTL are covered by the
+  loss of control entries.
 * The pipeline of fl_credit, its forwarding and its stalls are not
   modelled. Its single-cycle ordering of a grant and a status of one flow is
   taken as given.
@@ -529,6 +584,15 @@ Starvation at the active limit
    padded page end of section 8.2 with the giving way of section 8.4
    (``protocol_starvation``).
 
+Closing grants to a flow giving way
+   As first decided, a flow giving way got a closing grant whenever it
+   needed credit. Each closing grant let its VOQ send one more run of pages
+   up to a packet end while the cells of the run before were still in
+   flight, so its coverage never reached zero, it never left the active
+   set, and the shut-out flow was never granted. A flow giving way is now
+   granted only while its open packet has more remaining cells than its
+   coverage (``protocol_closing_regrant``).
+
 Decisions taken while writing the model are listed below.
 
 Merging a status
@@ -544,3 +608,14 @@ Padding interval
    32 pages costs at most one page in 32 of fabric and memory bandwidth,
    about 3 %, and is paid only by flows that never end a packet on a page
    boundary.
+
+Expiry time
+   E is two lifetimes, so that the hole timeout and the release of a full
+   window fit in the second. The refresh sweep applies it with one mark per
+   flow, so no time stamp per cell is needed.
+
+Dead packets
+   A packet whose next cell was lost and never named is discarded only when
+   the flow's next cell shows the gap. fl_credit stops counting it toward
+   activity after expiry, so the flow frees its place. Its pages stay
+   counted as pages in use until then.

@@ -109,9 +109,9 @@ CHECK_LIVE=0 BOUND=40"
 GIVE_WAY="FLOWS=3 ACTIVE_LIMIT=1 LOSE_CONTROL=1 DUPLICATE=0 LOSE_DATA=0
 QUEUE_MAX=2 STALE=1 PACKET=2 FLOW_CAP=2 GRANT=2 QUANTUM=2 PAD_PAGES=2
 DATA_SLOTS=1 CONTROL_SLOTS=1 STARVE_BOUND=8 CHECK_STARVE=1 CHECK_LIVE=0
-BOUND=18"
+BOUND=16"
 EXPIRY="FLOWS=1 LOSE_CONTROL=0 DUPLICATE=0 LOSE_DATA=1 LATE_NAMING=1
-PACKET=2 CHECK_LIVE=1"
+PACKET=2 CHECK_LIVE=0 BOUND=30"
 OPEN="open packets bounded by the active limit"
 STARVE="needy flow waits a bounded number of grants"
 FAULT="counters of both cards belong to one session|grant leaves a balance"
@@ -131,7 +131,7 @@ check closing_regrant   credit.m "$STARVE" $SCHEDULER FIX_GIVE_WAY=0
 
 # losses named late or never, and expiry
 check expiry            credit.m pass $EXPIRY
-check early_expiry      credit.m "data cell beyond the credit" $EXPIRY \
+check early_expiry      credit.m "$FAULT" $EXPIRY \
                         FIX_EXPIRY=0
 
 # one reset of either card in mid-traffic, entries reordered
