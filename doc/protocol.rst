@@ -488,7 +488,7 @@ stale_grant         466        0 s         fails: grant leaves a balance over th
 quarantine_edge     34,713     1 s         fails: status reports more than was granted
 window_reopen       460,000    300 s       over 300 s without the failure, so make model fails
 double_reset        109,766    5 s         fails: counters of both cards belong to one session
-both_reset          not run    -           not run in this session
+both_reset          627,919    39 s        fails: counters of both cards belong to one session
 ==================  =========  ==========  ==========================================
 
 
