@@ -189,27 +189,32 @@ Received cells
    cell.
 
 Expiry
-   A cell is retired within ``E = 2 x CELL_LIFETIME`` of the arrival of a
-   status that reports it sent. It reaches the resequencer within one
-   lifetime, and ``HOLE_TIMEOUT`` plus the release of a full window (1,024
-   cycles) must stay below another. A cell lost with the cell that would
+   A cell is retired within ``E = 3 x CELL_LIFETIME`` of the arrival of a
+   status that reports it sent. A status is built at the dequeue decision and
+   control cells go ahead of data, so a cell can still wait at its source for
+   its memory read and a link after its status has left. That wait is
+   bounded by one lifetime. The cell then reaches the resequencer within
+   another, and ``HOLE_TIMEOUT`` plus the release of a full window (1,024
+   cycles) must stay below the third. A cell lost with the cell that would
    name it is never reported, so fl_credit raises ``received`` to a ``sent``
    it has held for at least E. The refresh sweep does this with the flow's
    mark: a pass that finds ``received`` behind ``sent`` and no mark takes
    ``sent`` as the mark, and the first pass at least E after it raises
-   ``received`` to the mark, if newer, and clears it. The sweep passes every
+   ``received`` to the mark, if newer, and takes the current ``sent`` as the
+   next mark at once when ``received`` is still behind it. The sweep passes every
    flow whose ``received`` is behind ``sent``, whether or not it has
-   outstanding credit. A loss then leaves coverage for at most ``E + 2T``
+   outstanding credit. A loss then leaves coverage for at most ``2E + 2T``
    after the flow's last status (``T`` is ``REFRESH_INTERVAL``). Reports of
    reassembly that are not newer than the raised count are ignored, so no
    cell is counted twice.
 
 Dead packets
-   When expiry raises ``received``, the flow's open packet can no longer
-   complete, because the lost cells are the flow's last. fl_credit then
-   no longer counts that packet toward activity, until the next reassembly
-   step of the flow, which discards it by the gap in the flow cell count.
-   Its pages stay counted as pages in use.
+   A packet whose next cell was lost with the cell that would name it can
+   never complete. Reassembly removes the open packet of every flow of the
+   source when it declares a hole that no cell names (section 9.2), so such
+   a packet holds its pages no longer than the hole timeout. When expiry
+   raises ``received`` past an open packet, fl_credit no longer counts that
+   packet toward activity.
 
 Rate and framing
    The token bucket of a port gains ``PORT_RATE x (1 + CREDIT_MARGIN / 64)``
@@ -253,10 +258,26 @@ Giving way
    flow is shut out when it needs credit, is not active, and its port is at
    ``ACTIVE_FLOW_LIMIT``. While its port has a shut-out flow, an active flow
    whose ``used`` is at least ``ACTIVE_QUANTUM`` (64 cells at reset) gives
-   way. It gets only closing grants, and only while its open packet has more
+   way, provided the shut-out flow is of the active flow's own class or both
+   are in the deficit round robin classes. A shut-out flow of a lower
+   strict-priority class cannot take the freed place, so it makes no flow
+   give way. It gets only closing grants, and only while its open packet has more
    remaining cells than its coverage. Its VOQ stops at the next page that
    ends a packet, its coverage drains, and it leaves the active set once its
-   coverage is zero and no packet of it is open.
+   coverage is zero and no packet of it is open. A flow that leaves after
+   giving way moves its class's source pointer past itself, so it cannot
+   take its own place back ahead of a waiting flow.
+
+Loop budget
+   A port is served by at most ``ACTIVE_FLOW_LIMIT`` flows with 8 cells of
+   credit each, so it keeps its rate only while the credit loop (grant out,
+   cells back and status back) is shorter than ``8 x ACTIVE_FLOW_LIMIT``
+   cells at the port's rate. A 50 Gb/s port of 9,216-byte packets needs
+   0.0434 cells a cycle, so 11 flows cover a loop of up to about 2,000
+   cycles, less the places idle during handovers (about 1,700 cycles). With
+   fewer backlogged flows than the limit the bound shrinks in proportion
+   (four flows of one class: about 740 cycles). The fabric's delay and the
+   control wait must fit this budget for a port to reach its rate.
 
 Order
    Shut-out flows take the places freed in the scheduler's own order:
@@ -308,8 +329,10 @@ The restart code in a control cell header is 0 (none), 1 (request) or 2
 =============  ==============================================================
 State          Behaviour toward peer s
 =============  ==============================================================
-Silent         After reset, for ``3L + T``. Sends nothing to s and ignores
-               every acknowledgement from s. A request from s is handled.
+Silent         After reset, for ``3L + 2T``. Sends no data, grants, status
+               or requests to s and ignores every acknowledgement from s.
+               A request from s is handled, and the acknowledgement that
+               ends its quarantine is sent.
 Requesting     Sends a request to s every ``T`` until an acknowledgement
                from s arrives.
 Quarantine     Entered on a request from s outside the window, or when s
@@ -324,9 +347,9 @@ handled. The table below gives the transitions.
 =============================  ==============================================
 Event                          Action
 =============================  ==============================================
-Reset                          Clear everything, enter Silent for every
-                               peer.
-Silent ends                    Enter Requesting.
+Reset                          Clear everything, enter Silent and
+                               Requesting for every peer.
+Silent ends                    Send the first request.
 Request from s, in Quarantine  Ignore.
 Request from s, within the     Send an acknowledgement and restart the
 window                         window. Nothing is cleared.
@@ -348,7 +371,15 @@ Clearing the VOQ credit state sets ``recv``, ``sent`` and ``returned`` to zero,
 ``close`` to 0 and ``demand`` to the queued pages, and owes a status entry.
 The queued pages stay. Data toward s needs credit granted by s after the
 handshake, so no data can pass the acknowledgement. Clearing the flow credit
-state clears ``used``, ``close``, the open packet and the mark.
+state sets ``granted``, ``demand``, ``sent``, ``returned`` and ``received`` to
+zero and clears ``used``, ``close``, the open packet and the mark.
+
+Because a card is Requesting toward every peer from reset, it marks a peer up
+only once its own request has been acknowledged, even when it quarantined the
+peer's request while silent. The silent period is one refresh interval longer
+than the window of ``2L + T`` it must outlast, as every other restart timer
+is one interval longer than its bound, so a late repeated request of the
+previous life cannot be taken as a repeat.
 
 Removed card
    fl_credit takes a peer down when it has been unreachable
@@ -357,9 +388,9 @@ Removed card
    the quarantine ends, ``L + T`` later, as for a restart. The card also
    enters Requesting toward the peer, so a card put back is brought up by
    the normal handshake. At the reset values the state is cleared ``2L + T``
-   (20,480 cycles) after the peer became unreachable, which happens
+   (12,288 cycles) after the peer became unreachable, which happens
    ``REACH_AGING`` (8,192 cycles) after the last reachability update that
-   named it.
+   named it, so 20,480 cycles after that update.
 
 Bring-up
    After reset the only waits are the silent period and the handshake. The
@@ -369,14 +400,16 @@ Bring-up
    acknowledges. When both cards reset together, each quarantines the
    other's request in the same time, so the bound is the same. With ``d``
    the transit time of a control cell (at most ``L``), a card is up with
-   each peer ``3L + T + d + (L + T) + d`` after reset. At the reset values
-   (``L = T = 4,096`` cycles) this is 24,576 cycles plus two transits, at
-   most 32,768 cycles (55 us at 600 MHz), plus the restart controller's
-   rounding of each wait. Each lost request or acknowledgement adds ``T``.
+   each peer ``3L + 2T + d + (L + T) + d`` after reset. At the reset values
+   (``L = T = 4,096`` cycles) this is 28,672 cycles plus two transits, at
+   most 36,864 cycles (61 us at 600 MHz), plus the restart controller's
+   rounding of each wait, which is at most 16 cycles a wait. Each lost request or acknowledgement adds ``T``.
    The reset values are kept. ``CELL_LIFETIME`` must cover the fabric's
    real lifetime, or every restart bound fails, and a shorter
    ``REFRESH_INTERVAL`` would only save 2T at the cost of more control
-   traffic, against a bring-up already far shorter than a card's start.
+   traffic, against a bring-up already far shorter than a card's start. A
+   testbench whose fabric has a shorter lifetime may program smaller values
+   before traffic, and the bound scales with them.
 
 8.6 Model check
 ---------------
@@ -494,6 +527,12 @@ both_reset          627,919    39 s        fails: counters of both cards belong 
 
 The model leaves the following out, each covered elsewhere or argued here:
 
+* The rules changed after the design review of the redesign are not yet in
+  the model: Requesting from reset, the silent period of ``3L + 2T``, expiry
+  after three lifetimes with a renewed mark, giving way only to a flow that
+  can take the place, and the removal of a source's open packets on a hole
+  that no cell names. The model still checks the earlier wording of these.
+
 * Counters are modulo 16 or 8 instead of 2^18. Every rule and property uses
   only differences. The invariants, and a bound on how far a count may run
   ahead of an entry still in flight (the lifetime counted in cells), keep
@@ -558,9 +597,10 @@ Window after a lost acknowledgement
 Reset within the window
    A card reset again soon after its handshake sends a request that the peer
    takes as a repeat and acknowledges without clearing. Acknowledgements of
-   the previous life can also arrive. The card is now silent for ``3L + T``
-   after reset and ignores acknowledgements meanwhile
-   (``protocol_double_reset``).
+   the previous life can also arrive. The card is now silent after reset
+   and ignores acknowledgements meanwhile (``protocol_double_reset``). The
+   silent period was first ``3L + T``, which a window stretched by the
+   restart controller's rounding could outlast, and is now ``3L + 2T``.
 
 Both cards reset
    A card that acknowledged its peer's request marked the peer up while its
@@ -610,12 +650,14 @@ Padding interval
    boundary.
 
 Expiry time
-   E is two lifetimes, so that the hole timeout and the release of a full
-   window fit in the second. The refresh sweep applies it with one mark per
+   E is three lifetimes: one for a decided cell still waiting at its source,
+   one in the fabric, and one that holds the hole timeout and the release of
+   a full window. The refresh sweep applies it with one mark per
    flow, so no time stamp per cell is needed.
 
 Dead packets
-   A packet whose next cell was lost and never named is discarded only when
-   the flow's next cell shows the gap. fl_credit stops counting it toward
-   activity after expiry, so the flow frees its place. Its pages stay
-   counted as pages in use until then.
+   A packet whose next cell was lost and never named would otherwise hold its
+   pages until the flow's next cell, which may never come, and enough such
+   packets close a port's gate for good. Reassembly therefore removes every
+   open packet of the source on a hole that no cell names, at the cost of
+   removing packets the loss did not touch.
