@@ -183,6 +183,16 @@ The following table lists the findings of the first review.
        against DATA_CELLS_TX)
      - Not measured
 
+3 Second review
+===============
+
+A second review of the plan worked the cases below. The following table lists
+its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 26 18 10
+
    * - No.
      - Failing case
      - Severity
@@ -241,3 +251,132 @@ The following table lists the findings of the first review.
      - Counters widened to 18 bits.
      - Protocol model with small counters; 18-bit counters in the formats
      - Model passed
+
+4 Review of the open-packet redesign
+====================================
+
+The open-packet control of the protocol section (full grants, packet-end
+pages, closing grants, activity by coverage with expiry and giving way) was
+reviewed before its credit scheduler RTL, by working concrete cases through
+the requirements and the rewritten section alone. The following table lists
+the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 26 18 10
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - R1
+     - Card B resets, card A resets 9,000 cycles later. B's request reaches A
+       while A is silent, A quarantines it and marks B up because it is not
+       requesting. A's own first request is lost, A sends 8 cells on B's
+       grant, and A's next request makes B clear its flow state. A's VOQ now
+       holds counts of the old session, every status is dropped as an error
+       and the VOQ is never credited again.
+     - Serious
+     - At reset a card enters Silent and Requesting toward every peer, so a
+       peer is marked up only when both handshakes are done. The
+       acknowledgement at the end of a quarantine is sent even while Silent.
+     - Protocol model (staggered reset configuration); fl_credit_spec
+       restart cases
+     - Specified; the model and fl_credit are not yet checked against the
+       new wording
+   * - R2
+     - The last cell of a 39-cell packet and the next cell to that card,
+       of another flow, are lost and nothing names the first. The flow's VOQ
+       stays empty, so its 38 pages are never freed. 27 such flows fail the
+       port gate of a full-build port for good (7 in the reduced build).
+     - Serious
+     - A hole that no cell names removes every open packet of its source at
+       declaration, so no dead packet outlives the hole timeout. Expiry of
+       ``received`` remains for the credit counts.
+     - fl_reseq and fl_reseq_spec double loss tests; top-level hole_pair
+       test
+     - See section 5 and the README's known issues
+   * - R3
+     - A status owed at balance zero is built at the dequeue decision and
+       control cells go ahead of data, so a status can report a cell that
+       still waits 300 cycles for its memory read. Expiry can then raise
+       ``received`` 200 cycles before that cell lands, the flow leaves the
+       active set and the late cell opens a packet over the limit.
+     - Serious
+     - Expiry counts from the arrival of the status plus one more
+       ``CELL_LIFETIME``, which covers the time a decided cell can wait at
+       its source (bounded by the memory read timeout and link flow
+       control).
+     - fl_credit_spec expiry case with a late cell; protocol model with a
+       data cell lagging its status
+     - Specified; RTL not yet built (expiry is not in fl_credit)
+   * - R4
+     - The clear of the egress flow state lists only ``used``, ``close``,
+       the open packet and the mark. Read literally, ``granted`` survives a
+       restart, so the first grant after the handshake is either not newer
+       than the peer's zeroed ``recv`` (the VOQ is stranded) or gives it a
+       balance of 1,000 cells.
+     - Serious
+     - The clear sets ``granted``, ``demand``, ``sent``, ``returned`` and
+       ``received`` to zero as well.
+     - fl_credit_spec restart case with the counts preset before the reset
+     - Specified; the RTL clears the whole flow record
+   * - R5
+     - A's last repeated request takes the full lifetime, A resets, and
+       its new request reaches B's window d cycles after the window would
+       close. When B's timer rounding exceeds d, B acknowledges without
+       clearing (the double reset fault again).
+     - Serious
+     - The silent period is ``3L + 2T``, one refresh interval longer than
+       the window it must outlast, as every other restart timer.
+     - Protocol model (double reset with the window rounded up)
+     - Specified; the model and fl_credit are not yet checked against the
+       new wording
+   * - R6
+     - 1,024 backlogged flows on one port, at most 11 active with 8 cells
+       each, give 88 cells a loop. A 9,216-byte stream needs a loop under
+       about 1,700 cycles, and four sources of one class under 737, while
+       the section bounds no loop delay. Giving way also fires for a shut-out
+       flow of a lower strict-priority class that cannot take the place.
+     - Serious
+     - The loop budget is stated with the active limit and the flow cap. A
+       flow gives way only to a shut-out flow of its own class or of a
+       deficit round robin class.
+     - Uniform target runs; fl_credit unit test counting needless
+       handovers
+     - Specified; not measured (the redesign is not in fl_credit)
+   * - R7
+     - A flow that gave way leaves the active set just after a grant to the
+       flow before it in the scan, and the scan grants it again while the
+       shut-out flow waits.
+     - Minor
+     - A flow that leaves after giving way moves its class pointer past
+       itself.
+     - fl_credit unit test of the case
+     - Specified; not built
+   * - R8
+     - A marking pass takes mark m, the last status then reports cell n,
+       and the pass that raises ``received`` to m leaves n for a later mark,
+       so the expiry bound E + 2T is missed.
+     - Minor
+     - The pass that clears a mark takes a new one at once, and the bound is
+       2E + 2T.
+     - Sweep case of fl_credit_spec
+     - Specified; not built
+   * - R9
+     - If a packet joined its port queue at its first cell, complete packets
+       could sit behind an open one and the port gate could close on them.
+     - Minor
+     - A packet joins its port and class queue when its last cell is
+       written, as fl_egq does.
+     - fl_egq unit tests
+     - Specified
+   * - R10
+     - The removed-card time of 20,480 cycles is counted from the last
+       reachability update, not from the peer becoming unreachable.
+     - Minor
+     - Both times are given.
+     - fl_credit_spec removed-card case
+     - Specified
