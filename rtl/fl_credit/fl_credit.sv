@@ -60,7 +60,6 @@ module fl_credit #(
   class_t                                commit_cls;
   logic      [    SrcW-1:0]              commit_src;
   logic      [  GrantW-1:0]              commit_cells;
-  logic                                  commit_advance;
   logic                                  commit_close;
   logic                                  refused;
   logic                                  restart_handled;
@@ -124,7 +123,6 @@ module fl_credit #(
       .commit_cls     (commit_cls),
       .commit_src     (commit_src),
       .commit_cells   (commit_cells),
-      .commit_advance (commit_advance),
       .release_port   (release_port),
       .open_valid     (event_valid),
       .open_flow      (event_flow),
@@ -183,7 +181,6 @@ module fl_credit #(
       .commit_cls     (commit_cls),
       .commit_src     (commit_src),
       .commit_cells   (commit_cells),
-      .commit_advance (commit_advance),
       .commit_close   (commit_close),
       .refused        (refused),
       .release_port   (release_port),

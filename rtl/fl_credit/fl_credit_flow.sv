@@ -58,7 +58,6 @@ module fl_credit_flow #(
     output fl_pkg::class_t                                     commit_cls,
     output logic           [            SrcW-1:0]              commit_src,
     output logic           [          GrantW-1:0]              commit_cells,
-    output logic                                               commit_advance,
     output logic                                               commit_close,
     output logic                                               refused,
     output logic           [fl_pkg::NumPorts-1:0]              release_port,
@@ -242,8 +241,7 @@ module fl_credit_flow #(
   assign clear_bank_ok = !w_writes || clear_flow[0] != w_flow_q[0];
   assign refresh_bank_ok = !w_writes || refresh_flow[0] != w_flow_q[0];
 
-  assign status_request = live_q && !clear_valid && status_valid && !status_drop
-                        && status_bank_ok;
+  assign status_request = live_q && !clear_valid && status_valid && !status_drop && status_bank_ok;
   assign grant_request = !clear_valid && pick_valid && entry_room && grant_bank_ok;
 
   always_comb begin
@@ -447,13 +445,13 @@ module fl_credit_flow #(
     end else if (d1_op_q == OP_CLEAR) begin
       d1_merged = '0;
     end
-    d1_out_old   = d1_current.granted - d1_current.sent - d1_current.returned;
-    d1_out_base  = d1_merged.granted - d1_merged.sent - d1_merged.returned;
+    d1_out_old = d1_current.granted - d1_current.sent - d1_current.returned;
+    d1_out_base = d1_merged.granted - d1_merged.sent - d1_merged.returned;
     d1_want_base = d1_merged.demand - d1_merged.granted + d1_merged.returned;
     // A status claiming more than was granted, or a demand more than a full
     // VOQ ahead of sent, is dropped whole. The check runs beside the merge
     // and picks the old values after it.
-    d1_ahead     = d1_merged.demand - d1_merged.sent;
+    d1_ahead = d1_merged.demand - d1_merged.sent;
     d1_bogus     = d1_op_q == OP_STATUS
                  && (d1_out_base[CountW-1] || (!d1_ahead[CountW-1] && d1_ahead > FullVoq));
     if (d1_bogus) begin
@@ -563,19 +561,18 @@ module fl_credit_flow #(
 
   // grant size
   logic [GrantW-1:0] room;
-  logic [GrantW-1:0] size_base;
-  logic [ RemainW:0] uncovered;
-  logic              open_packet;
   logic [GrantW-1:0] grant_cells;
-  logic              covers;
+  logic              open_packet;
+  logic              completes;
 
+  // A grant is always the full min(8, need, 8 - outstanding), never cut to
+  // the open packet. Completion only selects the global reserve.
   always_comb begin
     room = (d2_out_base >= (OutW + 1)'(FlowCap)) ? '0 : GrantW'(FlowCap - OutW'(d2_out_base));
-    size_base = ((WantW + 1)'(room) < d2_want) ? room : GrantW'(d2_want);
+    grant_cells = ((WantW + 1)'(room) < d2_want) ? room : GrantW'(d2_want);
     open_packet = d2_open_now && ((RemainW + 1)'(d2_remaining) > (RemainW + 1)'(d2_out_base));
-    uncovered = open_packet ? (RemainW + 1)'(d2_remaining) - (RemainW + 1)'(d2_out_base) : '0;
-    covers = !open_packet || uncovered <= (RemainW + 1)'(size_base);
-    grant_cells = (open_packet && covers) ? GrantW'(uncovered) : size_base;
+    completes = d2_open_now
+              && ((RemainW + 1)'(d2_remaining) <= (RemainW + 1)'(d2_out_base) + (RemainW + 1)'(grant_cells));
   end
 
   // gates
@@ -615,7 +612,7 @@ module fl_credit_flow #(
     gate_global = (signed'(GateW'(occ_q.total_pages)) + signed'(GateW'(total_q))
                    + GateW'(w_reserve_delta_q) + signed'(GateW'(grant_cells)))
                 < signed'(GateW'(regs.egq_global_limit)
-                   + ((open_packet && covers) ? GateW'(regs.egq_complete_reserve) : '0));
+                   + (completes ? GateW'(regs.egq_complete_reserve) : '0));
     gate_active = (d2_out_old != '0) || d2_open_now
                 || (active_count[d2_port] < regs.active_flow_limit);
     gate_open = !d2_open_q || open_packet;
@@ -623,14 +620,13 @@ module fl_credit_flow #(
                  && gate_window && gate_port && gate_global && gate_active && gate_open;
   end
 
-  assign commit_valid   = grant_commit;
-  assign commit_port    = d2_port;
-  assign commit_cls     = d2_cls;
-  assign commit_src     = d2_src;
-  assign commit_cells   = grant_cells;
-  assign commit_advance = covers;
-  assign commit_close   = 1'b0;
-  assign refused        = d2_valid_q && d2_op_q == OP_GRANT && !grant_commit;
+  assign commit_valid = grant_commit;
+  assign commit_port  = d2_port;
+  assign commit_cls   = d2_cls;
+  assign commit_src   = d2_src;
+  assign commit_cells = grant_cells;
+  assign commit_close = 1'b0;
+  assign refused      = d2_valid_q && d2_op_q == OP_GRANT && !grant_commit;
 
   logic signed [  DeltaW:0] reserve_delta;
   logic signed [  DeltaW:0] port_delta;
@@ -855,6 +851,11 @@ module fl_credit_flow #(
   assert property (@(posedge clk) disable iff (!rst_n)
       d2_valid_q |-> out_new <= (OutW + 1)'(FlowCap))
   else $error("outstanding credit of a flow above the cap");
+
+  a_full_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_commit |-> out_new == (OutW + 1)'(FlowCap) || want_new == '0)
+  else $error("grant of flow %0h left both room and need", d2_flow_q);
 
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -32,7 +32,6 @@ module fl_credit_pick #(
     input fl_pkg::class_t                        commit_cls,
     input logic           [            SrcW-1:0] commit_src,
     input logic           [          GrantW-1:0] commit_cells,
-    input logic                                  commit_advance,
     input logic           [fl_pkg::NumPorts-1:0] release_port,
 
     // open-packet events, already filtered
@@ -253,7 +252,7 @@ module fl_credit_pick #(
           .clk        (clk),
           .rst_n      (rst_n),
           .req        (request),
-          .accept     (commit_here && commit_advance),
+          .accept     (commit_here),
           .grant      (grant),
           .grant_index(grant_index)
       );

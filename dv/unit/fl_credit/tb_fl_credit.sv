@@ -16,6 +16,7 @@ module tb_fl_credit;
   localparam int Window = int'(CFG.reseq_window);
   localparam int CellPayload = 240;
   localparam int OwnCard = Cards - 1;
+  localparam int StatusSettle = 4;
 
   // ===========================================================================
   // Test settings
@@ -135,6 +136,8 @@ module tb_fl_credit;
   int port_cells[NumPorts];
   int view_sent[Sources][Flows];  // newest status values delivered
   int view_returned[Sources][Flows];
+  int view_demand[Sources][Flows];
+  int status_cycle[Sources][Flows];  // cycle the newest status was taken
   int view_granted[Sources][Flows];  // last grant entry seen on the output
   int retired[Sources];
   int reservations[Sources];
@@ -344,6 +347,8 @@ module tb_fl_credit;
         granted_cells[s][f] = 0;
         view_sent[s][f] = 0;
         view_returned[s][f] = 0;
+        view_demand[s][f] = 0;
+        status_cycle[s][f] = -100;
         view_granted[s][f] = 0;
         flow_arrived_index[s][f] = 0;
         flow_open[s][f] = 0;
@@ -392,6 +397,8 @@ module tb_fl_credit;
       granted_cells[s][f] = 0;
       view_sent[s][f] = 0;
       view_returned[s][f] = 0;
+      view_demand[s][f] = 0;
+      status_cycle[s][f] = cycle;
       view_granted[s][f] = 0;
       flow_arrived_index[s][f] = 0;
       flow_open[s][f] = 0;
@@ -431,6 +438,9 @@ module tb_fl_credit;
       if (peer.up[s] && s < Sources) begin
         if (count_newer(int'(x_status_value.sent), view_sent[s][f]))
           view_sent[s][f] = int'(x_status_value.sent);
+        if (count_newer(int'(x_status_value.demand), view_demand[s][f]))
+          view_demand[s][f] = int'(x_status_value.demand);
+        status_cycle[s][f] = cycle;
         if (count_newer(int'(x_status_value.returned), view_returned[s][f])) begin
           reservations[s] -= cdiff(int'(x_status_value.returned), view_returned[s][f]);
           view_returned[s][f] = int'(x_status_value.returned);
@@ -719,6 +729,28 @@ module tb_fl_credit;
               view_returned[s][f], 0
           ) > Cap)
         fail("grant above the flow cap at the decision");
+
+      // full grant, once the newest status has passed the decision stage
+      if (cycle - status_cycle[s][f] > StatusSettle) begin
+        int outstanding;
+        int need;
+        int full;
+        outstanding = granted_cells[s][f] - cdiff(view_sent[s][f], 0) -
+            cdiff(view_returned[s][f], 0);
+        need = cdiff(view_demand[s][f], view_sent[s][f]) - outstanding;
+        full = Cap - outstanding;
+        if (need < full) full = need;
+        if (x_commit_cells != full)
+          fail($sformatf(
+               "grant of %0d cells to flow %0d.%0d, min(8, need %0d, 8 - outstanding %0d) is %0d",
+               x_commit_cells,
+               s,
+               f,
+               need,
+               outstanding,
+               full
+               ));
+      end
     end
   endtask
 
