@@ -155,7 +155,7 @@ final outcome. Line numbers are those of the draw.
      - ``forward_we = 1'b1;``
      - ``forward_we = 1'b0;``
      - ``fl_adm 2``
-     - killed
+     - left the table
    * - m005
      - ``fl_adm/fl_adm_lanes.sv:435``
      - data
@@ -316,7 +316,7 @@ final outcome. Line numbers are those of the draw.
      - ``if (d2_op_q == OP_CLEAR || d2_op_q == OP_INIT) begin``
      - ``if (d2_op_q != OP_CLEAR || d2_op_q == OP_INIT) begin``
      - ``fl_credit 7 +test=random``
-     - killed
+     - left the table
    * - m028
      - ``fl_credit/fl_credit_pick.sv:370``
      - control
@@ -330,7 +330,7 @@ final outcome. Line numbers are those of the draw.
      - ``assign sweep_elapsed = tick_now - stamp_q[sweep_q];``
      - ``assign sweep_elapsed = tick_now + stamp_q[sweep_q];``
      - ``fl_credit 7 +test=random``
-     - survived, then killed
+     - left the table
    * - m030
      - ``fl_csr/fl_csr.sv:266``
      - data
@@ -338,6 +338,49 @@ final outcome. Line numbers are those of the draw.
      - ``increment[CntRxPackets] = IncW'(rx_stat.packet[0]) - IncW'(rx_stat.packet[1]);``
      - ``fl_csr 3``
      - killed
+
+   * - m031
+     - ``fl_adm/fl_adm_lane.sv:205``
+     - control
+     - ``tail_exists = 1'b1;``
+     - ``tail_exists = 1'b0;``
+     - ``fl_adm 2``
+     - killed
+   * - m032
+     - ``fl_credit/fl_credit_sweep.sv:145``
+     - control
+     - ``if (sweep_pending_q) begin``
+     - ``if (!(sweep_pending_q)) begin``
+     - ``fl_credit 7 +test=random``
+     - killed
+   * - m033
+     - ``fl_credit/fl_credit_pick.sv:481``
+     - data
+     - ``+ DeficitW'(regs.class_quantum[k]) - DeficitW'(commit_cells);``
+     - ``+ DeficitW'(regs.class_quantum[k]) + DeficitW'(commit_cells);``
+     - ``fl_credit 2 +test=priority``
+     - killed
+
+3.1 Later changes to the table
+------------------------------
+
+Splitting modules moved the lines of rows m005 to m008, m010 to m012, m019
+to m023, m028 and m030 into other files or places. Each row now names the
+line's new place and keeps its text, m005 and m006 with the two spaces of
+indentation their lines lost in the lane module, and each was run again
+there and killed. The lines of m004 (fl_adm), m027 and m029 (fl_credit)
+were rewritten or removed by later changes, so these rows left the table,
+and three rows were drawn in their place from the same units with the
+following commands.
+
+.. code-block:: text
+
+    dv/mutants/draw.sh fl_adm    1 2026-12-20-adm    "unit fl_adm 2"
+    dv/mutants/draw.sh fl_credit 2 2026-12-20-credit "unit fl_credit 7 +test=random"
+
+m033 survived the random test and is caught by the priority test, which
+checks the class shares that the deficit counter sets, so the row names that
+test.
 
 4 Survivors
 ===========
@@ -389,3 +432,7 @@ minutes and one run 0.2 to 65 seconds. The first run of all 30 rows took 27
 minutes. After the new checks, ``make mutants-ci`` passed with 30 rows killed
 or waived in 18 minutes (1,093 s), at a load average that fell from about 38
 to 18. That is well above the few minutes the CI budget allows for this step.
+The C++ of the copies is now compiled through ccache, so a copy recompiles
+only the modules its fault changes. On the same machine one rebuild of the
+``fl_rx`` bench with a planted fault took 3.8 s of CPU time against 59.5 s
+for the first build.
