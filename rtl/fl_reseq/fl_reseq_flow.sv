@@ -72,6 +72,7 @@ module fl_reseq_flow #(
   logic         [          Sources-1:0] pending_hole_q;
   logic                                 second_q;
   logic         [                  5:0] clear_index_q;
+  logic                                 source_open;
   logic                                 orphan_wait;
   logic                                 sweep_q;
   source_mask_t                         sweep_mask_q;
