@@ -1387,15 +1387,10 @@ one grant every five cycles, 384 bytes a cycle with full grants.
 -------------------
 
 A flow with outstanding credit ``out`` (``granted - sent - returned``) and
-need ``want`` (``demand - granted + returned``) is offered
-``min(8 - out, want)`` cells. With an open packet whose remaining cells
-exceed ``out``, the uncovered cells are ``remaining - out``. When they fit
-the offer, the grant is cut to exactly them and the source pointer of the
-(port, class) advances. Otherwise the full offer is granted and the pointer
-stays on the flow. fl_credit does not see the cells of a flow that are
-still in the fabric, so the uncovered count can include cells already on
-their way, and a flow may leave exhaustive service holding a few cells of
-its next packet.
+need ``want`` (``demand - granted + returned``) is granted
+``min(8 - out, want)`` cells, never fewer to fit an open packet. The source
+pointer of the (port, class) advances on every grant. An assertion checks
+after each grant that the flow is at the 8-cell cap or has no need left.
 
 A grant commits when the card is up and all of the following hold:
 
@@ -1417,11 +1412,13 @@ rule makes active flows without an open packet drain, so the waiting flow
 gets its place.
 
 The protocol section of the specification measures activity, the port gate
-and the uncovered cells by coverage, which needs the cells received per flow.
-The retire events (``fl_retire_t``) name only the source, so fl_credit uses
-outstanding credit in their place. A flow whose last cells are still in the
-fabric can therefore look inactive, and the port gate can admit those cells
-once more. This deviation remains until the retire events carry the flow.
+and the uncovered cells by coverage, from the per-flow received count that
+fl_reseq now reports in ``fl_open_t.received``. fl_credit does not read that
+count yet and uses outstanding credit in its place, and it has neither the
+giving way nor the closing grants of the protocol section. A flow whose last
+cells are still in the fabric can therefore look inactive, and the port gate
+can admit those cells once more. This deviation remains until activity by
+coverage is built.
 
 Open packets can only finish if the buffer holds every active flow's open
 packet at once. The limits must therefore keep ``ACTIVE_FLOW_LIMIT`` times
