@@ -3,12 +3,11 @@
 // ============================================================================
 
 module fl_tb_fabric #(
-  parameter int FICS = 8
+  parameter int FICS = 4
 ) (
   input  logic                 clk,
   input  logic                 rst_n,
   input  logic                 fic_rst_n    [FICS],
-  input  int                   edges_since  [FICS],
   input  logic [7:0]           link_tx_valid[FICS],
   output logic [7:0]           link_tx_ready[FICS],
   input  logic [7:0][255:0]    link_tx_data [FICS],
@@ -54,26 +53,7 @@ module fl_tb_fabric #(
   int          corrupt_sent [FICS][Planes];
   int          lost_cells   [5];
   int          data_cells_in;
-  int          data_cells_from[FICS];
-  int          ctrl_cells_from[FICS];
-  int          data_cells_to[128];
   int          peak_held;
-
-  // Directed losses and marked cells
-  int          pair_src     = -1;
-  int          pair_dst     = -1;
-  int          pair_seq     = -1;
-  int          pair_port    = -1;
-  int          pair_cls     = -1;
-  int          pair_next_port = -1;
-  int          pair_next_cls  = -1;
-  longint      pair_drop_time = -1;
-  longint      pair_next_time = -1;
-  longint      pair_visible   = -1;
-  bit          corrupt_idle [Planes][FICS];
-  bit          marked       [Planes][FICS];
-  longint      marked_start [FICS];
-  longint      marked_done  [FICS];
 
   // ==========================================================================
   // Set-up
@@ -121,74 +101,6 @@ module fl_tb_fabric #(
   endfunction
 
   // ==========================================================================
-  // Two lost cells in a row
-  // ==========================================================================
-
-  // The last cell of the first packet of flow (0, pair_fcc) toward the second
-  // card is dropped, then the cell with the next sequence number toward that
-  // card, wherever it is.
-  function automatic bit pair_drop(held_t h);
-    int src  = int'(h.cell_bits[8:2]);
-    int dst  = int'(h.cell_bits[15:9]);
-    int seq  = int'(h.cell_bits[29:16]);
-    int port = int'(h.cell_bits[32:30]);
-    int cls  = int'(h.cell_bits[35:33]);
-    int fcc  = int'(h.cell_bits[43:36]);
-    if (fl_tb_cfg::pair_fcc < 0 || fl_tb_cfg::fics < 2) return 1'b0;
-    if (fl_tb_cfg::pair_a_time < 0 && src == fl_tb_cfg::cards[0] && dst == fl_tb_cfg::cards[1] && port == 0)
-      fl_tb_cfg::pair_a_time = fl_tb_cfg::now;
-    if (pair_seq < 0 && src == fl_tb_cfg::cards[0] && dst == fl_tb_cfg::cards[1] && port == 0 && cls == 0 &&
-        fcc == fl_tb_cfg::pair_fcc) begin
-      pair_src = src;
-      pair_dst = dst;
-      pair_seq = seq;
-      pair_port = port;
-      pair_cls = cls;
-      pair_drop_time = fl_tb_cfg::now;
-      $display("[%0d] fabric: dropping cell seq %0d of flow p%0d c%0d fcc %0d", fl_tb_cfg::now, seq, port, cls, fcc);
-      record_loss(h, LossDrop);
-      pair_pull_next();
-      return 1'b1;
-    end
-    if (pair_seq >= 0 && pair_next_time < 0 && src == pair_src && dst == pair_dst && seq == ((pair_seq + 1) & 16'h3FFF)) begin
-      pair_next_port = port;
-      pair_next_cls = cls;
-      pair_next_time = fl_tb_cfg::now;
-      $display("[%0d] fabric: dropping the next cell seq %0d of flow p%0d c%0d", fl_tb_cfg::now, seq, port, cls);
-      record_loss(h, LossDrop);
-      return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // The next cell may have overtaken the first on another plane
-  function automatic void pair_pull_next();
-    int g = fl_tb_cfg::card_fic(pair_dst);
-    for (int l = 0; l < Planes; l++)
-      for (int i = 0; i < queue_q[l][g].size(); i++) begin
-        held_t h = queue_q[l][g][i];
-        if (h.ctype == 1 && int'(h.cell_bits[8:2]) == pair_src && int'(h.cell_bits[29:16]) == ((pair_seq + 1) & 16'h3FFF)) begin
-          queue_q[l][g].delete(i);
-          held_from[l][h.src]--;
-          data_from[l][h.src]--;
-          void'(pair_drop(h));
-          return;
-        end
-      end
-  endfunction
-
-  // A hole shows once a data cell beyond both lost cells, or a control cell
-  // whose next sequence number lies beyond the first, reaches the card
-  function automatic void pair_watch(bit [2047:0] cell_bits);
-    int ctype = int'(cell_bits[1:0]);
-    int ahead = (int'(cell_bits[29:16]) - pair_seq) & 16'h3FFF;
-    if (pair_seq < 0 || pair_visible >= 0 || int'(cell_bits[8:2]) != pair_src || int'(cell_bits[15:9]) != pair_dst)
-      return;
-    if ((ctype == 1 && ahead >= 2 && ahead < 8192) || (ctype == 2 && ahead >= 1 && ahead < 8192))
-      pair_visible = fl_tb_cfg::now + 1;
-  endfunction
-
-  // ==========================================================================
   // Intake from a FIC
   // ==========================================================================
 
@@ -208,14 +120,10 @@ module fl_tb_fabric #(
     h.ctype = ctype;
     h.t_in  = fl_tb_cfg::now;
     h.id    = 0;
-    if (ctype == 2) ctrl_cells_from[f]++;
     if (ctype == 1) begin
       if ($test$plusargs("trace_cells")) $display("[%0d] in l%0d f%0d seq %0d fcc %0d p%0d c%0d fill %0d off %0d", fl_tb_cfg::now, l, f, cell_bits[29:16], cell_bits[43:36], cell_bits[32:30], cell_bits[35:33], cell_bits[53:49], cell_bits[48:44]);
       h.id = fl_model_cell_in(l, f, cell_bits, fl_tb_cfg::now);
       data_cells_in++;
-      data_cells_from[f]++;
-      data_cells_to[dst_card]++;
-      if (pair_drop(h)) return;
       if (data_cells_in == fl_tb_cfg::drop_nth) begin
         $display("[%0d] fabric: dropping data cell %0d (%0d>%0d fcc %0d)", fl_tb_cfg::now, data_cells_in,
                  cell_bits[8:2], cell_bits[15:9], cell_bits[43:36]);
@@ -303,17 +211,6 @@ module fl_tb_fabric #(
     cell_bits[72] = held_from[l][g] > fl_tb_cfg::fc_threshold;
     fl_tb_cell_seal(cell_bits);
 
-    // a requested CRC error goes into a payload bit of an idle cell
-    if (!found && corrupt_idle[l][g]) begin
-      corrupt_idle[l][g] = 1'b0;
-      marked[l][g] = 1'b1;
-      marked_start[g] = fl_tb_cfg::now + 1;
-      cell_bits[1500] = ~cell_bits[1500];
-      corrupt_sent[g][l]++;
-      lost_cells[LossCorrupt]++;
-      return cell_bits;
-    end
-
     if (fl_tb_cfg::cell_corrupt > 0.0 && fl_tb_cfg::urand() < fl_tb_cfg::cell_corrupt) begin
       int bit_index = $urandom_range(2047, 0);
       cell_bits[bit_index] = ~cell_bits[bit_index];
@@ -378,7 +275,7 @@ module fl_tb_fabric #(
       end
     end
 
-    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+    for (int f = 0; f < FICS; f++) begin
       for (int l = 0; l < Planes; l++) begin
         // intake
         if (!rst_n || !plane_up[l] || !fic_rst_n[f]) begin
@@ -388,37 +285,18 @@ module fl_tb_fabric #(
           intake_beat(l, f, link_tx_data[f][l]);
         end
 
-        // output; in reset tests a beat is offered all through a reset and a
-        // new cell starts in the first cycle after it
-        if (fl_tb_cfg::reset_offer != 0 && plane_up[l] && edges_since[f] < 3) begin
-          if (edges_since[f] == 2 && fic_rst_n[f] && rst_n) begin
-            out_cell[l][f] = next_cell(l, f);
-            link_rx_valid[f][l] <= 1'b1;
-            link_rx_data[f][l]  <= out_cell[l][f][255:0];
-            out_beat[l][f] = 1;
-          end else begin
-            link_rx_valid[f][l] <= 1'b1;
-            link_rx_data[f][l]  <= '0;
-            out_beat[l][f] = 0;
-          end
-        end else if (!rst_n || !plane_up[l]) begin
+        // output
+        if (!rst_n || !plane_up[l]) begin
           link_rx_valid[f][l] <= 1'b0;
         end else if (link_rx_valid[f][l] && !link_rx_ready[f][l]) begin
           // held beat is lost to the receiver; the cell restarts after reset
           link_rx_valid[f][l] <= 1'b0;
           out_beat[l][f] = 0;
-        end else if (link_rx_ready[f][l] && (marked[l][f] || fl_tb_cfg::urand() < BeatShare)) begin
+        end else if (link_rx_ready[f][l] && fl_tb_cfg::urand() < BeatShare) begin
           if (out_beat[l][f] == 0) out_cell[l][f] = next_cell(l, f);
           link_rx_valid[f][l] <= 1'b1;
           link_rx_data[f][l]  <= out_cell[l][f][out_beat[l][f]*256+:256];
           out_beat[l][f] = (out_beat[l][f] + 1) % Beats;
-          if (out_beat[l][f] == 0) begin
-            pair_watch(out_cell[l][f]);
-            if (marked[l][f]) begin
-              marked[l][f] = 1'b0;
-              marked_done[f] = fl_tb_cfg::now + 1;
-            end
-          end
         end else begin
           link_rx_valid[f][l] <= 1'b0;
         end
