@@ -29,6 +29,7 @@ ifneq ($(shell command -v ccache 2> /dev/null),)
 export OBJCACHE         ?= ccache
 export CCACHE_BASEDIR   ?= $(CURDIR)
 export CCACHE_NOHASHDIR ?= true
+export CCACHE_DIR       ?= $(CURDIR)/$(BUILD)/ccache
 endif
 
 FULL_LIST    := rtl/fl_fic.f
