@@ -209,8 +209,9 @@ its findings.
        while a flow is shut out (specified in the protocol section).
      - Protocol model (starvation configuration); fl_adm_spec unit test
        (+padding)
-     - Open: the model needs page padding at packet boundaries, which
-       fl_adm does not do yet; fl_adm_spec +padding fails (known issue)
+     - Padding built, fl_adm_spec +padding passes. The completion-only
+       grants gave way to closing grants (section 4), which fl_credit does
+       not make yet; fl_credit_spec replays the case and fails (known issue)
    * - S2
      - A cell for a card that no link reaches blocks the single stream from
        memory, and traffic to every other card stops.
@@ -240,17 +241,20 @@ its findings.
      - Two consecutive lost cells of different flows leave the first flow's
        packet open when that flow then goes idle.
      - Serious
-     - None yet.
-     - fl_reseq unit test
-     - Open: an idle flow's open packet is held until that flow's next
-       cell (known issue)
+     - A hole that no cell names removes the open packet of every flow of
+       its source.
+     - fl_reseq unit test; fl_reseq_spec double loss test
+     - Both pass. The rule can remove packets the loss did not touch
+       (known issue)
    * - S6
      - 16-bit cumulative counters strand a VOQ holding more than 32,767
        pages.
      - Serious
      - Counters widened to 18 bits.
-     - Protocol model with small counters; 18-bit counters in the formats
-     - Model passed
+     - Protocol model with small counters; 18-bit counters in the formats;
+       top-level deep VOQ test
+     - Model passed. The deep VOQ test passed once (33,681 pages queued) in
+       a one-FIC run of a bench not yet in the suite
 
 4 Review of the open-packet redesign
 ====================================
@@ -295,9 +299,9 @@ the findings.
      - A hole that no cell names removes every open packet of its source at
        declaration, so no dead packet outlives the hole timeout. Expiry of
        ``received`` remains for the credit counts.
-     - fl_reseq and fl_reseq_spec double loss tests; top-level hole_pair
-       test
-     - See section 5 and the README's known issues
+     - fl_reseq and fl_reseq_spec double loss tests
+     - Both pass. The rule can remove packets the loss did not touch, and
+       the reference model does not apply it yet (known issue)
    * - R3
      - A status owed at balance zero is built at the dequeue decision and
        control cells go ahead of data, so a status can report a cell that
