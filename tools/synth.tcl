@@ -79,6 +79,10 @@ foreach name [concat $defines $list_defines] {
 read_rtl {*}$rtl_options {*}$sources
 read_sdc $sdc_file
 
+# Buffer trees for signals read by four or more register or macro pins are
+# built here rather than left to layout, so the timing report holds them
+set_layout_estimate -figures {pin_trees 4}
+
 synthesize -effort $effort
 
 # ----------------------------------------------------------------------------
