@@ -75,7 +75,7 @@ module fl_frx_parse #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: first two starts
+  // Stage 2: first three starts
   // ---------------------------------------------------------------------------
 
   function automatic start_t follow(start_t from, word_info_t [PayloadWords-1:0] table_in,
@@ -103,6 +103,7 @@ module fl_frx_parse #(
     s2_start[0].offset = s1_cell_q.hdr.first_off;
     s2_start[0].valid  = !s1_cell_q.hdr.void_cell && (s1_cell_q.hdr.first_off < s1_cell_q.hdr.fill);
     s2_start[1]        = follow(s2_start[0], s1_info_q, s1_cell_q.hdr.fill);
+    s2_start[2]        = follow(s2_start[1], s1_info_q, s1_cell_q.hdr.fill);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -122,7 +123,7 @@ module fl_frx_parse #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: last two starts and the record table
+  // Stage 3: last start and the record table
   // ---------------------------------------------------------------------------
 
   logic                      out_valid_q;
@@ -132,8 +133,7 @@ module fl_frx_parse #(
 
   always_comb begin
     s3_start    = s2_start_q;
-    s3_start[2] = follow(s2_start_q[1], s2_info_q, s2_cell_q.hdr.fill);
-    s3_start[3] = follow(s3_start[2], s2_info_q, s2_cell_q.hdr.fill);
+    s3_start[3] = follow(s2_start_q[2], s2_info_q, s2_cell_q.hdr.fill);
   end
 
   always_comb begin
