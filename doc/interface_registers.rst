@@ -66,9 +66,8 @@ ACTIVE_FLOW_LIMIT       11          2
 -------------
 
 Counters are 32 bits, read only, wrap at 2^32, and are cleared only by reset.
-An event passes two registers before it is counted, so a read returns the
-count of the events up to three cycles before the cycle in which the read data
-is sampled.
+A counter read includes every event that the units signal before the setup
+phase of the read, and none signalled from the setup phase on.
 Peak registers hold the largest value seen since reset or since they were last
 written (any write clears them). The following table lists them.
 

@@ -139,6 +139,7 @@ module fl_csr #(
   // APB access: one wait state, read data sampled in the wait state
   // ===========================================================================
 
+  logic        setup;
   logic        access;
   logic        wait_q;
   logic        complete;
@@ -146,6 +147,7 @@ module fl_csr #(
   logic [31:0] read_value;
   logic [31:0] byte_mask;
 
+  assign setup    = psel && !penable;
   assign access   = psel && penable;
   assign complete = access && wait_q;
 
@@ -265,6 +267,7 @@ module fl_csr #(
       .clk        (clk),
       .rst_n      (rst_n),
       .paddr      (paddr),
+      .setup      (setup),
       .rx_stat    (rx_stat_q),
       .adm_stat   (adm_stat_q),
       .mem_stat   (mem_stat_q),
@@ -418,8 +421,8 @@ module fl_csr #(
   else $error("APB access changed before it completed");
 
   a_apb_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
-  else $error("APB setup phase not followed by the access phase");
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> psel && penable && $stable(paddr))
+  else $error("APB setup phase not followed by the access phase at its address");
 
   a_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n) access && !wait_q |=> pready)

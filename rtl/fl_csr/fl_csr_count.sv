@@ -6,6 +6,7 @@ module fl_csr_count (
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                    [15:0] paddr,
+    input  logic                           setup,
     // The levels go to the peak registers of the parent, and the timeout
     // source has no counter
     /* verilator lint_off UNUSEDSIGNAL */
@@ -167,15 +168,33 @@ module fl_csr_count (
   // Read select
   // ===========================================================================
 
+  // The counter is picked in the setup phase, whose paddr APB holds into the
+  // access phase, so the access phase has time to add the increment still in
+  // flight. A read then holds every event that arrived before its setup phase.
+  logic [NumCnt-1:0] counter_sel_q;
+  logic [      31:0] picked_count;
+  logic [  IncW-1:0] picked_increment;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_sel_q <= '0;
+    end else if (setup) begin
+      counter_sel_q <= counter_hit;
+    end
+  end
+
   always_comb begin
-    mapped = 1'b0;
-    value  = '0;
+    picked_count     = '0;
+    picked_increment = '0;
     for (int i = 0; i < NumCnt; i++) begin
-      if (counter_hit[i]) begin
-        mapped = 1'b1;
-        value  = counter_q[i];
+      if (counter_sel_q[i]) begin
+        picked_count     = picked_count | counter_q[i];
+        picked_increment = picked_increment | increment_q[i];
       end
     end
   end
+
+  assign mapped = counter_sel_q != '0;
+  assign value  = picked_count + 32'(picked_increment);
 
 endmodule

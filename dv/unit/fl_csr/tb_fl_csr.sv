@@ -317,9 +317,9 @@ module tb_fl_csr;
   event tick_done;
   bit   ticking;
 
-  // Events of the two cycles before, which the block holds in its pipeline
-  // but has not yet added to its counters (index 0 is the cycle before)
-  localparam int Pipeline = 2;
+  // Events of the cycle before, kept to tell the setup phase's own events
+  // from those of the cycles ahead of it
+  localparam int Pipeline = 1;
 
   fl_rx_stat_t     prev_rx_stat     [Pipeline];
   fl_adm_stat_t    prev_adm_stat    [Pipeline];
@@ -376,8 +376,8 @@ module tb_fl_csr;
   bit      request_valid;
   bit      request_done;
 
-  // The read value is sampled at the edge that ends the first access cycle,
-  // so events driven in that cycle are not in it.
+  // A counter read holds every event driven before its setup phase, and none
+  // of the setup or access phase.
   always begin
     int wait_cycles;
     wait (request_valid);
@@ -395,7 +395,7 @@ module tb_fl_csr;
     foreach (table_q[i]) begin
       if (table_q[i].addr == request.addr && table_q[i].kind == K_COUNTER)
         request.sampled = expect_count[table_q[i].name] - event_increment(table_q[i].name, 0) -
-            event_increment(table_q[i].name, 1) - event_increment(table_q[i].name, 2);
+            event_increment(table_q[i].name, 1);
     end
     wait_cycles = 0;
     #1;
