@@ -425,9 +425,13 @@ module tb_fl_rx;
     // reset in mid-traffic, then a beat in the first cycle after it
     random_mix(2000);
     repeat (500) @(posedge clk);
+    idle_percent = 0;
     apply_reset(3);
     add_packet(64);
     add_packet(70);
+    @(posedge clk);
+    #1 if (!in_valid || !in_ready) fail("no transfer in the first cycle after reset");
+    idle_percent = 20;
     random_mix(1500);
     drain("after reset");
 
