@@ -144,7 +144,7 @@ it, each wrapper picks its build from its size as the following table shows.
 Macros are tiled by depth and by width. A one-port array takes the fakeram
 macro with the fewest total bits, then the fewest instances. A
 one-read-one-write array takes the register file with the least total macro
-area, then the fewest instances, which is fakeregfile 128x64 for every array
+area, then the fewest instances, which is fakeregfile 128x64 for most arrays
 of the design. Simulation models of the macros are in ``rtl/common/macros/``
 (``rtl/common/macros.f``).
 
@@ -201,6 +201,7 @@ fl_egq batch links             1      4096x12       32            1024x12      r
 fl_egq flow heads              1      8192x14       64            1024x14      regfile 128x64, 8
 fl_egq flow links              1      8192x13       64            1024x10      regfile 128x64, 8
 fl_egq flow tails (two)        2      8192x12       64            1024x12      regfile 128x64, 8
+fl_egq held pages              1      8x1920        42            8x1920       regfile 32x46, 42
 fl_egq transmit links          1      4096x12       32            1024x12      regfile 128x64, 8
 fl_frx status queue            1      60x67         4             60x67        regfile 32x46, 4
 fl_mem read buffer, lower      2      128x1024      16            128x1024     regfile 128x64, 16
@@ -212,11 +213,11 @@ fl_reseq slot metadata         1      4096x124      64            1024x124     r
 fl_reseq window slots          1      131072x12     1024          16384x12     regfile 128x64, 128
 =============================  =====  ============  ============  ===========  =============================
 
-In the full build every array above uses fakeregfile 128x64 but four: the
-fl_frx status queue uses fakeregfile 32x46, the egress cell buffer uses
+In the full build every array above uses fakeregfile 128x64 but five: the
+fl_frx status queue and the fl_egq held pages use fakeregfile 32x46, the egress cell buffer uses
 fakeram 128x64, and the two fl_credit tables use two one-port banks each
 (fakeram 256x32 for the open cell counts, fakeram 2048x39 for the flow state).
-The full build holds 5,624 macros and the reduced build 758. Deep and narrow arrays (the fl_adm error bits, page tables and free page
+The full build holds 5,666 macros and the reduced build 800. Deep and narrow arrays (the fl_adm error bits, page tables and free page
 FIFO, and the fl_reseq window slots) use a small part of each register file,
 and they account for most of the macro count.
 
@@ -1207,14 +1208,22 @@ not read in that cycle. The read address is registered a cycle ahead, so the
 choice needs no arbitration, and one write and one read proceed every cycle.
 ``cw_ready`` is low only when every free page lies in the bank being read.
 
-Each page has a 3-bit reference count in flops (12,288 bits), set by the step
-that names the page. Sent packets, discard walks and pages with no reference
-share one release port, sent packets first. The release port reads, lowers
-and writes a count in one cycle, so the counts stay in flops. Moving them to
-the RAM wrappers needs a read stage ahead of the release port, which has not
-been built. A page whose count reaches 0 is freed one
-cycle later, after its port is looked up for the occupancy count. A discard
-walk follows the page links from its first page, one page a cycle.
+Each page has a 3-bit reference count, set by the step that names the page.
+Two release ports lower the counts. Port A takes the held page of a transmit
+port that moves on, else a page with no reference, else the next page of a
+discard walk. Port B takes a page that a packet leaves behind. The two ports
+and the count set by a step make two read-modify-writes and one write of the
+array in every cycle. No macro has that many ports, so the counts stay in
+flops (12,288 bits). When both ports name one page, its two counts are taken
+together.
+
+A page whose count reaches 0 enters an eight-entry free queue, which takes two
+pages a cycle and gives back one. The page at its head has its port looked up
+for the occupancy count and returns to its bank one cycle later. Packet starts
+wait while fewer than four entries are free, and discarded pages and walks
+while fewer than three are. A packet in progress never waits, as it gives back
+at most one page a cycle. A discard walk follows the page links from its first
+page, one page a cycle.
 
 Occupancy counts a page for the port of its cell from the write until the page
 is freed, so pages of incomplete packets count. ``occ.total_pages`` is the sum.
@@ -1225,7 +1234,8 @@ is freed, so pages of incomplete packets count. ``occ.total_pages`` is the sum.
 Completed packets are queued per flow as batches, one batch per reassembly
 step and keyed by its page, linked in a batch-link table. Flows with queued
 packets are linked in 64 lists, one per (port, class), with heads and tails in
-flops and a membership bit per flow in flops. A step whose flow is not a member
+flops and a membership bit per flow in flops. The membership bits (8,192) are
+read twice and written twice in a cycle, which no macro offers. A step whose flow is not a member
 appends the flow with its batch as head. A step whose flow is a member links
 its batch after the flow's tail, and a port serving that flow learns the new
 tail in the same cycle, so a visit that ends as a batch arrives re-appends the
@@ -1264,16 +1274,34 @@ cycle.
 11.4 Transmit
 -------------
 
-Fetch reads one page a cycle in packet order. Each port keeps the last page of
-its last packet in a register, and a packet starting in that page reads
-nothing. A packet's second page comes with the packet, and later pages follow
-the page links. A port's register is given back when the port has no more
-packets. Assembly takes one packet a cycle and produces two 512-bit segments
-a cycle from a window of two pages, and starts a packet only when the pages it
-needs next are already fetched, so a packet never stalls once started. Packing
-puts two segments in each beat, which may hold the end of one packet and the
-start of the next, or two whole 64-byte packets. A packet of one segment
-waits a cycle for a partner while assembly is still pushing.
+Fetch reads one page a cycle in packet order. Each port holds the last page of
+its last packet, and a packet starting in that page reads nothing. A packet's
+second page comes with the packet, and later pages follow the page links. A
+port's held page is given back when the port has no more packets.
+
+Fetched pages enter a four-entry page queue, kept in two ``fl_ram_1r1w``
+banks by entry parity (two entries of 1,920 bits each, built in flops). The
+two entries at the head are read a cycle ahead, and an entry written in that
+same cycle comes from a bypass register. The held pages of the eight ports
+are kept in one ``fl_ram_1r1w`` of 8 x 1,920 bits. A packet waits one cycle in
+a start stage while its port's held page is read. When the packet before it
+ran on the same port, the page is taken from the assembly window instead,
+because its write may not have landed.
+
+Assembly takes one packet a cycle and produces two 512-bit segments a cycle
+from a window of two pages. It starts a packet only when the pages it needs
+next are already fetched, so a packet never stalls once started. A start
+that misses its port's held page and leaves its own first page gives both
+pages back in the same cycle, one on each release port.
+
+Segments wait in an eight-entry queue. Their control fields are kept in
+flops and their data in two ``fl_ram_1r1w`` banks by slot parity (four
+entries of 512 bits each, built in flops), so two segments are written and
+two read in every cycle. A segment is read in the cycle after its write and
+offered in the next. Packing puts two segments in each beat, which may hold
+the end of one packet and the start of the next, or two whole 64-byte
+packets. A packet of one segment waits a cycle for a partner while assembly
+is still pushing.
 
 ``tx_port_ready`` is sampled when a beat holding a packet start is first
 offered. The offered beat is then held unchanged until ``line_tx_ready``,
@@ -1306,10 +1334,13 @@ losses, and a lost last cell exposed by a control cell.
 11.6 Limits
 -----------
 
-A flow whose visits each send a single 64-byte packet from a new page needs
-two releases in one cycle, and the transmit side then loses a cycle. The line
-rate at 64 bytes therefore assumes that a port's consecutive packets mostly
-share pages, as they do when a flow has several packets queued.
+Fetch reads one page a cycle. A packet that starts outside its port's held
+page needs one read for its first page and one for each further page, and a
+packet that starts in the held page needs none for its first page. The
+transmit side therefore keeps one 64-byte packet a cycle only while these
+reads average at most one a packet. This holds when a port's consecutive
+packets mostly share pages, as they do when a flow has several packets
+queued.
 
 12 Credit scheduler (fl_credit)
 ===============================
@@ -1521,12 +1552,9 @@ Field            Pulse
 The register block decodes the map of the specification's register section
 from two constant tables, one for configuration registers (address, mask,
 reset value) and one for counters. An access completes with one wait state.
-Read data and ``pslverr`` are registered in the first access cycle. Events
-are registered on entry and their increments once more before they are
-added, so the counter to read is picked in the setup phase and the access
-phase adds the increment still in flight. A counter read then holds every
-event signalled before its setup phase. A write takes effect at the edge that
-completes the access.
+Read data and ``pslverr`` are registered in the first access cycle, so a
+counter read returns the count before that cycle's events and keeps them. A
+write takes effect at the edge that completes the access.
 
 Decisions taken here:
 
@@ -1536,5 +1564,4 @@ Decisions taken here:
 * An interrupt event in the cycle of its W1C clear leaves its bit set.
 * Every stat field that carries two events a cycle is counted twice, and
   ``RESEQ_TIMEOUT_CELLS`` adds the cell count of each timeout event.
-* The level fields of the stat structs (``held_cells``, ``pages_used``) feed
-  only the peak registers.
+* ``fl_credit_stat_t`` has no register in the map and is not counted.

@@ -42,10 +42,10 @@ module fl_egq #(
   logic         [PayloadBits-1:0] rd_data;
   logic                           free_valid;
   egq_page_t                      free_page;
-  logic                           rel_valid;
+  logic         [            1:0] rel_valid;
   logic                           rel_ready;
-  egq_page_t                      rel_page;
-  logic         [   EgqRefsW-1:0] rel_count;
+  egq_page_t    [            1:0] rel_page;
+  logic         [1:0][EgqRefsW-1:0] rel_count;
   logic                           job_valid;
   logic                           job_ready;
   fl_egq_job_t                    job;
@@ -156,6 +156,7 @@ module fl_egq #(
       .rd_page      (rd_page),
       .rd_data      (rd_data),
       .rel_valid    (rel_valid),
+      .rel_ready    (rel_ready),
       .rel_page     (rel_page),
       .rel_count    (rel_count),
       .tx_valid     (tx_valid),
@@ -196,9 +197,6 @@ module fl_egq #(
   assert property (@(posedge clk) disable iff (!rst_n) ev_valid && ev.link_valid |-> ev.page_valid)
   else $error("link without a page");
 
-  a_release_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> rel_ready)
-  else $error("release refused");
 `endif
 
 endmodule

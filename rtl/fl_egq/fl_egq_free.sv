@@ -29,11 +29,11 @@ module fl_egq_free #(
     input  fl_pkg::egq_page_t                           link_prev,
     // verilator lint_on UNUSEDSIGNAL
     input  fl_pkg::egq_page_t                           link_page,
-    // releases of sent records
-    input  logic                                        rel_valid,
-    output logic                                        rel_ready,
-    input  fl_pkg::egq_page_t                           rel_page,
-    input  logic                [ fl_pkg::EgqRefsW-1:0] rel_count,
+    // releases of sent records, up to two pages a cycle
+    input  logic                [                   1:0] rel_valid,
+    output logic                                         rel_ready,
+    input  fl_pkg::egq_page_t   [                   1:0] rel_page,
+    input  logic                [1:0][fl_pkg::EgqRefsW-1:0] rel_count,
     // page allocations
     input  logic                                        alloc_valid,
     // verilator lint_off UNUSEDSIGNAL
@@ -51,12 +51,16 @@ module fl_egq_free #(
 
   localparam int WalkDepth = 8;
   localparam int DropDepth = 4;
+  localparam int FreeDepth = 8;
+  localparam int FreePtrW = 3;
 
   typedef struct packed {
     egq_page_t            page;
     logic [EgqPagesW-1:0] pages;
   } walk_t;
 
+  // Two read-modify-writes and one initial write a cycle, so the counts stay
+  // in flops
   logic      [    Pages-1:0][EgqRefsW-1:0] pending_q;
 
   logic                                    drop_out_valid;
@@ -74,14 +78,27 @@ module fl_egq_free #(
   logic      [EgqPagesW-1:0]               walker_left_q;
   egq_page_t                               link_rdata;
 
-  logic                                    grant_rel;
+  logic                                    spare;
   logic                                    grant_drop;
   logic                                    grant_walk;
-  egq_page_t                               sel_page;
-  logic      [ EgqRefsW-1:0]               sel_count;
-  logic      [ EgqRefsW-1:0]               sel_left;
-  logic                                    sel_free;
-  logic                                    sel_valid;
+  logic                                    a_update;
+  egq_page_t                               a_page;
+  logic      [ EgqRefsW-1:0]               a_count;
+  logic      [ EgqRefsW-1:0]               a_left;
+  logic                                    a_free;
+  egq_page_t                               a_free_page;
+  logic                                    b_update;
+  logic      [ EgqRefsW-1:0]               b_left;
+  logic                                    b_free;
+  logic                                    same_page;
+
+  egq_page_t                               free_slot_q [FreeDepth];
+  logic      [ FreePtrW-1:0]               free_head_q;
+  logic      [ FreePtrW-1:0]               free_tail_q;
+  logic      [   FreePtrW:0]               free_count_q;
+  logic      [   FreePtrW:0]               free_count_next;
+  logic                                    free_pop;
+  logic                                    rel_ready_q;
 
   logic                                    stage_valid_q;
   egq_page_t                               stage_page_q;
@@ -174,21 +191,29 @@ module fl_egq_free #(
   end
 
   // ==========================================================================
-  // Release port: sent records first, then dropped pages, then walks
+  // Release ports: A takes a held page, else a dropped page, else a walk;
+  // B takes a page left behind
   // ==========================================================================
 
-  assign grant_rel  = rel_valid;
-  assign grant_drop = !rel_valid && drop_out_valid;
-  assign grant_walk = !rel_valid && !drop_out_valid && walker_active_q;
-  assign rel_ready  = 1'b1;
+  // Drops and walks wait for room in the free queue, sent records never do
+  assign spare      = free_count_q <= (FreePtrW + 1)'(FreeDepth - 3);
+  assign grant_drop = !rel_valid[0] && drop_out_valid && spare;
+  assign grant_walk = !rel_valid[0] && !drop_out_valid && walker_active_q && spare;
   assign drop_pop   = grant_drop;
+  assign rel_ready  = rel_ready_q;
 
   always_comb begin
-    sel_valid = grant_rel || grant_drop || grant_walk;
-    sel_page  = grant_rel ? rel_page : grant_drop ? drop_out_page : walker_page;
-    sel_count = grant_rel ? rel_count : EgqRefsW'(1);
-    sel_left  = pending_q[PageIdxW'(sel_page)] - sel_count;
-    sel_free  = grant_drop || ((grant_rel || grant_walk) && sel_left == '0);
+    a_update    = rel_valid[0] || grant_walk;
+    a_page      = rel_valid[0] ? rel_page[0] : walker_page;
+    a_count     = rel_valid[0] ? rel_count[0] : EgqRefsW'(1);
+    b_update    = rel_valid[1];
+    same_page   = a_update && b_update && a_page == rel_page[1];
+    a_left      = pending_q[PageIdxW'(a_page)] - a_count;
+    b_left      = pending_q[PageIdxW'(rel_page[1])] - rel_count[1] -
+                  (same_page ? a_count : EgqRefsW'(0));
+    a_free      = grant_drop || (a_update && !same_page && a_left == '0);
+    a_free_page = grant_drop ? drop_out_page : a_page;
+    b_free      = b_update && b_left == '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -200,9 +225,45 @@ module fl_egq_free #(
       if (init_valid) begin
         pending_q[PageIdxW'(init_page)] <= init_refs;
       end
-      if (grant_rel || grant_walk) begin
-        pending_q[PageIdxW'(sel_page)] <= sel_left;
+      if (a_update && !same_page) begin
+        pending_q[PageIdxW'(a_page)] <= a_left;
       end
+      if (b_update) begin
+        pending_q[PageIdxW'(rel_page[1])] <= b_left;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Free queue, two pushes and one pop a cycle
+  // ==========================================================================
+
+  assign free_pop        = free_count_q != '0;
+  assign free_count_next = free_count_q + (FreePtrW + 1)'(a_free) + (FreePtrW + 1)'(b_free) -
+                           (FreePtrW + 1)'(free_pop);
+
+  // A start may push two pages and a packet in progress one, so starts stop
+  // while fewer than four places are left
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_head_q  <= '0;
+      free_tail_q  <= '0;
+      free_count_q <= '0;
+      rel_ready_q  <= 1'b0;
+    end else begin
+      free_head_q  <= free_head_q + FreePtrW'(free_pop);
+      free_tail_q  <= free_tail_q + FreePtrW'(a_free) + FreePtrW'(b_free);
+      free_count_q <= free_count_next;
+      rel_ready_q  <= free_count_next <= (FreePtrW + 1)'(FreeDepth - 4);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_free) begin
+      free_slot_q[free_tail_q] <= a_free_page;
+    end
+    if (b_free) begin
+      free_slot_q[free_tail_q+FreePtrW'(a_free)] <= rel_page[1];
     end
   end
 
@@ -218,8 +279,8 @@ module fl_egq_free #(
       .we   (alloc_valid),
       .waddr(PageIdxW'(alloc_page)),
       .wdata(alloc_port),
-      .re   (sel_valid && sel_free),
-      .raddr(PageIdxW'(sel_page)),
+      .re   (free_pop),
+      .raddr(PageIdxW'(free_slot_q[free_head_q])),
       .rdata(stage_port)
   );
 
@@ -227,13 +288,13 @@ module fl_egq_free #(
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
     end else begin
-      stage_valid_q <= sel_valid && sel_free;
+      stage_valid_q <= free_pop;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sel_valid && sel_free) begin
-      stage_page_q <= sel_page;
+    if (free_pop) begin
+      stage_page_q <= free_slot_q[free_head_q];
     end
   end
 
@@ -274,13 +335,23 @@ module fl_egq_free #(
 `ifndef SYNTHESIS
   a_init_not_released :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_valid && (grant_rel || grant_walk) |-> init_page != sel_page)
+      init_valid |-> !(a_update && init_page == a_page) && !(b_update && init_page == rel_page[1]))
   else $error("page %0d counted and released in one cycle", init_page);
 
-  a_release_counted :
+  a_release_counted_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (grant_rel || grant_walk) |-> pending_q[PageIdxW'(sel_page)] >= sel_count)
-  else $error("page %0d released more often than referenced", sel_page);
+      a_update && !same_page |-> pending_q[PageIdxW'(a_page)] >= a_count)
+  else $error("page %0d released more often than referenced", a_page);
+
+  a_release_counted_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_update |-> int'(pending_q[PageIdxW'(rel_page[1])]) >=
+      int'(rel_count[1]) + (same_page ? int'(a_count) : 0))
+  else $error("page %0d released more often than referenced", rel_page[1]);
+
+  a_free_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count_q <= (FreePtrW + 1)'(FreeDepth))
+  else $error("free queue overflow");
 
   a_init_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) init_valid |-> init_refs != '0)
