@@ -1552,9 +1552,12 @@ Field            Pulse
 The register block decodes the map of the specification's register section
 from two constant tables, one for configuration registers (address, mask,
 reset value) and one for counters. An access completes with one wait state.
-Read data and ``pslverr`` are registered in the first access cycle, so a
-counter read returns the count before that cycle's events and keeps them. A
-write takes effect at the edge that completes the access.
+Read data and ``pslverr`` are registered in the first access cycle. Events
+are registered on entry and their increments once more before they are
+added, so the counter to read is picked in the setup phase and the access
+phase adds the increment still in flight. A counter read then holds every
+event signalled before its setup phase. A write takes effect at the edge that
+completes the access.
 
 Decisions taken here:
 
@@ -1564,4 +1567,5 @@ Decisions taken here:
 * An interrupt event in the cycle of its W1C clear leaves its bit set.
 * Every stat field that carries two events a cycle is counted twice, and
   ``RESEQ_TIMEOUT_CELLS`` adds the cell count of each timeout event.
-* ``fl_credit_stat_t`` has no register in the map and is not counted.
+* The level fields of the stat structs (``held_cells``, ``pages_used``) feed
+  only the peak registers.
