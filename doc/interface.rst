@@ -100,8 +100,8 @@ that is not ``valid`` carries nothing. The segments of a packet are
 contiguous in time; a segment with ``sop`` may follow an ``eop`` segment in
 the same beat. Every segment except the last of a packet carries 64 bytes.
 
-``line_rx_ready`` is low only while the block is in reset or while the
-buffer manager pushes back (section 5.1). At 64-byte packets the block accepts
+``line_rx_ready`` is low only during reset (section 11) or while the buffer
+manager pushes back (section 5.1). At 64-byte packets the block accepts
 595 Mpps, so ready stays high at line rate.
 
 3.3 Line transmit
@@ -128,7 +128,7 @@ Signal            Dir    Width    Description
 ================  =====  =======  =============================================
 link_up           in     8        Link ``l`` is usable in both directions.
 link_rx_valid     in     8        A receive beat is present.
-link_rx_ready     out    8        High whenever the block is out of reset.
+link_rx_ready     out    8        High except during reset (section 11).
                                   The receiver never pushes back.
 link_rx_data      in     8 x 256  Receive beat.
 link_tx_valid     out    8        A transmit beat is present.
@@ -174,7 +174,7 @@ mem_arlen      out    8       Always 1 (two beats).
 mem_arsize     out    3       7 (128 bytes).
 mem_arburst    out    2       1 (INCR).
 mem_rvalid     in     1       Read data valid.
-mem_rready     out    1       Read data ready. Always high out of reset.
+mem_rready     out    1       Read data ready. High except during reset.
 mem_rid        in     7       Read data ID.
 mem_rdata      in     1024    Read data.
 mem_rresp      in     2       Read response.
@@ -192,7 +192,7 @@ The register port is an APB4 completer with a 16-bit byte address and 32-bit
 data (``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``,
 ``pprot``, ``pready``, ``prdata``, ``pslverr``). Every access completes in
 one wait state. An access to an unmapped address completes with ``pslverr``.
-``pready`` is low while the block is in reset.
+``pready`` is low during reset (section 11).
 
 4 Formats
 =========

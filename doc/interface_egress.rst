@@ -105,14 +105,24 @@ APB write to a configuration register       Takes effect from the next cycle.
 ========
 
 ``rst_n`` resets all control state of the block. Memory contents are not
-cleared and are never read before they are written. While ``rst_n`` is low and
-for three cycles after it rises (two for the reset synchronizer and one for the
-units' registered ready signals to settle), no port accepts or starts a
-transfer: ``line_rx_ready``, ``line_tx_valid``, ``link_rx_ready``,
-``link_tx_valid``, every memory ``valid`` and ``ready``, ``pready`` and
-``irq`` are low. From the fourth rising edge of ``clk`` after ``rst_n`` rises
-the block accepts traffic, and an APB access or a line packet offered in that
-cycle completes normally. Links send idle cells from then on.
+cleared and are never read before they are written. The block is in reset
+while ``rst_n`` is low and for the first three rising edges of ``clk`` after
+it rises (two edges for the reset synchronizer and one for the units'
+registered ready signals to settle). In reset no port accepts or starts a transfer, so
+``line_rx_ready``, ``line_tx_valid``, ``link_rx_ready``, ``link_tx_valid``,
+every memory ``valid`` and ``ready``, ``pready`` and ``irq`` are low.
+
+From the fourth rising edge of ``clk`` after ``rst_n`` rises,
+``line_rx_ready``, ``link_rx_ready`` and ``mem_rready`` are high, and a line
+beat, link beat or APB setup phase offered at that edge is taken. The APB
+access then completes in one wait state. ``mem_bready`` stays low until a
+write burst has been issued. Links send idle cells from then on.
+
+A transfer in progress when ``rst_n`` falls is abandoned. A packet being sent
+on the line transmit stream ends without its ``eop``, and the rest of a packet
+being received is discarded as segments outside a packet (section 5.1). The
+memory subordinates must be reset with the block, as AXI4 requires, because a
+response to a request issued before the reset matches no outstanding request.
 
 After reset the block knows no peer. Packets received from the line are queued
 and sent once the restart handshake with the destination card has completed
