@@ -183,7 +183,8 @@ module fl_free_list_formal (
     end
   end
 
-  assign pool_count  = int'(supply_valid[0]) + int'(supply_valid[1]);
+  // The pool holds one page more than the two on offer
+  assign pool_count  = int'(u_pages.pool_count);
   assign fresh_count = Pages - int'(u_pages.counter_q);
 
   // no page handed out twice

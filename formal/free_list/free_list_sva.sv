@@ -13,6 +13,7 @@ module fl_free_list_sva #(
     input logic                                 free_ready,
     input fl_pkg::page_t                        free_page,
     input logic                    [       1:0] supply_valid,
+    input int                                   pool_count,
     input fl_pkg::page_t           [       1:0] supply_page,
     input logic                    [       1:0] supply_take,
     input logic                    [CountW-1:0] fifo_count,
@@ -105,8 +106,7 @@ module fl_free_list_sva #(
 
   a_pages_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_count + int'(supply_valid[0]) + int'(supply_valid[1]) + int'(fifo_count)
-      + Pages - int'(counter_q) == Pages)
+      held_count + pool_count + int'(fifo_count) + Pages - int'(counter_q) == Pages)
   else $error("free list holds %0d pages", held_count + int'(fifo_count));
 
 endmodule
@@ -120,6 +120,7 @@ bind fl_adm_pages fl_free_list_sva #(
     .free_ready  (free_ready),
     .free_page   (free_page),
     .supply_valid(supply_valid),
+    .pool_count  (int'(pool_count)),
     .supply_page (supply_page),
     .supply_take (supply_take),
     .fifo_count  (fifo_count),
