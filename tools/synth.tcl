@@ -91,7 +91,9 @@ synthesize -effort $effort
 
 write_netlist $out_dir/$top.v
 
-# Section lines let the report reader check that nothing is missing
+# Section lines let the report reader check that nothing is missing. The
+# failing section holds the 500 worst paths in full, the endpoints section
+# every failing end point in one line, which the reader groups by unit.
 set report $out_dir/$top.timing.rpt
 proc section {report name} {
   set chan [open $report a]
@@ -109,6 +111,11 @@ set chan [open $report a]
 puts $chan "limit 500"
 close $chan
 report_checks -path_count 500 -slack_max 0 >> $report
+section $report endpoints
+set chan [open $report a]
+puts $chan "limit 1000000"
+close $chan
+report_checks -path_count 1000000 -slack_max 0 -format end >> $report
 section $report worst
 report_checks -path_count 1 >> $report
 section $report end
