@@ -7,7 +7,7 @@ import re
 import sys
 from collections import defaultdict
 
-SECTIONS = ["summary", "failing", "worst", "end"]
+SECTIONS = ["summary", "failing", "endpoints", "worst", "end"]
 
 NUMBER = r"-?[0-9.]+"
 PATTERNS = {
@@ -19,9 +19,10 @@ PATTERNS = {
     "arrival": re.compile(rf"^\s*{NUMBER}\s+arrival at (\S+) \(.*\)$|^\s*{NUMBER}\s+arrival at (\S+)$"),
     "required": re.compile(rf"^\s*{NUMBER}\s+required$"),
     "slack": re.compile(rf"^\s*{NUMBER}\s+slack \((met|violated|VIOLATED)\)$"),
-    "none": re.compile(r"^no path is found$"),
+    "none": re.compile(r"^no path is (found|named)$"),
     "limit": re.compile(r"^limit \d+$"),
 }
+ENDPOINT_LINE = re.compile(rf"^Endpoint (\S+), slack ({NUMBER}), from (\S+)$")
 SUMMARY = re.compile(rf"^(cells|registers|area|worst slack|total negative slack|cpu|peak memory) (.*)$"
                      r"|^(slacks are by ideal clocks) .*$")
 
@@ -83,7 +84,27 @@ def parse(path):
     paths = {}
     for name in ("failing", "worst"):
         paths[name] = parse_paths(path, sections[name])
+    paths["endpoints"] = parse_endpoints(path, sections["endpoints"])
+    summary["endpoint_limit"] = len(paths["endpoints"]) + 1
+    if sections["endpoints"] and PATTERNS["limit"].match(sections["endpoints"][0][1]):
+        summary["endpoint_limit"] = int(sections["endpoints"][0][1].split()[1])
+    else:
+        raise ReportError(f"{path}: endpoints section has no limit line")
     return top, summary, paths
+
+
+def parse_endpoints(path, lines):
+    # One line an end point, every failing one up to the limit
+    result = []
+    for number, line in lines[1:]:
+        if PATTERNS["none"].match(line):
+            continue
+        match = ENDPOINT_LINE.match(line)
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        result.append({"end": match.group(1), "slack": float(match.group(2)),
+                       "start": match.group(3)})
+    return result
 
 
 def parse_paths(path, lines):
@@ -127,16 +148,23 @@ def main(paths):
             print(f"  worst path {entry['start']} -> {entry['end']} ({entry['slack']:.1f} ps)")
 
         groups = defaultdict(list)
-        for entry in found["failing"]:
+        for entry in found["endpoints"]:
             groups[unit_of(top, entry["end"])].append(entry)
+        if found["failing"] and not found["endpoints"]:
+            print(f"error: {path}: failing paths but no failing end points listed", file=sys.stderr)
+            failed = True
         for unit in sorted(groups, key=lambda u: min(e["slack"] for e in groups[u])):
             entries = sorted(groups[unit], key=lambda e: e["slack"])
-            more = " or more" if len(found["failing"]) >= summary["limit"] else ""
+            more = " or more" if len(found["endpoints"]) >= summary["endpoint_limit"] else ""
             print(f"  {unit}: {len(entries)}{more} failing end points, "
                   f"worst {entries[0]['slack']:.1f} ps")
             for entry in entries[:5]:
                 print(f"    {entry['slack']:9.1f}  {entry['start']} -> {entry['end']}")
-        if groups:
+        try:
+            worst_negative = float(summary["worst slack"]) < 0
+        except ValueError:
+            worst_negative = False
+        if groups or worst_negative:
             failed = True
     return 1 if failed else 0
 
