@@ -1,4 +1,5 @@
 rtl/fl_reseq/fl_reseq_expo.sv
+rtl/fl_reseq/fl_reseq_front.sv
 rtl/fl_reseq/fl_reseq_rel.sv
 rtl/fl_reseq/fl_reseq_win.sv
 rtl/fl_reseq/fl_reseq_flow.sv

@@ -13,16 +13,16 @@ module fl_reseq_expo #(
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
-    input  logic         [  TimeW-1:0] now,
     input  logic         [       15:3] hole_eighth,
     // frontier jump leaving holes up to end (exclusive)
     input  logic                       move_valid,
     input  logic         [   SrcW-1:0] move_src,
     input  fl_pkg::seq_t               move_end,
-    // head moved by one
+    input  logic         [  TimeW-1:0] move_time,
+    // head of every window, and a head moved by one
+    input  fl_pkg::seq_t               head         [Sources],
     input  logic                       step_valid,
     input  logic         [   SrcW-1:0] step_src,
-    input  fl_pkg::seq_t               step_head,
     // window cleared
     input  logic                       clear_valid,
     input  logic         [   SrcW-1:0] clear_src,
@@ -55,6 +55,8 @@ module fl_reseq_expo #(
   time_t                newest_q     [Sources];
   logic   [Sources-1:0] loading_q;
 
+  logic   [Sources-1:0] mergeable;
+  logic   [Sources-1:0] at_end;
   logic                 merge;
   logic                 push;
   logic                 pop;
@@ -76,17 +78,23 @@ module fl_reseq_expo #(
   // Record update
   // ==========================================================================
 
+  // Every source is tested at once, so the move and the step each select
+  // one bit by their source
   always_comb begin
-    time_t window;
-    time_t age;
-    window = time_t'(hole_eighth);
-    age = now - newest_q[move_src];
-    merge      = move_valid && count_q[move_src] != '0 &&
-                 (age < window || count_q[move_src] == (SlotW + 1)'(Slots));
+    for (int s = 0; s < Sources; s++) begin
+      time_t age;
+      age = move_time - newest_q[s];
+      mergeable[s] = count_q[s] != '0 &&
+          (age < time_t'(hole_eighth) || count_q[s] == (SlotW + 1)'(Slots));
+      at_end[s] = head_valid_q[s] && head[s] + 1'b1 == head_end_q[s];
+    end
+  end
+
+  always_comb begin
+    merge      = move_valid && mergeable[move_src];
     push = move_valid && !merge;
     merge_head = merge && count_q[move_src] == (SlotW + 1)'(1);
-    pop        = step_valid && head_valid_q[step_src] && step_head == head_end_q[step_src] &&
-                 !(merge_head && move_src == step_src);
+    pop        = step_valid && at_end[step_src] && !(merge_head && move_src == step_src);
     load       = pop && count_q[step_src] > (SlotW + 1)'(1) &&
                  !(push && move_src == step_src && count_q[step_src] == (SlotW + 1)'(1));
     load_slot = read_q[step_src] + 1'b1;
@@ -95,7 +103,7 @@ module fl_reseq_expo #(
     ram_we = push || (merge && !merge_head);
     ram_waddr = push ? write_q[move_src] : merge_slot;
     ram_wdata.stop = move_end;
-    ram_wdata.stamp = push ? now : newest_q[move_src];
+    ram_wdata.stamp = push ? move_time : newest_q[move_src];
   end
 
   fl_ram_1r1w #(
@@ -151,12 +159,12 @@ module fl_reseq_expo #(
 
       if (push) begin
         write_q[move_src]  <= write_q[move_src] + 1'b1;
-        newest_q[move_src] <= now;
+        newest_q[move_src] <= move_time;
         if (count_q[move_src] == '0 ||
             (pop && step_src == move_src && count_q[move_src] == (SlotW + 1)'(1))) begin
           head_valid_q[move_src] <= 1'b1;
           head_end_q[move_src]   <= move_end;
-          head_time_q[move_src]  <= now;
+          head_time_q[move_src]  <= move_time;
         end
       end
       if (merge_head) begin

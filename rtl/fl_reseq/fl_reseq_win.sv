@@ -51,10 +51,6 @@ module fl_reseq_win #(
   localparam int MapWords = Window / MapBits;
   localparam int MapWordW = $clog2(MapWords);
   localparam int TimeW = 17;
-  // Four groups keep the expiry check within four cycles of each deadline
-  localparam int ScanGroups = 4;
-  localparam int ScanW = $clog2(ScanGroups);
-  localparam int ScanPer = (Sources + ScanGroups - 1) / ScanGroups;
 
   typedef logic [MapBits-1:0] map_t;
   typedef logic [TimeW-1:0] time_t;
@@ -66,7 +62,6 @@ module fl_reseq_win #(
   // --------------------------------------------------------------------------
 
   seq_t                          head_q        [Sources];
-  seq_t                          front_q       [Sources];
   logic           [        10:0] held_q        [Sources];
   map_t                          hbits_q       [Sources];
   logic           [ Sources-1:0] loading_q;
@@ -74,7 +69,7 @@ module fl_reseq_win #(
   logic           [ Sources-1:0] force_q;
   seq_t                          target_q      [Sources];
   logic           [ Sources-1:0] flush_q;
-  logic           [ Sources-1:0] expired_q;
+  logic           [ Sources-1:0] expired;
   logic           [ Sources-1:0] name_set_q;
   time_t                         now_q;
   logic           [        10:0] held_total_q;
@@ -109,14 +104,10 @@ module fl_reseq_win #(
   logic           [MapWordW-1:0] last_word_q;
   map_t                          last_map_q;
 
-  logic                          front_move;
-  src_t                          front_src;
-  seq_t                          front_seq;
-  seq_t                          front_new;
-  logic                          front_hole;
   logic           [ Sources-1:0] htime_valid;
   time_t                         htime         [Sources];
   logic           [ Sources-1:0] expo_busy;
+  logic           [ Sources-1:0] moving;
   logic                          take_seqinfo;
   seq_t                          si_last;
 
@@ -126,6 +117,9 @@ module fl_reseq_win #(
   logic           [ Sources-1:0] hole_ready;
   src_t                          cell_index;
   src_t                          hole_index;
+  logic           [ Sources-1:0] hole_grant;
+  logic           [ Sources-1:0] cell_grant;
+  logic           [ Sources-1:0] pick_hot;
   logic                          lock_valid_q;
   src_t                          lock_src_q;
   logic                          lock_hole;
@@ -147,9 +141,6 @@ module fl_reseq_win #(
   map_t                          map_b_rdata;
 
   fl_reseq_meta_t                a1_meta;
-  logic           [   ScanW-1:0] scan_q;
-  logic                          recheck_q;
-  src_t                          recheck_src_q;
 
   // ==========================================================================
   // Arrival: bitmap word read on entry, decision one cycle later
@@ -263,61 +254,64 @@ module fl_reseq_win #(
   // Frontier and hole exposure times
   // ==========================================================================
 
-  // A control cell's next sequence number moves the frontier like a cell
   assign take_seqinfo  = seqinfo_valid && seqinfo_ready;
   assign seqinfo_ready = live_q && !a1_commit;
   assign si_last       = seqinfo.next_seq - 1'b1;
 
-  always_comb begin
-    seq_t dist_head;
-    seq_t dist_front;
-    front_src = a1_commit ? a1_src : src_t'(seqinfo.src);
-    front_seq = a1_commit ? a1_seq : si_last;
-    dist_head = front_seq - head_q[front_src];
-    dist_front = front_seq - front_q[front_src];
-    front_move = (a1_commit || (take_seqinfo && peer.up[seqinfo.src] && !flush_q[front_src] &&
-                                dist_head < seq_t'(Window))) &&
-                 !dist_front[SeqW-1];
-    front_new = front_seq + 1'b1;
-    // an arrival right at the frontier leaves no hole, a control cell always
-    front_hole = front_move && (!a1_commit || dist_front != '0);
-  end
-
-  fl_reseq_expo #(
+  fl_reseq_front #(
       .Sources(Sources),
+      .Window (Window),
       .TimeW  (TimeW)
-  ) u_expo (
+  ) u_front (
       .clk         (clk),
       .rst_n       (rst_n),
       .now         (now_q),
-      .hole_eighth (hole_timeout[15:3]),
-      .move_valid  (front_hole),
-      .move_src    (front_src),
-      .move_end    (front_new),
-      .step_valid  (pick),
-      .step_src    (pick_src),
-      .step_head   (pick_seq + 1'b1),
+      .hole_timeout(hole_timeout),
+      .commit_valid(a1_commit),
+      .commit_src  (a1_src),
+      .commit_seq  (a1_seq),
+      .info_valid  (take_seqinfo),
+      .info_src    (src_t'(seqinfo.src)),
+      .info_last   (si_last),
+      .info_up     (peer.up[seqinfo.src]),
+      .head        (head_q),
+      .flush       (flush_q),
+      .force_on    (force_q),
+      .pick        (pick),
+      .pick_src    (pick_src),
       .clear_valid (finish_any),
       .clear_src   (finish_src),
+      .cur_bit     (cur_bit),
+      .loading     (loading_q),
       .oldest_valid(htime_valid),
       .oldest_time (htime),
-      .busy        (expo_busy)
+      .busy        (expo_busy),
+      .moving      (moving),
+      .expired     (expired)
   );
 
   // ==========================================================================
   // Release choice: the locked source, then expired holes, then cells
   // ==========================================================================
 
+  // A cell in arrival at the head number, or in the window while the head
+  // is about to enter the next word, keeps its source from release. The
+  // window test is made for every source at once, so no lookup by the
+  // arrival's source lies on this path.
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
       logic forcing;
+      seq_t ahead;
       cur_bit[s] = hbits_q[s][head_q[s][MapBitW-1:0]];
-      masked[s] = a1_valid_q && a1_src == src_t'(s) &&
-          (a1_seq == head_q[s] || (head_q[s][MapBitW-1:0] == '1 && a1_inwin));
+      ahead      = a1_seq - head_q[s];
+      masked[s]  = a1_valid_q && a1_src == src_t'(s) &&
+          (ahead == '0 || (head_q[s][MapBitW-1:0] == '1 && ahead < seq_t'(Window)));
       forcing = force_q[s] && head_q[s] != target_q[s];
-      cell_ready[s] = rel_room && !loading_q[s] && !expo_busy[s] && !masked[s] && cur_bit[s];
-      hole_ready[s] = rel_room && !loading_q[s] && !expo_busy[s] && !masked[s] && !cur_bit[s] &&
-          (forcing || expired_q[s]);
+      cell_ready[s] = rel_room && !loading_q[s] && !expo_busy[s] && !moving[s] && !masked[s] &&
+          cur_bit[s];
+      hole_ready[s] = rel_room && !loading_q[s] && !expo_busy[s] && !moving[s] && !masked[s] &&
+          !cur_bit[s] &&
+          (forcing || expired[s]);
     end
   end
 
@@ -328,7 +322,7 @@ module fl_reseq_win #(
       .rst_n      (rst_n),
       .req        (hole_ready),
       .accept     (!lock_pick),
-      .grant      (),
+      .grant      (hole_grant),
       .grant_index(hole_index)
   );
 
@@ -339,7 +333,7 @@ module fl_reseq_win #(
       .rst_n      (rst_n),
       .req        (cell_ready),
       .accept     (!lock_pick && hole_ready == '0),
-      .grant      (),
+      .grant      (cell_grant),
       .grant_index(cell_index)
   );
 
@@ -350,7 +344,7 @@ module fl_reseq_win #(
     age = now_q - htime[lock_src_q];
     lock_hole = !cur_bit[lock_src_q] && htime_valid[lock_src_q] && age >= time_t'(hole_timeout);
     lock_pick = lock_valid_q && !finish_any && rel_room && !loading_q[lock_src_q] &&
-                !expo_busy[lock_src_q] &&
+                !expo_busy[lock_src_q] && !moving[lock_src_q] &&
                 !masked[lock_src_q] && (cur_bit[lock_src_q] || lock_hole ||
                                         hole_ready[lock_src_q]);
   end
@@ -359,7 +353,7 @@ module fl_reseq_win #(
     finish_any = 1'b0;
     finish_src = '0;
     for (int s = Sources - 1; s >= 0; s--) begin
-      if (flush_q[s] && held_q[s] == '0 && !loading_q[s]) begin
+      if (flush_q[s] && held_q[s] == '0 && !loading_q[s] && !moving[s]) begin
         finish_any = 1'b1;
         finish_src = src_t'(s);
       end
@@ -383,6 +377,16 @@ module fl_reseq_win #(
       pick     = 1'b1;
       pick_src = cell_index;
     end
+    pick_hot = '0;
+    if (finish_any) begin
+      pick_hot = '0;
+    end else if (lock_pick) begin
+      pick_hot[lock_src_q] = 1'b1;
+    end else if (hole_ready != '0) begin
+      pick_hot = hole_grant;
+    end else begin
+      pick_hot = cell_grant;
+    end
     pick_cell  = cur_bit[pick_src];
     pick_flush = flush_q[pick_src];
     pick_seq   = head_q[pick_src];
@@ -398,7 +402,6 @@ module fl_reseq_win #(
     if (!rst_n) begin
       for (int s = 0; s < Sources; s++) begin
         head_q[s]   <= '0;
-        front_q[s]  <= '0;
         held_q[s]   <= '0;
         hbits_q[s]  <= '0;
         wvalid_q[s] <= '0;
@@ -407,41 +410,15 @@ module fl_reseq_win #(
       loading_q     <= '0;
       force_q       <= '0;
       flush_q       <= '0;
-      expired_q     <= '0;
       name_set_q    <= '0;
       lock_valid_q  <= 1'b0;
       lock_src_q    <= '0;
       load_q        <= 1'b0;
-      scan_q        <= '0;
-      recheck_q     <= 1'b0;
-      recheck_src_q <= '0;
       now_q         <= '0;
       held_total_q  <= '0;
     end else begin
       now_q         <= now_q + 1'b1;
-      scan_q        <= scan_q + 1'b1;
       load_q        <= pick && pick_cross;
-
-      // expiry scan, four cycles per pass, and the source released last
-      // cycle at once, so holes behind a burst of cells expire back to back
-      recheck_q     <= pick;
-      recheck_src_q <= pick_src;
-      if (recheck_q) begin
-        time_t age;
-        age = now_q - htime[recheck_src_q];
-        expired_q[recheck_src_q] <= !cur_bit[recheck_src_q] && htime_valid[recheck_src_q] &&
-            !loading_q[recheck_src_q] && age >= time_t'(hole_timeout);
-      end
-      for (int k = 0; k < ScanPer; k++) begin
-        int s;
-        s = int'(scan_q) + k * ScanGroups;
-        if (s < Sources) begin
-          time_t age;
-          age = now_q - htime[s];
-          expired_q[s] <= !cur_bit[s] && htime_valid[s] && !loading_q[s] &&
-              age >= time_t'(hole_timeout);
-        end
-      end
 
       // arrival
       if (a1_commit) begin
@@ -460,25 +437,23 @@ module fl_reseq_win #(
         name_set_q[src_t'(seqinfo.src)] <= 1'b1;
       end
 
-      // frontier
-      if (front_move) begin
-        front_q[front_src] <= front_new;
+      // release, by the one-hot choice to keep the index off the updates
+      for (int s = 0; s < Sources; s++) begin
+        if (pick_hot[s]) begin
+          head_q[s] <= head_q[s] + 1'b1;
+          if (cur_bit[s]) begin
+            held_q[s] <= held_q[s] - 1'b1 + 11'(a1_commit && a1_src == src_t'(s));
+          end
+          if (force_q[s] && head_q[s] + 1'b1 == target_q[s]) begin
+            force_q[s] <= 1'b0;
+          end
+          if (head_q[s][MapBitW-1:0] == '1) begin
+            loading_q[s] <= 1'b1;
+            wvalid_q[s][MapWordW'((head_q[s] + 1'b1) >> MapBitW)] <= 1'b0;
+          end
+        end
       end
-
-      // release
       if (pick) begin
-        head_q[pick_src]    <= head_q[pick_src] + 1'b1;
-        expired_q[pick_src] <= 1'b0;
-        if (pick_cell) begin
-          held_q[pick_src] <= held_q[pick_src] - 1'b1 + 11'(a1_commit && a1_src == pick_src);
-        end
-        if (force_q[pick_src] && head_q[pick_src] + 1'b1 == target_q[pick_src]) begin
-          force_q[pick_src] <= 1'b0;
-        end
-        if (pick_cross) begin
-          loading_q[pick_src]           <= 1'b1;
-          wvalid_q[pick_src][load_word] <= 1'b0;
-        end
         lock_valid_q <= !pick_cell && !pick_flush;
         lock_src_q   <= pick_src;
       end else begin
@@ -501,10 +476,8 @@ module fl_reseq_win #(
         flush_q[finish_src]    <= 1'b0;
         force_q[finish_src]    <= 1'b0;
         head_q[finish_src]     <= '0;
-        front_q[finish_src]    <= '0;
         hbits_q[finish_src]    <= '0;
         wvalid_q[finish_src]   <= '0;
-        expired_q[finish_src]  <= 1'b0;
         name_set_q[finish_src] <= 1'b0;
       end
 

@@ -1,0 +1,197 @@
+// ============================================================================
+// fl_reseq_front.sv : frontier, hole records and expiry per source
+// ============================================================================
+
+module fl_reseq_front #(
+    parameter int Sources = 128,
+    parameter int Window = 1024,
+    parameter int TimeW = 17,
+    localparam int SrcW = $clog2(Sources)
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic         [  TimeW-1:0] now,
+    input  logic         [       15:0] hole_timeout,
+    // cell accepted into a window
+    input  logic                       commit_valid,
+    input  logic         [   SrcW-1:0] commit_src,
+    input  fl_pkg::seq_t               commit_seq,
+    // last sequence number sent, from a control cell
+    input  logic                       info_valid,
+    input  logic         [   SrcW-1:0] info_src,
+    input  fl_pkg::seq_t               info_last,
+    input  logic                       info_up,
+    // window state
+    input  fl_pkg::seq_t               head         [Sources],
+    input  logic         [Sources-1:0] flush,
+    input  logic         [Sources-1:0] force_on,
+    // head moved by one, window cleared
+    input  logic                       pick,
+    input  logic         [   SrcW-1:0] pick_src,
+    input  logic                       clear_valid,
+    input  logic         [   SrcW-1:0] clear_src,
+    // head of each window present, head word being loaded
+    input  logic         [Sources-1:0] cur_bit,
+    input  logic         [Sources-1:0] loading,
+    // oldest record per source, sources held from release, expired holes
+    output logic         [Sources-1:0] oldest_valid,
+    output logic         [  TimeW-1:0] oldest_time  [Sources],
+    output logic         [Sources-1:0] busy,
+    output logic         [Sources-1:0] moving,
+    output logic         [Sources-1:0] expired
+);
+
+  import fl_pkg::*;
+
+  // Four groups keep the expiry check within four cycles of each deadline
+  localparam int ScanGroups = 4;
+  localparam int ScanW = $clog2(ScanGroups);
+  localparam int ScanPer = (Sources + ScanGroups - 1) / ScanGroups;
+
+  typedef logic [TimeW-1:0] time_t;
+  typedef logic [SrcW-1:0] src_t;
+
+  seq_t         front_q      [Sources];
+  logic         front_move;
+  src_t         front_src;
+  seq_t         front_seq;
+  seq_t         front_new;
+  logic         front_hole;
+
+  logic         move_valid_q;
+  src_t         move_src_q;
+  seq_t         move_end_q;
+  time_t        move_time_q;
+
+  logic [ScanW-1:0] scan_q;
+  logic             recheck_q;
+  src_t             recheck_src_q;
+
+  // ==========================================================================
+  // Frontier
+  // ==========================================================================
+
+  // A control cell's next sequence number moves the frontier like a cell
+  always_comb begin
+    seq_t dist_head;
+    seq_t dist_front;
+    front_src  = commit_valid ? commit_src : info_src;
+    front_seq  = commit_valid ? commit_seq : info_last;
+    dist_head  = front_seq - head[front_src];
+    dist_front = front_seq - front_q[front_src];
+    front_move = (commit_valid || (info_valid && info_up && !flush[front_src] &&
+                                   dist_head < seq_t'(Window))) &&
+                 !dist_front[SeqW-1];
+    front_new  = front_seq + 1'b1;
+    // an arrival right at the frontier leaves no hole, a control cell always
+    front_hole = front_move && (!commit_valid || dist_front != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < Sources; s++) begin
+        front_q[s] <= '0;
+      end
+    end else begin
+      if (front_move) begin
+        front_q[front_src] <= front_new;
+      end
+      if (clear_valid) begin
+        front_q[clear_src] <= '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Hole records
+  // ==========================================================================
+
+  // The record of a jump is written one cycle late to keep the arrival
+  // decision off the ring update. Only a forced source can release the holes
+  // of a new record at once, so it is held for that cycle, and no step passes
+  // the record's end before it is written.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_valid_q <= 1'b0;
+    end else begin
+      move_valid_q <= front_hole;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (front_hole) begin
+      move_src_q  <= front_src;
+      move_end_q  <= front_new;
+      move_time_q <= now;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      moving[s] = move_valid_q && move_src_q == src_t'(s) && force_on[s];
+    end
+  end
+
+  fl_reseq_expo #(
+      .Sources(Sources),
+      .TimeW  (TimeW)
+  ) u_expo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .hole_eighth (hole_timeout[15:3]),
+      .move_valid  (move_valid_q),
+      .move_src    (move_src_q),
+      .move_end    (move_end_q),
+      .move_time   (move_time_q),
+      .head        (head),
+      .step_valid  (pick),
+      .step_src    (pick_src),
+      .clear_valid (clear_valid),
+      .clear_src   (clear_src),
+      .oldest_valid(oldest_valid),
+      .oldest_time (oldest_time),
+      .busy        (busy)
+  );
+
+  // ==========================================================================
+  // Expiry
+  // ==========================================================================
+
+  // Scan four cycles a pass, and recheck the source released last cycle at
+  // once, so holes behind a burst of cells expire back to back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expired       <= '0;
+      scan_q        <= '0;
+      recheck_q     <= 1'b0;
+      recheck_src_q <= '0;
+    end else begin
+      scan_q        <= scan_q + 1'b1;
+      recheck_q     <= pick;
+      recheck_src_q <= pick_src;
+      if (recheck_q) begin
+        time_t age;
+        age = now - oldest_time[recheck_src_q];
+        expired[recheck_src_q] <= !cur_bit[recheck_src_q] && oldest_valid[recheck_src_q] &&
+            !loading[recheck_src_q] && age >= time_t'(hole_timeout);
+      end
+      for (int k = 0; k < ScanPer; k++) begin
+        int s;
+        s = int'(scan_q) + k * ScanGroups;
+        if (s < Sources) begin
+          time_t age;
+          age = now - oldest_time[s];
+          expired[s] <= !cur_bit[s] && oldest_valid[s] && !loading[s] &&
+              age >= time_t'(hole_timeout);
+        end
+      end
+      if (pick) begin
+        expired[pick_src] <= 1'b0;
+      end
+      if (clear_valid) begin
+        expired[clear_src] <= 1'b0;
+      end
+    end
+  end
+
+endmodule
