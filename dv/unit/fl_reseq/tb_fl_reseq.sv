@@ -683,6 +683,56 @@ module tb_fl_reseq;
     check_removal("orphan", visible);
 
     // ------------------------------------------------------------------------
+    // A run of lost cells on one link of a source with several open packets.
+    // The next cell after each loss arrives on another link and names it,
+    // so only the packets the lost cells carried may be removed.
+    // ------------------------------------------------------------------------
+    t = new_traffic(8);
+    t.seal_percent = 0;
+    for (int n = 0; n < 12; n++) begin
+      for (int f = 0; f < 4; f++) begin
+        void'(t.add_packet(1, f, f + 2, $urandom_range(500, 9216), 0));
+      end
+    end
+    begin
+      int ports[$];
+      ports = '{0, 1, 2, 3};
+      while (ports.size() != 0) begin
+        int k;
+        k = $urandom_range(ports.size() - 1);
+        if (t.emit(1, ports[k], ports[k] + 2) == null) begin
+          ports.delete(k);
+        end
+      end
+    end
+    begin
+      int lost;
+      lost = 0;
+      // every eighth cell on one link, then every other cell
+      for (int i = 35; i <= 91; i += 8) begin
+        t.cells[i].lost = 1'b1;
+      end
+      for (int i = 150; i <= 162; i += 2) begin
+        t.cells[i].lost = 1'b1;
+      end
+      foreach (t.cells[i]) lost += t.cells[i].lost;
+      timeouts = 0;
+      build_items(t, 24, 0, 0, 0, 1);
+      foreach (t.cells[i]) begin
+        if (t.cells[i].orphan) begin
+          fail("one link: a lost cell of this run names no flow");
+        end
+      end
+      drive_items();
+      wait_drained("one link");
+      if (timeouts != lost) begin
+        fail($sformatf("one link: %0d sequence numbers declared lost, %0d were", timeouts, lost));
+      end
+      $display("one link: %0d cells, %0d lost, every other packet delivered", t.cells.size(), lost);
+      discard_times.delete();
+    end
+
+    // ------------------------------------------------------------------------
     // Sequence numbers wrap across a hole
     // ------------------------------------------------------------------------
     t = new_traffic(8);
