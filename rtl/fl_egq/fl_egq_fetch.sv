@@ -29,6 +29,7 @@ module fl_egq_fetch #(
     output logic                                  data_valid,
     output fl_pkg::egq_page_t                     data_page,
     input  logic              [                2:0] page_count,
+    input  logic              [                1:0] page_pop,
     // commands toward assembly, one per packet or held page to give back
     output logic                                  cmd_valid,
     input  logic                                  cmd_pop,
@@ -64,6 +65,7 @@ module fl_egq_fetch #(
   job_t                                     fetch_job;
   logic              [EgqPagesW-1:0]        fetch_index;
   logic                                     fetch_hit;
+  logic                                     fetch_free;
   logic                                     fetch_link;
   logic              [    PortW-1:0]        flush_port;
 
@@ -113,15 +115,26 @@ module fl_egq_fetch #(
   );
 
   // One read a cycle. A job's first page is not read when the port holds
-  // it, its second page comes with the job, later ones through the links.
+  // it, its second page comes with the job, later ones through the links. A
+  // job that reads nothing starts beside the last read of the job before it,
+  // taking the page that job leaves its port as the held one.
   always_comb begin
-    fetch_start = !fetch_active_q && fifo_job_valid && cmd_ready;
+    logic      active_last;
+    egq_page_t active_page;
+    active_last = fetch_active_q && fetch_index_q + 1'b1 >= fetch_job_q.pkt.pages;
+    active_page = (fetch_index_q == EgqPagesW'(1)) ? fetch_job_q.pkt.next :
+                  fetch_link_q ? link_rdata : fetch_page_q;
+    if (active_last && fetch_job_q.port == fifo_job.port) begin
+      fetch_hit = active_page == fifo_job.pkt.page;
+    end else begin
+      fetch_hit = tag_valid_q[fifo_job.port] && tag_page_q[fifo_job.port] == fifo_job.pkt.page;
+    end
+    fetch_free  = fetch_hit && fifo_job.pkt.pages == EgqPagesW'(1);
+    fetch_start = fifo_job_valid && cmd_ready && (!fetch_active_q || (active_last && fetch_free));
     fetch_job   = fetch_active_q ? fetch_job_q : fifo_job;
-    fetch_hit   = tag_valid_q[fifo_job.port] && tag_page_q[fifo_job.port] == fifo_job.pkt.page;
     if (fetch_active_q) begin
       fetch_index = fetch_index_q;
-      fetch_page  = (fetch_index_q == EgqPagesW'(1)) ? fetch_job_q.pkt.next :
-                    fetch_link_q ? link_rdata : fetch_page_q;
+      fetch_page  = active_page;
     end else if (fetch_hit && fifo_job.pkt.pages > EgqPagesW'(1)) begin
       fetch_index = EgqPagesW'(1);
       fetch_page  = fifo_job.pkt.next;
@@ -135,8 +148,10 @@ module fl_egq_fetch #(
     fetch_link = fetch_step && !fetch_last && fetch_index != '0;
   end
 
-  assign in_flight    = 3'(read_q) + 3'(data_q) + page_count;
-  assign fifo_job_pop = fetch_start && fetch_step;
+  // Pages leaving the queue in this cycle free their entries for the read
+  // issued now, which lands two cycles later
+  assign in_flight    = 3'(read_q) + 3'(data_q) + page_count - 3'(page_pop);
+  assign fifo_job_pop = fetch_start && (fetch_step || fetch_active_q);
 
   always_comb begin
     fetch_flush = 1'b0;

@@ -36,8 +36,6 @@ module fl_egq_queue #(
   localparam int Lists = NumPorts * NumClasses;
   localparam int ListW = PortW + ClassW;
   localparam int SlotW = 2;
-  localparam int WireOverhead = 20;
-  localparam int DeficitW = 26;
 
   typedef struct packed {
     logic [2:0]                     count;
@@ -68,8 +66,6 @@ module fl_egq_queue #(
     F_READY
   } fetch_state_e;
 
-  typedef logic signed [DeficitW-1:0] deficit_t;
-
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
@@ -89,6 +85,7 @@ module fl_egq_queue #(
   egq_page_t                                   e1_tail;
   // verilator lint_on UNUSEDSIGNAL
   logic                                        e1_member;
+  logic                                        e1_member_q;
   logic                                        e1_link;
   logic                                        e1_append;
 
@@ -140,20 +137,16 @@ module fl_egq_queue #(
   // verilator lint_on UNUSEDSIGNAL
   logic         [NumPorts-1:0]                 snoop;
 
-  // Classes 6 and 7 keep no deficit. Their entries stay at zero so a 3-bit
-  // class indexes the array without reading past its end.
-  deficit_t     [NumPorts-1:0][NumClasses-1:0] class_deficit_q;
-  logic         [NumPorts-1:0][           2:0] class_pointer_q;
-  logic         [NumPorts-1:0]                 class_round;
   logic         [NumPorts-1:0]                 class_pick_valid;
   logic         [NumPorts-1:0][    ClassW-1:0] class_pick;
-
-  deficit_t     [NumPorts-1:0]                 port_deficit_q;
+  logic         [NumPorts-1:0]                 port_idle;
   logic         [NumPorts-1:0]                 port_ready;
-  logic         [NumPorts-1:0]                 port_eligible;
+  logic         [NumPorts-1:0][    ClassW-1:0] visit_class;
   logic         [   PortW-1:0]                 pick_port;
   logic                                        pick;
-  logic                                        port_round;
+  logic                                        pick_class_spent;
+  logic                                        leave_valid;
+  logic         [   FlowW-1:0]                 leave_flow;
   fl_egq_pkt_t                                 pick_pkt;
 
   // ==========================================================================
@@ -183,8 +176,17 @@ module fl_egq_queue #(
     end
   end
 
+  // Membership of the step's flow as it will stand in the next cycle, so the
+  // next stage does not index the 8,192 bits
   always_ff @(posedge clk) begin
     if (enq_valid) begin
+      if (e1_append && e1_flow_q == enq_flow) begin
+        e1_member_q <= 1'b1;
+      end else if (leave_valid && leave_flow == enq_flow) begin
+        e1_member_q <= 1'b0;
+      end else begin
+        e1_member_q <= member_q[enq_flow];
+      end
       e1_flow_q       <= enq_flow;
       e1_batch_q      <= enq_batch;
       e1_data_q.count <= enq_count;
@@ -198,7 +200,7 @@ module fl_egq_queue #(
 
   // The tail read in the cycle before missed the previous write
   assign e1_tail   = (last_valid_q && last_flow_q == e1_flow_q) ? last_batch_q : tail_a_rdata;
-  assign e1_member = member_q[e1_flow_q];
+  assign e1_member = e1_member_q;
   assign e1_link   = e1_valid_q && e1_member;
   assign e1_append = e1_valid_q && !e1_member;
 
@@ -291,17 +293,25 @@ module fl_egq_queue #(
   // Flow membership: in a list or in a visit
   // ==========================================================================
 
+  // Only the picked port can end its flow's membership, so one decoder
+  // serves all ports
+  always_comb begin
+    leave_valid = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (pick_port == PortW'(p)) begin
+        leave_valid = pick && state_q[p] == P_ACTIVE && index_q[p] + 1'b1 >= data_q[p].count &&
+            batch_q[p] == (snoop[p] ? e1_batch_q : tail_q[p]);
+      end
+    end
+    leave_flow = flow_q[pick_port];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       member_q <= '0;
     end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        if (pick && pick_port == PortW'(p) && state_q[p] == P_ACTIVE) begin
-          if (index_q[p] + 1'b1 >= data_q[p].count &&
-              batch_q[p] == (snoop[p] ? e1_batch_q : tail_q[p])) begin
-            member_q[flow_q[p]] <= 1'b0;
-          end
-        end
+      if (leave_valid) begin
+        member_q[leave_flow] <= 1'b0;
       end
       if (e1_append) begin
         member_q[e1_flow_q] <= 1'b1;
@@ -310,119 +320,43 @@ module fl_egq_queue #(
   end
 
   // ==========================================================================
-  // Class choice per port: 7, then 6, then DRR over 0 to 5
+  // Class choice and port DRR
   // ==========================================================================
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      logic [NumClasses-1:0] ready;
-      logic [NumClasses-1:0] positive;
-      logic                  found;
-      logic [           2:0] turn;
-      ready    = '0;
-      positive = '0;
-      found    = 1'b0;
-      turn     = '0;
-      for (int c = 0; c < NumClasses; c++) begin
-        ready[c] = list_nonempty_q[p*NumClasses+c] &&
-            !(pending_head_q && pending_list_q == ListW'(p * NumClasses + c));
-      end
-      for (int c = 0; c < 6; c++) begin
-        positive[c] = list_nonempty_q[p*NumClasses+c] && (class_deficit_q[p][c] > 0);
-      end
-      class_pick_valid[p] = 1'b0;
-      class_pick[p]       = '0;
-      class_round[p]      = 1'b0;
-      if (ready[7]) begin
-        class_pick_valid[p] = 1'b1;
-        class_pick[p]       = 3'd7;
-      end else if (ready[6]) begin
-        class_pick_valid[p] = 1'b1;
-        class_pick[p]       = 3'd6;
-      end else if (positive != '0) begin
-        for (int k = 0; k < 6; k++) begin
-          turn = 3'((int'(class_pointer_q[p]) + k) % 6);
-          if (!found && positive[turn]) begin
-            found               = 1'b1;
-            class_pick_valid[p] = ready[turn];
-            class_pick[p]       = turn;
-          end
-        end
-      end else if (list_nonempty_q[p*NumClasses+:6] != '0) begin
-        class_round[p] = 1'b1;
-      end
+      port_idle[p]   = state_q[p] == P_IDLE;
+      pop_req[p]     = port_idle[p] && class_pick_valid[p];
+      port_ready[p]  = state_q[p] == P_ACTIVE && index_q[p] < data_q[p].count && tx_port_ready[p];
+      visit_class[p] = ClassW'(flow_q[p]);
     end
   end
 
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      pop_req[p] = state_q[p] == P_IDLE && class_pick_valid[p];
-    end
-  end
-
-  // ==========================================================================
-  // Port DRR weighted by rate, one packet a cycle
-  // ==========================================================================
-
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      port_ready[p] = state_q[p] == P_ACTIVE && index_q[p] < data_q[p].count && tx_port_ready[p];
-      port_eligible[p] = port_ready[p] && port_deficit_q[p] > 0 && job_ready;
-    end
-  end
-
-  fl_rr_arb #(
-      .N(NumPorts)
-  ) u_port_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (port_eligible),
-      .accept     (1'b1),
-      .grant      (),
-      .grant_index(pick_port)
+  fl_egq_sched #(
+      .CFG(CFG)
+  ) u_sched (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs            (regs),
+      .list_nonempty   (list_nonempty_q),
+      .pending_head    (pending_head_q),
+      .pending_list    (pending_list_q),
+      .port_idle       (port_idle),
+      .pop_grant       (pop_grant),
+      .class_pick_valid(class_pick_valid),
+      .class_pick      (class_pick),
+      .port_ready      (port_ready),
+      .port_busy       (port_busy),
+      .tx_port_ready   (tx_port_ready),
+      .job_ready       (job_ready),
+      .visit_class     (visit_class),
+      .pick_len        (pick_pkt.len),
+      .pick            (pick),
+      .pick_port       (pick_port),
+      .pick_class_spent(pick_class_spent)
   );
 
-  // A new round starts only when no backlogged port has deficit left, so a
-  // port between two batches keeps its turn
-  always_comb begin
-    logic waiting;
-    waiting = 1'b0;
-    for (int p = 0; p < NumPorts; p++) begin
-      waiting |= port_busy[p] && tx_port_ready[p] && port_deficit_q[p] > 0;
-    end
-    pick       = port_eligible != '0;
-    port_round = !pick && !waiting && (port_ready != '0) && job_ready;
-  end
   assign pick_pkt = data_q[pick_port].pkts[index_q[pick_port][SlotW-1:0]];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_deficit_q <= '0;
-    end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        deficit_t quantum;
-        deficit_t bound;
-        quantum = deficit_t'(regs.port_rate[p][23:6]);
-        bound   = (quantum << 2) + deficit_t'(max_packet_bytes());
-        if (pick && pick_port == PortW'(p)) begin
-          port_deficit_q[p] <= port_deficit_q[p] - deficit_t'(pick_pkt.len) -
-              deficit_t'(WireOverhead);
-        end else if (port_round) begin
-          // backlogged ports get a quantum, idle ones start the next round even
-          if (port_busy[p] && tx_port_ready[p]) begin
-            port_deficit_q[p] <= (port_deficit_q[p] + quantum > bound) ? bound :
-                                                                         port_deficit_q[p] + quantum;
-          end else if (!port_busy[p]) begin
-            port_deficit_q[p] <= '0;
-          end
-        end
-      end
-    end
-  end
-
-  function automatic int max_packet_bytes();
-    return CFG.max_packet;
-  endfunction
 
   assign job_valid = pick;
   assign job.src   = card_t'(flow_q[pick_port] >> (PortW + ClassW));
@@ -492,8 +426,6 @@ module fl_egq_queue #(
     if (!rst_n) begin
       state_q         <= '{default: P_IDLE};
       fetch_q         <= '{default: F_IDLE};
-      class_deficit_q <= '0;
-      class_pointer_q <= '0;
       snooped_q       <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
@@ -501,31 +433,11 @@ module fl_egq_queue #(
           snooped_q[p] <= 1'b1;
         end
 
-        // class rounds and charges
-        if (state_q[p] == P_IDLE && class_round[p]) begin
-          for (int c = 0; c < 6; c++) begin
-            if (list_nonempty_q[p*NumClasses+c]) begin
-              class_deficit_q[p][c] <= class_deficit_q[p][c] +
-                  deficit_t'({regs.class_quantum[c], 8'd0}) -
-                  deficit_t'({regs.class_quantum[c], 4'd0});
-            end else begin
-              class_deficit_q[p][c] <= '0;
-            end
-          end
-        end
-        if (pick && pick_port == PortW'(p) && ClassW'(flow_q[p]) < 3'd6) begin
-          class_deficit_q[p][ClassW'(flow_q[p])] <=
-              class_deficit_q[p][ClassW'(flow_q[p])] - deficit_t'(pick_pkt.len);
-        end
-
         case (state_q[p])
           P_IDLE: begin
             if (pop_grant[p]) begin
               state_q[p]   <= P_HEAD;
               snooped_q[p] <= snoop[p];
-              if (class_pick[p] < 3'd6) begin
-                class_pointer_q[p] <= class_pick[p];
-              end
             end
           end
           P_HEAD:       state_q[p] <= P_BATCH_REQ;
@@ -538,10 +450,8 @@ module fl_egq_queue #(
               logic quantum_done;
               more_in_batch = index_q[p] + 1'b1 < data_q[p].count;
               at_tail = batch_q[p] == (snoop[p] ? e1_batch_q : tail_q[p]);
-              // a visit also ends when its class has spent its deficit
               quantum_done  = bytes_q[p] + 17'(pick_pkt.len) >= 17'(regs.flow_quantum) ||
-                  (ClassW'(flow_q[p]) < 3'd6 &&
-                   class_deficit_q[p][ClassW'(flow_q[p])] <= deficit_t'(pick_pkt.len));
+                  pick_class_spent;
               if (!more_in_batch && at_tail) begin
                 state_q[p] <= P_IDLE;
               end else if (quantum_done && (more_in_batch || swap[p])) begin
@@ -643,6 +553,11 @@ module fl_egq_queue #(
   assert property (@(posedge clk) disable iff (!rst_n)
       enq_valid |-> enq_count != '0 && enq_count <= 3'(EgqBatchPkts))
   else $error("batch of %0d packets", enq_count);
+
+  a_member_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e1_valid_q |-> e1_member_q == member_q[e1_flow_q])
+  else $error("membership of flow %0d read early is stale", e1_flow_q);
 
   a_pop_member :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> member_q[pop_flow])

@@ -165,6 +165,7 @@ module fl_egq_tx #(
       .data_valid(data_q),
       .data_page (data_page_q),
       .page_count(3'(page_count_q)),
+      .page_pop  (page_pop),
       .cmd_valid (cmd_valid),
       .cmd_pop   (cmd_pop),
       .cmd       (cmd)

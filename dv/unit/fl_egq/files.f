@@ -1,2 +1,3 @@
 dv/unit/fl_egress/fl_egress_tb_pkg.sv
+dv/unit/fl_egq/fl_egq_tx_bench.sv
 dv/unit/fl_egq/tb_fl_egq.sv

@@ -75,6 +75,16 @@ module tb_fl_egq;
     forever #1 clk = ~clk;
   end
 
+  // Transmit side alone, started once the main sequence is done
+  logic tx_bench_start;
+  logic tx_bench_finished;
+
+  fl_egq_tx_bench u_tx_bench (
+      .clk     (clk),
+      .start   (tx_bench_start),
+      .finished(tx_bench_finished)
+  );
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > Watchdog) begin
@@ -436,6 +446,7 @@ module tb_fl_egq;
   initial begin
     traffic_c t;
     real      rate;
+    tx_bench_start = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -684,6 +695,12 @@ module tb_fl_egq;
     board.load(t);
     feed(t);
     wait_drained("after reset", 200000);
+
+    // ------------------------------------------------------------------------
+    // Transmit side: 64-byte packets of alternating flows on one port
+    // ------------------------------------------------------------------------
+    tx_bench_start = 1'b1;
+    wait (tx_bench_finished);
 
     $display("PASS");
     $finish;

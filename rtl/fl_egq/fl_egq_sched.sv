@@ -1,0 +1,198 @@
+// ============================================================================
+// fl_egq_sched.sv : class choice and port deficit round robin
+// ============================================================================
+
+module fl_egq_sched #(
+    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
+    localparam int Lists = fl_pkg::NumPorts * fl_pkg::NumClasses,
+    localparam int ListW = fl_pkg::PortW + fl_pkg::ClassW
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // The scheduler reads the rate and quantum registers only
+    input  fl_pkg::fl_regs_t                                 regs,
+    // verilator lint_on UNUSEDSIGNAL
+    // list state
+    input  logic                 [               Lists-1:0] list_nonempty,
+    input  logic                                            pending_head,
+    input  logic                 [               ListW-1:0] pending_list,
+    // class of the next visit per port
+    input  logic                 [    fl_pkg::NumPorts-1:0] port_idle,
+    input  logic                 [    fl_pkg::NumPorts-1:0] pop_grant,
+    output logic                 [    fl_pkg::NumPorts-1:0] class_pick_valid,
+    output logic                 [    fl_pkg::NumPorts-1:0][fl_pkg::ClassW-1:0] class_pick,
+    // one packet a cycle among the ports in a visit
+    input  logic                 [    fl_pkg::NumPorts-1:0] port_ready,
+    input  logic                 [    fl_pkg::NumPorts-1:0] port_busy,
+    input  logic                 [    fl_pkg::NumPorts-1:0] tx_port_ready,
+    input  logic                                            job_ready,
+    input  logic                 [    fl_pkg::NumPorts-1:0][fl_pkg::ClassW-1:0] visit_class,
+    input  fl_pkg::len_t                                    pick_len,
+    output logic                                            pick,
+    output fl_pkg::port_t                                   pick_port,
+    output logic                                            pick_class_spent
+);
+
+  import fl_pkg::*;
+
+  localparam int DrrClasses = 6;
+  localparam int WireOverhead = 20;
+  localparam int DeficitW = 26;
+
+  typedef logic signed [DeficitW-1:0] deficit_t;
+
+  // Classes 6 and 7 keep no deficit. Their entries stay at zero so a 3-bit
+  // class indexes the array without reading past its end.
+  deficit_t [NumPorts-1:0][NumClasses-1:0] class_deficit_q;
+  logic     [NumPorts-1:0][           2:0] class_pointer_q;
+  logic     [NumPorts-1:0]                 class_round;
+
+  deficit_t [NumPorts-1:0]                 port_deficit_q;
+  logic     [NumPorts-1:0]                 port_eligible;
+  logic                                    port_round;
+
+  // ==========================================================================
+  // Class choice per port: 7, then 6, then DRR over 0 to 5
+  // ==========================================================================
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      logic [NumClasses-1:0] ready;
+      logic [NumClasses-1:0] positive;
+      logic                  found;
+      logic [           3:0] sum;
+      logic [           2:0] turn;
+      ready    = '0;
+      positive = '0;
+      found    = 1'b0;
+      sum      = '0;
+      turn     = '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        ready[c] = list_nonempty[p*NumClasses+c] &&
+            !(pending_head && pending_list == ListW'(p * NumClasses + c));
+      end
+      for (int c = 0; c < DrrClasses; c++) begin
+        positive[c] = list_nonempty[p*NumClasses+c] && (class_deficit_q[p][c] > 0);
+      end
+      class_pick_valid[p] = 1'b0;
+      class_pick[p]       = '0;
+      class_round[p]      = 1'b0;
+      if (ready[7]) begin
+        class_pick_valid[p] = 1'b1;
+        class_pick[p]       = 3'd7;
+      end else if (ready[6]) begin
+        class_pick_valid[p] = 1'b1;
+        class_pick[p]       = 3'd6;
+      end else if (positive != '0) begin
+        for (int k = 0; k < DrrClasses; k++) begin
+          sum  = {1'b0, class_pointer_q[p]} + 4'(k);
+          turn = (sum >= 4'(DrrClasses)) ? 3'(sum - 4'(DrrClasses)) : 3'(sum);
+          if (!found && positive[turn]) begin
+            found               = 1'b1;
+            class_pick_valid[p] = ready[turn];
+            class_pick[p]       = turn;
+          end
+        end
+      end else if (list_nonempty[p*NumClasses+:DrrClasses] != '0) begin
+        class_round[p] = 1'b1;
+      end
+    end
+  end
+
+  // Rounds refill every backlogged class and clear the idle ones, a pick
+  // charges its class, and a visit moves the pointer to its class
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_deficit_q <= '0;
+      class_pointer_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_idle[p] && class_round[p]) begin
+          for (int c = 0; c < DrrClasses; c++) begin
+            if (list_nonempty[p*NumClasses+c]) begin
+              class_deficit_q[p][c] <= class_deficit_q[p][c] +
+                  deficit_t'({regs.class_quantum[c], 8'd0}) -
+                  deficit_t'({regs.class_quantum[c], 4'd0});
+            end else begin
+              class_deficit_q[p][c] <= '0;
+            end
+          end
+        end
+        if (pick && pick_port == PortW'(p) && visit_class[p] < 3'(DrrClasses)) begin
+          class_deficit_q[p][visit_class[p]] <=
+              class_deficit_q[p][visit_class[p]] - deficit_t'(pick_len);
+        end
+        if (port_idle[p] && pop_grant[p] && class_pick[p] < 3'(DrrClasses)) begin
+          class_pointer_q[p] <= class_pick[p];
+        end
+      end
+    end
+  end
+
+  // A visit also ends when its class has spent its deficit
+  assign pick_class_spent = visit_class[pick_port] < 3'(DrrClasses) &&
+      class_deficit_q[pick_port][visit_class[pick_port]] <= deficit_t'(pick_len);
+
+  // ==========================================================================
+  // Port DRR weighted by rate, one packet a cycle
+  // ==========================================================================
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      port_eligible[p] = port_ready[p] && port_deficit_q[p] > 0 && job_ready;
+    end
+  end
+
+  fl_rr_arb #(
+      .N(NumPorts)
+  ) u_port_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (port_eligible),
+      .accept     (1'b1),
+      .grant      (),
+      .grant_index(pick_port)
+  );
+
+  // A new round starts only when no backlogged port has deficit left, so a
+  // port between two batches keeps its turn
+  always_comb begin
+    logic waiting;
+    waiting = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      waiting |= port_busy[p] && tx_port_ready[p] && port_deficit_q[p] > 0;
+    end
+    pick       = port_eligible != '0;
+    port_round = !pick && !waiting && (port_ready != '0) && job_ready;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_deficit_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        deficit_t quantum;
+        deficit_t bound;
+        quantum = deficit_t'(regs.port_rate[p][23:6]);
+        bound   = (quantum << 2) + deficit_t'(max_packet_bytes());
+        if (pick && pick_port == PortW'(p)) begin
+          port_deficit_q[p] <= port_deficit_q[p] - deficit_t'(pick_len) - deficit_t'(WireOverhead);
+        end else if (port_round) begin
+          // backlogged ports get a quantum, idle ones start the next round even
+          if (port_busy[p] && tx_port_ready[p]) begin
+            port_deficit_q[p] <= (port_deficit_q[p] + quantum > bound) ? bound :
+                                                                         port_deficit_q[p] + quantum;
+          end else if (!port_busy[p]) begin
+            port_deficit_q[p] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int max_packet_bytes();
+    return CFG.max_packet;
+  endfunction
+
+endmodule
