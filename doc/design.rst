@@ -897,7 +897,9 @@ is up, enabled, reaches the cell's destination and has no flow control.
 Otherwise it sends an idle cell. A head that the link can no longer carry (the
 link is down or disabled, or its map lost the destination) is taken back to
 the lookup stage with its header unchanged and placed again, so it keeps its
-sequence number. A head held only by flow control stays in its queue.
+sequence number. Such a head is chosen among the links in one cycle and taken
+in the next, and only if its link still cannot carry it then. A head held only
+by flow control stays in its queue.
 
 When a link goes down while a cell is partly sent, that cell is abandoned and
 the link continues with idle cells from beat 0. The beat already in the
@@ -911,7 +913,9 @@ A reachability update replaces the map of its link and restarts the link's
 age counter. A map is cleared when its counter reaches ``REACH_AGING`` cycles
 and whenever the link is down. A link going down in the cycle of an update
 wins. ``dst_reachable[c]`` is registered, one cycle behind the maps, and is
-zero for cards outside the build.
+zero for cards outside the build. ``link_up``, ``link_fc``, ``LINK_MASK`` and
+``REACH_AGING`` are registered where they enter fl_spray, so a change of any
+of them acts one cycle later.
 
 9 Fabric receive (fl_frx)
 =========================

@@ -55,6 +55,30 @@ module fl_spray #(
   } dst_state_t;
 
   // ===========================================================================
+  // Link state inputs
+  // ===========================================================================
+
+  // Link state, flow control and the link mask are registered on entry,
+  // because they fan out to every link, the respray arbiter and the place
+  // stage. Flow control then acts one cycle later, which adds at most one
+  // cell to what a link has in flight.
+  logic [NumLinks-1:0] link_up_q;
+  logic [NumLinks-1:0] link_mask_q;
+  logic [NumLinks-1:0] link_fc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up_q   <= '0;
+      link_mask_q <= '0;
+      link_fc_q   <= '0;
+    end else begin
+      link_up_q   <= link_up;
+      link_mask_q <= regs.link_mask;
+      link_fc_q   <= link_fc;
+    end
+  end
+
+  // ===========================================================================
   // New cells: control ahead of data
   // ===========================================================================
 
@@ -150,8 +174,8 @@ module fl_spray #(
   ) u_reach (
       .clk          (clk),
       .rst_n        (rst_n),
-      .link_up      (link_up),
-      .link_mask    (regs.link_mask),
+      .link_up      (link_up_q),
+      .link_mask    (link_mask_q),
       .reach_aging  (regs.reach_aging),
       .reach_valid  (reach_valid),
       .reach        (reach),
@@ -173,6 +197,17 @@ module fl_spray #(
   logic                      respray_out_valid;
   logic                      respray_out_ready;
   link_cell_t                respray_out;
+  logic                      respray_chosen_q;
+  logic       [NumLinks-1:0] respray_grant_q;
+  logic       [LinkIdxW-1:0] respray_index_q;
+  logic                      respray_choose;
+  logic                      respray_take;
+
+  // A head is chosen in one cycle and taken in the next, so the wide cell
+  // select runs from a register. It is taken only if its link still asks,
+  // because the head may have become sendable in between.
+  assign respray_take   = respray_chosen_q && respray_in_ready;
+  assign respray_choose = (|respray_request) && (!respray_chosen_q || respray_in_ready);
 
   fl_rr_arb #(
       .N(NumLinks)
@@ -180,13 +215,27 @@ module fl_spray #(
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (respray_request),
-      .accept     (respray_in_ready),
+      .accept     (respray_choose),
       .grant      (respray_grant),
       .grant_index(respray_index)
   );
 
-  assign respray_in_valid = (|respray_request) && respray_in_ready;
-  assign respray_pop      = respray_in_ready ? respray_grant : '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      respray_chosen_q <= 1'b0;
+      respray_grant_q  <= '0;
+      respray_index_q  <= '0;
+    end else if (respray_choose) begin
+      respray_chosen_q <= 1'b1;
+      respray_grant_q  <= respray_grant;
+      respray_index_q  <= respray_index;
+    end else if (respray_take) begin
+      respray_chosen_q <= 1'b0;
+    end
+  end
+
+  assign respray_in_valid = respray_take && respray_request[respray_index_q];
+  assign respray_pop      = respray_in_valid ? respray_grant_q : '0;
 
   fl_skid #(
       .T(link_cell_t)
@@ -195,7 +244,7 @@ module fl_spray #(
       .rst_n    (rst_n),
       .in_valid (respray_in_valid),
       .in_ready (respray_in_ready),
-      .in_data  (head_cell[respray_index]),
+      .in_data  (head_cell[respray_index_q]),
       .out_valid(respray_out_valid),
       .out_ready(respray_out_ready),
       .out_data (respray_out)
@@ -275,8 +324,8 @@ module fl_spray #(
   assign place_data = place_cell_q.hdr.ctype == CELL_DATA;
   assign place_in_range = int'(place_cell_q.hdr.dst) < CFG.cards;
 
-  assign reach_now = place_reach_q & link_up & regs.link_mask;
-  assign eligible = reach_now & ~link_fc & push_ready;
+  assign reach_now = place_reach_q & link_up_q & link_mask_q;
+  assign eligible = reach_now & ~link_fc_q & push_ready;
 
   assign drop_peer_down = place_new_q && place_data && !place_peer_up_q;
   assign discard = !drop_peer_down && (reach_now == '0);
@@ -367,9 +416,9 @@ module fl_spray #(
     ) u_link (
         .clk            (clk),
         .rst_n          (rst_n),
-        .link_up        (link_up[l]),
-        .link_enabled   (regs.link_mask[l]),
-        .link_fc        (link_fc[l]),
+        .link_up        (link_up_q[l]),
+        .link_enabled   (link_mask_q[l]),
+        .link_fc        (link_fc_q[l]),
         .reach_map      (reach_map[l]),
         .push_valid     (push_valid[l]),
         .push_ready     (push_ready[l]),
@@ -436,7 +485,7 @@ module fl_spray #(
 
   a_push_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (push_valid & ~(link_up & regs.link_mask & ~link_fc)) == '0)
+      (push_valid & ~(link_up_q & link_mask_q & ~link_fc_q)) == '0)
   else $error("cell placed on a link that is down, masked or flow controlled");
 
   for (genvar l = 0; l < NumLinks; l++) begin : g_least_check

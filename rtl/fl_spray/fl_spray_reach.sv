@@ -26,6 +26,17 @@ module fl_spray_reach #(
   logic [NumLinks-1:0][CFG.cards-1:0] map_q;
   age_t [NumLinks-1:0]                age_q;
   logic [MaxCards-1:0]                reachable_q;
+  age_t                               aging_q;
+
+  // The aging limit is a static setting, registered to keep the input
+  // delay off the age counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aging_q <= '1;
+    end else begin
+      aging_q <= reach_aging;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Maps and age counters
@@ -38,7 +49,7 @@ module fl_spray_reach #(
     logic expired;
 
     assign update  = reach_valid && (reach.link == LinkIdxW'(l));
-    assign expired = age_q[l] >= reach_aging;
+    assign expired = age_q[l] >= aging_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
