@@ -622,11 +622,18 @@ of destinations that are up, reachable, not being cleared and hold an
 eligible VOQ (ready, credit, not busy). Stage 1 reads that destination's
 64-bit eligibility row. Stage 2 picks a (port, class) round robin from the
 row, masks out the previous cycle's pick, and sets the VOQ busy, so no other
-pick can choose it. Stage 3 checks that the VOQ is still ready and credited,
-the destination still usable and a slot free. It then allocates the lowest
-free slot and moves the subscheduler's pointers past the pick. Otherwise the
-busy bit is cleared and the pointers stay. A pick starts only while the free
-slots outnumber the picks in flight.
+pick can choose it. Stage 3 checks that the VOQ was still ready and credited
+in stage 2, the destination still usable and a slot free. It then allocates
+the lowest free slot and moves the subscheduler's pointers past the pick.
+Otherwise the busy bit is cleared and the pointers stay. A pick starts only
+while the free slots outnumber the picks in flight, and none is taken while a
+peer clear waits to start its walk (section 7.8).
+
+``peer.up`` and ``dst_reachable`` are registered on entry. Picks see them one
+cycle late and slots, which keep their own destination flag, two cycles late.
+A cell can therefore be decided up to two cycles after its card went down or
+became unreachable. fl_spray drops such a cell like the cells already in the
+read pipeline.
 
 7.3 Service slots
 -----------------
@@ -676,7 +683,10 @@ The head and credit table takes one operation a cycle, in the priority order
 of the following table. Reads are issued in stage 0, the new entry is formed
 in stage 1 and written in stage 2. Stage 1 forwards the entries of the two
 operations ahead of it, whose writes the read could not see, so operations on
-one VOQ may follow each other in consecutive cycles.
+one VOQ may follow each other in consecutive cycles. The index matches for
+that forwarding are compared in stage 0. The flag updates of a grant or a
+seal answer are applied in stage 2, and a load in the same cycle takes the
+owed flag from the update.
 
 ============  ===============================================================
 Operation     Effect
@@ -736,7 +746,8 @@ grant), and for every grant entry received, including one that changes
 nothing. Every ``REFRESH_INTERVAL`` cycles the owed bits of
 all backlogged VOQs are set (a value of 0 turns the sweep off). A slot keeps its own owed flag and sends its
 entry through a table operation. The owed bits of VOQs not in a slot are
-scanned one destination row at a time. Several triggers before an entry
+scanned one destination row at a time. The next destination is chosen round
+robin a cycle before its row is read. Several triggers before an entry
 leaves give one entry with the latest counts. An entry whose card is not up is
 dropped, and when the card comes up again every backlogged VOQ toward it owes
 an entry.

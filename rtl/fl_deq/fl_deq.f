@@ -1,4 +1,5 @@
 rtl/fl_deq/fl_deq_pkg.sv
+rtl/fl_deq/fl_deq_first.sv
 rtl/fl_deq/fl_deq_commit.sv
 rtl/fl_deq/fl_deq_pick.sv
 rtl/fl_deq/fl_deq_slot_merge.sv

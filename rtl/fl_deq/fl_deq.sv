@@ -78,6 +78,7 @@ module fl_deq #(
   logic            [ Voqs-1:0]              voq_written;
   logic                                     clearing;
   fl_pkg::card_t                            clearing_card;
+  logic                                     clear_pending;
   logic            [Cards-1:0]              dest_ok;
   logic            [Cards-1:0]              dest_elig;
   logic            [Cards-1:0][PerCard-1:0] elig;
@@ -153,13 +154,19 @@ module fl_deq #(
     end
   end
 
+  // No pick is taken while a clear waits to start its walk. A card comes up
+  // with its clear, and a VOQ loaded before the walk would keep its old credit.
+  logic [Cards-1:0] pick_dest_ok;
+
+  assign pick_dest_ok = clear_pending ? '0 : dest_ok;
+
   fl_deq_pick #(
       .CFG(CFG)
   ) u_pick (
       .clk         (clk),
       .rst_n       (rst_n),
       .dest_elig   (dest_elig),
-      .dest_ok     (dest_ok),
+      .dest_ok     (pick_dest_ok),
       .elig        (elig),
       .ready       (voq_ready),
       .credit      (voq_credit),
@@ -225,9 +232,20 @@ module fl_deq #(
   grant_t                    grant_out;
   seal_rsp_t                 seal_op_rsp;
 
-  for (genvar s = 0; s < Slots; s++) begin : g_slot
-    assign slot_dest_ok[s] = dest_ok[slot_voq[s].dst[CardIdxW-1:0]];
+  // Each slot's destination state is registered, so the slot's send and read
+  // requests start from a flop. A slot spends at least two cycles loading
+  // after an allocation, so the flag is current by the time it is used.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_dest_ok <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        slot_dest_ok[s] <= dest_ok[slot_voq[s].dst[CardIdxW-1:0]];
+      end
+    end
+  end
 
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
     fl_deq_slot #(
         .CFG     (CFG),
         .meta_t  (meta_t),
@@ -280,9 +298,6 @@ module fl_deq #(
         .stat_grant   (stat_grant[s])
     );
   end
-
-  // A status owed when the VOQ is loaded moves into the slot
-  assign load_owed = voq_owed[load_index];
 
   // ==========================================================================
   // Cell decisions and metadata reads, one each a cycle over the slots
@@ -337,7 +352,8 @@ module fl_deq #(
       .clearing     (clearing),
       .clearing_card(clearing_card),
       .clear_pc     (clear_pc),
-      .clear_take   (clear_take)
+      .clear_take   (clear_take),
+      .clear_pending(clear_pending)
   );
 
   // ==========================================================================
@@ -382,6 +398,7 @@ module fl_deq #(
 
   logic  scan_valid;
   vidx_t scan_index;
+  logic  scan_busy;
   logic  scan_take;
   logic  scan_done;
   logic  sweep;
@@ -396,6 +413,7 @@ module fl_deq #(
       .busy            (voq_busy),
       .scan_valid      (scan_valid),
       .scan_index      (scan_index),
+      .scan_busy       (scan_busy),
       .scan_take       (scan_take),
       .sweep           (sweep)
   );
@@ -464,10 +482,10 @@ module fl_deq #(
       .grant_take      (grant_take),
       .scan_valid      (scan_valid),
       .scan_index      (scan_index),
+      .scan_busy       (scan_busy),
       .scan_take       (scan_take),
       .scan_done       (scan_done),
       .has_data        (voq_data),
-      .busy            (voq_busy),
       .park_room       (park_room),
       .tail_rd_valid   (tail_rd_valid),
       .tail_rd_index   (tail_rd_index),
@@ -495,6 +513,10 @@ module fl_deq #(
       .entry_ready     (entry_ready),
       .entry           (entry)
   );
+
+  // A status owed when the VOQ is loaded moves into the slot. A grant flag
+  // update is applied a cycle late and may not be in the flops yet.
+  assign load_owed = voq_owed[load_index] || (upd_valid && upd_owed && upd_index == load_index);
 
   // ==========================================================================
   // Flag updates
@@ -608,10 +630,18 @@ module fl_deq #(
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> alloc != '0)
   else $error("pick accepted with no free slot");
 
+  // A decision sees the card state of two cycles before
+  logic [fl_pkg::MaxCards-1:0] usable_d1;
+  logic [fl_pkg::MaxCards-1:0] usable_d2;
+
+  always_ff @(posedge clk) begin
+    usable_d1 <= peer.up & dst_reachable;
+    usable_d2 <= usable_d1;
+  end
+
   a_send_card_up :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decide_valid |-> peer.up[decide_card] && dst_reachable[decide_card])
-  else $error("cell decided for a card that is down or unreachable");
+  assert property (@(posedge clk) disable iff (!rst_n) decide_valid |-> usable_d2[decide_card])
+  else $error("cell decided for a card that was down or unreachable");
 
   for (genvar a = 0; a < Slots; a++) begin : g_slot_pairs
     for (genvar b = a + 1; b < Slots; b++) begin : g_other

@@ -88,10 +88,14 @@ module fl_deq_flags #(
 
   logic [Cards-1:0] dest_elig_q;
   logic [Cards-1:0] up_q;
+  logic [Cards-1:0] link_ok_q;
 
+  // Card state from the ports is registered before any decision uses it. A
+  // cell can then be decided a cycle after its card went down, which the
+  // transmit side drops like the cells already in the read pipeline.
   always_comb begin
     for (int d = 0; d < Cards; d++) begin
-      dest_ok[d] = peer.up[d] && dst_reachable[d] && !(clearing && int'(clearing_card) == d);
+      dest_ok[d] = link_ok_q[d] && !(clearing && int'(clearing_card) == d);
       elig[d]    = ready_q[d*PerCard+:PerCard] & credit_q[d*PerCard+:PerCard] &
                    ~busy_q[d*PerCard+:PerCard];
     end
@@ -103,8 +107,10 @@ module fl_deq_flags #(
     if (!rst_n) begin
       dest_elig_q <= '0;
       up_q        <= '0;
+      link_ok_q   <= '0;
     end else begin
-      up_q <= peer.up[Cards-1:0];
+      up_q      <= peer.up[Cards-1:0];
+      link_ok_q <= peer.up[Cards-1:0] & dst_reachable[Cards-1:0];
       for (int d = 0; d < Cards; d++) begin
         dest_elig_q[d] <= dest_ok[d] && (elig[d] != '0);
       end

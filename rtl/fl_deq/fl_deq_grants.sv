@@ -23,18 +23,20 @@ module fl_deq_grants #(
     output logic                       clearing,
     output fl_pkg::card_t              clearing_card,
     output logic             [PcW-1:0] clear_pc,
-    input  logic                       clear_take
+    input  logic                       clear_take,
+    output logic                       clear_pending
 );
 
   // ==========================================================================
   // Grants, dropped here when the card is not up
   // ==========================================================================
 
-  logic out_valid;
-  logic card_up;
-  logic hold;
-  logic clear_queue_valid;
-  logic clearing_q;
+  logic             out_valid;
+  logic             card_up;
+  logic             hold;
+  logic             clear_queue_valid;
+  logic             clearing_q;
+  logic [Cards-1:0] up_q;
 
   fl_fifo #(
       .T    (grant_t),
@@ -51,7 +53,18 @@ module fl_deq_grants #(
       .count    ()
   );
 
-  assign card_up = int'(apply_grant.card) < Cards && peer.up[apply_grant.card];
+  // The card state is taken from a flop to keep the port off the table
+  // operation select. A grant can then be applied a cycle after its card went
+  // down, and the clear at the end of the card's quarantine zeroes it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_q <= '0;
+    end else begin
+      up_q <= peer.up[Cards-1:0];
+    end
+  end
+
+  assign card_up = int'(apply_grant.card) < Cards && up_q[apply_grant.card[$clog2(Cards)-1:0]];
 
   // A card may come up with its clear, so a grant behind a clear is from the
   // new session. Grants wait while a clear is queued or running, because the
@@ -107,6 +120,7 @@ module fl_deq_grants #(
   assign clearing      = clearing_q;
   assign clearing_card = clearing_card_q;
   assign clear_pc      = clear_pc_q;
+  assign clear_pending = clear_queue_valid;
 
   // ==========================================================================
   // Assertions

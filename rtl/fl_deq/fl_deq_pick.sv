@@ -39,8 +39,8 @@ module fl_deq_pick #(
   // Pointers, one set per subscheduler
   // ==========================================================================
 
-  card_idx_t               dest_ptr_q [Subs];
-  pc_t                     pc_ptr_q   [Subs] [Cards];
+  card_idx_t               dest_ptr_q   [Subs];
+  pc_t                     pc_ptr_q     [Subs] [Cards];
   logic      [   SubW-1:0] turn_q;
 
   // ==========================================================================
@@ -65,29 +65,54 @@ module fl_deq_pick #(
 
   logic      [        2:0] in_flight;
   logic                    start;
-  logic      [  Cards-1:0] dest_upper;
+  logic                    s3_accept;
+  logic      [   SubW-1:0] next_turn;
+  card_idx_t               next_ptr;
+  logic      [  Cards-1:0] next_upper;
+  logic      [  Cards-1:0] dest_upper_q;
   logic                    dest_found;
   card_idx_t               dest_pick;
 
   assign in_flight = 3'(s1_valid_q) + 3'(s2_valid_q) + 3'(s3_valid_q);
   assign start     = free_slots > in_flight;
+  assign next_turn = turn_q + 1'b1;
+
+  // The pointer mask of the next turn is formed a cycle ahead. The pick taken
+  // now belongs to that turn, so its pointer move is forwarded.
+  always_comb begin
+    next_ptr = dest_ptr_q[next_turn];
+    if (s3_accept && s3_sub_q == next_turn) begin
+      next_ptr = (int'(s3_dest_q) == Cards - 1) ? '0 : s3_dest_q + 1'b1;
+    end
+    for (int d = 0; d < Cards; d++) begin
+      next_upper[d] = card_idx_t'(d) >= next_ptr;
+    end
+  end
+
+  fl_deq_first #(
+      .N(Cards)
+  ) u_dest (
+      .bits  (dest_elig),
+      .upper (dest_upper_q),
+      .found (dest_found),
+      .onehot(),
+      .index (dest_pick)
+  );
+
+  // ==========================================================================
+  // Stage 1: row and pointer of the destination
+  // ==========================================================================
+
+  // A subscheduler comes back every four cycles, after its last pointer move,
+  // so the pointer can be read a stage early
+  pc_t                s1_pc_ptr;
+  logic [PerCard-1:0] s1_upper;
+
+  assign s1_pc_ptr = pc_ptr_q[s1_sub_q][s1_dest_q];
 
   always_comb begin
-    for (int d = 0; d < Cards; d++) begin
-      dest_upper[d] = dest_elig[d] && (card_idx_t'(d) >= dest_ptr_q[turn_q]);
-    end
-    dest_found = 1'b0;
-    dest_pick  = '0;
-    for (int d = Cards - 1; d >= 0; d--) begin
-      if (dest_elig[d]) begin
-        dest_found = 1'b1;
-        dest_pick  = card_idx_t'(d);
-      end
-    end
-    for (int d = Cards - 1; d >= 0; d--) begin
-      if (dest_upper[d]) begin
-        dest_pick = card_idx_t'(d);
-      end
+    for (int i = 0; i < PerCard; i++) begin
+      s1_upper[i] = pc_t'(i) >= s1_pc_ptr;
     end
   end
 
@@ -95,13 +120,12 @@ module fl_deq_pick #(
   // Stage 2: (port, class) within the destination
   // ==========================================================================
 
+  logic [PerCard-1:0] s2_upper_q;
   logic [PerCard-1:0] row_masked;
-  logic [PerCard-1:0] row_upper;
   logic               pc_found;
+  logic [PerCard-1:0] pc_onehot;
   pc_t                pc_pick;
-  pc_t                pc_ptr;
-
-  assign pc_ptr = pc_ptr_q[s2_sub_q][s2_dest_q];
+  logic               pc_ok;
 
   always_comb begin
     row_masked = s2_row_q;
@@ -109,33 +133,33 @@ module fl_deq_pick #(
     if (s3_valid_q && s3_dest_q == s2_dest_q) begin
       row_masked[s3_pc_q] = 1'b0;
     end
-    for (int i = 0; i < PerCard; i++) begin
-      row_upper[i] = row_masked[i] && (pc_t'(i) >= pc_ptr);
-    end
-    pc_found = row_masked != '0;
-    pc_pick  = '0;
-    for (int i = PerCard - 1; i >= 0; i--) begin
-      if (row_masked[i]) begin
-        pc_pick = pc_t'(i);
-      end
-    end
-    for (int i = PerCard - 1; i >= 0; i--) begin
-      if (row_upper[i]) begin
-        pc_pick = pc_t'(i);
-      end
-    end
   end
+
+  fl_deq_first #(
+      .N(PerCard)
+  ) u_pc (
+      .bits  (row_masked),
+      .upper (s2_upper_q),
+      .found (pc_found),
+      .onehot(pc_onehot),
+      .index (pc_pick)
+  );
+
+  // Ready and credit are sampled here and checked in stage 3. Neither bit of
+  // a VOQ marked busy is cleared in between but by a peer clear, and picks
+  // wait while a clear is pending.
+  assign pc_ok = (ready[s2_dest_q*PerCard+:PerCard] & credit[s2_dest_q*PerCard+:PerCard] &
+                  pc_onehot) != '0;
 
   // ==========================================================================
   // Stage 3: check the pick against the current state
   // ==========================================================================
 
   logic [VoqIdxW-1:0] s3_index;
-  logic               s3_accept;
+  logic               s3_ok_q;
 
   assign s3_index = {s3_dest_q, s3_pc_q};
-  assign s3_accept = s3_valid_q && ready[s3_index] && credit[s3_index] && dest_ok[s3_dest_q] &&
-                     (free_slots != '0);
+  assign s3_accept = s3_valid_q && s3_ok_q && dest_ok[s3_dest_q] && (free_slots != '0);
 
   assign mark_valid = s2_valid_q && pc_found;
   assign mark_index = {s2_dest_q, pc_pick};
@@ -150,10 +174,11 @@ module fl_deq_pick #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn_q     <= '0;
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
+      turn_q       <= '0;
+      dest_upper_q <= '1;
+      s1_valid_q   <= 1'b0;
+      s2_valid_q   <= 1'b0;
+      s3_valid_q   <= 1'b0;
       for (int s = 0; s < Subs; s++) begin
         dest_ptr_q[s] <= '0;
         for (int d = 0; d < Cards; d++) begin
@@ -161,10 +186,11 @@ module fl_deq_pick #(
         end
       end
     end else begin
-      turn_q     <= turn_q + 1'b1;
-      s1_valid_q <= start && dest_found;
-      s2_valid_q <= s1_valid_q;
-      s3_valid_q <= s2_valid_q && pc_found;
+      turn_q       <= next_turn;
+      dest_upper_q <= next_upper;
+      s1_valid_q   <= start && dest_found;
+      s2_valid_q   <= s1_valid_q;
+      s3_valid_q   <= s2_valid_q && pc_found;
 
       // pointers move only when the pick is taken
       if (s3_accept) begin
@@ -175,14 +201,16 @@ module fl_deq_pick #(
   end
 
   always_ff @(posedge clk) begin
-    s1_sub_q  <= turn_q;
+    s1_sub_q <= turn_q;
     s1_dest_q <= dest_pick;
-    s2_sub_q  <= s1_sub_q;
+    s2_sub_q <= s1_sub_q;
     s2_dest_q <= s1_dest_q;
-    s2_row_q  <= elig[s1_dest_q];
-    s3_sub_q  <= s2_sub_q;
+    s2_row_q <= elig[s1_dest_q];
+    s2_upper_q <= s1_upper;
+    s3_sub_q <= s2_sub_q;
     s3_dest_q <= s2_dest_q;
-    s3_pc_q   <= pc_pick;
+    s3_pc_q <= pc_pick;
+    s3_ok_q <= pc_ok;
   end
 
   // ==========================================================================

@@ -54,6 +54,8 @@ module fl_deq_status #(
   logic              [   BufW-1:0] force_index;
   logic                            force_any;
   logic                            take;
+  logic                            room;
+  logic                            store;
   logic              [   BufW-1:0] take_index;
   logic                            drop;
 
@@ -85,25 +87,37 @@ module fl_deq_status #(
 
   // Entries toward a card that is not up are dropped here. A card has one
   // buffer at a time, so its cells leave in the order their entries came.
+  assign room       = (hit_any || free_any) && queued == '0;
   assign drop       = in_valid && !peer_up[in_entry.dst];
-  assign in_ready   = ((hit_any || free_any) && queued == '0) || !peer_up[in_entry.dst];
-  assign take       = in_valid && in_ready && !drop;
+  assign in_ready   = room || !peer_up[in_entry.dst];
+  assign take       = in_valid && room && !drop;
+
+  // The entry words are written whether or not the entry is dropped, which
+  // keeps the port off their enables. A dropped entry leaves its buffer
+  // free, or lands past the count of a buffer that is freed at the same edge.
+  assign store      = in_valid && room;
   assign take_index = hit_any ? hit_index : free_index;
 
   // ==========================================================================
   // Output: one closed buffer at a time, held until taken
   // ==========================================================================
 
-  logic            closed_any;
-  logic [BufW-1:0] closed_index;
-  logic            out_busy;
+  logic [fl_pkg::MaxCards-1:0] up_q;
+  logic                        closed_any;
+  logic [            BufW-1:0] closed_index;
+  logic                        offer;
+  logic [         Buffers-1:0] dest_up;
+  logic                        out_busy;
 
+  // The closed buffer to offer is chosen by the card state of the previous
+  // cycle, so the port only gates the valid and not the cell's wide select
   always_comb begin
     closed_any   = 1'b0;
     closed_index = '0;
     out_busy     = 1'b0;
     for (int b = Buffers - 1; b >= 0; b--) begin
-      if (state_q[b] == BUF_CLOSED && peer_up[dst_q[b]]) begin
+      dest_up[b] = peer_up[dst_q[b]];
+      if (state_q[b] == BUF_CLOSED && up_q[dst_q[b]]) begin
         closed_any   = 1'b1;
         closed_index = BufW'(b);
       end
@@ -117,8 +131,9 @@ module fl_deq_status #(
   // cell that was not taken at once is held, whatever the card does next
   logic [BufW-1:0] out_index;
 
+  assign offer            = closed_any && dest_up[closed_index];
   assign out_index        = out_busy ? out_sel_q : closed_index;
-  assign out_valid        = out_busy || closed_any;
+  assign out_valid        = out_busy || offer;
   assign out_cell.dst     = dst_q[out_index];
   assign out_cell.restart = fl_pkg::RESTART_NONE;
   assign out_cell.count   = fl_pkg::word_idx_t'(count_q[out_index]);
@@ -131,12 +146,14 @@ module fl_deq_status #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_sel_q <= '0;
+      up_q      <= '0;
       for (int b = 0; b < Buffers; b++) begin
         state_q[b] <= BUF_FREE;
         count_q[b] <= '0;
         age_q[b]   <= '0;
       end
     end else begin
+      up_q <= peer_up;
       for (int b = 0; b < Buffers; b++) begin
         case (state_q[b])
           BUF_FREE: begin
@@ -166,7 +183,7 @@ module fl_deq_status #(
           BUF_CLOSED: begin
             if (!peer_up[dst_q[b]]) begin
               state_q[b] <= BUF_FREE;
-            end else if (closed_any && !out_busy && closed_index == BufW'(b)) begin
+            end else if (offer && !out_busy && closed_index == BufW'(b)) begin
               state_q[b] <= out_ready ? BUF_FREE : BUF_OUT;
               out_sel_q  <= BufW'(b);
             end
@@ -184,7 +201,7 @@ module fl_deq_status #(
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < Buffers; b++) begin
-      if (take && take_index == BufW'(b)) begin
+      if (store && take_index == BufW'(b)) begin
         if (state_q[b] == BUF_FREE) begin
           dst_q[b] <= in_entry.dst;
           entry_q[b] <= '0;

@@ -52,11 +52,11 @@ module fl_deq_table #(
     output logic                                    grant_take,
     input  logic                                    scan_valid,
     input  logic                      [VoqIdxW-1:0] scan_index,
+    input  logic                                    scan_busy,
     output logic                                    scan_take,
     output logic                                    scan_done,
     // VOQ state in flops
     input  logic                      [   Voqs-1:0] has_data,
-    input  logic                      [   Voqs-1:0] busy,
     input  logic                                    park_room,
     // committed tail read port
     output logic                                    tail_rd_valid,
@@ -247,7 +247,7 @@ module fl_deq_table #(
     end else if (scan_valid && entry_room) begin
       scan_take = 1'b1;
       op.voq    = voq_of(scan_index);
-      if (!busy[scan_index]) begin
+      if (!scan_busy) begin
         op.kind = OP_SCAN;
       end
     end
@@ -284,7 +284,6 @@ module fl_deq_table #(
   vidx_t     s2_index_q;
   deq_head_t s2_head_q;
   logic      s3_write_q;
-  vidx_t     s3_index_q;
   deq_head_t s3_head_q;
 
   fl_ram_1r1w #(
@@ -308,8 +307,14 @@ module fl_deq_table #(
     end
   end
 
+  // The forwarding matches of stage 1 are compared here, a cycle early
+  logic fwd_s2_q;
+  logic fwd_s3_q;
+
   always_ff @(posedge clk) begin
-    s1_q <= op;
+    s1_q     <= op;
+    fwd_s2_q <= op.index == s1_q.index;
+    fwd_s3_q <= op.index == s2_index_q;
   end
 
   // ==========================================================================
@@ -325,13 +330,17 @@ module fl_deq_table #(
   logic          positive;
   logic          seal_match;
   deq_stat_raw_t raw;
+  logic          flag_credit_valid;
+  logic          flag_credit;
+  logic          flag_ready;
+  logic          flag_owed;
 
   always_comb begin
     cur = s1_q.init ? rdata : '0;
-    if (s3_write_q && s3_index_q == s1_q.index) begin
+    if (s3_write_q && fwd_s3_q) begin
       cur = s3_head_q;
     end
-    if (s2_write_q && s2_index_q == s1_q.index) begin
+    if (s2_write_q && fwd_s2_q) begin
       cur = s2_head_q;
     end
   end
@@ -343,13 +352,13 @@ module fl_deq_table #(
   assign seal_match = s1_q.seal.page == tail_rd_tail.tail_page && tail_rd_tail.cpages != '0;
 
   always_comb begin
-    next             = cur;
-    write            = 1'b0;
-    upd_credit_valid = 1'b0;
-    upd_credit       = 1'b0;
-    upd_ready        = 1'b0;
-    upd_owed         = 1'b0;
-    raw              = s1_q.raw;
+    next              = cur;
+    write             = 1'b0;
+    flag_credit_valid = 1'b0;
+    flag_credit       = 1'b0;
+    flag_ready        = 1'b0;
+    flag_owed         = 1'b0;
+    raw               = s1_q.raw;
     case (s1_q.kind)
       OP_WB: begin
         next  = s1_q.head;
@@ -367,20 +376,20 @@ module fl_deq_table #(
           next.seal_ok   = s1_q.seal.ok;
           next.seal_page = s1_q.seal.page;
           write          = 1'b1;
-          upd_ready      = 1'b1;
+          flag_ready     = 1'b1;
         end
       end
       OP_GRANT: begin
-        next.recv        = after ? s1_q.granted : cur.recv;
-        next.close       = after ? s1_q.close : cur.close;
-        write            = 1'b1;
-        upd_owed         = 1'b1;
-        upd_credit_valid = 1'b1;
+        next.recv         = after ? s1_q.granted : cur.recv;
+        next.close        = after ? s1_q.close : cur.close;
+        write             = 1'b1;
+        flag_owed         = 1'b1;
+        flag_credit_valid = 1'b1;
         // An empty VOQ hands a positive balance straight back
         if (positive && !has_data[s1_q.index]) begin
           next.spent = next.recv;
         end else begin
-          upd_credit = positive;
+          flag_credit = positive;
         end
       end
       OP_SCAN: begin
@@ -395,8 +404,23 @@ module fl_deq_table #(
     endcase
   end
 
-  assign upd_valid = s1_valid_q && (s1_q.kind inside {OP_SEAL, OP_GRANT});
-  assign upd_index = s1_q.index;
+  // Flag updates leave a cycle after the entry is formed, to keep the
+  // forwarding and the credit compare off the paths into the flag arrays
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_valid <= 1'b0;
+    end else begin
+      upd_valid <= s1_valid_q && (s1_q.kind inside {OP_SEAL, OP_GRANT});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    upd_index        <= s1_q.index;
+    upd_credit_valid <= flag_credit_valid;
+    upd_credit       <= flag_credit;
+    upd_ready        <= flag_ready;
+    upd_owed         <= flag_owed;
+  end
 
   assign load_head    = cur;
   assign load_tail    = tail_rd_tail;
@@ -429,7 +453,6 @@ module fl_deq_table #(
   always_ff @(posedge clk) begin
     s2_index_q <= s1_q.index;
     s2_head_q  <= next;
-    s3_index_q <= s2_index_q;
     s3_head_q  <= s2_head_q;
     s2_raw_q   <= raw;
   end
