@@ -833,6 +833,18 @@ module tb_fl_deq;
            ));
   endtask
 
+  // Cells sent on a grant of 16 against the count expected from the pages
+  task automatic check_grant_cells(string label, voq_c q, int k, count_t start, int expected);
+    if (int'(q.sent - start) != expected)
+      fail($sformatf(
+           "close: VOQ %0d sent %0d cells on %s of 16, expected %0d",
+           k,
+           q.sent - start,
+           label,
+           expected
+           ));
+  endtask
+
   task automatic close_phase();
     int     expect_cells [$];
     count_t sent_before  [$];
@@ -863,13 +875,7 @@ module tb_fl_deq;
     for (int k = 0; k < nvoqs; k++) begin
       voq_c q;
       q = voqs[k];
-      if (int'(q.sent - sent_before[k]) != expect_cells[k])
-        fail($sformatf(
-             "close: VOQ %0d sent %0d cells on a closing grant of 16, expected %0d",
-             k,
-             q.sent - sent_before[k],
-             expect_cells[k]
-             ));
+      check_grant_cells("a closing grant", q, k, sent_before[k], expect_cells[k]);
       check_settled("close", q, k);
     end
     $display("phase close     closing grants stopped at the packet ends");
@@ -899,13 +905,7 @@ module tb_fl_deq;
     for (int k = 0; k < nvoqs; k++) begin
       voq_c q;
       q = voqs[k];
-      if (int'(q.sent - sent_before[k]) != expect_cells[k])
-        fail($sformatf(
-             "close: VOQ %0d sent %0d cells on an open grant of 16, expected %0d",
-             k,
-             q.sent - sent_before[k],
-             expect_cells[k]
-             ));
+      check_grant_cells("an open grant", q, k, sent_before[k], expect_cells[k]);
       check_settled("reopen", q, k);
     end
 
