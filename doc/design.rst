@@ -284,13 +284,14 @@ segment 1 valid without segment 0.
 ------------
 
 fl_adm takes the rx stream and the seal requests through skid buffers and
-runs them through three stages. The following table lists them.
+runs them through four stages. The following table lists them.
 
 =========  =================================================================
 Stage      Work
 =========  =================================================================
 1          Choose an rx beat or a seal request. Read the VOQ tail table and
            the freed page count of each packet start.
+Read       Register the tail entries and freed page counts read in stage 1.
 2          Per segment lane, in segment order: admission, commit tag, start
            position, page allocation and linking, tail write-back at the
            packet end, and the write plan of the lane.
@@ -315,8 +316,10 @@ lane 0 itself cannot go, the stage holds.
 The tail table is written one cycle after stage 2 decides a write, so it sees
 a read and a write per copy and bank each cycle. Stage 1 takes the entry from
 the write being decided or the write waiting for the table, the newer first,
-in place of the table's word. While an operation waits in stage 2, its copies
-of the entries follow stage 2's own writes.
+in place of the table's word. The read stage registers the words, so stage 2
+starts from flops and not from the table outputs. While an operation waits in
+the read stage or in stage 2, its copies of the entries follow the writes of
+stage 2.
 
 5.2 Admission and page counts
 -----------------------------
@@ -375,8 +378,11 @@ A lane that crosses a page and pads takes two pages and two page events.
 
 After reset the pages are handed out from a counter, and pages returned on
 ``free`` go into a FIFO of all pages that is used once the counter is
-through, so reset needs no sweep. A pool of two pages in flops feeds stage 2,
-refilled by one page a cycle.
+through, so reset needs no sweep. A pool of three pages in flops feeds stage
+2, which sees the oldest two. The pool takes one page a cycle while it holds
+fewer than three. That decision is made from the pool as registered and not
+from the pages stage 2 takes in the same cycle, to keep the lane logic off the
+free FIFO and the error table.
 
 Stage 2 pushes up to two page events a cycle, through a register, into a
 queue that writes one event a cycle. An event carries the link and metadata of

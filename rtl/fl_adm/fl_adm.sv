@@ -293,7 +293,7 @@ module fl_adm #(
   a_pages_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(u_pages.counter_q) == int'(u_tail.in_use_q) + int'(u_pages.fifo_count) +
-      int'(u_pages.pool_valid_q[0]) + int'(u_pages.pool_valid_q[1]))
+      int'(u_pages.pool_count))
   else $error("pages lost or duplicated");
 `endif
 

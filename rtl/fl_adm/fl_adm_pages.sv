@@ -89,43 +89,60 @@ module fl_adm_pages #(
   );
 
   // ==========================================================================
-  // Supply pool of two pages
+  // Supply pool: three pages, the oldest two offered
   // ==========================================================================
 
-  logic  [Lanes-1:0] pool_valid_q;
-  page_t [Lanes-1:0] pool_page_q;
-  logic  [Lanes-1:0] pool_valid_d;
-  page_t [Lanes-1:0] pool_page_d;
-  logic              refill;
-  page_t             refill_page;
-  logic              err_pop;
-  page_t             err_head;
-  int                remain;
+  // The refill is decided from the pool as registered, never from this
+  // cycle's take, so the lane decisions stay off the free FIFO and the error
+  // table. The third entry keeps two pages offered after a take of one.
+  localparam int PoolDepth = Lanes + 1;
+  localparam int PoolCountW = $clog2(PoolDepth + 1);
 
-  assign supply_valid = pool_valid_q;
-  assign supply_page  = pool_page_q;
+  logic  [ PoolDepth-1:0] pool_valid_q;
+  page_t [ PoolDepth-1:0] pool_page_q;
+  logic  [ PoolDepth-1:0] pool_valid_d;
+  page_t [ PoolDepth-1:0] pool_page_d;
+  logic  [PoolCountW-1:0] pool_count;
+  logic  [PoolCountW-1:0] remain;
+  logic                   refill;
+  page_t                  refill_page;
+  logic                   err_pop;
+  page_t                  err_head;
+
+  assign supply_valid = pool_valid_q[Lanes-1:0];
+  assign supply_page  = pool_page_q[Lanes-1:0];
   assign refill_page  = counter_active ? page_t'(counter_q) : fifo_out;
 
   always_comb begin
-    pool_valid_d = '0;
-    pool_page_d  = pool_page_q;
-    remain       = int'(pool_valid_q[0]) + int'(pool_valid_q[1]) - int'(supply_take);
-    if (supply_take == 2'd1) begin
-      pool_page_d[0] = pool_page_q[1];
-    end
-    for (int i = 0; i < Lanes; i++) begin
-      pool_valid_d[i] = i < remain;
-    end
-
-    // The error marks take the error table's write port first
-    refill = (remain < Lanes) && (counter_active || fifo_out_valid) && !err_pop;
-    if (refill) begin
-      pool_valid_d[remain] = 1'b1;
-      pool_page_d[remain]  = refill_page;
+    pool_count = '0;
+    for (int i = 0; i < PoolDepth; i++) begin
+      pool_count = pool_count + PoolCountW'(pool_valid_q[i]);
     end
   end
 
+  // The error marks take the error table's write port first
+  assign refill   = (pool_count < PoolCountW'(PoolDepth)) && (counter_active || fifo_out_valid) &&
+                    !err_pop;
   assign fifo_pop = refill && !counter_active;
+
+  always_comb begin
+    remain = pool_count - PoolCountW'(supply_take);
+    for (int i = 0; i < PoolDepth; i++) begin
+      pool_valid_d[i] = PoolCountW'(i) < remain;
+      pool_page_d[i]  = pool_page_q[i];
+      for (int take = 1; take <= Lanes; take++) begin
+        if ((int'(supply_take) == take) && (i + take < PoolDepth)) begin
+          pool_page_d[i] = pool_page_q[i+take];
+        end
+      end
+    end
+    for (int i = 0; i < PoolDepth; i++) begin
+      if (refill && (remain == PoolCountW'(i))) begin
+        pool_valid_d[i] = 1'b1;
+        pool_page_d[i]  = refill_page;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -423,7 +440,8 @@ module fl_adm_pages #(
 
 `ifndef SYNTHESIS
   a_supply_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) supply_valid[1] |-> supply_valid[0])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pool_valid_q == PoolDepth'((1 << pool_count) - 1))
   else $error("supply pool not packed");
 
   a_take_available :

@@ -164,14 +164,26 @@ module fl_adm_tail #(
   logic        [Lanes-1:0]            s2_done_q;
   voq_idx_t    [Lanes-1:0]            s2_voq_q;
   logic        [Lanes-1:0]            s2_exists_q;
-  logic        [Lanes-1:0]            s2_fresh_q;
   tail_t       [Lanes-1:0]            s2_tail_q;
-  logic        [Lanes-1:0]            s2_freed_fresh_q;
   page_count_t [Lanes-1:0]            s2_freed_q;
   logic                               seal_turn_q;
 
+  logic                               read_valid_q;
+  logic                               read_seal_q;
+  seal_req_t                          read_seal_req_q;
+  rx_t                                read_beat_q;
+  voq_idx_t    [Lanes-1:0]            read_voq_q;
+  logic        [Lanes-1:0]            read_bank_q;
+  logic        [Lanes-1:0]            read_exists_q;
+  logic        [Lanes-1:0]            read_fresh_q;
+  tail_t       [Lanes-1:0]            read_tail_q;
+  logic        [Lanes-1:0]            read_freed_fresh_q;
+  page_count_t [Lanes-1:0]            read_freed_q;
+
   logic                               s2_finish;
   logic                               s2_accept;
+  logic                               read_accept;
+  logic                               read_move;
   logic                               take_seal;
   logic                               s1_take;
   voq_idx_t    [Lanes-1:0]            s1_voq;
@@ -182,11 +194,13 @@ module fl_adm_tail #(
   logic        [Lanes-1:0][Lanes-1:0] s1_hit;
   logic        [Lanes-1:0]            s1_pending;
 
-  assign take_seal  = seal_valid && (!beat_valid || seal_turn_q);
-  assign s2_accept  = !s2_valid_q || s2_finish;
-  assign beat_ready = s2_accept && !take_seal;
-  assign seal_ready = s2_accept && take_seal;
-  assign s1_take    = s2_accept && (beat_valid || seal_valid);
+  assign take_seal   = seal_valid && (!beat_valid || seal_turn_q);
+  assign s2_accept   = !s2_valid_q || s2_finish;
+  assign read_move   = read_valid_q && s2_accept;
+  assign read_accept = !read_valid_q || s2_accept;
+  assign beat_ready  = read_accept && !take_seal;
+  assign seal_ready  = read_accept && take_seal;
+  assign s1_take     = read_accept && (beat_valid || seal_valid);
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
@@ -200,8 +214,9 @@ module fl_adm_tail #(
     end
   end
 
-  // Reads go out as the operation enters stage 2; a write in the same cycle
-  // is caught by the forward below because the table returns the old word.
+  // Reads go out as the operation enters the read stage; a write in the same
+  // cycle is caught by the forward below because the table returns the old
+  // word.
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       for (int c = 0; c < Lanes; c++) begin
@@ -223,6 +238,84 @@ module fl_adm_tail #(
   end
 
   // ==========================================================================
+  // Read stage: table words registered before the lanes
+  // ==========================================================================
+
+  // The words are taken from the tables once and then follow the writes of
+  // stage 2, so stage 2 starts from flops and not from the table outputs.
+  tail_t       [Lanes-1:0]            read_tail;
+  page_count_t [Lanes-1:0]            read_freed;
+  logic        [Lanes-1:0][Lanes-1:0] read_hit;
+  tail_t       [Lanes-1:0]            read_tail_next;
+  logic        [Lanes-1:0]            read_exists_next;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      read_tail[l]  = read_fresh_q[l] ? tail_rdata[read_bank_q[l]][l] : read_tail_q[l];
+      read_freed[l] = read_freed_fresh_q[l] ? freed_rd_data[l] : read_freed_q[l];
+      for (int k = 0; k < Lanes; k++) begin
+        read_hit[l][k] = lane_go[k] && lane_write[k] && (lane_write_voq[k] == read_voq_q[l]);
+      end
+      if (read_hit[l][1]) begin
+        read_tail_next[l] = lane_write_data[1];
+      end else if (read_hit[l][0]) begin
+        read_tail_next[l] = lane_write_data[0];
+      end else begin
+        read_tail_next[l] = read_tail[l];
+      end
+      read_exists_next[l] = read_exists_q[l] || (read_hit[l] != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q       <= 1'b0;
+      read_seal_q        <= 1'b0;
+      read_exists_q      <= '0;
+      read_fresh_q       <= '0;
+      read_freed_fresh_q <= '0;
+    end else begin
+      if (s1_take) begin
+        read_valid_q <= 1'b1;
+        read_seal_q  <= take_seal;
+        for (int l = 0; l < Lanes; l++) begin
+          read_fresh_q[l] <= !(s1_decided[l] || s1_pending[l]);
+          read_exists_q[l] <= s1_decided[l] || s1_pending[l] || voq_valid_q[voq_addr_t'(s1_voq[l])];
+          read_freed_fresh_q[l] <= 1'b1;
+        end
+      end else begin
+        if (read_move) begin
+          read_valid_q <= 1'b0;
+        end
+        read_exists_q      <= read_exists_next;
+        read_fresh_q       <= '0;
+        read_freed_fresh_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_take) begin
+      read_beat_q     <= beat;
+      read_seal_req_q <= seal;
+      for (int l = 0; l < Lanes; l++) begin
+        read_voq_q[l]  <= s1_voq[l];
+        read_bank_q[l] <= s1_bank[l];
+        if (lane_go[1] && s1_hit[l][1]) begin
+          read_tail_q[l] <= lane_write_data[1];
+        end else if (lane_go[0] && s1_hit[l][0]) begin
+          read_tail_q[l] <= lane_write_data[0];
+        end else begin
+          read_tail_q[l] <= table_wdata_q[s1_bank[l]];
+        end
+      end
+    end else begin
+      read_tail_q  <= read_tail_next;
+      read_freed_q <= read_freed;
+    end
+  end
+
+  // ==========================================================================
   // Stage 2 state: the open packet and page counts
   // ==========================================================================
 
@@ -239,6 +332,10 @@ module fl_adm_tail #(
   // Stage 2: lanes in segment order
   // ==========================================================================
 
+  logic         [NumClasses-1:0][       PageW:0] voq_limit_q;
+  logic         [NumClasses-1:0][       PageW:0] pool_limit_q;
+  logic         [       PageW:0]                 reserve_q;
+
   tail_t        [     Lanes-1:0]                 tail_base;
   page_count_t  [     Lanes-1:0]                 freed_base;
   fl_adm_stat_t                                  stat_d;
@@ -249,12 +346,8 @@ module fl_adm_tail #(
   logic         [           1:0][NumClasses-1:0] pool_room;
   logic         [           1:0]                 free_room;
 
-  always_comb begin
-    for (int l = 0; l < Lanes; l++) begin
-      tail_base[l]  = s2_fresh_q[l] ? tail_rdata[s2_bank_q[l]][l] : s2_tail_q[l];
-      freed_base[l] = s2_freed_fresh_q[l] ? freed_rd_data[l] : s2_freed_q[l];
-    end
-  end
+  assign tail_base  = s2_tail_q;
+  assign freed_base = s2_freed_q;
 
   fl_adm_lanes #(
       .CFG        (CFG),
@@ -275,7 +368,7 @@ module fl_adm_tail #(
       .freed_base     (freed_base),
       .open_in        (open_q),
       .open_out       (open_d),
-      .voq_limit      (regs.adm_voq_limit),
+      .voq_limit      (voq_limit_q),
       .pool_room      (pool_room),
       .free_room      (free_room),
       .supply_valid   (supply_valid),
@@ -314,35 +407,60 @@ module fl_adm_tail #(
   // Page counts
   // ==========================================================================
 
+  // The limits are static settings. They are registered, so that the
+  // admission logic starts from flops and not from the register block.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      voq_limit_q  <= '0;
+      pool_limit_q <= '0;
+      reserve_q    <= '0;
+    end else begin
+      voq_limit_q  <= regs.adm_voq_limit;
+      pool_limit_q <= regs.adm_pool_limit;
+      reserve_q    <= regs.adm_reserve;
+    end
+  end
+
   // Room under the pool limit and the reserve, for no page and for one page
   // taken by an earlier lane of the cycle
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      pool_room[0][c] = pool_q[c] < regs.adm_pool_limit[c];
-      pool_room[1][c] = (pool_q[c] + PageCountW'(1)) < regs.adm_pool_limit[c];
+      pool_room[0][c] = pool_q[c] < pool_limit_q[c];
+      pool_room[1][c] = (pool_q[c] + PageCountW'(1)) < pool_limit_q[c];
     end
-    free_room[0] = (in_use_q + regs.adm_reserve) < (PageCountW + 1)'(CFG.ext_pages);
-    free_room[1] = (in_use_q + regs.adm_reserve + PageCountW'(1)) <
-                   (PageCountW + 1)'(CFG.ext_pages);
+    free_room[0] = (in_use_q + reserve_q) < (PageCountW + 1)'(CFG.ext_pages);
+    free_room[1] = (in_use_q + reserve_q + PageCountW'(1)) < (PageCountW + 1)'(CFG.ext_pages);
   end
 
-  // The counts after lane 0 alone and after both lanes are formed beside
-  // the lane decisions, which then only select one
+  // A cycle takes at most the two pages of the supply, so each count moves up
+  // by 0, 1 or 2. The three sums are formed from flops and the late lane
+  // decisions only choose one.
   always_comb begin
+    page_count_t in_use_base;
+
     for (int c = 0; c < NumClasses; c++) begin
       page_count_t base;
-      logic        first;
-      logic        second;
-      base = pool_q[c] - PageCountW'(class_freed_valid && (class_freed == class_t'(c)));
-      first = !s2_done_q[0] && (lane_alloc_cls[0] == class_t'(c));
-      second = lane_alloc_cls[1] == class_t'(c);
-      pool[c] = lane_go[1] ? base + (first ? PageCountW'(lane_alloc[0]) : '0) +
-                (second ? PageCountW'(lane_alloc[1]) : '0) :
-                lane_go[0] ? base + (first ? PageCountW'(lane_alloc[0]) : '0) : base;
+      logic [1:0] taken;
+      base  = pool_q[c] - PageCountW'(class_freed_valid && (class_freed == class_t'(c)));
+      taken = '0;
+      for (int l = 0; l < Lanes; l++) begin
+        if (lane_go[l] && !s2_done_q[l] && (lane_alloc_cls[l] == class_t'(c))) begin
+          taken = taken + lane_alloc[l];
+        end
+      end
+      case (taken)
+        2'd1:    pool[c] = base + PageCountW'(1);
+        2'd2:    pool[c] = base + PageCountW'(2);
+        default: pool[c] = base;
+      endcase
     end
-    in_use = in_use_q - PageCountW'(page_freed) +
-             (lane_go[1] ? (s2_done_q[0] ? '0 : PageCountW'(lane_alloc[0])) + PageCountW'(lane_alloc[1]) :
-              lane_go[0] ? PageCountW'(lane_alloc[0]) : '0);
+
+    in_use_base = in_use_q - PageCountW'(page_freed);
+    case (supply_take)
+      2'd1:    in_use = in_use_base + PageCountW'(1);
+      2'd2:    in_use = in_use_base + PageCountW'(2);
+      default: in_use = in_use_base;
+    endcase
   end
 
   always_comb begin
@@ -370,36 +488,30 @@ module fl_adm_tail #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q       <= 1'b0;
-      s2_seal_q        <= 1'b0;
-      s2_done_q        <= '0;
-      s2_fresh_q       <= '0;
-      s2_freed_fresh_q <= '0;
-      s2_exists_q      <= '0;
-      seal_turn_q      <= 1'b0;
-      open_q           <= '0;
-      pool_q           <= '0;
-      in_use_q         <= '0;
-      stat_d_q         <= '0;
+      s2_valid_q  <= 1'b0;
+      s2_seal_q   <= 1'b0;
+      s2_done_q   <= '0;
+      s2_exists_q <= '0;
+      seal_turn_q <= 1'b0;
+      open_q      <= '0;
+      pool_q      <= '0;
+      in_use_q    <= '0;
+      stat_d_q    <= '0;
     end else begin
       open_q   <= open_d;
       pool_q   <= pool;
       in_use_q <= in_use;
       stat_d_q <= stat_d;
 
-      if (seal_valid && beat_valid && s2_accept) begin
+      if (seal_valid && beat_valid && read_accept) begin
         seal_turn_q <= !take_seal;
       end
 
-      if (s1_take) begin
-        s2_valid_q <= 1'b1;
-        s2_seal_q  <= take_seal;
-        s2_done_q  <= '0;
-        for (int l = 0; l < Lanes; l++) begin
-          s2_fresh_q[l] <= !(s1_decided[l] || s1_pending[l]);
-          s2_exists_q[l] <= s1_decided[l] || s1_pending[l] || voq_valid_q[voq_addr_t'(s1_voq[l])];
-          s2_freed_fresh_q[l] <= 1'b1;
-        end
+      if (read_move) begin
+        s2_valid_q  <= 1'b1;
+        s2_seal_q   <= read_seal_q;
+        s2_done_q   <= '0;
+        s2_exists_q <= read_exists_next;
       end else if (s2_valid_q) begin
         s2_valid_q <= !s2_finish;
         s2_done_q  <= done_d;
@@ -407,38 +519,26 @@ module fl_adm_tail #(
           if ((lane_go[0] && s2_hit[l][0]) || (lane_go[1] && s2_hit[l][1])) begin
             s2_exists_q[l] <= 1'b1;
           end
-          s2_fresh_q[l]       <= 1'b0;
-          s2_freed_fresh_q[l] <= 1'b0;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_take) begin
-      s2_beat_q     <= beat;
-      s2_seal_req_q <= seal;
-      for (int l = 0; l < Lanes; l++) begin
-        s2_voq_q[l]  <= s1_voq[l];
-        s2_bank_q[l] <= s1_bank[l];
-        if (lane_go[1] && s1_hit[l][1]) begin
-          s2_tail_q[l] <= lane_write_data[1];
-        end else if (lane_go[0] && s1_hit[l][0]) begin
-          s2_tail_q[l] <= lane_write_data[0];
-        end else begin
-          s2_tail_q[l] <= table_wdata_q[s1_bank[l]];
-        end
-      end
+    if (read_move) begin
+      s2_beat_q     <= read_beat_q;
+      s2_seal_req_q <= read_seal_req_q;
+      s2_voq_q      <= read_voq_q;
+      s2_bank_q     <= read_bank_q;
+      s2_tail_q     <= read_tail_next;
+      s2_freed_q    <= read_freed;
     end else begin
       for (int l = 0; l < Lanes; l++) begin
         if (lane_go[1] && s2_hit[l][1]) begin
           s2_tail_q[l] <= lane_write_data[1];
         end else if (lane_go[0] && s2_hit[l][0]) begin
           s2_tail_q[l] <= lane_write_data[0];
-        end else begin
-          s2_tail_q[l] <= tail_base[l];
         end
-        s2_freed_q[l] <= freed_base[l];
       end
     end
   end
@@ -463,6 +563,12 @@ module fl_adm_tail #(
   a_in_use_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(in_use_q) <= CFG.ext_pages)
   else $error("pages in use past the external pages");
+
+  a_take_matches_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(supply_take) == (lane_go[0] ? int'(lane_alloc[0]) : 0) +
+      (lane_go[1] ? int'(lane_alloc[1]) : 0))
+  else $error("pages taken from the supply differ from the lane allocations");
 
   a_finish_means_progress :
   assert property (@(posedge clk) disable iff (!rst_n) s2_finish |-> s2_valid_q)

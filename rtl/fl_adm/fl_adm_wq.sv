@@ -34,10 +34,16 @@ module fl_adm_wq #(
   assign out_data  = entry_q[read_q];
   assign count     = count_q;
 
+  // Distance of each entry from the head, wrapped by a compare, not a modulo
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
+      int distance;
+      distance = i - int'(read_q);
+      if (distance < 0) begin
+        distance += Depth;
+      end
       entries[i]  = entry_q[i];
-      occupied[i] = ((i + Depth - int'(read_q)) % Depth) < int'(count_q);
+      occupied[i] = distance < int'(count_q);
     end
   end
 
