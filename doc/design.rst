@@ -487,9 +487,11 @@ At 257 bytes without pause the line port is the limit, at two segments a beat.
 
 Each AXI port has its own write channel. A request beat is taken when the
 address queue, the data queue and the response queue of its port all have
-room, so ``wr_req_ready`` is made of flops. The first beat of a burst pushes
-the address (``256 page + 128 half``, ``awlen`` 0 when the beat is ``last``,
-else 1) and the burst's ``{tag, page}`` into the response queue. Every beat
+room, so ``wr_req_ready`` is made of flops and the response queue count. The
+first beat of a burst pushes the address (``256 page + 128 half``, ``awlen`` 0
+when the beat is ``last``, else 1), and one cycle later, through a register,
+the burst's ``{tag, page}`` into the response queue. The room counted for the
+response queue includes the burst in that register. Every beat
 pushes its data, strobes and ``wlast``. Address and data leave through their
 own two-entry queues, so a port issues one write beat a cycle.
 
@@ -509,8 +511,10 @@ tag, room in its address queue, and a load under 128, the load being the
 reads in flight plus the pages of that port waiting to be freed.
 ``rd_req_ready`` therefore depends on ``rd_req.page``, and one port without
 tags never holds up the other. Tags come from a counter after reset and then
-from a queue of returned tags. ``arid`` is the tag, ``araddr`` is
-``256 page`` and ``arlen`` is 1.
+from a queue of returned tags, through two registers per port. The registers
+take one tag a cycle while they hold fewer than two, decided from what they
+held and not from the request of the same cycle. ``arid`` is the tag,
+``araddr`` is ``256 page`` and ``arlen`` is 1.
 
 ``rready`` is high from the first cycle after reset. A beat without ``rlast``
 is written to the lower bank of its port's reorder buffer and the beat with
@@ -973,8 +977,9 @@ link queue that overflows loses the cell, which an assertion reports.
 
 The parser locates at most four record starts in three stages. The first
 reads every payload word as a delimiter and computes where the record after it
-would start. The second and third follow those starts. The rules are as
-follows.
+would start. The second follows the chain to the third start, and the third
+finds the fourth start and reads the length and error of each. The rules are
+as follows.
 
 * The first start is ``first_off`` when it is below ``fill``.
 * A record at word ``w`` with length ``len`` is followed by a start at

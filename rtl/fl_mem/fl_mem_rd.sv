@@ -88,6 +88,8 @@ module fl_mem_rd #(
   logic            [Ports-1:0]            port_room;
   logic            [Ports-1:0][LoadW-1:0] load_q;
   logic            [Ports-1:0][   TagW:0] init_q;
+  logic            [Ports-1:0][      1:0] next_valid_q;
+  tag_t            [Ports-1:0][      1:0] next_tag_q;
   logic            [Ports-1:0]            tag_fifo_valid;
   tag_t            [Ports-1:0]            tag_fifo_head;
   logic            [Ports-1:0]            tag_pop;
@@ -104,7 +106,7 @@ module fl_mem_rd #(
   ar_t                                    issue_ar;
 
   for (genvar p = 0; p < Ports; p++) begin : g_issue_port
-    assign tag_avail[p] = !init_q[p][TagW] || tag_fifo_valid[p];
+    assign tag_avail[p] = next_valid_q[p][0];
     assign port_room[p] = tag_avail[p] && ar_in_ready[p] && (load_q[p] < LoadW'(Tags));
   end
 
@@ -113,8 +115,7 @@ module fl_mem_rd #(
   assign issue_port = rd_req.page[0];
   assign rd_req_ready = port_room[issue_port];
   assign issue = rd_req_valid && rd_req_ready;
-  assign issue_tag    = init_q[issue_port][TagW] ? tag_fifo_head[issue_port] :
-                                                   init_q[issue_port][TagW-1:0];
+  assign issue_tag    = next_tag_q[issue_port][0];
   assign issue_id = {issue_port, issue_tag};
 
   // Previous unreleased read of the VOQ, at most one tail per VOQ
@@ -132,21 +133,47 @@ module fl_mem_rd #(
   assign issue_ar.tag         = issue_tag;
   assign issue_ar.page        = rd_req.page;
 
-  // Tags come from a counter after reset, then from the returned-tag queue
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_q <= '0;
-    end else begin
-      for (int p = 0; p < Ports; p++) begin
-        if (issue && issue_port == 1'(p) && !init_q[p][TagW]) begin
+  // Tags come from a counter after reset, then from the returned-tag queue,
+  // through two registers per port. A register is refilled by what the
+  // registers held, not by this cycle's issue, so the request stays off the
+  // queue count.
+  for (genvar p = 0; p < Ports; p++) begin : g_tag_pool
+    logic       take;
+    logic       refill;
+    logic       from_counter;
+    tag_t       refill_tag;
+    logic [1:0] held;
+    logic [1:0] kept;
+
+    assign take         = issue && (issue_port == 1'(p));
+    assign from_counter = !init_q[p][TagW];
+    assign held         = 2'(next_valid_q[p][0]) + 2'(next_valid_q[p][1]);
+    assign kept         = held - 2'(take);
+    assign refill       = !next_valid_q[p][1] && (from_counter || tag_fifo_valid[p]);
+    assign refill_tag   = from_counter ? init_q[p][TagW-1:0] : tag_fifo_head[p];
+    assign tag_pop[p]   = refill && !from_counter;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        init_q[p]       <= '0;
+        next_valid_q[p] <= '0;
+      end else begin
+        if (refill && from_counter) begin
           init_q[p] <= init_q[p] + 1'b1;
         end
+        next_valid_q[p][0] <= (kept != '0) || refill;
+        next_valid_q[p][1] <= (kept == 2'd2) || ((kept == 2'd1) && refill);
       end
     end
-  end
 
-  for (genvar p = 0; p < Ports; p++) begin : g_tag_pool
-    assign tag_pop[p] = issue && issue_port == 1'(p) && init_q[p][TagW];
+    always_ff @(posedge clk) begin
+      if (take) begin
+        next_tag_q[p][0] <= next_tag_q[p][1];
+      end
+      if (refill) begin
+        next_tag_q[p][kept[0]] <= refill_tag;
+      end
+    end
 
     fl_fifo #(
         .T    (tag_t),
@@ -164,14 +191,25 @@ module fl_mem_rd #(
     );
   end
 
-  // Reads in flight plus pages waiting on free, per port
+  // Reads in flight plus pages waiting on free, per port. Both neighbours
+  // of the count are formed from the flops, so the request only selects.
+  logic [Ports-1:0][LoadW-1:0] load_up;
+  logic [Ports-1:0][LoadW-1:0] load_down;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      load_up[p]   = load_q[p] + LoadW'(1);
+      load_down[p] = load_q[p] - LoadW'(1);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_q <= '0;
     end else begin
       for (int p = 0; p < Ports; p++) begin
         if ((issue && issue_port == 1'(p)) != free_pop[p]) begin
-          load_q[p] <= free_pop[p] ? load_q[p] - 1'b1 : load_q[p] + 1'b1;
+          load_q[p] <= free_pop[p] ? load_down[p] : load_up[p];
         end
       end
     end
@@ -532,6 +570,12 @@ module fl_mem_rd #(
     a_free_fifo_room :
     assert property (@(posedge clk) disable iff (!rst_n) page_read_q[p] |-> free_in_ready[p])
     else $error("free queue overflow on port %0d", p);
+
+    a_tag_registers :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (!next_valid_q[p][1] || next_valid_q[p][0]) &&
+        (next_valid_q[p] != 2'b11 || next_tag_q[p][0] != next_tag_q[p][1]))
+    else $error("tag registers of port %0d not packed or holding one tag twice", p);
 
     a_load_bound :
     assert property (@(posedge clk) disable iff (!rst_n) load_q[p] <= LoadW'(Tags))

@@ -72,12 +72,16 @@ module fl_mem_wr #(
   logic  bresp_err;
   logic  rsp_in_ready;
   wr_rsp_t rsp_in;
+  logic  pend_push_q;
+  pend_t pend_in_q;
+  logic  pend_room;
+  logic  [$clog2(PendDepth+1)-1:0] pend_count;
 
   // ==========================================================================
   // Request intake
   // ==========================================================================
 
-  assign req_ready  = aw_in_ready && w_in_ready && pend_in_ready;
+  assign req_ready  = aw_in_ready && w_in_ready && pend_room;
   assign accept     = req_valid && req_ready;
   assign first_beat = !in_burst_q;
 
@@ -131,19 +135,38 @@ module fl_mem_wr #(
       .count    ()
   );
 
+  // The burst enters the response queue a cycle after it is taken, to keep
+  // the request input off the queue count. The request is taken only while
+  // the queue has room for it beside the burst in that register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_push_q <= 1'b0;
+    end else begin
+      pend_push_q <= accept && first_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && first_beat) begin
+      pend_in_q <= pend_in;
+    end
+  end
+
+  assign pend_room = (int'(pend_count) + int'(pend_push_q)) < PendDepth;
+
   fl_fifo #(
       .T    (pend_t),
       .Depth(PendDepth)
   ) u_pend_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (accept && first_beat),
+      .in_valid (pend_push_q),
       .in_ready (pend_in_ready),
-      .in_data  (pend_in),
+      .in_data  (pend_in_q),
       .out_valid(pend_valid),
       .out_ready(b_take),
       .out_data (pend_out),
-      .count    ()
+      .count    (pend_count)
   );
 
   assign awid        = '0;
@@ -193,6 +216,10 @@ module fl_mem_wr #(
       req
   ))
   else $error("write request dropped or changed before it was taken");
+
+  a_pend_push_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_push_q |-> pend_in_ready)
+  else $error("response queue full at a burst push");
 
   a_burst_in_page :
   assert property (@(posedge clk) disable iff (!rst_n)
