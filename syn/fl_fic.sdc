@@ -37,6 +37,16 @@ set_output_delay -clock core_clk -max $output_delay_max [all_outputs]
 set_output_delay -clock core_clk -min $output_delay_min [all_outputs]
 
 # ----------------------------------------------------------------------------
+# Design rules
+# ----------------------------------------------------------------------------
+
+# The slew limit of the ASAP7 cells, set on the design so that the buffering
+# of wide fan-outs in synthesis holds to it as the layout's repair does.
+set max_transition 320
+
+set_max_transition $max_transition [current_design]
+
+# ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
 
