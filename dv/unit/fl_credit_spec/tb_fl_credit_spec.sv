@@ -155,7 +155,9 @@ module tb_fl_credit_spec;
     int     src_pos;
     // giving way: cells granted since the flow last became active
     int     used;
+    int     closing;
     longint first_grant;
+    longint status_at;
     // status snapshots taken by the design: cycle, demand, sent, returned
     longint snap_t    [$];
     int     snap_demand [$];
@@ -176,6 +178,7 @@ module tb_fl_credit_spec;
   class Arrival;
     longint due;
     int     flow;
+    bit     lose;
   endclass
 
   Flow      flows                  [          $];
@@ -222,6 +225,7 @@ module tb_fl_credit_spec;
   bit       measuring = 1'b0;
   bit       trace = 1'b0;
   int       bring_up_extra = 12000;
+  int       lose_next              [int];
   longint   grants_seen = 0;
   longint   cells_arrived = 0;
 
@@ -426,39 +430,48 @@ module tb_fl_credit_spec;
                 ));
   endfunction
 
-  // Ports with a flow shut out, and since when
-  longint shut_since[NumPorts];
+  // Ports with a flow shut out, per group that can take a freed place, and
+  // since when. Classes 7 and 6 are groups of their own, the deficit round
+  // robin classes 0 to 5 are one group.
+  longint shut_since[NumPorts][NumClasses];
   int     giving_way_grants = 0;
   int     closing_grants = 0;
+
+  function automatic int group_of(int cls);
+    return (cls >= 6) ? cls : 0;
+  endfunction
 
   function automatic void update_shut();
     for (int p = 0; p < NumPorts; p++) begin
       int count = 0;
-      bit shut = 1'b0;
+      bit shut[NumClasses] = '{default: 1'b0};
       foreach (port_flows[p][i]) if (peer.up[flows[port_flows[p][i]].card] && active(flows[port_flows[p][i]])) count++;
       if (count >= int'(regs.active_flow_limit))
         foreach (port_flows[p][i]) begin
           Flow o = flows[port_flows[p][i]];
-          if (peer.up[o.card] && !active(o) && need(o) > 0) shut = 1'b1;
+          if (peer.up[o.card] && !active(o) && need(o) > 0) shut[group_of(o.cls)] = 1'b1;
         end
-      if (!shut) shut_since[p] = -1;
-      else if (shut_since[p] < 0) shut_since[p] = cycle;
+      for (int g = 0; g < NumClasses; g++) begin
+        if (!shut[g]) shut_since[p][g] = -1;
+        else if (shut_since[p][g] < 0) shut_since[p][g] = cycle;
+      end
     end
   endfunction
 
   // An active flow granted ACTIVE_QUANTUM cells gives way while its port
-  // has a shut-out flow: only closing grants
+  // has a shut-out flow that can take its place: only closing grants
   function automatic void check_giving_way(Flow f, int used_before, bit close);
+    longint since = shut_since[f.port][group_of(f.cls)];
     if (close || used_before < int'(regs.active_quantum) + GrantCells) return;
-    if (shut_since[f.port] < 0 || cycle - shut_since[f.port] <= GrantLag + 16) return;
+    if (since < 0 || cycle - since <= GrantLag + 16) return;
     violation($sformatf(
-              "open grant to %0d/%0d/%0d after %0d cells granted while port %0d has had a shut-out flow for %0d cycles",
+              "open grant to %0d/%0d/%0d after %0d cells granted while port %0d has had a shut-out flow of its group for %0d cycles",
               f.card,
               f.port,
               f.cls,
               used_before,
               f.port,
-              cycle - shut_since[f.port]
+              cycle - since
               ));
   endfunction
 
@@ -606,7 +619,10 @@ module tb_fl_credit_spec;
         if (f.first_grant < 0) f.first_grant = cycle;
         if (measuring) f.measured += g;
         grants_seen += g;
-        if (close) closing_grants++;
+        if (close) begin
+          closing_grants++;
+          f.closing++;
+        end
         check_grant(f, g);
         check_giving_way(f, used_before, close);
         if (close && drop_closing > 0 && !repair_due.exists(key)) begin
@@ -711,6 +727,10 @@ module tb_fl_credit_spec;
           end
           a.due  = fabric_delay() + data_delay;
           a.flow = flow_at[key_of(f.card, f.port, f.cls)];
+          if (lose_next.exists(a.flow) && lose_next[a.flow] > 0) begin
+            a.lose = 1'b1;
+            lose_next[a.flow]--;
+          end
           arrivals.push_back(a);
           if (count_diff(f.recv, f.sent) - f.returned == 0 && f.backlog > 0) owe_status(f);
           if (f.backlog == 0) owe_status(f);
@@ -840,6 +860,7 @@ module tb_fl_credit_spec;
           if (after(int'(cur_status.st.returned), f.rep_returned))
             f.rep_returned = int'(cur_status.st.returned);
           take_snap(f);
+          f.status_at = cycle;
         end
         cur_status = null;
       end
@@ -904,7 +925,8 @@ module tb_fl_credit_spec;
       end
       for (int i = arrivals.size() - 1; i >= 0; i--) begin
         if (arrivals[i].due <= cycle) begin
-          cell_arrives(flows[arrivals[i].flow], peer.up[flows[arrivals[i].flow].card]);
+          cell_arrives(flows[arrivals[i].flow],
+                       peer.up[flows[arrivals[i].flow].card] && !arrivals[i].lose);
           arrivals.delete(i);
         end
       end
@@ -1099,7 +1121,9 @@ module tb_fl_credit_spec;
       if (peers[i] == served_card) continue;
       if (!request_seen.exists(peers[i]))
         fail($sformatf("card %0d up without a request", peers[i]));
-      if (request_seen[peers[i]] > reset_release + 3 * Lifetime + 2 * Refresh + RestartSlack)
+      // Requests go to every reachable card when the silent period ends, one
+      // control cell a cycle, so the last may leave MaxCards cycles later.
+      if (request_seen[peers[i]] > reset_release + 3 * Lifetime + 2 * Refresh + MaxCards + RestartSlack)
         violation($sformatf(
                   "first request to card %0d at %0d cycles after reset",
                   peers[i],
@@ -1170,7 +1194,7 @@ module tb_fl_credit_spec;
     regs = default_regs();
     for (int p = 0; p < NumPorts; p++) begin
       drain_credit[p] = 0;
-      shut_since[p]   = -1;
+      for (int g = 0; g < NumClasses; g++) shut_since[p][g] = -1;
     end
 
     void'($value$plusargs("test=%s", test_name));
@@ -1204,6 +1228,9 @@ module tb_fl_credit_spec;
 
     if (test_name == "many") begin
       many_flows();
+      finish_run();
+    end else if (test_name == "removed") begin
+      removed_card();
       finish_run();
     end else if (test_name != "") fail($sformatf("unknown test %s", test_name));
 
@@ -1430,6 +1457,13 @@ module tb_fl_credit_spec;
       "protocol_window_reopen": case_window_reopen(a);
       "protocol_double_reset": case_double_reset(a);
       "protocol_both_reset": case_both_reset(a);
+      "protocol_staggered_reset": case_staggered_reset(a);
+      "protocol_silent_rounding": case_silent_rounding(a);
+      "protocol_partial_clear": case_partial_clear(a);
+      "protocol_late_cell": case_late_cell(a);
+      "protocol_mark_renewal": case_mark_renewal(a);
+      "protocol_needless_handover": case_needless_handover(a);
+      "protocol_pointer_return": case_pointer_return(a);
       default: fail($sformatf("case %s does not concern the egress", case_name));
     endcase
   endtask
@@ -1445,12 +1479,12 @@ module tb_fl_credit_spec;
     f0 = add_flow(a, 0, 0);
     f1 = add_flow(a, 0, 1);
     f0.packet_cells = 3;
-    data_delay = 1500;
+    data_delay = 2 * Lifetime;
     add_demand(f0, 2);
     while (f0.first_grant < 0) @(posedge clk);
     add_demand(f1, 2);
     while (f0.sent < 2) @(posedge clk);
-    stop_at = cycle + 1500 + 400;
+    stop_at = cycle + 2 * Lifetime + 400;
     while (cycle < stop_at) begin
       if (f1.first_grant >= 0 && f1.first_grant == cycle - 1)
         violation($sformatf(
@@ -1640,7 +1674,8 @@ module tb_fl_credit_spec;
     $display("many flows: %0d flows on port %0d", flows.size(), port);
     start = cycle;
     fork
-      settle("every flow of one port", 300000);
+      // The port drains the 24,384 cells in about 29,300 cycles at its rate
+      settle("every flow of one port", 120000);
       while (1) begin
         @(posedge clk);
         foreach (restarted[i])
@@ -1663,6 +1698,370 @@ module tb_fl_credit_spec;
     if (drop_closing != 0 || repaired != 3)
       violation($sformatf("many flows: %0d of 3 dropped closing grants resent", repaired));
     if (restart_on_close != 0) violation("many flows: no source restart during a closing grant");
+  endtask
+
+  // ==========================================================================
+  // Counterexamples of the review wording, replayed at the egress
+  // ==========================================================================
+
+  // The peer's request lands while the card is silent: the acknowledgement
+  // that ends its quarantine goes out at once, but the peer stays down until
+  // the card's own request is answered
+  task automatic case_staggered_reset(int b);
+    longint release_at;
+    longint asked = -1;
+    longint first_request;
+    hold_ack[b] = 1'b1;
+    reset_request = 5;
+    while (rst_n) @(posedge clk);
+    wait (rst_n);
+    reset_release = cycle;
+    release_at = cycle;
+    source_sees_up[b] = 1'b0;
+    expect_clear[b] = 1'b1;
+    send_restart(b, RESTART_REQUEST, release_at + Lifetime + Lifetime / 2);
+    while (!acks_seen.exists(b)) begin
+      if (cycle - release_at > 20000) fail("case: the peer's request never answered");
+      if (restart_asked.exists(b)) asked = restart_asked[b];
+      @(posedge clk);
+    end
+    $display("peer's request answered %0d cycles after reset", acks_seen[b] - release_at);
+    if (asked < 0 || acks_seen[b] - asked > Lifetime + Refresh + 2 * 16 + 8)
+      violation($sformatf(
+                "acknowledgement ending a quarantine taken while silent sent %0d cycles after the request, quarantine %0d",
+                acks_seen[b] - asked,
+                Lifetime + Refresh
+                ));
+    while (!request_seen.exists(b)) begin
+      if (cycle - release_at > 3 * Lifetime + 3 * Refresh + RestartSlack)
+        fail("case: the card never sent its own request");
+      if (peer.up[b]) begin
+        violation($sformatf(
+                  "peer marked up %0d cycles after reset before the own request was sent",
+                  cycle - release_at
+                  ));
+        break;
+      end
+      @(posedge clk);
+    end
+    first_request = cycle;
+    while (cycle < first_request + 2 * Refresh + 100) begin
+      if (peer.up[b]) begin
+        violation($sformatf(
+                  "peer marked up %0d cycles after reset with the own request unanswered",
+                  cycle - release_at
+                  ));
+        break;
+      end
+      @(posedge clk);
+    end
+    hold_ack.delete(b);
+    bring_up(-1);
+  endtask
+
+  // After a second reset the card stays silent for 3L + 2T: it sends no
+  // request and ignores an acknowledgement that lands between 3L + T and
+  // 3L + 2T
+  task automatic case_silent_rounding(int b);
+    longint release_at;
+    reset_request = 5;
+    while (rst_n) @(posedge clk);
+    wait (rst_n);
+    reset_release = cycle;
+    bring_up(-1);
+    repeat (100) @(posedge clk);
+    reset_request = 5;
+    while (rst_n) @(posedge clk);
+    wait (rst_n);
+    reset_release = cycle;
+    release_at = cycle;
+    send_restart(b, RESTART_ACK, release_at + 3 * Lifetime + Refresh + Refresh / 2);
+    while (cycle < release_at + 3 * Lifetime + 2 * Refresh - 8) begin
+      if (peer.up[b]) begin
+        violation($sformatf(
+                  "acknowledgement taken %0d cycles after reset, inside the silent period of %0d",
+                  cycle - release_at,
+                  3 * Lifetime + 2 * Refresh
+                  ));
+        break;
+      end
+      if (request_seen.exists(b)) begin
+        violation($sformatf(
+                  "request to card %0d sent %0d cycles after reset, inside the silent period of %0d",
+                  b,
+                  request_seen[b] - release_at,
+                  3 * Lifetime + 2 * Refresh
+                  ));
+        break;
+      end
+      @(posedge clk);
+    end
+    bring_up(-1);
+  endtask
+
+  // A flow with some hundred cells granted restarts: the clear zeroes its
+  // counts, so the first grant after the handshake carries at most 8
+  task automatic case_partial_clear(int a);
+    Flow    f0;
+    longint start;
+    regs.port_rate[0] = 24'(200 << 16);
+    f0 = add_flow(a, 0, 0);
+    add_demand(f0, 300);
+    settle("protocol_partial_clear, first session", 100000);
+    $display("counts before the restart: granted %0d, sent %0d", f0.granted, f0.sent);
+    expect_clear[a] = 1'b1;
+    source_restart(a);
+    start = cycle;
+    while (!restart_asked.exists(a)) @(posedge clk);
+    repeat (8) @(posedge clk);
+    wait_up(a, 4 * Lifetime + 4 * Refresh, "case");
+    if (expect_clear[a]) fail($sformatf("card %0d up again without a clear", a));
+    add_demand(f0, 16);
+    start = cycle;
+    while (f0.granted == 0) begin
+      if (cycle - start > 4 * Lifetime + 4 * Refresh) begin
+        violation("no grant newer than the cleared counts after the restart");
+        break;
+      end
+      @(posedge clk);
+    end
+    if (f0.granted > FlowCap)
+      violation($sformatf("first grant after the restart carries granted %0d", f0.granted));
+    settle("protocol_partial_clear", 40000);
+  endtask
+
+  // Flow 0's only cell, which opens a packet, lands 3L - 64 cycles after the
+  // status that reports it sent. Flow 0 is active until then, so flow 1 of
+  // the same port waits at an active limit of 1.
+  task automatic case_late_cell(int a);
+    Flow    f0;
+    Flow    f1;
+    longint status_at;
+    regs.active_flow_limit = 11'd1;
+    delay_min = 10;
+    delay_max = 10;
+    f0 = add_flow(a, 0, 0);
+    f1 = add_flow(a, 0, 1);
+    f0.packet_cells = 2;
+    add_demand(f0, 1);
+    while (f0.first_grant < 0) @(posedge clk);
+    data_delay = 3 * Lifetime - 64;
+    while (f0.sent < 1) @(posedge clk);
+    data_delay = 0;
+    while (f0.rep_sent < 1) @(posedge clk);
+    status_at = cycle;
+    add_demand(f1, 2);
+    while (f0.received < 1) begin
+      if (f1.first_grant >= 0) begin
+        violation($sformatf(
+                  "grant to flow 1 %0d cycles after the status of flow 0, before its late cell landed",
+                  f1.first_grant - status_at
+                  ));
+        break;
+      end
+      @(posedge clk);
+    end
+    $display("late cell landed %0d cycles after its status", cycle - status_at);
+    add_demand(f0, 1);
+    settle("protocol_late_cell", 40000);
+    delay_min = 10;
+    delay_max = 40;
+  endtask
+
+  // Every cell of flow 0 is lost and never named, in two batches a refresh
+  // interval apart, so a mark can be taken between their statuses. Flow 1
+  // is granted once expiry has cleared flow 0's coverage: no sooner than E
+  // and no later than 2E + 2T after flow 0's last status.
+  task automatic case_mark_renewal(int a);
+    Flow    f0;
+    Flow    f1;
+    longint last;
+    int     expiry = 3 * Lifetime;
+    regs.active_flow_limit = 11'd1;
+    delay_min = 10;
+    delay_max = 10;
+    f0 = add_flow(a, 0, 0);
+    f1 = add_flow(a, 0, 1);
+    lose_next[flow_at[key_of(a, 0, 0)]] = 4;
+    add_demand(f0, 2);
+    while (f0.sent < 2) @(posedge clk);
+    repeat (Refresh + 50) @(posedge clk);
+    add_demand(f0, 2);
+    while (f0.sent < 4 || f0.rep_sent < 4) @(posedge clk);
+    add_demand(f1, 1);
+    while (f1.first_grant < 0) begin
+      last = f0.status_at;
+      if (cycle - last >= expiry) f0.received = f0.sent;
+      if (cycle - last > 2 * expiry + 2 * Refresh + RestartSlack) begin
+        violation($sformatf(
+                  "lost cells of flow 0 still covered %0d cycles after its last status, bound 2E + 2T is %0d",
+                  cycle - last,
+                  2 * expiry + 2 * Refresh
+                  ));
+        break;
+      end
+      @(posedge clk);
+    end
+    last = f0.status_at;
+    if (f1.first_grant >= 0) begin
+      $display("flow 1 granted %0d cycles after flow 0's last status", f1.first_grant - last);
+      if (f1.first_grant - last < expiry)
+        violation($sformatf(
+                  "flow 0's lost cells expired %0d cycles after its last status, before E of %0d",
+                  f1.first_grant - last,
+                  expiry
+                  ));
+    end
+    f0.received = f0.sent;
+    settle("protocol_mark_renewal", 40000);
+    delay_min = 10;
+    delay_max = 40;
+  endtask
+
+  // A class 7 flow at its quantum does not give way to a shut-out flow of
+  // class 6, which could not take the place. Between deficit round robin
+  // classes it does.
+  task automatic case_needless_handover(int a);
+    Flow    high;
+    Flow    low;
+    Flow    first;
+    Flow    second;
+    int     closing_before;
+    longint start;
+    regs.active_flow_limit = 11'd1;
+    regs.active_quantum    = 16'd8;
+    regs.port_rate[0]      = 24'(100 << 16);
+    regs.port_rate[1]      = 24'(100 << 16);
+    high = add_flow(a, 0, 7);
+    low  = add_flow(a, 0, 6);
+    add_demand(high, 200);
+    while (high.grants_total < 16) @(posedge clk);
+    add_demand(low, 8);
+    while (low.rep_demand < 8) @(posedge clk);
+    repeat (GrantLag) @(posedge clk);
+    closing_before = high.closing;
+    start = cycle;
+    while (high.backlog > 0 && cycle - start < 20000) @(posedge clk);
+    if (high.closing != closing_before)
+      violation($sformatf(
+                "class 7 flow got %0d closing grants while only a class 6 flow was shut out",
+                high.closing - closing_before
+                ));
+    settle("protocol_needless_handover, strict classes", 60000);
+
+    first  = add_flow(a, 1, 0);
+    second = add_flow(a, 1, 3);
+    add_demand(first, 200);
+    while (first.grants_total < 16) @(posedge clk);
+    add_demand(second, 8);
+    start = cycle;
+    while (second.first_grant < 0) begin
+      if (cycle - start > 20000) begin
+        violation("class 3 flow shut out behind a class 0 flow at its quantum not granted");
+        break;
+      end
+      @(posedge clk);
+    end
+    settle("protocol_needless_handover, deficit classes", 60000);
+  endtask
+
+  // Three sources of one class on one port with two active places. Once
+  // the third is shut out, a flow that gave way and left is not granted
+  // again ahead of it.
+  task automatic case_pointer_return(int a);
+    int     cards[$];
+    Flow    flow_of[3];
+    bit     was_active[2];
+    longint left_at[2];
+    longint grants_at[2];
+    longint start;
+    cards = peers;
+    cards.sort();
+    regs.active_flow_limit = 11'd2;
+    regs.active_quantum    = 16'd8;
+    regs.port_rate[0]      = 24'(100 << 16);
+    for (int i = 0; i < 3; i++) flow_of[i] = add_flow(cards[i], 0, 0);
+    add_demand(flow_of[0], 400);
+    add_demand(flow_of[1], 400);
+    while (flow_of[0].grants_total < 16 || flow_of[1].grants_total < 16) @(posedge clk);
+    add_demand(flow_of[2], 8);
+    while (flow_of[2].rep_demand < 8) @(posedge clk);
+    repeat (GrantLag) @(posedge clk);
+    for (int i = 0; i < 2; i++) begin
+      was_active[i] = active(flow_of[i]);
+      left_at[i]    = -1;
+    end
+    start = cycle;
+    while (flow_of[2].first_grant < 0) begin
+      for (int i = 0; i < 2; i++) begin
+        if (was_active[i] && !active(flow_of[i]) && left_at[i] < 0) begin
+          left_at[i]   = cycle;
+          grants_at[i] = flow_of[i].grants_total;
+        end
+        was_active[i] = active(flow_of[i]);
+        if (left_at[i] >= 0 && flow_of[i].grants_total != grants_at[i]) begin
+          violation($sformatf(
+                    "card %0d left after giving way at cycle %0d and was granted again ahead of the shut-out card %0d",
+                    cards[i],
+                    left_at[i],
+                    cards[2]
+                    ));
+          left_at[i] = -2;
+        end
+      end
+      if (cycle - start > 20000) begin
+        violation("shut-out flow not granted within 20,000 cycles");
+        break;
+      end
+      @(posedge clk);
+    end
+    settle("protocol_pointer_return", 100000);
+  endtask
+
+  // A card unreachable for L is taken down, and its state is cleared L + T
+  // later, each wait rounded up by at most 16 cycles
+  task automatic removed_card();
+    int     card = peers[5];
+    Flow    f;
+    longint lost_at;
+    longint down_at;
+    longint clear_at;
+    f = add_flow(card, 0, 0);
+    add_demand(f, 40);
+    repeat (200) @(posedge clk);
+    expect_clear[card]   = 1'b1;
+    card_reachable[card] = 1'b0;
+    lost_at = cycle;
+    while (peer.up[card] && cycle - lost_at < 8 * Lifetime) @(posedge clk);
+    down_at = cycle;
+    while (expect_clear[card] && cycle - lost_at < 8 * Lifetime) @(posedge clk);
+    clear_at = cycle;
+    $display("unreachable card %0d down after %0d cycles, cleared after %0d", card,
+             down_at - lost_at, clear_at - lost_at);
+    if (down_at - lost_at < Lifetime - 8 || down_at - lost_at > Lifetime + 16 + 8)
+      violation($sformatf(
+                "card %0d taken down %0d cycles after it became unreachable, expected %0d",
+                card,
+                down_at - lost_at,
+                Lifetime
+                ));
+    if (expect_clear[card]) begin
+      violation($sformatf("unreachable card %0d not cleared", card));
+      expect_clear[card] = 1'b0;
+      egress_clear(card);
+    end else if (clear_at - lost_at < 2 * Lifetime + Refresh - 8 ||
+                 clear_at - lost_at > 2 * Lifetime + Refresh + 2 * 16 + 8)
+      violation($sformatf(
+                "card %0d cleared %0d cycles after it became unreachable, expected 2L + T = %0d",
+                card,
+                clear_at - lost_at,
+                2 * Lifetime + Refresh
+                ));
+    request_seen.delete(card);
+    card_reachable[card] = 1'b1;
+    wait_up(card, 3 * Lifetime + 4 * Refresh + 500, "removed card");
+    owe_status(f);
+    settle("removed card", 40000);
   endtask
 
 endmodule
