@@ -30,9 +30,10 @@ only. A timeout, an undecided engine or an unreached cover point fails. Every
 proof has a cover task besides its proof task, so that a property cannot pass
 because the event it checks is unreachable within the depth.
 
-The table below lists the proofs and their state at the time of writing. A
-full ``make formal`` took under five minutes on 8 cores, because the tasks of
-one proof run side by side.
+The table below lists each proof with its depth and the result of one whole
+``make formal`` run on the shared build machine (load between 15 and 20 on 8
+cores). The run took 347 seconds of wall time and failed, because three of
+the four proofs did not pass. The tasks of one proof run side by side.
 
 .. list-table::
    :header-rows: 1
@@ -49,25 +50,29 @@ one proof run side by side.
      - abc pdr
      - 4 pages, 2 VOQs
      - unbounded
-     - proved
+     - fails: PDR finds a counterexample at frame 5 in 5 s, and the
+       conversion of its trace stops with an internal error; cover passes
+       (3 s)
    * - ``reseq``
      - ``fl_reseq_win``
      - smtbmc (yices)
      - 4 sources, 16-cell window, 16 buffer pages
      - 10 cycles
-     - passes, bounded
+     - passes, bounded (47 s); cover passes (17 s)
    * - ``deq_credit``
      - ``fl_deq``
      - smtbmc (yices)
      - 2 cards (128 VOQs)
      - 18 cycles
-     - passes, bounded
+     - fails: the bounded check passes (99 s), but the cover task timed
+       out at 290 s with ``c_send`` unreached at step 17
    * - ``credit``
      - ``fl_credit_flow``
      - abc bmc3
      - 2 cards (128 flows), 16-cell window
      - 11 cycles
-     - passes, bounded
+     - fails: the harness no longer elaborates against ``fl_credit_flow``
+       (port ``commit_advance`` removed), so nothing is checked
 
 2 Free list
 ===========
@@ -112,7 +117,9 @@ freed-count reads are tied off, because they do not reach the free list.
 The proof runs at 4 pages, which keeps the free FIFO in flops. PDR converges
 in about 20 seconds. At 8 pages it did not converge within 10 minutes. A copy
 of the unit whose counter never advances failed the proof within three
-cycles, which shows that the check is not vacuous.
+cycles, which shows that the check is not vacuous. The last whole run did
+not repeat the proof. PDR found a counterexample at frame 5 against the
+present RTL, so the free list is not proved (section 1).
 
 3 Resequencer window
 ====================
@@ -123,8 +130,9 @@ cycles, which shows that the check is not vacuous.
 The proof runs at 4 sources and a 16-cell window, with 16 buffer pages.
 ``fl_reseq_win`` keeps its arrival map in words of 64 bits for windows of 128
 cells and more, and in two words of half a window below that, so the 16-cell
-window has two map words of 8 bits. The proof covers ``fl_reseq_win`` and the
-release pipeline ``fl_reseq_rel`` beneath it. It is bounded at a depth of 10
+window has two map words of 8 bits. The proof covers ``fl_reseq_win`` with
+the frontier and hole records of ``fl_reseq_front`` and the release pipeline
+``fl_reseq_rel`` beneath it. It is bounded at a depth of 10
 cycles, which the proof task reaches within its 280-second limit.
 
 3.2 Properties
@@ -194,7 +202,8 @@ The first cell of the tracked VOQ leaves 17 cycles after reset, so the check
 runs to 18 cycles, in about 70 seconds. The cover point (a cell sent after a
 grant) is reached at cycle 17, and its search takes about four minutes, which
 is close to the five-minute limit of each task. The bound covers the first cells of one VOQ
-only.
+only. In the last whole run the cover search passed its limit under load,
+so the proof failed (section 1).
 
 5 Credit scheduler
 ==================
@@ -246,7 +255,9 @@ cycle 10 on ``a_grant_window``, because it let the resequencer retire cells
 that the peer later reported as returned, which no peer can do. The
 reservation then went below zero and the window gate wrapped.
 ``a_grant_port`` failed in the harness for a reason not yet found and was
-left out of it.
+left out of it. Since then the ports of ``fl_credit_flow`` have changed, and
+the harness no longer builds, so the last whole run checked nothing here
+(section 1).
 
 6 Simulation of the properties
 ==============================
