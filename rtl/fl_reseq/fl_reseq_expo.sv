@@ -20,7 +20,7 @@ module fl_reseq_expo #(
     input  fl_pkg::seq_t               move_end,
     input  logic         [  TimeW-1:0] move_time,
     // head of every window, and a head moved by one
-    input  fl_pkg::seq_t               head         [Sources],
+    input  fl_pkg::seq_t               head        [Sources],
     input  logic                       step_valid,
     input  logic         [   SrcW-1:0] step_src,
     // window cleared
@@ -91,10 +91,10 @@ module fl_reseq_expo #(
   end
 
   always_comb begin
-    merge      = move_valid && mergeable[move_src];
+    merge = move_valid && mergeable[move_src];
     push = move_valid && !merge;
     merge_head = merge && count_q[move_src] == (SlotW + 1)'(1);
-    pop        = step_valid && at_end[step_src] && !(merge_head && move_src == step_src);
+    pop = step_valid && at_end[step_src] && !(merge_head && move_src == step_src);
     load       = pop && count_q[step_src] > (SlotW + 1)'(1) &&
                  !(push && move_src == step_src && count_q[step_src] == (SlotW + 1)'(1));
     load_slot = read_q[step_src] + 1'b1;

@@ -22,7 +22,7 @@ module fl_reseq_front #(
     input  fl_pkg::seq_t               info_last,
     input  logic                       info_up,
     // window state
-    input  fl_pkg::seq_t               head         [Sources],
+    input  fl_pkg::seq_t               head        [Sources],
     input  logic         [Sources-1:0] flush,
     input  logic         [Sources-1:0] force_on,
     // head moved by one, window cleared
@@ -33,11 +33,10 @@ module fl_reseq_front #(
     // head of each window present, head word being loaded
     input  logic         [Sources-1:0] cur_bit,
     input  logic         [Sources-1:0] loading,
-    // oldest record per source, sources held from release, expired holes
-    output logic         [Sources-1:0] oldest_valid,
-    output logic         [  TimeW-1:0] oldest_time  [Sources],
+    // sources held from release, holes due and expired
     output logic         [Sources-1:0] busy,
     output logic         [Sources-1:0] moving,
+    output logic         [Sources-1:0] due,
     output logic         [Sources-1:0] expired
 );
 
@@ -51,21 +50,24 @@ module fl_reseq_front #(
   typedef logic [TimeW-1:0] time_t;
   typedef logic [SrcW-1:0] src_t;
 
-  seq_t         front_q      [Sources];
-  logic         front_move;
-  src_t         front_src;
-  seq_t         front_seq;
-  seq_t         front_new;
-  logic         front_hole;
+  seq_t                front_q       [Sources];
+  logic                front_move;
+  src_t                front_src;
+  seq_t                front_seq;
+  seq_t                front_new;
+  logic                front_hole;
 
-  logic         move_valid_q;
-  src_t         move_src_q;
-  seq_t         move_end_q;
-  time_t        move_time_q;
+  logic                move_valid_q;
+  src_t                move_src_q;
+  seq_t                move_end_q;
+  time_t               move_time_q;
 
-  logic [ScanW-1:0] scan_q;
-  logic             recheck_q;
-  src_t             recheck_src_q;
+  logic  [Sources-1:0] oldest_valid;
+  time_t               oldest_time   [Sources];
+
+  logic  [  ScanW-1:0] scan_q;
+  logic                recheck_q;
+  src_t                recheck_src_q;
 
   // ==========================================================================
   // Frontier
@@ -75,14 +77,14 @@ module fl_reseq_front #(
   always_comb begin
     seq_t dist_head;
     seq_t dist_front;
-    front_src  = commit_valid ? commit_src : info_src;
-    front_seq  = commit_valid ? commit_seq : info_last;
-    dist_head  = front_seq - head[front_src];
+    front_src = commit_valid ? commit_src : info_src;
+    front_seq = commit_valid ? commit_seq : info_last;
+    dist_head = front_seq - head[front_src];
     dist_front = front_seq - front_q[front_src];
     front_move = (commit_valid || (info_valid && info_up && !flush[front_src] &&
                                    dist_head < seq_t'(Window))) &&
                  !dist_front[SeqW-1];
-    front_new  = front_seq + 1'b1;
+    front_new = front_seq + 1'b1;
     // an arrival right at the frontier leaves no hole, a control cell always
     front_hole = front_move && (!commit_valid || dist_front != '0);
   end
@@ -157,6 +159,16 @@ module fl_reseq_front #(
   // Expiry
   // ==========================================================================
 
+  // Every source's oldest record is timed at once, so the locked source of
+  // the release choice selects a single bit
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      time_t age;
+      age    = now - oldest_time[s];
+      due[s] = oldest_valid[s] && age >= time_t'(hole_timeout);
+    end
+  end
+
   // Scan four cycles a pass, and recheck the source released last cycle at
   // once, so holes behind a burst of cells expire back to back
   always_ff @(posedge clk or negedge rst_n) begin
@@ -170,19 +182,14 @@ module fl_reseq_front #(
       recheck_q     <= pick;
       recheck_src_q <= pick_src;
       if (recheck_q) begin
-        time_t age;
-        age = now - oldest_time[recheck_src_q];
-        expired[recheck_src_q] <= !cur_bit[recheck_src_q] && oldest_valid[recheck_src_q] &&
-            !loading[recheck_src_q] && age >= time_t'(hole_timeout);
+        expired[recheck_src_q] <= !cur_bit[recheck_src_q] && due[recheck_src_q] &&
+            !loading[recheck_src_q];
       end
       for (int k = 0; k < ScanPer; k++) begin
         int s;
         s = int'(scan_q) + k * ScanGroups;
         if (s < Sources) begin
-          time_t age;
-          age = now - oldest_time[s];
-          expired[s] <= !cur_bit[s] && oldest_valid[s] && !loading[s] &&
-              age >= time_t'(hole_timeout);
+          expired[s] <= !cur_bit[s] && due[s] && !loading[s];
         end
       end
       if (pick) begin

@@ -61,20 +61,22 @@ module fl_reseq_win #(
   // Declarations
   // --------------------------------------------------------------------------
 
-  seq_t                          head_q        [Sources];
-  logic           [        10:0] held_q        [Sources];
-  map_t                          hbits_q       [Sources];
+  seq_t                          head_q       [Sources];
+  logic           [        10:0] held_q       [Sources];
+  map_t                          hbits_q      [Sources];
   logic           [ Sources-1:0] loading_q;
-  logic           [MapWords-1:0] wvalid_q      [Sources];
+  logic           [MapWords-1:0] wvalid_q     [Sources];
   logic           [ Sources-1:0] force_q;
-  seq_t                          target_q      [Sources];
+  seq_t                          target_q     [Sources];
   logic           [ Sources-1:0] flush_q;
+  logic           [ Sources-1:0] due;
   logic           [ Sources-1:0] expired;
   logic           [ Sources-1:0] name_set_q;
   time_t                         now_q;
   logic           [        10:0] held_total_q;
 
   logic                          live_q;
+  logic           [        15:0] timeout_q;
   logic                          a1_valid_q;
   rcell_t                        a1_cell_q;
   logic                          a1_first_q;
@@ -104,8 +106,6 @@ module fl_reseq_win #(
   logic           [MapWordW-1:0] last_word_q;
   map_t                          last_map_q;
 
-  logic           [ Sources-1:0] htime_valid;
-  time_t                         htime         [Sources];
   logic           [ Sources-1:0] expo_busy;
   logic           [ Sources-1:0] moving;
   logic                          take_seqinfo;
@@ -163,12 +163,15 @@ module fl_reseq_win #(
       .rdata(map_a_rdata)
   );
 
-  // Nothing is taken while in reset
+  // Nothing is taken while in reset. The timeout register is copied into a
+  // flop, because every source compares against it in the release choice.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q <= 1'b0;
+      live_q    <= 1'b0;
+      timeout_q <= '0;
     end else begin
-      live_q <= 1'b1;
+      live_q    <= 1'b1;
+      timeout_q <= hole_timeout;
     end
   end
 
@@ -266,7 +269,7 @@ module fl_reseq_win #(
       .clk         (clk),
       .rst_n       (rst_n),
       .now         (now_q),
-      .hole_timeout(hole_timeout),
+      .hole_timeout(timeout_q),
       .commit_valid(a1_commit),
       .commit_src  (a1_src),
       .commit_seq  (a1_seq),
@@ -283,10 +286,9 @@ module fl_reseq_win #(
       .clear_src   (finish_src),
       .cur_bit     (cur_bit),
       .loading     (loading_q),
-      .oldest_valid(htime_valid),
-      .oldest_time (htime),
       .busy        (expo_busy),
       .moving      (moving),
+      .due         (due),
       .expired     (expired)
   );
 
@@ -303,7 +305,7 @@ module fl_reseq_win #(
       logic forcing;
       seq_t ahead;
       cur_bit[s] = hbits_q[s][head_q[s][MapBitW-1:0]];
-      ahead      = a1_seq - head_q[s];
+      ahead = a1_seq - head_q[s];
       masked[s]  = a1_valid_q && a1_src == src_t'(s) &&
           (ahead == '0 || (head_q[s][MapBitW-1:0] == '1 && ahead < seq_t'(Window)));
       forcing = force_q[s] && head_q[s] != target_q[s];
@@ -340,9 +342,7 @@ module fl_reseq_win #(
   // The source of a declared hole keeps the release port, so the cell that
   // names the lost flow follows at once and back-to-back holes expire together
   always_comb begin
-    time_t age;
-    age = now_q - htime[lock_src_q];
-    lock_hole = !cur_bit[lock_src_q] && htime_valid[lock_src_q] && age >= time_t'(hole_timeout);
+    lock_hole = !cur_bit[lock_src_q] && due[lock_src_q];
     lock_pick = lock_valid_q && !finish_any && rel_room && !loading_q[lock_src_q] &&
                 !expo_busy[lock_src_q] && !moving[lock_src_q] &&
                 !masked[lock_src_q] && (cur_bit[lock_src_q] || lock_hole ||
@@ -407,18 +407,18 @@ module fl_reseq_win #(
         wvalid_q[s] <= '0;
         target_q[s] <= '0;
       end
-      loading_q     <= '0;
-      force_q       <= '0;
-      flush_q       <= '0;
-      name_set_q    <= '0;
-      lock_valid_q  <= 1'b0;
-      lock_src_q    <= '0;
-      load_q        <= 1'b0;
-      now_q         <= '0;
-      held_total_q  <= '0;
+      loading_q    <= '0;
+      force_q      <= '0;
+      flush_q      <= '0;
+      name_set_q   <= '0;
+      lock_valid_q <= 1'b0;
+      lock_src_q   <= '0;
+      load_q       <= 1'b0;
+      now_q        <= '0;
+      held_total_q <= '0;
     end else begin
-      now_q         <= now_q + 1'b1;
-      load_q        <= pick && pick_cross;
+      now_q  <= now_q + 1'b1;
+      load_q <= pick && pick_cross;
 
       // arrival
       if (a1_commit) begin
@@ -449,7 +449,7 @@ module fl_reseq_win #(
           end
           if (head_q[s][MapBitW-1:0] == '1) begin
             loading_q[s] <= 1'b1;
-            wvalid_q[s][MapWordW'((head_q[s] + 1'b1) >> MapBitW)] <= 1'b0;
+            wvalid_q[s][MapWordW'((head_q[s]+1'b1)>>MapBitW)] <= 1'b0;
           end
         end
       end
