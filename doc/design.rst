@@ -1097,11 +1097,15 @@ Every move of the frontier past numbers not yet seen, by a cell or by a
 control cell's ``seq``, records the new frontier and the time. Records closer
 in time than ``HOLE_TIMEOUT`` / 8 are merged into one, so 16 records per
 source cover two timeouts of moves. The oldest record of each source is kept
-in flops, and a record is dropped when the head passes its end. A hole at the
+in flops, and a record is dropped when the head passes its end. A record is
+written one cycle after its move, stamped with the cycle of the move. A forced
+source is held from release in that cycle, because only forcing can pass the
+holes of a new record at once. A hole at the
 head expires when the oldest record is ``HOLE_TIMEOUT`` old. Because of the
 merge, a hole can expire up to ``HOLE_TIMEOUT`` / 8 cycles early, and never
 late. ``HOLE_TIMEOUT`` must stay below 32,768 cycles (the time stamps are 17
-bits).
+bits). Its value is copied into a flop, so a write takes effect one cycle
+later.
 
 Expiry is checked for 32 sources a cycle (a pass takes 4 cycles) and for the
 source released in the previous cycle, so holes left behind a run of cells are
@@ -1118,7 +1122,9 @@ flow follows at once, then round robin over sources with an expired or forced
 hole at the head, then round robin over sources with a cell at the head. A
 cell beyond the window sets a target head, and the source's holes up to it
 are declared at once. A source pauses for one cycle when its head enters a
-new map word and when its oldest exposure record is reloaded.
+new map word and when its oldest exposure record is reloaded. It is not
+released while the cell in arrival carries its head number, nor while that
+cell lies in the window and the head is about to enter a new map word.
 
 Each released or declared number gives one ``retire`` event ``{src, 1}``. A
 released cell reads its slot, then its page's header fields, and enters an
