@@ -87,6 +87,8 @@ module fl_mem_rd #(
   logic            [Ports-1:0]            ar_in_ready;
   logic            [Ports-1:0]            port_room;
   logic            [Ports-1:0][LoadW-1:0] load_q;
+  logic            [Ports-1:0]            issued_q;
+  logic            [Ports-1:0]            freed_q;
   logic            [Ports-1:0][   TagW:0] init_q;
   logic            [Ports-1:0][      1:0] next_valid_q;
   tag_t            [Ports-1:0][      1:0] next_tag_q;
@@ -107,7 +109,8 @@ module fl_mem_rd #(
 
   for (genvar p = 0; p < Ports; p++) begin : g_issue_port
     assign tag_avail[p] = next_valid_q[p][0];
-    assign port_room[p] = tag_avail[p] && ar_in_ready[p] && (load_q[p] < LoadW'(Tags));
+    assign port_room[p] = tag_avail[p] && ar_in_ready[p] &&
+                          ((int'(load_q[p]) + int'(issued_q[p])) < Tags);
   end
 
   // Ready follows the port of the offered page, so one port out of tags
@@ -191,25 +194,20 @@ module fl_mem_rd #(
     );
   end
 
-  // Reads in flight plus pages waiting on free, per port. Both neighbours
-  // of the count are formed from the flops, so the request only selects.
-  logic [Ports-1:0][LoadW-1:0] load_up;
-  logic [Ports-1:0][LoadW-1:0] load_down;
-
-  always_comb begin
-    for (int p = 0; p < Ports; p++) begin
-      load_up[p]   = load_q[p] + LoadW'(1);
-      load_down[p] = load_q[p] - LoadW'(1);
-    end
-  end
-
+  // Reads in flight plus pages waiting on free, per port. The count follows
+  // issues and frees a cycle late, so the request stays off its adder, and
+  // the room check adds the issue still in that register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_q <= '0;
+      issued_q <= '0;
+      freed_q  <= '0;
+      load_q   <= '0;
     end else begin
       for (int p = 0; p < Ports; p++) begin
-        if ((issue && issue_port == 1'(p)) != free_pop[p]) begin
-          load_q[p] <= free_pop[p] ? load_down[p] : load_up[p];
+        issued_q[p] <= issue && (issue_port == 1'(p));
+        freed_q[p]  <= free_pop[p];
+        if (issued_q[p] != freed_q[p]) begin
+          load_q[p] <= freed_q[p] ? load_q[p] - 1'b1 : load_q[p] + 1'b1;
         end
       end
     end
