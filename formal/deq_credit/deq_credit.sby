@@ -5,7 +5,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 18
+depth 19
 timeout 290
 
 [engines]
