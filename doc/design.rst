@@ -508,11 +508,9 @@ a counter that gives one pulse a cycle and saturates at 255.
 
 A read request is taken when the port of its page (``page[0]``) has a free
 tag, room in its address queue, and a load under 128, the load being the
-reads in flight plus the pages of that port waiting to be freed. The load is
-counted from issues and frees registered a cycle earlier, and the check adds
-the issue still in that register, so it never admits more than the true load
-allows. ``rd_req_ready`` therefore depends on ``rd_req.page``, and one port
-without tags never holds up the other. Tags come from a counter after reset and then
+reads in flight plus the pages of that port waiting to be freed.
+``rd_req_ready`` therefore depends on ``rd_req.page``, and one port without
+tags never holds up the other. Tags come from a counter after reset and then
 from a queue of returned tags, through two registers per port. The registers
 take one tag a cycle while they hold fewer than two, decided from what they
 held and not from the request of the same cycle. ``arid`` is the tag,
@@ -1256,7 +1254,8 @@ pages a cycle and gives back one. The page at its head has its port looked up
 for the occupancy count and returns to its bank one cycle later. Packet starts
 wait while fewer than four entries are free, and discarded pages and walks
 while fewer than three are. A packet in progress never waits, as it gives back
-at most one page a cycle. A discard walk follows the page links from its first
+at most one page a cycle. Because the releases of a start arrive a cycle
+after it, the queue holds at most six pages. A discard walk follows the page links from its first
 page, one page a cycle.
 
 Occupancy counts a page for the port of its cell from the write until the page
@@ -1298,12 +1297,12 @@ and the flow then goes to the tail of its list. Strict priority applies when a
 visit starts: a visit in progress is not cut short.
 
 One packet a cycle is picked among the ports that have a packet ready, whose
-``tx_port_ready`` is high and that have deficit left. A port's deficit grows by
+``tx_port_ready`` was high in the cycle before and that have deficit left. A port's deficit grows by
 ``PORT_RATE`` / 64 bytes each round (the bytes of 1,024 cycles at its rate) and
 is charged the packet length plus 20 bytes. A round starts only when no
 backlogged and ready port has deficit left. Each port reads the next batch of
 its flow while it sends the current one, so a port can send a packet every
-cycle.
+cycle. The quanta are taken from the registers a cycle late.
 
 11.4 Transmit
 -------------
@@ -1311,7 +1310,8 @@ cycle.
 Fetch reads one page a cycle in packet order. Each port holds the last page of
 its last packet, and a packet starting in that page reads nothing. A packet's
 second page comes with the packet, and later pages follow the page links. A
-port's held page is given back when the port has no more packets.
+packet that reads nothing starts beside the last read of the packet before
+it. A port's held page is given back when the port has no more packets.
 
 Fetched pages enter a four-entry page queue, kept in two ``fl_ram_1r1w``
 banks by entry parity (two entries of 1,920 bits each, built in flops). The
@@ -1326,7 +1326,8 @@ Assembly takes one packet a cycle and produces two 512-bit segments a cycle
 from a window of two pages. It starts a packet only when the pages it needs
 next are already fetched, so a packet never stalls once started. A start
 that misses its port's held page and leaves its own first page gives both
-pages back in the same cycle, one on each release port.
+pages back in the same cycle, one on each release port. The releases are
+registered, so the counts change one cycle after the packet.
 
 Segments wait in an eight-entry queue. Their control fields are kept in
 flops and their data in two ``fl_ram_1r1w`` banks by slot parity (four
@@ -1344,8 +1345,10 @@ as the stream rules require.
 11.5 Results
 ------------
 
-The unit testbench (``dv/unit/fl_egq``) measured the following, with every
-port ready and the buffer filled before the output opens.
+The unit testbench (``dv/unit/fl_egq``) measured the following with seed 1,
+with every port ready and the buffer filled before the output opens. In the
+last case the first packet of each visit starts in a page its port does not
+hold and runs into a second page, and jobs enter the transmit side directly.
 
 ================================================  ============================
 Case                                              Result
@@ -1355,9 +1358,11 @@ Case                                              Result
                                                   beats
 64-byte packets, line ready every other cycle     0.996 packets a cycle
 Cell writes during reads                          no write stall
-Port rates 1:2:3:4, shares of the bytes           0.102, 0.203, 0.299, 0.395
-Class quanta 1:2:3:4:5:6, shares of the bytes     0.048, 0.091, 0.136, 0.198,
-                                                  0.248, 0.278
+Port rates 1:2:3:4, shares of the bytes           0.103, 0.204, 0.296, 0.398
+Class quanta 1:2:3:4:5:6, shares of the bytes     0.045, 0.092, 0.140, 0.182,
+                                                  0.269, 0.274
+Transmit side alone, 64-byte packets of eight     960 packets in 959 cycles
+flows taking turns on one port, two a visit
 ================================================  ============================
 
 The resequencer testbench (``dv/unit/fl_reseq``) measured packet removal

@@ -242,8 +242,9 @@ module fl_egq_free #(
   assign free_count_next = free_count_q + (FreePtrW + 1)'(a_free) + (FreePtrW + 1)'(b_free) -
                            (FreePtrW + 1)'(free_pop);
 
-  // A start may push two pages and a packet in progress one, so starts stop
-  // while fewer than four places are left
+  // A start may push two pages and a packet in progress one. Starts reach
+  // the queue a cycle after they see the ready, so they stop while fewer
+  // than four places are left and the queue never holds more than six.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_head_q  <= '0;
@@ -350,7 +351,8 @@ module fl_egq_free #(
   else $error("page %0d released more often than referenced", rel_page[1]);
 
   a_free_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) free_count_q <= (FreePtrW + 1)'(FreeDepth))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_count_q <= (FreePtrW + 1)'(FreeDepth - 2))
   else $error("free queue overflow");
 
   a_init_nonzero :

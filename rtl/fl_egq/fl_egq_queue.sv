@@ -146,6 +146,8 @@ module fl_egq_queue #(
   logic                                        pick;
   logic                                        pick_class_spent;
   logic                                        leave_valid;
+  logic         [NumPorts-1:0]                 port_open_q;
+  logic         [        15:0]                 flow_quantum_q;
   logic         [   FlowW-1:0]                 leave_flow;
   fl_egq_pkt_t                                 pick_pkt;
 
@@ -323,11 +325,24 @@ module fl_egq_queue #(
   // Class choice and port DRR
   // ==========================================================================
 
+  // The port readiness and the flow quantum are taken a cycle late. The line
+  // side checks readiness again when it offers a packet start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_open_q    <= '0;
+      flow_quantum_q <= '0;
+    end else begin
+      port_open_q    <= tx_port_ready;
+      flow_quantum_q <= regs.flow_quantum;
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       port_idle[p]   = state_q[p] == P_IDLE;
       pop_req[p]     = port_idle[p] && class_pick_valid[p];
-      port_ready[p]  = state_q[p] == P_ACTIVE && index_q[p] < data_q[p].count && tx_port_ready[p];
+      port_ready[p]  = state_q[p] == P_ACTIVE && index_q[p] < data_q[p].count &&
+          port_open_q[p];
       visit_class[p] = ClassW'(flow_q[p]);
     end
   end
@@ -347,7 +362,7 @@ module fl_egq_queue #(
       .class_pick      (class_pick),
       .port_ready      (port_ready),
       .port_busy       (port_busy),
-      .tx_port_ready   (tx_port_ready),
+      .tx_port_ready   (port_open_q),
       .job_ready       (job_ready),
       .visit_class     (visit_class),
       .pick_len        (pick_pkt.len),
@@ -450,7 +465,7 @@ module fl_egq_queue #(
               logic quantum_done;
               more_in_batch = index_q[p] + 1'b1 < data_q[p].count;
               at_tail = batch_q[p] == (snoop[p] ? e1_batch_q : tail_q[p]);
-              quantum_done  = bytes_q[p] + 17'(pick_pkt.len) >= 17'(regs.flow_quantum) ||
+              quantum_done  = bytes_q[p] + 17'(pick_pkt.len) >= 17'(flow_quantum_q) ||
                   pick_class_spent;
               if (!more_in_batch && at_tail) begin
                 state_q[p] <= P_IDLE;

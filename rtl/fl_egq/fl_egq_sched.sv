@@ -49,8 +49,33 @@ module fl_egq_sched #(
   logic     [NumPorts-1:0]                 class_round;
 
   deficit_t [NumPorts-1:0]                 port_deficit_q;
+  deficit_t [DrrClasses-1:0]               class_refill_q;
+  deficit_t [NumPorts-1:0]                 port_quantum_q;
+  deficit_t [NumPorts-1:0]                 port_bound_q;
   logic     [NumPorts-1:0]                 port_eligible;
   logic                                    port_round;
+
+  // ==========================================================================
+  // Quanta from the registers, a cycle late
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_refill_q <= '0;
+      port_quantum_q <= '0;
+      port_bound_q   <= '0;
+    end else begin
+      for (int c = 0; c < DrrClasses; c++) begin
+        class_refill_q[c] <= deficit_t'({regs.class_quantum[c], 8'd0}) -
+            deficit_t'({regs.class_quantum[c], 4'd0});
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        port_quantum_q[p] <= deficit_t'(regs.port_rate[p][23:6]);
+        port_bound_q[p]   <= (deficit_t'(regs.port_rate[p][23:6]) << 2) +
+            deficit_t'(max_packet_bytes());
+      end
+    end
+  end
 
   // ==========================================================================
   // Class choice per port: 7, then 6, then DRR over 0 to 5
@@ -111,9 +136,7 @@ module fl_egq_sched #(
         if (port_idle[p] && class_round[p]) begin
           for (int c = 0; c < DrrClasses; c++) begin
             if (list_nonempty[p*NumClasses+c]) begin
-              class_deficit_q[p][c] <= class_deficit_q[p][c] +
-                  deficit_t'({regs.class_quantum[c], 8'd0}) -
-                  deficit_t'({regs.class_quantum[c], 4'd0});
+              class_deficit_q[p][c] <= class_deficit_q[p][c] + class_refill_q[c];
             end else begin
               class_deficit_q[p][c] <= '0;
             end
@@ -174,8 +197,8 @@ module fl_egq_sched #(
       for (int p = 0; p < NumPorts; p++) begin
         deficit_t quantum;
         deficit_t bound;
-        quantum = deficit_t'(regs.port_rate[p][23:6]);
-        bound   = (quantum << 2) + deficit_t'(max_packet_bytes());
+        quantum = port_quantum_q[p];
+        bound   = port_bound_q[p];
         if (pick && pick_port == PortW'(p)) begin
           port_deficit_q[p] <= port_deficit_q[p] - deficit_t'(pick_len) - deficit_t'(WireOverhead);
         end else if (port_round) begin

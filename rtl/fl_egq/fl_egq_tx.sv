@@ -141,6 +141,9 @@ module fl_egq_tx #(
   logic       [WindowWords*WordBits-1:0]               window;
   seg_t       [                     1:0]               seg_new;
   logic                                                seg_ok;
+  logic       [                     1:0]               rel_next_valid;
+  egq_page_t  [                     1:0]               rel_next_page;
+  logic       [                     1:0][EgqRefsW-1:0] rel_next_count;
 
   // ==========================================================================
   // Fetch
@@ -397,19 +400,33 @@ module fl_egq_tx #(
 
   // Releases: the held page of a port that moves on, and a page left behind,
   // both in one cycle when a packet misses its port's page and leaves its
-  // first page
+  // first page. They leave through registers, as the counts they lower sit
+  // behind a wide read.
   always_comb begin
-    rel_valid    = '0;
-    rel_page[0]  = reg_page_q[stage_q.job.port];
-    rel_count[0] = reg_count_q[stage_q.job.port];
-    rel_page[1]  = run_a_page;
-    rel_count[1] = run_a_count + 1'b1;
+    rel_next_valid    = '0;
+    rel_next_page[0]  = reg_page_q[stage_q.job.port];
+    rel_next_count[0] = reg_count_q[stage_q.job.port];
+    rel_next_page[1]  = run_a_page;
+    rel_next_count[1] = run_a_count + 1'b1;
     if (flush_go || (run && start_flush)) begin
-      rel_valid[0] = reg_valid_q[stage_q.job.port];
+      rel_next_valid[0] = reg_valid_q[stage_q.job.port];
     end
     if (run && shift) begin
-      rel_valid[1] = 1'b1;
+      rel_next_valid[1] = 1'b1;
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid <= '0;
+    end else begin
+      rel_valid <= rel_next_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rel_page  <= rel_next_page;
+    rel_count <= rel_next_count;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
