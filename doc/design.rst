@@ -512,10 +512,10 @@ reads in flight plus the pages of that port waiting to be freed. The load is
 counted from issues and frees registered a cycle earlier, and the check adds
 the issue still in that register, so it never admits more than the true load
 allows. ``rd_req_ready`` therefore depends on ``rd_req.page``, and one port
-without tags never holds up the other. Tags come from a counter after reset and then
-from a queue of returned tags, through two registers per port. The registers
-take one tag a cycle while they hold fewer than two, decided from what they
-held and not from the request of the same cycle. ``arid`` is the tag,
+without tags never holds up the other. Tags come from a counter after reset
+and then from a queue of returned tags, through two registers per port. The
+registers take one tag a cycle while they hold fewer than two, decided from
+what they held and not from the request of the same cycle. ``arid`` is the tag,
 ``araddr`` is ``256 page`` and ``arlen`` is 1.
 
 ``rready`` is high from the first cycle after reset. A beat without ``rlast``
