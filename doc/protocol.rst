@@ -426,15 +426,22 @@ The model holds two cards. Card A sends data of one to three flows to card B,
 and both cards send control entries. For each flow it holds the VOQ at A, with
 its close flag, page ends and padding, the flow state at B, and the credit
 scheduler of B with full grants, closing grants, ``used``, the round-robin
-pointer, the gates and the active limit. Reassembly is reduced to the open
-packet and the ``received`` count of each flow. Control entries are delivered
-in any order, lost or duplicated. Data cells arrive in order, as the
+pointer, the gates and the active limit. In the giving-way configurations the
+last flow may sit in a lower strict-priority class, and a flow that leaves
+after giving way moves the pointer past itself. Reassembly is reduced to the
+open packet and the ``received`` count of each flow. Control entries are
+delivered in any order, lost or duplicated. Data cells arrive in order, as the
 resequencer releases them, or are lost. A loss reaches reassembly at once, or
-in one configuration later or never, with expiry. Time is counted in ticks,
-and no entry or cell lives longer than the lifetime. Idle fields (the close
-flags without credit, ``used`` of an inactive flow, entries and cells not in
-flight) are undefined or set to one value, so states that differ only there
-are one state. The following properties are checked.
+in the expiry configurations later or never. There a decided cell may wait at
+A for up to a lifetime after its status has left, and the refresh sweep
+passes each flow once a tick with the mark and its age, raising ``received``
+after E. Time is counted in ticks, and no entry or cell lives longer than the
+lifetime. The restart configurations run with the silent period, the
+quarantine and the window of section 8.5, and a window may close up to one
+tick late for the restart controller's rounding. Idle fields (the close flags
+without credit, ``used`` of an inactive flow, the mark without a loss,
+entries and cells not in flight) are undefined or set to one value, so states
+that differ only there are one state. The following properties are checked.
 
 =============================================  ================================
 Property                                       Checks
@@ -458,7 +465,16 @@ needy flow waits a bounded number of grants    A flow that needs credit, is
                                                inactive and passes every gate
                                                but the active one sees at most
                                                ``STARVE_BOUND`` grants to
-                                               other flows before its own.
+                                               other flows of its class or a
+                                               lower one before its own.
+a flow that gave way takes its place back      The next flow made active after
+                                               one left giving way is another.
+loss counted within 2E ticks of the last       A lost cell that nothing names
+status                                         leaves coverage within 2E ticks
+                                               of the tick in which the flow's
+                                               last status landed, which is
+                                               less than 2E + T after it
+                                               (section 8.3).
 traffic drains and credit settles              Liveness: from every state, all
                                                queues can drain and all credit
                                                and coverage return to zero.
@@ -474,64 +490,95 @@ balance over the cap, a status beyond the credit granted and a cell out of
 step with its packet are errors.
 
 The configurations are listed below with one run each on the shared build
-machine while other jobs ran (load between 39 and 55 on 8 cores), with one
-verifier thread each and two or three verifiers at once. A configuration
-that did not finish within five minutes at that load was cut to the depth
-given.
+machine while other jobs ran (load between 30 and 45 on 8 cores). Each ran
+as ``run.sh <name>`` with one verifier thread, two to four verifiers at
+once, because a serial ``make model`` at that load takes over an hour. A
+configuration that did not finish within five minutes at that load was cut
+to the sizes or depth given.
 
-==================  ======================================  =========  ==========
+==================  ======================================  =========  ============
 Configuration       Sizes and faults                        States     Result
-==================  ======================================  =========  ==========
-credit              1 flow, grant 2, cap 3, packets of up   450,668    221 s, pass
-                    to 3 cells, 2 cells queued, counters
-                    modulo 16, control loss, duplication
-                    and reordering, data loss
-scheduler           2 flows on one port, active limit 1,    54,080     41 s, pass
+==================  ======================================  =========  ============
+credit              1 flow, grant 2, cap 2, packets of up   203,832    223 s, pass
+                    to 2 cells, 2 cells queued, one data
+                    cell in flight, counters modulo 16,
+                    control loss and reordering, data
+                    loss, liveness
+scheduler           2 flows on one port, active limit 1,    55,512     33 s, pass
                     quantum 2, grant 2, cap 2, packets of
                     up to 2 cells, page end every 2 cells,
                     depth 40 rules
-give_way            3 flows on one port, active limit 1,    195,828    124 s, pass
-                    quantum 2, grant 2, cap 2, packets of
-                    up to 2 cells, page end every 2 cells,
+give_way            3 flows on one port, the third in a     168,822    164 s, pass
+                    lower strict-priority class, active
+                    limit 1, otherwise as scheduler,
                     control loss, depth 16 rules
-expiry              1 flow, packets of up to 2 cells, data  158,438    82 s, pass
-                    loss named late or never, expiry,
+give_way_pair       3 flows of one class on one port,       82,508     56 s, pass
+                    active limit 2, otherwise as
+                    scheduler, depth 16 rules
+expiry              1 flow, packets of up to 2 cells,       183,882    116 s, pass
+                    cap 2, one cell and one control entry
+                    in flight each way, lifetime 1 tick,
+                    cells wait at the source, data loss
+                    named late or never, E of 3 ticks,
                     depth 30 rules
-restart_source      1 flow, grant 1, cap 1, counters        302,634    35 s, pass
-                    modulo 8, lifetime 1 tick, one reset
-                    of A at any point, control reordering,
-                    depth 30 rules
-restart_egress      As restart_source, one reset of B       225,507    21 s, pass
-restart_lossy       One reset of A or B, control loss and   473,600    60 s, pass
+expiry_preload      As expiry, from a cell lost unnamed     156,566    110 s, pass
+                    whose status has landed, depth 22
+                    rules
+restart_source      1 flow, grant 1, cap 1, counters        279,831    57 s, pass
+                    modulo 8, lifetime 1 tick, window
+                    rounded up, one reset of A at any
+                    point, control reordering, depth 30
+                    rules
+restart_egress      As restart_source, one reset of B       220,323    34 s, pass
+restart_lossy       One reset of A or B, control loss and   430,890    144 s, pass
                     duplication, depth 26 rules
-restart_twice       Two resets of A or B, depth 26 rules    1,152,922  141 s, pass
-==================  ======================================  =========  ==========
+restart_twice       Two resets of A or B, depth 26 rules    1,067,775  208 s, pass
+==================  ======================================  =========  ============
 
-The configurations that restore a rule's first wording gave the results
-below. Each must fail on the property named.
+The configurations that restore an earlier wording gave the results below.
+Each must fail on the property named.
 
-==================  =========  ==========  ==========================================
-Configuration       States     Time        Result
-==================  =========  ==========  ==========================================
-starvation          33,074     25 s        fails: needy flow waits a bounded number of grants
-active_in_flight    8,117      2 s         fails: open packets bounded by the active limit
-closing_regrant     28,613     6 s         fails: needy flow waits a bounded number of grants
-early_expiry        147        0 s         fails: counters of both cards belong to one session
-stale_grant         466        0 s         fails: grant leaves a balance over the flow cap
-quarantine_edge     34,713     1 s         fails: status reports more than was granted
-window_reopen       460,000    300 s       over 300 s without the failure, so make model fails
-double_reset        109,766    5 s         fails: counters of both cards belong to one session
-both_reset          627,919    39 s        fails: counters of both cards belong to one session
-==================  =========  ==========  ==========================================
+==================  =========  ======  ================================================
+Configuration       States     Time    Result
+==================  =========  ======  ================================================
+starvation          33,074     16 s    fails: needy flow waits a bounded number of grants
+active_in_flight    8,325      3 s     fails: open packets bounded by the active limit
+closing_regrant     29,193     13 s    fails: needy flow waits a bounded number of grants
+early_expiry        156        0 s     fails: counters of both cards belong to one session
+late_cell           2,327      1 s     fails: counters of both cards belong to one session
+mark_renewal        77,289     18 s    fails: loss counted within 2E ticks of the last status
+stale_grant         466        0 s     fails: grant leaves a balance over the flow cap
+quarantine_edge     34,713     4 s     fails: status reports more than was granted
+window_reopen       282,453    68 s    fails: counters of both cards belong to one session
+double_reset        109,782    13 s    fails: counters of both cards belong to one session
+both_reset          685,630    101 s   fails: counters of both cards belong to one session
+staggered_reset     214,232    77 s    fails: counters of both cards belong to one session
+partial_clear       11,212     2 s     fails: counters of both cards belong to one session
+silent_rounding     359,648    74 s    fails: counters of both cards belong to one session
+==================  =========  ======  ================================================
 
 
 The model leaves the following out, each covered elsewhere or argued here:
 
-* The rules changed after the design review of the redesign are not yet in
-  the model: Requesting from reset, the silent period of ``3L + 2T``, expiry
-  after three lifetimes with a renewed mark, giving way only to a flow that
-  can take the place, and the removal of a source's open packets on a hole
-  that no cell names. The model still checks the earlier wording of these.
+* The removal of a source's open packets on a hole that no cell names is
+  not modelled. The model keeps such a packet until expiry, which is the
+  slower case for activity and the buffer.
+* The configurations that must fail are cut to fail within the limit.
+  window_reopen lets only card B reset and duplicates no entry, so it leaves
+  out a reset of A and duplicated requests. staggered_reset fixes the order
+  of the two resets (B first). mark_renewal starts from a directed state in
+  which one cell of the flow has been granted, sent and lost unnamed and its
+  status has landed, which skips the prefix every run shares.
+* credit, the only configuration that checks liveness, was cut to finish
+  at the load above: packets of up to 2 cells, a flow cap of 2, one data
+  cell in flight and no duplicated control entry. Duplication is checked
+  for safety in restart_lossy only.
+* The expiry configurations hold one data cell and one control entry in
+  flight each way, with a flow cap of 2. Ages, the mark and the sweep are
+  counted in whole ticks of one refresh interval, and ``L = T``.
+* Strict priority is modelled between two classes only, with one flow in the
+  lower class. The deficit round robin classes, which count as one group for
+  giving way, are not modelled.
 
 * Counters are modulo 16 or 8 instead of 2^18. Every rule and property uses
   only differences. The invariants, and a bound on how far a count may run
@@ -545,9 +592,9 @@ The model leaves the following out, each covered elsewhere or argued here:
   resequencer is proved separately. A loss named late can be named at any
   time after it, which covers every real order. At most ``FLOW_CAP`` losses
   of a flow wait unnamed at once.
-* Expiry is taken at a moment when no cell below the reported ``sent`` is
-  still in flight. That E is long enough for this is argued in section 8.3,
-  not checked.
+* The wait of a cell in the resequencer (the third lifetime of E) is not
+  modelled. A cell reaches reassembly as it arrives, and a loss can be named
+  at any time or never.
 * Data runs from A to B only. The flows of B toward A stay empty, so the
   model exercises B's VOQs only through their control entries.
 * Up to three flows share one port and one class, and there is one port.
@@ -632,6 +679,59 @@ Closing grants to a flow giving way
    set, and the shut-out flow was never granted. A flow giving way is now
    granted only while its open packet has more remaining cells than its
    coverage (``protocol_closing_regrant``).
+
+The design review of the open-packet redesign found the faults below in the
+wording that followed. Each is fixed in sections 8.3 to 8.5 and has a case
+of the name given. The first five are also configurations of the same name
+that restore the earlier wording and fail. The last two need three flows
+and a deeper search than the giving-way configurations reach (16 rules), so
+their cases are the review's, replayed by the credit scheduler bench.
+
+Peer marked up while the own request is unanswered
+   A card entered Requesting only when its silent period ended. A request
+   of a peer that reset earlier, quarantined while the card was silent,
+   ended with the peer marked up, and the card's own request later made the
+   peer clear a running session. A card is now Requesting from reset
+   (``protocol_staggered_reset``).
+
+Flow counts kept across a restart
+   The clear at the end of a quarantine listed only ``used``, ``close``, the
+   open packet and the mark, so ``granted`` and the reported counts of the
+   old session survived and the next grant gave the VOQ a balance over the
+   flow cap. The clear now zeroes the counts as well
+   (``protocol_partial_clear``).
+
+Silent period against a rounded window
+   With a silent period of ``3L + T``, a request sent after a reset can land
+   inside a window that the restart controller rounded up, and is answered
+   without a clear. The silent period is ``3L + 2T``
+   (``protocol_silent_rounding``).
+
+Cell behind its status
+   A cell can wait at its source for a lifetime after its status has left.
+   With E of two lifetimes, expiry passed a cell still on its way, which
+   then opened a packet over the active limit. E is three lifetimes
+   (``protocol_late_cell``).
+
+Mark cleared by the raising pass
+   A pass that raised ``received`` to the mark and cleared it left a loss
+   reported after the mark for one more pass, past the bound first stated.
+   The raising pass now takes a new mark at once (``protocol_mark_renewal``).
+
+Giving way to a lower class
+   A flow gave way to a shut-out flow of a lower strict-priority class, which
+   could not take the place, so the flow that gave way took it back. A flow
+   now gives way only to its own class or, between deficit round robin
+   classes, to that group (``protocol_needless_handover``). With the
+   earlier wording give_way did not fail within its depth (169,149
+   states).
+
+Pointer left at a flow that gave way
+   A flow that gave way and left just after a grant to the flow before it
+   found the pointer on itself and was granted again ahead of the shut-out
+   flow. It now moves the pointer past itself (``protocol_pointer_return``).
+   With the earlier wording give_way_pair did not fail within its depth
+   (82,508 states).
 
 Decisions taken while writing the model are listed below.
 

@@ -31,10 +31,16 @@ const
   LIFETIME         : 2;     -- fabric cell lifetime in ticks
   RESETS           : 0;     -- card resets in one run
   RESET_MASK       : 3;     -- cards that may reset, bit per card
+  STAGGER          : 0;     -- card 1 resets first, then card 0
+  PRELOAD          : 0;     -- start after one cell of flow 0 was lost unnamed
   LOSE_CONTROL     : 1;
   DUPLICATE        : 1;
   LOSE_DATA        : 1;
   LATE_NAMING      : 0;     -- losses named late or never, expiry
+  EXPIRY           : 3;     -- E in lifetimes, counted from the status arrival
+  SOURCE_WAIT      : 0;     -- decided cells may wait a lifetime at the source
+  ROUNDING         : 0;     -- a window may close up to a tick late
+  SPLIT_CLASS      : 0;     -- last flow in a lower strict-priority class
   PAD_PAGES        : 2;     -- page end at least every PAD_PAGES cells
   STARVE_BOUND     : 6;     -- grants to others while a needy flow waits
   CHECK_STARVE     : 0;
@@ -48,11 +54,21 @@ const
   FIX_WINDOW       : 1;     -- each repeated request restarts the window
   FIX_ACTIVE       : 1;     -- activity and port gate count cells not yet arrived
   FIX_GIVE_WAY     : 1;     -- closing grants only while the open packet is uncovered
-  FIX_EXPIRY       : 1;     -- expiry only once no reported cell is in flight
+  FIX_REQUESTING   : 1;     -- requesting from reset, not from the end of silence
+  FIX_SILENT       : 1;     -- silent period 3L + 2T rather than 3L + T
+  FIX_CLEAR        : 1;     -- the clear at the end of quarantine zeroes the counts
+  FIX_RENEW        : 1;     -- the pass that raises received takes a new mark
+  FIX_YIELD_CLASS  : 1;     -- give way only to a flow of the own class
+  FIX_POINTER      : 1;     -- a flow leaving after giving way moves the pointer
 
 -- Refresh sweeps only matter where an entry can be lost or dropped.
 const
   REFRESH : LOSE_CONTROL = 1 | RESETS > 0;
+
+-- Expiry runs on time: E in ticks, and the sweep passes each flow once a tick.
+const
+  E_TICKS    : EXPIRY * LIFETIME;
+  QUIET_MAX  : 2 * EXPIRY * LIFETIME + 1;
 
 -- ----------------------------------------------------------------------------
 -- Types
@@ -64,7 +80,8 @@ type
   count_t   : 0..MODULUS-1;
   cont_t    : 0..PACKET-1;
   age_t     : 0..LIFETIME;
-  timer_t   : 0..3*LIFETIME+1;
+  timer_t   : 0..3*LIFETIME+3;
+  class_t   : 0..1;
   kind_t    : enum { GRANT_ENTRY, STATUS_ENTRY, REQUEST, ACK };
 
   control_t : record
@@ -84,6 +101,7 @@ type
     flow  : flow_t;
     cont  : cont_t;      -- cells still owed by the packet open at its end
     start : boolean;     -- the packet open before it ends inside it
+    wait  : boolean;     -- decided, still at the source
     age   : age_t;
   end;
 
@@ -112,7 +130,13 @@ type
     held     : 0..PACKET;
     discard  : boolean;
     dead     : boolean;  -- open packet whose next cell expired
+    marked   : boolean;
+    mark     : count_t;
+    mark_age : 0..E_TICKS;
+    swept    : boolean;  -- passed by the sweep in this tick
+    yielded  : boolean;  -- gave way while active
     starve   : 0..STARVE_BOUND+1;  -- ghost
+    quiet    : 0..QUIET_MAX;       -- ghost, ticks since the last status
   end;
 
   -- where absolute zero of a flow lies after rotation, by source card
@@ -125,6 +149,7 @@ type
     voq        : array [flow_t] of voq_t;
     flow       : array [flow_t] of egress_t;
     pointer    : flow_t;
+    handover   : 0..FLOWS;  -- ghost, flow that left after giving way
     up         : boolean;
     requesting : boolean;
     quarantine : boolean;
@@ -319,16 +344,24 @@ begin
   return needy(c, f) & !active(c, f) & active_count(c) >= ACTIVE_LIMIT;
 end;
 
-function port_waits(c: card_t): boolean;
+function class_of(f: flow_t): class_t;
 begin
-  return exists h: flow_t do shut_out(c, h) end;
+  if SPLIT_CLASS = 1 & f = FLOWS-1 then return 1; endif;
+  return 0;
 end;
 
--- waits is port_waits(c), passed in to keep guards cheap
-function giving_way(c: card_t; f: flow_t; waits: boolean): boolean;
+-- a shut-out flow that can take a place freed in class k
+function port_waits(c: card_t; k: class_t): boolean;
 begin
-  return FIX_ROTATION = 1 & waits & active(c, f) &
-         card[c].flow[f].used >= QUANTUM;
+  return exists h: flow_t do
+           shut_out(c, h) & (FIX_YIELD_CLASS = 0 | class_of(h) = k)
+         end;
+end;
+
+function giving_way(c: card_t; f: flow_t): boolean;
+begin
+  return FIX_ROTATION = 1 & active(c, f) &
+         card[c].flow[f].used >= QUANTUM & port_waits(c, class_of(f));
 end;
 
 function grant_size(c: card_t; f: flow_t): 0..GRANT;
@@ -355,29 +388,31 @@ begin
   return pages(c) + reservation(c) + g <= GLOBAL_LIMIT;
 end;
 
-function eligible(c: card_t; f: flow_t; full: boolean; waits: boolean): boolean;
+function eligible(c: card_t; f: flow_t; full: boolean): boolean;
 var g: 0..GRANT;
 begin
   g := grant_size(c, f);
   if g = 0 then return false; endif;
   if full & !active(c, f) then return false; endif;
-  if FIX_GIVE_WAY = 1 & giving_way(c, f, waits) & !uncovered(c, f) then
+  if FIX_GIVE_WAY = 1 & giving_way(c, f) & !uncovered(c, f) then
     return false;
   endif;
   return gates(c, f, g);
 end;
 
--- round robin from the pointer, which advances only on a grant
+-- Strict priority between the two classes, round robin from the pointer in
+-- class 0. The pointer advances only on a grant. Class 1 holds at most one
+-- flow, so it needs no pointer.
 function pick(c: card_t): 0..FLOWS;
 var f: flow_t;
     full: boolean;
-    waits: boolean;
 begin
   full := active_count(c) >= ACTIVE_LIMIT;
-  waits := port_waits(c);
-  for i: 0..FLOWS-1 do
-    f := (card[c].pointer + i) % FLOWS;
-    if eligible(c, f, full, waits) then return f; endif;
+  for k: class_t do
+    for i: 0..FLOWS-1 do
+      f := (card[c].pointer + i) % FLOWS;
+      if class_of(f) = k & eligible(c, f, full) then return f; endif;
+    end;
   end;
   return FLOWS;
 end;
@@ -474,27 +509,37 @@ end;
 -- State clearing
 -- ----------------------------------------------------------------------------
 
-procedure clear_egress(c: card_t);
+-- counts is false for the first wording of the clear at the end of a
+-- quarantine, which left the cumulative counts of the flow as they were
+procedure clear_egress(c: card_t; counts: boolean);
 var z: zero_t;
 begin
   for f: flow_t do
     z := zero[peer(c)][f];
-    card[c].flow[f].granted := add(z.sent, z.returned);
+    if counts then
+      card[c].flow[f].granted := add(z.sent, z.returned);
+      card[c].flow[f].demand := z.sent;
+      card[c].flow[f].sent := z.sent;
+      card[c].flow[f].returned := z.returned;
+      card[c].flow[f].received := z.sent;
+    endif;
     card[c].flow[f].close := false;
     card[c].flow[f].used := 0;
-    card[c].flow[f].demand := z.sent;
-    card[c].flow[f].sent := z.sent;
-    card[c].flow[f].returned := z.returned;
-    card[c].flow[f].received := z.sent;
     card[c].flow[f].retired := z.sent;
     card[c].flow[f].unnamed := 0;
     card[c].flow[f].need := 0;
     card[c].flow[f].held := 0;
     card[c].flow[f].discard := true;
     card[c].flow[f].dead := false;
+    card[c].flow[f].marked := false;
+    undefine card[c].flow[f].mark;
+    card[c].flow[f].mark_age := 0;
+    card[c].flow[f].yielded := false;
     card[c].flow[f].starve := 0;
+    card[c].flow[f].quiet := 0;
   end;
   card[c].pointer := 0;
+  card[c].handover := FLOWS;
 end;
 
 -- the queued cells stay, only the credit state restarts
@@ -544,6 +589,9 @@ begin
   card[d].flow[f].returned := diff(card[d].flow[f].returned, r);
   card[d].flow[f].received := diff(card[d].flow[f].received, s);
   card[d].flow[f].retired := diff(card[d].flow[f].retired, s);
+  if card[d].flow[f].marked then
+    card[d].flow[f].mark := diff(card[d].flow[f].mark, s);
+  endif;
   if !isundefined(zero[c][f].sent) then
     zero[c][f].sent := diff(zero[c][f].sent, s);
     zero[c][f].returned := diff(zero[c][f].returned, r);
@@ -568,11 +616,37 @@ procedure tidy();
 begin
   for c: card_t do
     for f: flow_t do
+      if active(c, f) & giving_way(c, f) then
+        card[c].flow[f].yielded := true;
+      elsif !active(c, f) & card[c].flow[f].yielded then
+        card[c].flow[f].yielded := false;
+        card[c].handover := f;
+        if FIX_POINTER = 1 & class_of(f) = 0 then
+          card[c].pointer := (f + 1) % FLOWS;
+        endif;
+      endif;
+    end;
+    for f: flow_t do
       if balance(c, f) = 0 then card[c].voq[f].close := false; endif;
       if outstanding(c, f) = 0 then card[c].flow[f].close := false; endif;
       if !active(c, f) then card[c].flow[f].used := 0; endif;
       if card[c].flow[f].need = 0 then card[c].flow[f].dead := false; endif;
+      if !newer(card[c].flow[f].sent, card[c].flow[f].received) then
+        card[c].flow[f].quiet := 0;
+      endif;
+      if !card[c].flow[f].marked then
+        undefine card[c].flow[f].mark;
+        card[c].flow[f].mark_age := 0;
+      endif;
+      if LATE_NAMING = 0 |
+         (!card[c].flow[f].marked &
+          !newer(card[c].flow[f].sent, card[c].flow[f].received)) then
+        card[c].flow[f].swept := false;
+      endif;
     end;
+    if !exists h: flow_t do needy(c, h) & !active(c, h) end then
+      card[c].handover := FLOWS;
+    endif;
   end;
 end;
 
@@ -619,9 +693,16 @@ begin
       card[c].flow[f].held := 0;
       card[c].flow[f].discard := false;
       card[c].flow[f].dead := false;
+      card[c].flow[f].marked := false;
+      undefine card[c].flow[f].mark;
+      card[c].flow[f].mark_age := 0;
+      card[c].flow[f].swept := false;
+      card[c].flow[f].yielded := false;
       card[c].flow[f].starve := 0;
+      card[c].flow[f].quiet := 0;
     end;
     card[c].pointer := 0;
+    card[c].handover := FLOWS;
     card[c].up := true;
     card[c].requesting := false;
     card[c].quarantine := false;
@@ -638,6 +719,19 @@ begin
   end;
   resets_left := RESETS;
   undefine zero;
+
+  -- A's flow 0 was granted 2 cells and sent one, which was lost unnamed,
+  -- and its status has reached B. One cell is still queued.
+  if PRELOAD = 1 then
+    card[0].voq[0].demand := 2;
+    card[0].voq[0].recv := 2;
+    card[0].voq[0].sent := 1;
+    card[1].flow[0].granted := 2;
+    card[1].flow[0].demand := 2;
+    card[1].flow[0].sent := 1;
+    card[1].flow[0].unnamed := 1;
+    normalize();
+  endif;
   if NORMALIZE = 0 then
     for x: card_t do
       for f: flow_t do
@@ -717,6 +811,7 @@ ruleset c: card_t; f: flow_t; k: cont_t do
     data[c][i].flow := f;
     data[c][i].cont := k;
     data[c][i].start := card[c].voq[f].cont <= 1;
+    data[c][i].wait := SOURCE_WAIT = 1;
     data[c][i].age := 0;
     card[c].voq[f].sent := add(card[c].voq[f].sent, 1);
     card[c].voq[f].returned := add(card[c].voq[f].returned, back);
@@ -748,18 +843,26 @@ ruleset c: card_t; f: flow_t do
   begin
     g := grant_size(c, f);
 
-    -- grants to others while a needy flow could have been served
+    -- grants to others of its class or below while a needy flow could have
+    -- been served
     for h: flow_t do
       if h = f then
         card[c].flow[h].starve := 0;
       elsif CHECK_STARVE = 1 & needy(c, h) & !active(c, h) &
+            class_of(f) >= class_of(h) &
             gates(c, h, grant_size(c, h)) &
             card[c].flow[h].starve <= STARVE_BOUND then
         card[c].flow[h].starve := card[c].flow[h].starve + 1;
       endif;
     end;
 
-    card[c].flow[f].close := giving_way(c, f, port_waits(c));
+    -- the place freed by a flow that gave way
+    if !active(c, f) & card[c].handover < FLOWS then
+      assert (card[c].handover != f) "a flow that gave way takes its place back";
+      card[c].handover := FLOWS;
+    endif;
+
+    card[c].flow[f].close := giving_way(c, f);
     if active(c, f) then
       if card[c].flow[f].used + g >= QUANTUM then
         card[c].flow[f].used := QUANTUM;
@@ -772,7 +875,9 @@ ruleset c: card_t; f: flow_t do
       card[c].flow[f].used := g;
     endif;
     card[c].flow[f].granted := add(card[c].flow[f].granted, g);
-    card[c].pointer := (f + 1) % FLOWS;
+    if class_of(f) = 0 then
+      card[c].pointer := (f + 1) % FLOWS;
+    endif;
     send_control(c, GRANT_ENTRY, f);
     normalize();
   end;
@@ -830,6 +935,7 @@ ruleset c: card_t; i: 0..CONTROL_SLOTS-1 do
         card[d].flow[f].demand := newest(m.demand, card[d].flow[f].demand);
         card[d].flow[f].sent := newest(m.sent, card[d].flow[f].sent);
         card[d].flow[f].returned := newest(m.returned, card[d].flow[f].returned);
+        card[d].flow[f].quiet := 0;
         assert (outstanding(d, f) <= FLOW_CAP) "status reports more than was granted";
         assert (diff(card[d].flow[f].demand, card[d].flow[f].sent) <= QUEUE_MAX)
                "status reports demand behind sent";
@@ -842,7 +948,7 @@ ruleset c: card_t; i: 0..CONTROL_SLOTS-1 do
       elsif card[d].window > 0 then
         send_control(d, ACK, 0);
         if FIX_WINDOW = 1 then
-          card[d].window := 2 * LIFETIME + FIX_MARGIN;
+          card[d].window := 2 * LIFETIME + FIX_MARGIN + ROUNDING;
         endif;
       else
         card[d].up := false;
@@ -913,7 +1019,7 @@ end;
 ruleset c: card_t do
 
   rule "deliver data"
-    data[c][0].valid
+    data[c][0].valid & !data[c][0].wait
   ==>
   var d: card_t;
       m: data_t;
@@ -950,7 +1056,7 @@ ruleset c: card_t do
   end;
 
   rule "lose data"
-    LOSE_DATA = 1 & data[c][0].valid &
+    LOSE_DATA = 1 & data[c][0].valid & !data[c][0].wait &
     card[peer(c)].flow[data[c][0].flow].unnamed < FLOW_CAP
   ==>
   var d: card_t;
@@ -980,23 +1086,63 @@ ruleset c: card_t; f: flow_t do
     normalize();
   end;
 
-  -- Every cell below the reported sent has been retired or lost, which the
-  -- fabric lifetime guarantees after E.
-  rule "expire"
-    LATE_NAMING = 1 & card[c].up & card[peer(c)].up &
-    newer(card[c].flow[f].sent, card[c].flow[f].received) &
-    (FIX_EXPIRY = 0 |
-     flow_in_flight(peer(c), f) <=
-       diff(card[peer(c)].voq[f].sent, card[c].flow[f].sent))
+  -- One pass of the refresh sweep, once a tick. A mark held for E is
+  -- raised into received, and with the renewal the current sent is marked
+  -- at once.
+  rule "sweep"
+    LATE_NAMING = 1 & card[c].up & !card[c].flow[f].swept &
+    (card[c].flow[f].marked |
+     newer(card[c].flow[f].sent, card[c].flow[f].received))
   ==>
   begin
-    if newer(card[c].flow[f].sent, card[c].flow[f].retired) &
-       card[c].flow[f].need > 0 then
-      card[c].flow[f].dead := true;
+    card[c].flow[f].swept := true;
+    -- the first wording raised received as soon as a status landed
+    if E_TICKS = 0 & newer(card[c].flow[f].sent, card[c].flow[f].received) then
+      card[c].flow[f].marked := true;
+      card[c].flow[f].mark := card[c].flow[f].sent;
+      card[c].flow[f].mark_age := 0;
     endif;
-    card[c].flow[f].received := card[c].flow[f].sent;
+    if card[c].flow[f].marked & card[c].flow[f].mark_age >= E_TICKS then
+      if newer(card[c].flow[f].mark, card[c].flow[f].received) then
+        if newer(card[c].flow[f].mark, card[c].flow[f].retired) &
+           card[c].flow[f].need > 0 then
+          card[c].flow[f].dead := true;
+        endif;
+        card[c].flow[f].received := card[c].flow[f].mark;
+      endif;
+      card[c].flow[f].marked := false;
+      if FIX_RENEW = 1 &
+         newer(card[c].flow[f].sent, card[c].flow[f].received) then
+        card[c].flow[f].marked := true;
+        card[c].flow[f].mark := card[c].flow[f].sent;
+        card[c].flow[f].mark_age := 0;
+      endif;
+    elsif !card[c].flow[f].marked &
+          newer(card[c].flow[f].sent, card[c].flow[f].received) then
+      card[c].flow[f].marked := true;
+      card[c].flow[f].mark := card[c].flow[f].sent;
+      card[c].flow[f].mark_age := 0;
+    endif;
     normalize();
   end;
+
+  -- a decided cell leaves its source in order
+  rule "transmit"
+    SOURCE_WAIT = 1 & exists i: 0..DATA_SLOTS-1 do
+      data[c][i].valid & data[c][i].wait & data[c][i].flow = f &
+      forall j: 0..DATA_SLOTS-1 do j >= i | !data[c][j].wait end
+    end
+  ==>
+  begin
+    for i: 0..DATA_SLOTS-1 do
+      if data[c][i].valid & data[c][i].wait &
+         forall j: 0..DATA_SLOTS-1 do j >= i | !data[c][j].wait end then
+        data[c][i].wait := false;
+        data[c][i].age := 0;
+      endif;
+    end;
+  end;
+
 
 end;
 
@@ -1009,6 +1155,7 @@ ruleset c: card_t; zs: count_t; zr: count_t do
 
   rule "reset"
     resets_left > 0 & (RESET_MASK / (c + 1)) % 2 = 1 &
+    (STAGGER = 0 | c = (resets_left = RESETS ? 1 : 0)) &
     (isundefined(zero[0][0].sent) | (zs = 0 & zr = 0)) &
     (NORMALIZE = 1 | (zs = 0 & zr = 0)) & zr % HALF = 0
   ==>
@@ -1037,12 +1184,15 @@ ruleset c: card_t; zs: count_t; zr: count_t do
       card[c].voq[f].run := 0;
       card[c].voq[f].pending := false;
     end;
-    clear_egress(c);
+    clear_egress(c, true);
     card[c].up := false;
-    card[c].requesting := true;
     card[c].quarantine := false;
     card[c].timer := 0;
     card[c].holdoff := (FIX_HOLDOFF = 1 ? 3 * LIFETIME + FIX_MARGIN : 0);
+    if FIX_HOLDOFF = 1 & FIX_SILENT = 1 then
+      card[c].holdoff := card[c].holdoff + FIX_MARGIN;
+    endif;
+    card[c].requesting := FIX_REQUESTING = 1 | card[c].holdoff = 0;
     card[c].window := 0;
     normalize();
   end;
@@ -1063,10 +1213,10 @@ ruleset c: card_t do
     card[c].quarantine & card[c].timer = 0
   ==>
   begin
-    clear_egress(c);
+    clear_egress(c, FIX_CLEAR = 1);
     clear_voq_credit(c);
     card[c].quarantine := false;
-    card[c].window := 2 * LIFETIME + FIX_MARGIN;
+    card[c].window := 2 * LIFETIME + FIX_MARGIN + ROUNDING;
     if FIX_MARK_UP = 0 | !card[c].requesting then
       card[c].up := true;
     endif;
@@ -1102,10 +1252,26 @@ end;
 -- Entries in flight at the reset are then at their youngest, which is the
 -- worst case for how long they linger.
 rule "tick"
-  RESETS > 0 & !isundefined(zero[0][0].sent) & !aged_out()
+  ((RESETS > 0 & !isundefined(zero[0][0].sent)) |
+   (RESETS = 0 & LATE_NAMING = 1)) & !aged_out() &
+  forall c: card_t do forall f: flow_t do
+    LATE_NAMING = 0 | !card[c].up | card[c].flow[f].swept |
+    (!card[c].flow[f].marked &
+     !newer(card[c].flow[f].sent, card[c].flow[f].received))
+  end end
 ==>
 begin
   for c: card_t do
+    for f: flow_t do
+      card[c].flow[f].swept := false;
+      if card[c].flow[f].marked & card[c].flow[f].mark_age < E_TICKS then
+        card[c].flow[f].mark_age := card[c].flow[f].mark_age + 1;
+      endif;
+      if LATE_NAMING = 1 & card[c].flow[f].quiet < QUIET_MAX &
+         newer(card[c].flow[f].sent, card[c].flow[f].received) then
+        card[c].flow[f].quiet := card[c].flow[f].quiet + 1;
+      endif;
+    end;
     for i: 0..CONTROL_SLOTS-1 do
       if control[c][i].valid then control[c][i].age := control[c][i].age + 1; endif;
     end;
@@ -1113,8 +1279,22 @@ begin
       if data[c][i].valid then data[c][i].age := data[c][i].age + 1; endif;
     end;
     if card[c].timer > 0 then card[c].timer := card[c].timer - 1; endif;
+    if card[c].holdoff = 1 & FIX_REQUESTING = 0 then
+      card[c].requesting := true;
+    endif;
     if card[c].holdoff > 0 then card[c].holdoff := card[c].holdoff - 1; endif;
     if card[c].window > 0 then card[c].window := card[c].window - 1; endif;
+  end;
+end;
+
+-- The restart controller rounds each wait up by less than a tick, so the
+-- last tick of a rounded window closes at any moment within it.
+ruleset c: card_t do
+  rule "window closes"
+    ROUNDING = 1 & card[c].window = 1
+  ==>
+  begin
+    card[c].window := 0;
   end;
 end;
 
@@ -1171,6 +1351,15 @@ invariant "open packets bounded by the active limit"
   forall c: card_t do
     open_pages(c) <= ACTIVE_LIMIT * (PACKET - 1)
   end;
+
+-- A tick is one refresh interval and the sweep passes each flow once in
+-- it, anywhere. Counted within 2E ticks of the tick in which the last status
+-- landed, a loss is gone less than 2E + T after that status.
+invariant "loss counted within 2E ticks of the last status"
+  forall c: card_t do forall f: flow_t do
+    (LATE_NAMING = 1 & card[c].up & card[c].flow[f].quiet > 2 * E_TICKS) ->
+      !newer(card[c].flow[f].sent, card[c].flow[f].received)
+  end end;
 
 invariant "needy flow waits a bounded number of grants"
   forall c: card_t do forall f: flow_t do

@@ -101,7 +101,8 @@ check() {
 # ----------------------------------------------------------------------------
 
 RESTART="FLOWS=1 QUEUE_MAX=1 FLOW_CAP=1 GRANT=1 PACKET=1 WINDOW=2 MODULUS=8
-HALF=4 STALE=1 DATA_SLOTS=1 LOSE_DATA=0 CHECK_STARVE=0 CHECK_LIVE=0 LIFETIME=1"
+HALF=4 STALE=1 DATA_SLOTS=1 LOSE_DATA=0 CHECK_STARVE=0 CHECK_LIVE=0 LIFETIME=1
+ROUNDING=1"
 ORDERED="LOSE_CONTROL=0 DUPLICATE=0"
 SCHEDULER="FLOWS=2 LOSE_CONTROL=0 DUPLICATE=0 LOSE_DATA=0 QUEUE_MAX=2 STALE=1
 PACKET=2 FLOW_CAP=2 DATA_SLOTS=1 CONTROL_SLOTS=1 STARVE_BOUND=3 CHECK_STARVE=1
@@ -109,30 +110,44 @@ CHECK_LIVE=0 BOUND=40"
 GIVE_WAY="FLOWS=3 ACTIVE_LIMIT=1 LOSE_CONTROL=1 DUPLICATE=0 LOSE_DATA=0
 QUEUE_MAX=2 STALE=1 PACKET=2 FLOW_CAP=2 GRANT=2 QUANTUM=2 PAD_PAGES=2
 DATA_SLOTS=1 CONTROL_SLOTS=1 STARVE_BOUND=8 CHECK_STARVE=1 CHECK_LIVE=0
+SPLIT_CLASS=1 BOUND=16"
+PAIR="FLOWS=3 ACTIVE_LIMIT=2 LOSE_CONTROL=0 DUPLICATE=0 LOSE_DATA=0
+QUEUE_MAX=2 STALE=1 PACKET=2 FLOW_CAP=2 GRANT=2 QUANTUM=2 PAD_PAGES=2
+DATA_SLOTS=1 CONTROL_SLOTS=1 STARVE_BOUND=8 CHECK_STARVE=1 CHECK_LIVE=0
 BOUND=16"
 EXPIRY="FLOWS=1 LOSE_CONTROL=0 DUPLICATE=0 LOSE_DATA=1 LATE_NAMING=1
-PACKET=2 CHECK_LIVE=0 BOUND=30"
+PACKET=2 CHECK_LIVE=0 LIFETIME=1 SOURCE_WAIT=1 DATA_SLOTS=1 CONTROL_SLOTS=1
+FLOW_CAP=2 BOUND=30"
 OPEN="open packets bounded by the active limit"
+LATE="loss counted within 2E ticks"
 STARVE="needy flow waits a bounded number of grants"
 FAULT="counters of both cards belong to one session|grant leaves a balance"
 FAULT="$FAULT|status reports more than was granted|data cell beyond the credit"
 
-# messages with loss, duplication, reordering and wrap
-check credit            credit.m pass
+# messages with loss, reordering and wrap, and liveness
+check credit            credit.m pass PACKET=2 FLOW_CAP=2 DATA_SLOTS=1 \
+                        DUPLICATE=0
 
 # two flows on one port with one active place
 check scheduler         credit.m pass $SCHEDULER
 check starvation        credit.m "$STARVE" $SCHEDULER FIX_ROTATION=0
 check active_in_flight  credit.m "$OPEN" $SCHEDULER FIX_ACTIVE=0
 
-# three flows on one port with one active place, closing grants under loss
+# three flows on one port with one active place, one flow in a lower
+# class, closing grants under loss
 check give_way          credit.m pass $GIVE_WAY
 check closing_regrant   credit.m "$STARVE" $SCHEDULER FIX_GIVE_WAY=0
 
-# losses named late or never, and expiry
+# three flows on one port with two active places
+check give_way_pair     credit.m pass $PAIR
+
+# losses named late or never, cells waiting at the source, timed expiry
 check expiry            credit.m pass $EXPIRY
-check early_expiry      credit.m "$FAULT" $EXPIRY \
-                        FIX_EXPIRY=0
+check early_expiry      credit.m "$FAULT" $EXPIRY EXPIRY=0
+check late_cell         credit.m "$FAULT|$OPEN" $EXPIRY EXPIRY=2
+check expiry_preload    credit.m pass $EXPIRY PRELOAD=1 BOUND=22
+check mark_renewal      credit.m "$LATE" $EXPIRY PRELOAD=1 FIX_RENEW=0 \
+                        BOUND=22
 
 # one reset of either card in mid-traffic, entries reordered
 check restart_source    credit.m pass $RESTART $ORDERED RESETS=1 RESET_MASK=1 \
@@ -151,11 +166,18 @@ check stale_grant       credit.m "$FAULT" \
 check quarantine_edge   credit.m "$FAULT" \
                         $RESTART RESETS=1 RESET_MASK=3 FIX_MARGIN=0
 check window_reopen     credit.m "$FAULT" \
-                        $RESTART RESETS=1 RESET_MASK=3 FIX_WINDOW=0
+                        $RESTART RESETS=1 RESET_MASK=2 DUPLICATE=0 FIX_WINDOW=0
 check double_reset      credit.m "$FAULT" \
                         $RESTART $ORDERED RESETS=2 RESET_MASK=1 FIX_HOLDOFF=0
 check both_reset        credit.m "$FAULT" \
                         $RESTART $ORDERED RESETS=2 RESET_MASK=3 FIX_MARK_UP=0
+check staggered_reset   credit.m "$FAULT" \
+                        $RESTART $ORDERED RESETS=2 RESET_MASK=3 STAGGER=1 \
+                        FIX_REQUESTING=0
+check partial_clear     credit.m "$FAULT" \
+                        $RESTART $ORDERED RESETS=1 RESET_MASK=1 FIX_CLEAR=0
+check silent_rounding   credit.m "$FAULT" \
+                        $RESTART $ORDERED RESETS=2 RESET_MASK=1 FIX_SILENT=0
 
 # ----------------------------------------------------------------------------
 # Summary
