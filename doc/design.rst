@@ -185,8 +185,8 @@ fl_adm free page FIFO          1      65536x16      512           4096x16      r
 fl_adm page links              1      65536x27      512           4096x27      regfile 128x64, 32
 fl_adm page owners             1      65536x13      512           4096x13      regfile 128x64, 32
 fl_adm VOQ tails               4      4096x55       32            512x55       regfile 128x64, 4
-fl_credit open cell counts     1      8192x6        2 x 16        1024x6       two flop banks
-fl_credit flow state           1      8192x72       2 x 4         1024x72      2 banks of fakeram 256x32, 2 x 6
+fl_credit reassembly steps     1      8192x25       64            1024x25      regfile 128x64, 8
+fl_credit flow state           1      8192x157      2 x 80        1024x157     2 banks of fakeram 256x32, 2 x 10
 fl_deq commit counts           1      8192x18       64            1024x18      regfile 128x64, 8
 fl_deq restart marks           1      8192x16       64            1024x16      regfile 128x64, 8
 fl_deq commit tails            1      8192x39       64            1024x39      regfile 128x64, 8
@@ -213,11 +213,11 @@ fl_reseq slot metadata         1      4096x124      64            1024x124     r
 fl_reseq window slots          1      131072x12     1024          16384x12     regfile 128x64, 128
 =============================  =====  ============  ============  ===========  =============================
 
-In the full build every array above uses fakeregfile 128x64 but five: the
+In the full build every array above uses fakeregfile 128x64 but four: the
 fl_frx status queue and the fl_egq held pages use fakeregfile 32x46, the egress cell buffer uses
-fakeram 128x64, and the two fl_credit tables use two one-port banks each
-(fakeram 256x32 for the open cell counts, fakeram 2048x39 for the flow state).
-The full build holds 5,666 macros and the reduced build 800. Deep and narrow arrays (the fl_adm error bits, page tables and free page
+fakeram 128x64, and the fl_credit flow state uses two one-port banks of
+fakeram 256x32.
+The full build holds 5,850 macros and the reduced build 816. Deep and narrow arrays (the fl_adm error bits, page tables and free page
 FIFO, and the fl_reseq window slots) use a small part of each register file,
 and they account for most of the macro count.
 
@@ -1389,24 +1389,35 @@ queued.
 12.1 Structure
 --------------
 
-fl_credit keeps the cumulative protocol state of every egress flow in one
-RAM of 72 bits a flow (``granted``, ``demand``, ``sent``, ``returned``) and
-the open-packet cell counts in a second RAM of 6 bits a flow. Three bitmaps
-of one bit a flow sit in flops, arranged per (port, class) as one vector of
-sources: eligible, holding credit, and open. A fourth bitmap marks the flows
-whose record has been written since reset, and a record not yet written reads
-as zero, so reset needs no sweep of the RAM. The scheduler never searches the
-RAM. It picks from the bitmaps with a round-robin arbiter per (port, class)
-and reads the RAM only for the flow it picked. The unit is split into five
+fl_credit keeps the whole state of every egress flow in one RAM of 157 bits
+a flow: the counts ``granted``, ``demand``, ``sent``, ``returned`` and
+``received``, the open packet and its remaining cells, the expiry mark with
+its time, ``used`` and the close flag of the newest grant. A second RAM of
+25 bits a flow holds the newest reassembly step (``received``, open flag and
+remaining cells) as fl_reseq reported it. Six bitmaps of
+one bit a flow sit in flops, arranged per (port, class) as one vector of
+sources: eligible, covered (coverage above zero), open, yield (active and
+``used`` at least ``ACTIVE_QUANTUM``), close need (an open packet with
+more remaining cells than coverage) and sweep (outstanding credit or
+coverage). A seventh bitmap marks the flows whose record has been written
+since reset, and a record not yet written reads as zero, so reset needs no
+sweep of the RAM. An eighth does the same for the step RAM and is cleared
+with the card. The scheduler never searches a RAM.
+It picks from the bitmaps with a round-robin arbiter per (port, class) and
+reads the RAMs only for the flow it picked. The unit is split into seven
 modules, listed below.
 
 ===================  ========================================================
 Module               Contents
 ===================  ========================================================
-fl_credit_pick       Bitmaps, source arbiters, class choice, token buckets,
-                     active-flow counts, the pick register.
-fl_credit_flow       Read-modify-write pipeline, gates, reservations, port
-                     outstanding credit, grant entry FIFO.
+fl_credit_pick       Bitmaps, active-flow counts, shut-out and giving-way
+                     flags, source arbiters, class choice, token buckets,
+                     the pick register.
+fl_credit_issue      Step RAM, visit queue, choice of the operation.
+fl_credit_flow       Flow state RAM, read-modify-write pipeline, grant
+                     decision and gates, grant entry FIFO.
+fl_credit_totals     Source reservations, port coverage, the masks toward
+                     the picks.
 fl_credit_sweep      Card clear sweep, refresh timer and sweep.
 fl_credit_peer       Restart handshake, peer timers, ``peer`` output.
 fl_credit_cells      Credit cell batching per source card.
@@ -1421,34 +1432,44 @@ RAM sees at most one read and one write a cycle. The stages are listed below.
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
-R      Choose one operation: card clear, status or grant (alternating
-       when both wait), refresh. Read both RAMs and the written bit.
-D1     Forward counts from D2, W and W1. Merge a status (each count kept if
-       newer in serial arithmetic). Compute outstanding credit and need.
-D2     Forward ``granted`` from W. Size the grant, apply the gates, commit.
-       Update the bitmaps, the token bucket and the pointers.
+R      Choose one operation: card clear, visit, status or grant (a visit
+       takes every other slot while a status or grant waits, and status
+       and grant alternate), refresh. Read both RAMs and the written bits.
+D1     Forward the record from D2, W and W1. Merge a status (each count
+       kept if newer in serial arithmetic), take the newest reassembly
+       step, and run expiry for a refresh. Compute outstanding credit, need
+       and coverage.
+D2     Forward ``granted``, ``used`` and the close flag from W. Size the
+       grant, apply the gates, commit. Update the bitmaps, the token bucket
+       and the pointers.
 W      Write the flow record back. Add the deltas to the reservations and
        the port totals.
 =====  =====================================================================
 
-Both RAMs are built from two one-port banks by flow parity, so a read and a
-write in one cycle must go to different banks. An operation waits in R for a
-cycle when it would read the bank that W writes, and a grant also waits when
-an open event writes the open-packet bank of its parity. The clear sweep
-steps one flow a cycle, so W always writes the other bank from its own. The
-open-packet RAM is written by open events only and is read only while the
-flow's open bit is set, so it needs no clearing either.
+The RAM is built from two one-port banks, so a read and a write in one
+cycle must go to different banks. The bank bit is the exclusive or of bit 0
+of the source, the port and the class, so a stream of one class spreads
+over both banks. An operation waits in R for a cycle when it would read the
+bank that W writes.
 
-A status changes only ``demand``, ``sent`` and ``returned``, and a grant only
-``granted``, so a grant and a status for one flow in the same or in
-neighbouring cycles are both applied, in the order they entered R. The
-counts other than ``granted`` are final when an operation leaves D1.
-``granted`` is final only after D2, and the one case D1 cannot see (a grant
-in D2 while the status is in D1) is repaired in D2 from the W register. A
-status that reports more cells sent and returned than were granted, or a
-demand more than a full VOQ (65,536 cells) ahead of its sent count, is
-dropped whole. Statuses and open events of a card that is not up are
-dropped.
+Reassembly steps (``open``) have no ready and come up to one a cycle while
+fl_reseq releases a window. Each step is written straight into the step RAM,
+which is a register file with its own write port, and its flow is queued
+for a visit, an operation that only merges the step into the record and
+updates the bitmaps. Every operation merges the newest step of its flow,
+so a visit is only needed to bring the bitmaps and the port coverage up to
+date. The visit queue holds 32 flows, a step for the flow at its tail adds
+nothing, and a visit that finds the queue full is dropped. The record then
+keeps an older ``received``, which overstates coverage, until the next step
+of the flow or the next refresh pass.
+
+Every field of the record except ``granted``, ``used`` and the close flag
+is final when an operation leaves D1. Those three are final only after D2,
+and the one case D1 cannot see (an operation in D2 on the same flow while
+this one is in D1) is repaired in D2 from the W register. A status that
+reports more cells sent and returned than were granted, or a demand more
+than a full VOQ (65,536 cells) ahead of its sent count, is dropped whole.
+Statuses and reassembly steps of a card that is not up are dropped.
 
 A port has one decision in flight from its pick to the cycle after W. Its
 token bucket, deficit counters and arbiter pointers therefore need no
@@ -1463,34 +1484,40 @@ need ``want`` (``demand - granted + returned``) is granted
 ``min(8 - out, want)`` cells, never fewer to fit an open packet. The source
 pointer of the (port, class) advances on every grant. An assertion checks
 after each grant that the flow is at the 8-cell cap or has no need left.
+Coverage is ``granted - returned - received`` and a flow is active while it
+has an open packet or coverage above zero.
 
 A grant commits when the card is up and all of the following hold:
 
 * the source reservation plus the grant is at most 1,024,
-* ``occ.port_pages[p]`` plus the port's outstanding credit plus the grant is
-  below ``EGQ_PORT_LIMIT``,
+* ``occ.port_pages[p]`` plus the port's coverage plus the grant is below
+  ``EGQ_PORT_LIMIT``,
 * ``occ.total_pages`` plus all reservations plus the grant is below
   ``EGQ_GLOBAL_LIMIT``, or below that plus ``EGQ_COMPLETE_RESERVE`` for a
-  grant that completes an open packet,
+  grant that completes an open packet (remaining cells at most coverage
+  plus the grant),
 * the flow is already active or the port has fewer active flows than
-  ``ACTIVE_FLOW_LIMIT``.
+  ``ACTIVE_FLOW_LIMIT``,
+* the flow is not giving way, or its open packet has more remaining cells
+  than its coverage.
+
+A flow is shut out when it is eligible, inactive, within its source window
+and its port is at ``ACTIVE_FLOW_LIMIT``. The pick module keeps a shut-out
+flag per (port, class) and from it a giving-way flag: set for a class with
+a shut-out flow, and for every class 0 to 5 when any of classes 0 to 5 has
+one. An active flow whose ``used`` has reached ``ACTIVE_QUANTUM`` in a
+class with the giving-way flag gives way. Its grants carry the close flag,
+and it is granted only while its open packet needs credit. ``used`` counts
+the cells granted since the flow became active, and a grant to an inactive
+flow sets it to the grant. When a flow that gave way leaves the active set,
+the pointer of its (port, class) arbiter moves past it, so the next flow in
+the scheduler's order takes the freed place.
 
 A refused pick changes nothing and the port picks again. The picks are
 masked so that a refusal is rare: a source needs a reservation of at most
-1,016 cells, a port at its active limit picks only active flows, and a port
-picks only flows with an open packet while the global gate is closed or
-while an inactive flow waits for a place under the active limit. The last
-rule makes active flows without an open packet drain, so the waiting flow
-gets its place.
-
-The protocol section of the specification measures activity, the port gate
-and the uncovered cells by coverage, from the per-flow received count that
-fl_reseq now reports in ``fl_open_t.received``. fl_credit does not read that
-count yet and uses outstanding credit in its place, and it has neither the
-giving way nor the closing grants of the protocol section. A flow whose last
-cells are still in the fabric can therefore look inactive, and the port gate
-can admit those cells once more. This deviation remains until activity by
-coverage is built.
+1,016 cells, a port at its active limit picks only active flows, a flow
+that gives way is picked only with its close-need bit set, and a port
+picks only flows with an open packet while the global gate is closed.
 
 Open packets can only finish if the buffer holds every active flow's open
 packet at once. The limits must therefore keep ``ACTIVE_FLOW_LIMIT`` times
@@ -1514,29 +1541,46 @@ positive deficit.
 ----------------------------
 
 The reservation of each source (``R_s``), the sum of all reservations and
-the outstanding credit of each port are registers. The grant and status
+the coverage of each port are registers. ``R_s`` is kept as granted less
+returned less the cells retired for the source, because retire events count
+every slot of the window, lost ones included. The grant and status
 deltas of an operation are added in W, a cycle after its decision, to keep
 the decision off the adders of 128 sources. The gates in D2 therefore add
 the deltas of the operations in W and W1 that the registers do not hold
 yet. Retire events are applied as they arrive. A retire larger than the
 reservation clamps it at zero and fires an assertion.
 
-Statuses, open events and restart events are taken from the first cycle
-after reset, because no sweep runs then. A card clear writes the card's 64 flows through the pipeline, then zeroes its
-reservation and pulses ``peer.clear_valid``. The refresh sweep starts every
-``REFRESH_INTERVAL`` cycles, loads the credit bits of one source at a time
-and resends the grant entry of each flow with outstanding credit, so a
-sweep takes about one cycle per card and one per flow with credit.
+Statuses, reassembly steps and restart events are taken from the first
+cycle after reset, because no sweep runs then. A card clear writes zero to
+the whole record of each of the card's 64 flows through the pipeline, then
+zeroes its reservation and pulses ``peer.clear_valid``. The refresh sweep
+starts every ``REFRESH_INTERVAL`` cycles, loads the sweep bits of one
+source at a time and passes each flow with outstanding credit or coverage,
+so a sweep takes about one cycle per card and one per flow it passes. A
+lost status can leave outstanding credit on a flow whose cells were all
+received, so coverage alone does not select the flows. The pass resends the grant
+entry, with the close flag of the newest grant, of a flow with outstanding
+credit, and runs expiry on every flow it passes.
+
+Expiry compares a free-running 24-bit cycle count with the time of the
+mark. A pass that finds ``received`` behind ``sent`` and no mark takes
+``sent`` and the time as the mark. The first pass at least
+``3 x CELL_LIFETIME`` later raises ``received`` to the mark if the mark is
+newer, drops the open packet in that case, and takes the current ``sent`` as
+the next mark at once when ``received`` is still behind it. A reassembly
+step whose ``received`` is older than the held count is ignored whole.
 
 12.5 Restart controller
 -----------------------
 
 Each peer card has a phase, a deadline in cycles and three flags (up,
 requesting, answer). The phases follow the restart states of the protocol
-section of the specification: silent for three lifetimes and one refresh
-interval after reset, quarantine for one lifetime and one refresh interval,
+section of the specification: silent for three lifetimes and two refresh
+intervals after reset, quarantine for one lifetime and one refresh interval,
 and a window of two lifetimes and one refresh interval after an
-acknowledgement, which a repeated request restarts. A phase sets its
+acknowledgement, which a repeated request restarts. The quarantine timer
+ends 64 cycles early, the length of the card clear, so the clear completes
+as the quarantine ends. A phase sets its
 deadline when it is entered. A sweep checks the deadlines of eight peers a
 cycle, so a wait ends between its register value and one round of 16
 cycles (2 in the reduced build) later. The decisions taken here are these.
@@ -1557,16 +1601,17 @@ cycles (2 in the reduced build) later. The decisions taken here are these.
 Grant entries wait in four batch buffers, each holding up to 30 entries for
 one source card. A buffer leaves as a credit cell when it is full, when its
 first entry has waited ``CTRL_WAIT`` cycles, or when an entry for a fifth
-card needs a buffer. Handshake cells carry no entries and go ahead of
-batches. Entries and buffers for a card that is not up are dropped, because
+card needs a buffer. Handshake cells carry no entries and alternate with
+batches while both wait, because after reset the requests to every
+reachable card would otherwise hold grant entries back. Entries and buffers for a card that is not up are dropped, because
 they would be stale once it comes back.
 
 12.7 Area notes
 ---------------
 
-The four bitmaps take 32,768 flops in the full build and the 64 source
-arbiters 128 inputs each. Four bit selects of 8,192 to 1 read the open and
-credit bits of the flows that change in a cycle, to keep the active-flow
+The eight bitmaps take 65,536 flops in the full build and the 64 source
+arbiters 128 inputs each. Two bit selects of 8,192 to 1 read the open and
+covered bits of the flow that changes in a cycle, to keep the active-flow
 counts exact.
 
 12.8 Event outputs

@@ -39,10 +39,6 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*'regs'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_csr/fl_csr.sv" -match "*'pprot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_csr/fl_csr.sv" -match "*_stat'*"
 
-// The per-flow received count feeds activity by coverage, which the credit
-// scheduler does not compute yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_credit/fl_credit_flow.sv" -match "*'open'[17:0]*"
-
 // The reduced build has 16 cards, so the restart controller reads only the
 // low bits of the card number
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_credit/fl_credit_peer.sv" -match "*'card_id'[6:4]*"

@@ -5,30 +5,29 @@
 module fl_credit_sva #(
     parameter int Window = 16,
     parameter int Cap = fl_pkg::GrantCells,
-    parameter int PortOutW = 8,
+    parameter int PortCoverW = 16,
+    parameter int CoverW = 13,
     parameter int RsvW = 6,
     parameter int OutW = 5,
     parameter int GrantW = 4
 ) (
-    input logic                                                     clk,
-    input logic                                                     rst_n,
-    input fl_pkg::fl_regs_t                                         regs,
-    input logic                                                     d2_valid_q,
-    input logic                [                 2:0]               d2_op_q,
-    input logic                [              OutW:0]               out_new,
-    input logic                                                     grant_commit,
-    input logic                [              RsvW:0]               reserve_now,
-    input logic                [          GrantW-1:0]               grant_cells,
-    input fl_pkg::port_t                                            d2_port,
-    input fl_pkg::fl_egq_occ_t                                      occ_q,
-    input logic                [fl_pkg::NumPorts-1:0][PortOutW-1:0] port_out
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input fl_pkg::fl_regs_t                                           regs,
+    input logic                                                       d2_valid_q,
+    input logic                [              OutW:0]                 out_new,
+    input logic                                                       grant_commit,
+    input logic                [              RsvW:0]                 reserve_now,
+    input logic                [          GrantW-1:0]                 grant_cells,
+    input fl_pkg::port_t                                              d2_port,
+    input fl_pkg::fl_egq_occ_t                                        occ_q,
+    input logic                [fl_pkg::NumPorts-1:0][PortCoverW-1:0] port_cover,
+    input fl_pkg::port_t                                              w_port,
+    input logic signed         [            CoverW:0]                 w_port_delta
 );
 
-  localparam logic [2:0] OpInit = 3'd4;
-
   a_outstanding_cap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      d2_valid_q && d2_op_q != OpInit |-> int'(out_new) <= Cap)
+  assert property (@(posedge clk) disable iff (!rst_n) d2_valid_q |-> int'(out_new) <= Cap)
   else $error("outstanding credit %0d above the cap", $sampled(out_new));
 
   a_grant_window :
@@ -36,9 +35,11 @@ module fl_credit_sva #(
       grant_commit |-> int'(reserve_now) + int'(grant_cells) <= Window)
   else $error("grant of %0d cells beyond the window", $sampled(grant_cells));
 
+  // coverage of the port including the delta still in W
   a_grant_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_commit |-> int'(occ_q.port_pages[d2_port]) + int'(port_out[d2_port])
+      grant_commit |-> int'(occ_q.port_pages[d2_port]) + int'(port_cover[d2_port])
+                       + ((w_port == d2_port) ? int'(w_port_delta) : 0)
                        + int'(grant_cells) < int'(regs.egq_port_limit))
   else
     $error(
@@ -52,31 +53,24 @@ module fl_credit_sva #(
 endmodule
 
 bind fl_credit_flow fl_credit_sva #(
-    .Window  (Window),
-    .PortOutW(PortOutW),
-    .RsvW    (RsvW),
-    .OutW    (OutW),
-    .GrantW  (GrantW)
+    .Window    (Window),
+    .PortCoverW(PortCoverW),
+    .CoverW    (CoverW),
+    .RsvW      (RsvW),
+    .OutW      (OutW),
+    .GrantW    (GrantW)
 ) u_credit_sva (
     .clk(clk),
     .rst_n(rst_n),
     .regs(regs),
     .d2_valid_q(d2_valid_q),
-    .d2_op_q(d2_op_q),
     .out_new(out_new),
     .grant_commit(grant_commit),
     .reserve_now(reserve_now),
     .grant_cells(grant_cells),
     .d2_port(d2_port),
     .occ_q(occ_q),
-    .port_out({
-      port_out_q[7],
-      port_out_q[6],
-      port_out_q[5],
-      port_out_q[4],
-      port_out_q[3],
-      port_out_q[2],
-      port_out_q[1],
-      port_out_q[0]
-    })
+    .port_cover(port_cover),
+    .w_port(w_port_q),
+    .w_port_delta(w_port_delta_q)
 );

@@ -8,26 +8,26 @@ module fl_credit_formal
     localparam int Cards = 2,
     localparam int FlowW = 1 + PortW + ClassW
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input fl_regs_t                         regs,
-    input fl_egq_occ_t                      occ,
-    input logic        [   Cards-1:0]       up,
-    input logic                             status_valid,
-    input fl_status_t                       status,
-    input logic                             retire_valid,
-    input fl_retire_t                       retire,
-    input logic                             open_valid,
-    input fl_open_t                         open,
-    input logic                             pick_valid,
-    input logic        [   FlowW-1:0]       pick_flow,
-    input logic                             pick_open,
-    input logic                             refresh_valid,
-    input logic        [   FlowW-1:0]       refresh_flow,
-    input logic                             read_open,
-    input logic        [NumPorts-1:0][10:0] active_count,
-    input logic                             entry_ready,
-    input logic        [   FlowW-1:0]       track_flow
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input fl_regs_t                                   regs,
+    input fl_egq_occ_t                                occ,
+    input logic        [   Cards-1:0]                 up,
+    input logic                                       status_valid,
+    input fl_status_t                                 status,
+    input logic                                       retire_valid,
+    input fl_retire_t                                 retire,
+    input logic                                       open_valid,
+    input fl_open_t                                   open,
+    input logic                                       pick_valid,
+    input logic        [   FlowW-1:0]                 pick_flow,
+    input logic                                       pick_open,
+    input logic                                       refresh_valid,
+    input logic        [   FlowW-1:0]                 refresh_flow,
+    input logic        [NumPorts-1:0][NumClasses-1:0] give_way,
+    input logic        [NumPorts-1:0][          10:0] active_count,
+    input logic                                       entry_ready,
+    input logic        [   FlowW-1:0]                 track_flow
 );
 
   localparam int Window = 16;
@@ -55,90 +55,127 @@ module fl_credit_formal
 
   // Flow records read as zero until first written, so the memories' initial
   // contents are free
-  logic                     status_ready;
-  logic                     pick_take;
-  logic                     clear_take;
-  logic                     clear_done;
-  logic                     refresh_take;
-  logic      [   Cards-1:0] source_ok;
-  logic      [NumPorts-1:0] port_open;
-  logic                     global_closed;
-  logic                     update_valid;
-  logic      [   FlowW-1:0] update_flow;
-  logic                     update_eligible;
-  logic                     update_credit;
-  logic                     update_clear;
-  logic                     commit_valid;
-  port_t                    commit_port;
-  class_t                   commit_cls;
-  logic                     commit_src;
-  logic      [         3:0] commit_cells;
-  logic                     commit_advance;
-  logic                     commit_close;
-  logic                     refused;
-  logic      [NumPorts-1:0] release_port;
-  logic                     event_valid;
-  logic      [   FlowW-1:0] event_flow;
-  logic                     event_open;
-  logic      [   FlowW-1:0] read_flow;
-  logic                     entry_valid;
-  card_t                    entry_card;
-  fl_entry_t                entry;
+  localparam int RsvW = $clog2(Window) + 2;
+  localparam int TotalW = RsvW + 1;
+
+  logic                                 status_ready;
+  logic                                 pick_take;
+  logic                                 clear_take;
+  logic                                 clear_done;
+  logic                                 refresh_take;
+  logic        [   Cards-1:0]           source_ok;
+  logic        [NumPorts-1:0]           port_open;
+  logic                                 global_closed;
+  fl_egq_occ_t                          occ_q;
+  logic        [   Cards-1:0][RsvW-1:0] reserve;
+  logic        [  TotalW-1:0]           total;
+  logic        [NumPorts-1:0][    15:0] port_cover;
+  logic                                 w_src;
+  logic signed [         6:0]           w_reserve_delta;
+  port_t                                w_port;
+  logic signed [        13:0]           w_port_delta;
+  logic                                 update_valid;
+  logic        [   FlowW-1:0]           update_flow;
+  logic                                 update_eligible;
+  logic                                 update_cover;
+  logic                                 update_open;
+  logic                                 update_yield;
+  logic                                 update_close_need;
+  logic                                 update_leave;
+  logic                                 update_clear;
+  logic                                 commit_valid;
+  port_t                                commit_port;
+  class_t                               commit_cls;
+  logic                                 commit_src;
+  logic        [         3:0]           commit_cells;
+  logic                                 commit_close;
+  logic                                 refused;
+  logic        [NumPorts-1:0]           release_port;
+  logic                                 entry_valid;
+  card_t                                entry_card;
+  fl_entry_t                            entry;
 
   fl_credit_flow #(
       .CFG(Cfg)
   ) u_flow (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs             (regs),
+      .occ              (occ),
+      .up               (up),
+      .status_valid     (status_valid),
+      .status_ready     (status_ready),
+      .status           (status),
+      .open_valid       (open_valid),
+      .open             (open),
+      .pick_valid       (pick_valid),
+      .pick_flow        (pick_flow),
+      .pick_open        (pick_open),
+      .pick_take        (pick_take),
+      .clear_valid      (1'b0),
+      .clear_flow       ('0),
+      .clear_last       (1'b0),
+      .clear_take       (clear_take),
+      .clear_done       (clear_done),
+      .refresh_valid    (refresh_valid),
+      .refresh_flow     (refresh_flow),
+      .refresh_take     (refresh_take),
+      .occ_q            (occ_q),
+      .reserve          (reserve),
+      .total            (total),
+      .port_cover       (port_cover),
+      .w_src            (w_src),
+      .w_reserve_delta  (w_reserve_delta),
+      .w_port           (w_port),
+      .w_port_delta     (w_port_delta),
+      .give_way         (give_way),
+      .active_count     (active_count),
+      .update_valid     (update_valid),
+      .update_flow      (update_flow),
+      .update_eligible  (update_eligible),
+      .update_cover     (update_cover),
+      .update_sweep     (update_sweep),
+      .update_open      (update_open),
+      .update_yield     (update_yield),
+      .update_close_need(update_close_need),
+      .update_leave     (update_leave),
+      .update_clear     (update_clear),
+      .commit_valid     (commit_valid),
+      .commit_port      (commit_port),
+      .commit_cls       (commit_cls),
+      .commit_src       (commit_src),
+      .commit_cells     (commit_cells),
+      .commit_close     (commit_close),
+      .refused          (refused),
+      .release_port     (release_port),
+      .entry_valid      (entry_valid),
+      .entry_ready      (entry_ready),
+      .entry_card       (entry_card),
+      .entry            (entry)
+  );
+
+  fl_credit_totals #(
+      .CFG(Cfg)
+  ) u_totals (
       .clk            (clk),
       .rst_n          (rst_n),
       .regs           (regs),
-      .occ            (occ),
+      .occ_q          (occ_q),
       .up             (up),
-      .status_valid   (status_valid),
-      .status_ready   (status_ready),
-      .status         (status),
+      .w_src          (w_src),
+      .w_reserve_delta(w_reserve_delta),
+      .w_port         (w_port),
+      .w_port_delta   (w_port_delta),
       .retire_valid   (retire_valid),
       .retire         (retire),
-      .open_valid     (open_valid),
-      .open           (open),
-      .pick_valid     (pick_valid),
-      .pick_flow      (pick_flow),
-      .pick_open      (pick_open),
-      .pick_take      (pick_take),
-      .clear_valid    (1'b0),
-      .clear_flow     ('0),
-      .clear_last     (1'b0),
-      .clear_take     (clear_take),
       .clear_done     (clear_done),
-      .refresh_valid  (refresh_valid),
-      .refresh_flow   (refresh_flow),
-      .refresh_take   (refresh_take),
+      .clear_src      (1'b0),
+      .reserve        (reserve),
+      .total          (total),
+      .port_cover     (port_cover),
       .source_ok      (source_ok),
       .port_open      (port_open),
-      .global_closed  (global_closed),
-      .update_valid   (update_valid),
-      .update_flow    (update_flow),
-      .update_eligible(update_eligible),
-      .update_credit  (update_credit),
-      .update_clear   (update_clear),
-      .commit_valid   (commit_valid),
-      .commit_port    (commit_port),
-      .commit_cls     (commit_cls),
-      .commit_src     (commit_src),
-      .commit_cells   (commit_cells),
-      .commit_advance (commit_advance),
-      .commit_close   (commit_close),
-      .refused        (refused),
-      .release_port   (release_port),
-      .event_valid    (event_valid),
-      .event_flow     (event_flow),
-      .event_open     (event_open),
-      .read_flow      (read_flow),
-      .read_open      (read_open),
-      .active_count   (active_count),
-      .entry_valid    (entry_valid),
-      .entry_ready    (entry_ready),
-      .entry_card     (entry_card),
-      .entry          (entry)
+      .global_closed  (global_closed)
   );
 
   // ==========================================================================
@@ -233,8 +270,8 @@ module fl_credit_formal
   // The resequencer retires only cells that were sent, and every cell sent
   // or returned was granted. Grants are counted from the cycle after their
   // commit, because a cell cannot cross the fabric in less.
-  logic   [Cards-1:0][15:0] granted_src_q;
-  logic   [Cards-1:0][15:0] retired_src_q;
+  logic [Cards-1:0][15:0] granted_src_q;
+  logic [Cards-1:0][15:0] retired_src_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,8 +307,7 @@ module fl_credit_formal
 
   // outstanding credit of a flow after every update
   a_outstanding_cap :
-  assert property (@(posedge clk)
-      !rst_n || !(u_flow.d2_valid_q && u_flow.d2_op_q != 3'd4) || int'(u_flow.out_new) <= Cap);
+  assert property (@(posedge clk) !rst_n || !u_flow.d2_valid_q || int'(u_flow.out_new) <= Cap);
 
   // a grant stays inside the window of its source
   a_grant_window :
@@ -286,6 +322,6 @@ module fl_credit_formal
   c_grant :
   cover property (@(posedge clk) rst_n && commit_valid);
   c_second_grant :
-  cover property (@(posedge clk) rst_n && commit_valid && u_flow.port_out_q[commit_port] != '0);
+  cover property (@(posedge clk) rst_n && commit_valid && u_totals.port_cover_q[commit_port] != '0);
 
 endmodule

@@ -1,5 +1,8 @@
+rtl/fl_credit/fl_credit_pkg.sv
 rtl/fl_credit/fl_credit_pick.sv
+rtl/fl_credit/fl_credit_issue.sv
 rtl/fl_credit/fl_credit_flow.sv
+rtl/fl_credit/fl_credit_totals.sv
 rtl/fl_credit/fl_credit_sweep.sv
 rtl/fl_credit/fl_credit_peer.sv
 rtl/fl_credit/fl_credit_cells.sv

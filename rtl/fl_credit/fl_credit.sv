@@ -45,60 +45,76 @@ module fl_credit #(
   // Interconnect
   // ===========================================================================
 
-  logic      [   Cards-1:0]              up;
+  localparam int RsvW = $clog2(int'(CFG.reseq_window)) + 2;
+  localparam int TotalW = RsvW + SrcW;
+  localparam int PortCoverW = 16;
+  localparam int DeltaW = 6;
+  localparam int CoverW = 13;
 
-  logic      [   Cards-1:0]              source_ok;
-  logic      [NumPorts-1:0]              port_open;
-  logic                                  global_closed;
-  logic                                  update_valid;
-  logic      [   FlowW-1:0]              update_flow;
-  logic                                  update_eligible;
-  logic                                  update_credit;
-  logic                                  update_clear;
-  logic                                  commit_valid;
-  port_t                                 commit_port;
-  class_t                                commit_cls;
-  logic      [    SrcW-1:0]              commit_src;
-  logic      [  GrantW-1:0]              commit_cells;
-  logic                                  commit_close;
-  logic                                  refused;
-  logic                                  restart_handled;
-  logic                                  peer_down;
-  logic      [NumPorts-1:0]              release_port;
-  logic                                  event_valid;
-  logic      [   FlowW-1:0]              event_flow;
-  logic                                  event_open;
-  logic      [   FlowW-1:0]              read_flow;
-  logic                                  read_open;
-  logic      [    SrcW-1:0]              row_src;
-  logic      [        63:0]              row_credit;
-  logic      [NumPorts-1:0][ActiveW-1:0] active_count;
-  logic                                  pick_valid;
-  logic                                  pick_take;
-  logic      [   FlowW-1:0]              pick_flow;
-  logic                                  pick_open;
+  logic        [   Cards-1:0]                 up;
 
-  logic                                  clear_req_valid;
-  logic                                  clear_req_ready;
-  logic      [    SrcW-1:0]              clear_req_card;
-  logic                                  clear_valid;
-  logic      [   FlowW-1:0]              clear_flow;
-  logic                                  clear_last;
-  logic                                  clear_take;
-  logic                                  clear_done;
-  logic                                  refresh_tick;
-  logic                                  refresh_valid;
-  logic      [   FlowW-1:0]              refresh_flow;
-  logic                                  refresh_take;
+  logic        [   Cards-1:0]                 source_ok;
+  logic        [NumPorts-1:0]                 port_open;
+  logic                                       global_closed;
+  fl_egq_occ_t                                occ_q;
+  logic        [   Cards-1:0][      RsvW-1:0] reserve;
+  logic        [  TotalW-1:0]                 total;
+  logic        [NumPorts-1:0][PortCoverW-1:0] port_cover;
+  logic        [    SrcW-1:0]                 w_src;
+  logic signed [    DeltaW:0]                 w_reserve_delta;
+  port_t                                      w_port;
+  logic signed [    CoverW:0]                 w_port_delta;
 
-  logic                                  entry_valid;
-  logic                                  entry_ready;
-  card_t                                 entry_card;
-  fl_entry_t                             entry;
-  logic                                  handshake_valid;
-  card_t                                 handshake_card;
-  restart_e                              handshake_code;
-  logic                                  handshake_take;
+  logic                                       update_valid;
+  logic        [   FlowW-1:0]                 update_flow;
+  logic                                       update_eligible;
+  logic                                       update_cover;
+  logic                                       update_sweep;
+  logic                                       update_open;
+  logic                                       update_yield;
+  logic                                       update_close_need;
+  logic                                       update_leave;
+  logic                                       update_clear;
+  logic                                       commit_valid;
+  port_t                                      commit_port;
+  class_t                                     commit_cls;
+  logic        [    SrcW-1:0]                 commit_src;
+  logic        [  GrantW-1:0]                 commit_cells;
+  logic                                       commit_close;
+  logic                                       refused;
+  logic                                       restart_handled;
+  logic                                       peer_down;
+  logic        [NumPorts-1:0]                 release_port;
+  logic        [    SrcW-1:0]                 row_src;
+  logic        [        63:0]                 row_sweep;
+  logic        [NumPorts-1:0][   ActiveW-1:0] active_count;
+  logic        [NumPorts-1:0][NumClasses-1:0] give_way;
+  logic                                       pick_valid;
+  logic                                       pick_take;
+  logic        [   FlowW-1:0]                 pick_flow;
+  logic                                       pick_open;
+
+  logic                                       clear_req_valid;
+  logic                                       clear_req_ready;
+  logic        [    SrcW-1:0]                 clear_req_card;
+  logic                                       clear_valid;
+  logic        [   FlowW-1:0]                 clear_flow;
+  logic                                       clear_last;
+  logic                                       clear_take;
+  logic                                       clear_done;
+  logic                                       refresh_tick;
+  logic                                       refresh_valid;
+  logic        [   FlowW-1:0]                 refresh_flow;
+  logic                                       refresh_take;
+
+  logic                                       entry_valid;
+  logic                                       entry_ready;
+  card_t                                      entry_card;
+  fl_entry_t                                  entry;
+  logic                                       handshake_valid;
+  card_t                                      handshake_card;
+  restart_e                                   handshake_code;
+  logic                                       handshake_take;
 
   // ===========================================================================
   // Units
@@ -107,93 +123,122 @@ module fl_credit #(
   fl_credit_pick #(
       .CFG(CFG)
   ) u_pick (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .regs           (regs),
-      .source_ok      (source_ok),
-      .port_open      (port_open),
-      .global_closed  (global_closed),
-      .update_valid   (update_valid),
-      .update_flow    (update_flow),
-      .update_eligible(update_eligible),
-      .update_credit  (update_credit),
-      .update_clear   (update_clear),
-      .commit_valid   (commit_valid),
-      .commit_port    (commit_port),
-      .commit_cls     (commit_cls),
-      .commit_src     (commit_src),
-      .commit_cells   (commit_cells),
-      .release_port   (release_port),
-      .open_valid     (event_valid),
-      .open_flow      (event_flow),
-      .open_set       (event_open),
-      .read_flow      (read_flow),
-      .read_open      (read_open),
-      .row_src        (row_src),
-      .row_credit     (row_credit),
-      .active_count   (active_count),
-      .pick_valid     (pick_valid),
-      .pick_take      (pick_take),
-      .pick_flow      (pick_flow),
-      .pick_open      (pick_open)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs             (regs),
+      .source_ok        (source_ok),
+      .port_open        (port_open),
+      .global_closed    (global_closed),
+      .update_valid     (update_valid),
+      .update_flow      (update_flow),
+      .update_eligible  (update_eligible),
+      .update_cover     (update_cover),
+      .update_sweep     (update_sweep),
+      .update_open      (update_open),
+      .update_yield     (update_yield),
+      .update_close_need(update_close_need),
+      .update_leave     (update_leave),
+      .update_clear     (update_clear),
+      .commit_valid     (commit_valid),
+      .commit_port      (commit_port),
+      .commit_cls       (commit_cls),
+      .commit_src       (commit_src),
+      .commit_cells     (commit_cells),
+      .release_port     (release_port),
+      .row_src          (row_src),
+      .row_sweep        (row_sweep),
+      .active_count     (active_count),
+      .give_way         (give_way),
+      .pick_valid       (pick_valid),
+      .pick_take        (pick_take),
+      .pick_flow        (pick_flow),
+      .pick_open        (pick_open)
   );
 
   fl_credit_flow #(
       .CFG     (CFG),
       .status_t(status_t),
-      .retire_t(retire_t),
       .open_t  (open_t)
   ) u_flow (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs             (regs),
+      .occ              (occ),
+      .up               (up),
+      .status_valid     (status_valid),
+      .status_ready     (status_ready),
+      .status           (status),
+      .open_valid       (open_valid),
+      .open             (open),
+      .pick_valid       (pick_valid),
+      .pick_flow        (pick_flow),
+      .pick_open        (pick_open),
+      .pick_take        (pick_take),
+      .clear_valid      (clear_valid),
+      .clear_flow       (clear_flow),
+      .clear_last       (clear_last),
+      .clear_take       (clear_take),
+      .clear_done       (clear_done),
+      .refresh_valid    (refresh_valid),
+      .refresh_flow     (refresh_flow),
+      .refresh_take     (refresh_take),
+      .occ_q            (occ_q),
+      .reserve          (reserve),
+      .total            (total),
+      .port_cover       (port_cover),
+      .w_src            (w_src),
+      .w_reserve_delta  (w_reserve_delta),
+      .w_port           (w_port),
+      .w_port_delta     (w_port_delta),
+      .give_way         (give_way),
+      .active_count     (active_count),
+      .update_valid     (update_valid),
+      .update_flow      (update_flow),
+      .update_eligible  (update_eligible),
+      .update_cover     (update_cover),
+      .update_sweep     (update_sweep),
+      .update_open      (update_open),
+      .update_yield     (update_yield),
+      .update_close_need(update_close_need),
+      .update_leave     (update_leave),
+      .update_clear     (update_clear),
+      .commit_valid     (commit_valid),
+      .commit_port      (commit_port),
+      .commit_cls       (commit_cls),
+      .commit_src       (commit_src),
+      .commit_cells     (commit_cells),
+      .commit_close     (commit_close),
+      .refused          (refused),
+      .release_port     (release_port),
+      .entry_valid      (entry_valid),
+      .entry_ready      (entry_ready),
+      .entry_card       (entry_card),
+      .entry            (entry)
+  );
+
+  fl_credit_totals #(
+      .CFG     (CFG),
+      .retire_t(retire_t)
+  ) u_totals (
       .clk            (clk),
       .rst_n          (rst_n),
       .regs           (regs),
-      .occ            (occ),
+      .occ_q          (occ_q),
       .up             (up),
-      .status_valid   (status_valid),
-      .status_ready   (status_ready),
-      .status         (status),
+      .w_src          (w_src),
+      .w_reserve_delta(w_reserve_delta),
+      .w_port         (w_port),
+      .w_port_delta   (w_port_delta),
       .retire_valid   (retire_valid),
       .retire         (retire),
-      .open_valid     (open_valid),
-      .open           (open),
-      .pick_valid     (pick_valid),
-      .pick_flow      (pick_flow),
-      .pick_open      (pick_open),
-      .pick_take      (pick_take),
-      .clear_valid    (clear_valid),
-      .clear_flow     (clear_flow),
-      .clear_last     (clear_last),
-      .clear_take     (clear_take),
       .clear_done     (clear_done),
-      .refresh_valid  (refresh_valid),
-      .refresh_flow   (refresh_flow),
-      .refresh_take   (refresh_take),
+      .clear_src      (clear_flow[FlowW-1-:SrcW]),
+      .reserve        (reserve),
+      .total          (total),
+      .port_cover     (port_cover),
       .source_ok      (source_ok),
       .port_open      (port_open),
-      .global_closed  (global_closed),
-      .update_valid   (update_valid),
-      .update_flow    (update_flow),
-      .update_eligible(update_eligible),
-      .update_credit  (update_credit),
-      .update_clear   (update_clear),
-      .commit_valid   (commit_valid),
-      .commit_port    (commit_port),
-      .commit_cls     (commit_cls),
-      .commit_src     (commit_src),
-      .commit_cells   (commit_cells),
-      .commit_close   (commit_close),
-      .refused        (refused),
-      .release_port   (release_port),
-      .event_valid    (event_valid),
-      .event_flow     (event_flow),
-      .event_open     (event_open),
-      .read_flow      (read_flow),
-      .read_open      (read_open),
-      .active_count   (active_count),
-      .entry_valid    (entry_valid),
-      .entry_ready    (entry_ready),
-      .entry_card     (entry_card),
-      .entry          (entry)
+      .global_closed  (global_closed)
   );
 
   fl_credit_sweep #(
@@ -204,7 +249,7 @@ module fl_credit #(
       .regs           (regs),
       .up             (up),
       .row_src        (row_src),
-      .row_credit     (row_credit),
+      .row_sweep      (row_sweep),
       .clear_req_valid(clear_req_valid),
       .clear_req_ready(clear_req_ready),
       .clear_req_card (clear_req_card),
@@ -302,13 +347,16 @@ module fl_credit #(
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> up[commit_src])
   else $error("grant to a card that is not up");
 
-  a_credit_bit_in_step :
+  a_cover_bit_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       update_valid && !update_clear |->
-      (u_flow.d2_out_old != '0) == u_pick.credit_q[update_flow[ClassW+:PortW]]
-                                                  [update_flow[ClassW-1:0]]
-                                                  [update_flow[FlowW-1-:SrcW]])
-  else $error("credit bit out of step with the flow state");
+      (u_flow.d2_cover_old != '0) == u_pick.cover_q[update_flow[ClassW+:PortW]]
+                                                [update_flow[ClassW-1:0]]
+                                                [update_flow[FlowW-1-:SrcW]]
+      && u_flow.d2_open_old_q == u_pick.open_q[update_flow[ClassW+:PortW]]
+                                              [update_flow[ClassW-1:0]]
+                                              [update_flow[FlowW-1-:SrcW]])
+  else $error("coverage or open bit out of step with the flow state");
 
   a_card_id_stable :
   assert property (@(posedge clk) disable iff (!rst_n) $stable(card_id))

@@ -41,6 +41,7 @@ module fl_credit_cells #(
     port_t  port;
     class_t cls;
     count_t granted;
+    logic   close;
   } slot_t;
 
   // ===========================================================================
@@ -82,9 +83,22 @@ module fl_credit_cells #(
     end
   end
 
-  // Restart cells go first; they are rare and hold up a handshake
-  assign load_restart = output_free && restart_valid;
-  assign load_buffer  = output_free && !restart_valid && flush_valid;
+  // Restart cells and batches alternate while both wait. After reset a card
+  // requests every reachable card, and strict priority for those requests
+  // would hold grant entries back for more than a hundred cycles.
+  logic prefer_restart_q;
+
+  assign load_restart = output_free && restart_valid && (prefer_restart_q || !flush_valid);
+  assign load_buffer  = output_free && flush_valid && !load_restart;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_restart_q <= 1'b1;
+    end else if (output_free && restart_valid && flush_valid) begin
+      prefer_restart_q <= !prefer_restart_q;
+    end
+  end
+
   assign restart_take = load_restart;
 
   // ===========================================================================
@@ -169,13 +183,15 @@ module fl_credit_cells #(
         buffer_slot_q[append_index][buffer_count_q[append_index]] <= '{
             port: entry.port,
             cls: entry.cls,
-            granted: entry.a
+            granted: entry.a,
+            close: entry.b[0]
         };
       end else if (allocate_valid) begin
         buffer_slot_q[allocate_index][0] <= '{
             port: entry.port,
             cls: entry.cls,
-            granted: entry.a
+            granted: entry.a,
+            close: entry.b[0]
         };
       end
     end
@@ -202,6 +218,7 @@ module fl_credit_cells #(
           next_cell.entries[i].port  = buffer_slot_q[flush_index][i].port;
           next_cell.entries[i].cls   = buffer_slot_q[flush_index][i].cls;
           next_cell.entries[i].a     = buffer_slot_q[flush_index][i].granted;
+          next_cell.entries[i].b     = count_t'(buffer_slot_q[flush_index][i].close);
         end
       end
     end

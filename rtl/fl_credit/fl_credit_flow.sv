@@ -1,17 +1,23 @@
 // =============================================================================
-// fl_credit_flow.sv  Flow state pipeline, gates and reservations
+// fl_credit_flow.sv  Flow state pipeline and grant decision
 // =============================================================================
 
-module fl_credit_flow #(
+module fl_credit_flow
+  import fl_credit_pkg::*;
+#(
     parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
     parameter type status_t = fl_pkg::fl_status_t,
-    parameter type retire_t = fl_pkg::fl_retire_t,
     parameter type open_t = fl_pkg::fl_open_t,
     localparam int Cards = int'(CFG.cards),
     localparam int SrcW = $clog2(Cards),
     localparam int FlowW = SrcW + fl_pkg::PortW + fl_pkg::ClassW,
     localparam int GrantW = 4,
-    localparam int ActiveW = 11
+    localparam int ActiveW = 11,
+    localparam int RsvW = $clog2(int'(CFG.reseq_window)) + 2,
+    localparam int TotalW = RsvW + SrcW,
+    localparam int PortCoverW = 16,
+    localparam int DeltaW = 6,
+    localparam int CoverW = 13
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -24,11 +30,9 @@ module fl_credit_flow #(
     output logic    status_ready,
     input  status_t status,
 
-    // resequencer events
-    input logic    retire_valid,
-    input retire_t retire,
-    input logic    open_valid,
-    input open_t   open,
+    // reassembly steps
+    input logic  open_valid,
+    input open_t open,
 
     // operation sources
     input  logic             pick_valid,
@@ -44,29 +48,37 @@ module fl_credit_flow #(
     input  logic [FlowW-1:0] refresh_flow,
     output logic             refresh_take,
 
-    // bitmaps and picks
-    output logic           [           Cards-1:0]              source_ok,
-    output logic           [fl_pkg::NumPorts-1:0]              port_open,
-    output logic                                               global_closed,
-    output logic                                               update_valid,
-    output logic           [           FlowW-1:0]              update_flow,
-    output logic                                               update_eligible,
-    output logic                                               update_credit,
-    output logic                                               update_clear,
-    output logic                                               commit_valid,
-    output fl_pkg::port_t                                      commit_port,
-    output fl_pkg::class_t                                     commit_cls,
-    output logic           [            SrcW-1:0]              commit_src,
-    output logic           [          GrantW-1:0]              commit_cells,
-    output logic                                               commit_close,
-    output logic                                               refused,
-    output logic           [fl_pkg::NumPorts-1:0]              release_port,
-    output logic                                               event_valid,
-    output logic           [           FlowW-1:0]              event_flow,
-    output logic                                               event_open,
-    output logic           [           FlowW-1:0]              read_flow,
-    input  logic                                               read_open,
-    input  logic           [fl_pkg::NumPorts-1:0][ActiveW-1:0] active_count,
+    // totals
+    output fl_pkg::fl_egq_occ_t                                        occ_q,
+    input  logic                [           Cards-1:0][      RsvW-1:0] reserve,
+    input  logic                [          TotalW-1:0]                 total,
+    input  logic                [fl_pkg::NumPorts-1:0][PortCoverW-1:0] port_cover,
+    output logic                [            SrcW-1:0]                 w_src,
+    output logic signed         [            DeltaW:0]                 w_reserve_delta,
+    output fl_pkg::port_t                                              w_port,
+    output logic signed         [            CoverW:0]                 w_port_delta,
+
+    // bitmap updates and picks
+    input  logic           [fl_pkg::NumPorts-1:0][fl_pkg::NumClasses-1:0] give_way,
+    input  logic           [fl_pkg::NumPorts-1:0][           ActiveW-1:0] active_count,
+    output logic                                                          update_valid,
+    output logic           [           FlowW-1:0]                         update_flow,
+    output logic                                                          update_eligible,
+    output logic                                                          update_cover,
+    output logic                                                          update_sweep,
+    output logic                                                          update_open,
+    output logic                                                          update_yield,
+    output logic                                                          update_close_need,
+    output logic                                                          update_leave,
+    output logic                                                          update_clear,
+    output logic                                                          commit_valid,
+    output fl_pkg::port_t                                                 commit_port,
+    output fl_pkg::class_t                                                commit_cls,
+    output logic           [            SrcW-1:0]                         commit_src,
+    output logic           [          GrantW-1:0]                         commit_cells,
+    output logic                                                          commit_close,
+    output logic                                                          refused,
+    output logic           [fl_pkg::NumPorts-1:0]                         release_port,
 
     // grant entries toward the cell builder
     output logic              entry_valid,
@@ -79,31 +91,33 @@ module fl_credit_flow #(
 
   localparam int Flows = Cards * NumPorts * NumClasses;
   localparam int Window = int'(CFG.reseq_window);
-  localparam int RsvW = $clog2(Window) + 2;
-  localparam int TotalW = RsvW + SrcW;
-  localparam int PortOutW = $clog2(Cards * NumClasses * GrantCells) + 1;
   localparam int GateW = 20;
   localparam int OutW = 5;
   localparam int WantW = 8;
-  localparam int RemainW = 6;
-  localparam int DeltaW = 6;
+  localparam int UsedW = 16;
+  localparam int TimeW = 24;
   localparam int EntryDepth = 8;
   localparam int EntryCountW = $clog2(EntryDepth + 1);
   localparam logic [OutW-1:0] FlowCap = OutW'(GrantCells);
   localparam count_t FullVoq = count_t'(1 << PageW);
 
-  typedef enum logic [2:0] {
-    OP_GRANT   = 3'd0,
-    OP_STATUS  = 3'd1,
-    OP_REFRESH = 3'd2,
-    OP_CLEAR   = 3'd3
-  } op_e;
+  typedef logic [TimeW-1:0] time_t;
 
+  // Fields down to received are final once an operation leaves D1, the
+  // last three only after D2
   typedef struct packed {
-    count_t granted;
-    count_t demand;
-    count_t sent;
-    count_t returned;
+    count_t             demand;
+    count_t             sent;
+    count_t             returned;
+    count_t             received;
+    count_t             mark;
+    time_t              mark_time;
+    logic               marked;
+    logic               open;
+    logic [RemainW-1:0] remaining;
+    count_t             granted;
+    logic [UsedW-1:0]   used;
+    logic               close;
   } record_t;
 
   typedef struct packed {
@@ -113,6 +127,10 @@ module fl_credit_flow #(
 
   function automatic logic [FlowW-1:0] flow_of(logic [SrcW-1:0] src, port_t port, class_t cls);
     return {src, port, cls};
+  endfunction
+
+  function automatic logic [FlowW-1:0] address_of(logic [FlowW-1:0] flow);
+    return {flow[FlowW-1:1], bank_of(flow[ClassW+PortW:0])};
   endfunction
 
   function automatic count_t newest(count_t a, count_t b);
@@ -138,48 +156,31 @@ module fl_credit_flow #(
     return WantW'(value);
   endfunction
 
-  // ===========================================================================
-  // Input registers
-  // ===========================================================================
-
-  fl_egq_occ_t occ_q;
-  logic        live_q;
-
-  // live_q is low in reset, so the status input takes nothing until reset ends
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      occ_q  <= '0;
-      live_q <= 1'b0;
-    end else begin
-      occ_q  <= occ;
-      live_q <= 1'b1;
+  function automatic logic [CoverW-1:0] clamp_cover(count_t value);
+    if (value[CountW-1]) begin
+      return '0;
+    end else if (value > count_t'((1 << CoverW) - 1)) begin
+      return '1;
     end
-  end
+    return CoverW'(value);
+  endfunction
 
-  // Open events take effect one cycle after they arrive, and the pipeline
-  // forwards them from that stage on.
-  logic               event_prev_valid_q;
-  logic [  FlowW-1:0] event_prev_flow_q;
-  logic [RemainW-1:0] event_prev_remaining_q;
-  logic [RemainW-1:0] event_remaining;
+  // ===========================================================================
+  // Input registers and time base
+  // ===========================================================================
+
+  time_t now_q;
+  time_t expiry_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_valid            <= 1'b0;
-      event_flow             <= '0;
-      event_open             <= 1'b0;
-      event_remaining        <= '0;
-      event_prev_valid_q     <= 1'b0;
-      event_prev_flow_q      <= '0;
-      event_prev_remaining_q <= '0;
+      occ_q    <= '0;
+      now_q    <= '0;
+      expiry_q <= '0;
     end else begin
-      event_valid <= open_valid && (int'(open.src) < Cards) && up[SrcW'(open.src)];
-      event_flow <= flow_of(SrcW'(open.src), open.port, open.cls);
-      event_open <= open.open;
-      event_remaining <= open.open ? open.remaining : '0;
-      event_prev_valid_q <= event_valid;
-      event_prev_flow_q <= event_flow;
-      event_prev_remaining_q <= event_remaining;
+      occ_q    <= occ;
+      now_q    <= now_q + time_t'(1);
+      expiry_q <= time_t'(regs.cell_lifetime) + (time_t'(regs.cell_lifetime) << 1);
     end
   end
 
@@ -187,14 +188,12 @@ module fl_credit_flow #(
   // Issue: one read of the flow state a cycle
   // ===========================================================================
 
-  logic                      status_drop;
-  logic                      status_request;
-  logic                      grant_request;
-  logic                      entry_room;
-  logic                      prefer_status_q;
   logic                      issue_valid;
   op_e                       issue_op;
   logic    [      FlowW-1:0] issue_flow;
+  logic                      step_known;
+  step_t                     step_rdata;
+  logic                      entry_room;
   logic    [EntryCountW-1:0] entry_count;
 
   // Later stage registers, declared here for the issue rules
@@ -206,8 +205,9 @@ module fl_credit_flow #(
   op_e                       d1_op_q;
   logic                      d2_valid_q;
   op_e                       d2_op_q;
+  logic                      w_writes;
 
-  assign status_drop = !(int'(status.card) < Cards) || !up[SrcW'(status.card)];
+  assign w_writes = w_valid_q;
 
   // An entry slot is reserved for every grant or refresh in flight
   always_comb begin
@@ -222,101 +222,60 @@ module fl_credit_flow #(
     entry_room = reserved < EntryDepth;
   end
 
-  // Both RAMs are two one-port banks by address parity. An operation may not
-  // read the bank that W writes in the same cycle, and a grant may not read
-  // the open-packet bank that an open event writes, so such an operation
-  // waits a cycle. Sweeps step one flow a cycle and never wait on themselves.
-  logic             w_writes;
-  logic [FlowW-1:0] status_flow;
-  logic             status_bank_ok;
-  logic             grant_bank_ok;
-  logic             clear_bank_ok;
-  logic             refresh_bank_ok;
-
-  assign w_writes = w_valid_q && w_op_q != OP_REFRESH;
-  assign status_flow = flow_of(SrcW'(status.card), status.port, status.cls);
-  assign status_bank_ok = !w_writes || status_flow[0] != w_flow_q[0];
-  assign grant_bank_ok   = (!w_writes || pick_flow[0] != w_flow_q[0])
-                         && (!event_valid || pick_flow[0] != event_flow[0]);
-  assign clear_bank_ok = !w_writes || clear_flow[0] != w_flow_q[0];
-  assign refresh_bank_ok = !w_writes || refresh_flow[0] != w_flow_q[0];
-
-  assign status_request = live_q && !clear_valid && status_valid && !status_drop && status_bank_ok;
-  assign grant_request = !clear_valid && pick_valid && entry_room && grant_bank_ok;
-
-  always_comb begin
-    pick_take    = 1'b0;
-    refresh_take = 1'b0;
-    clear_take   = 1'b0;
-    status_ready = live_q && status_valid && status_drop;
-    issue_valid  = 1'b0;
-    issue_op     = OP_REFRESH;
-    issue_flow   = refresh_flow;
-    if (clear_valid) begin
-      if (clear_bank_ok) begin
-        issue_valid = 1'b1;
-        issue_op    = OP_CLEAR;
-        issue_flow  = clear_flow;
-        clear_take  = 1'b1;
-      end
-    end else if (status_request && (prefer_status_q || !grant_request)) begin
-      issue_valid  = 1'b1;
-      issue_op     = OP_STATUS;
-      issue_flow   = status_flow;
-      status_ready = 1'b1;
-    end else if (grant_request) begin
-      issue_valid = 1'b1;
-      issue_op    = OP_GRANT;
-      issue_flow  = pick_flow;
-      pick_take   = 1'b1;
-    end else if (refresh_valid && entry_room && refresh_bank_ok) begin
-      issue_valid  = 1'b1;
-      issue_op     = OP_REFRESH;
-      issue_flow   = refresh_flow;
-      refresh_take = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prefer_status_q <= 1'b1;
-    end else if (status_request && grant_request) begin
-      prefer_status_q <= !prefer_status_q;
-    end
-  end
+  fl_credit_issue #(
+      .CFG     (CFG),
+      .status_t(status_t),
+      .open_t  (open_t)
+  ) u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .up           (up),
+      .open_valid   (open_valid),
+      .open         (open),
+      .status_valid (status_valid),
+      .status_ready (status_ready),
+      .status       (status),
+      .pick_valid   (pick_valid),
+      .pick_flow    (pick_flow),
+      .pick_take    (pick_take),
+      .clear_valid  (clear_valid),
+      .clear_flow   (clear_flow),
+      .clear_take   (clear_take),
+      .refresh_valid(refresh_valid),
+      .refresh_flow (refresh_flow),
+      .refresh_take (refresh_take),
+      .entry_room   (entry_room),
+      .w_writes     (w_writes),
+      .w_bank       (bank_of(w_flow_q[ClassW+PortW:0])),
+      .issue_valid  (issue_valid),
+      .issue_op     (issue_op),
+      .issue_flow   (issue_flow),
+      .step_known   (step_known),
+      .step_rdata   (step_rdata)
+  );
 
   // ===========================================================================
-  // Flow state and open-packet RAMs
+  // Flow state RAM
   // ===========================================================================
 
   // A flow record counts as zero until its first write, so reset needs no
-  // sweep of the RAMs, and an unwritten address is never read
+  // sweep of the RAM, and an unwritten address is never read
   logic [Flows-1:0] known_q;
-  logic [Flows-1:0] remain_known_q;
   logic             d1_known_q;
-  logic             d1_remain_known_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      known_q           <= '0;
-      remain_known_q    <= '0;
-      d1_known_q        <= 1'b0;
-      d1_remain_known_q <= 1'b0;
+      known_q    <= '0;
+      d1_known_q <= 1'b0;
     end else begin
       if (w_writes) begin
         known_q[w_flow_q] <= 1'b1;
       end
-      if (event_valid) begin
-        remain_known_q[event_flow] <= 1'b1;
-      end
-      d1_known_q        <= known_q[issue_flow];
-      d1_remain_known_q <= remain_known_q[issue_flow];
+      d1_known_q <= known_q[issue_flow];
     end
   end
 
-
-  record_t               ram_rdata;
-  logic    [RemainW-1:0] remain_rdata;
+  record_t ram_rdata;
 
   fl_ram_1r1w #(
       .Depth       (Flows),
@@ -324,31 +283,16 @@ module fl_credit_flow #(
       .EvenOddBanks(1'b1)
   ) u_state_ram (
       .clk  (clk),
-      .we   (w_valid_q && w_op_q != OP_REFRESH),
-      .waddr(w_flow_q),
+      .we   (w_writes),
+      .waddr(address_of(w_flow_q)),
       .wdata(w_record_q),
       .re   (issue_valid && known_q[issue_flow]),
-      .raddr(issue_flow),
+      .raddr(address_of(issue_flow)),
       .rdata(ram_rdata)
   );
 
-  // Written by open events only
-  fl_ram_1r1w #(
-      .Depth       (Flows),
-      .Width       (RemainW),
-      .EvenOddBanks(1'b1)
-  ) u_remain_ram (
-      .clk  (clk),
-      .we   (event_valid),
-      .waddr(event_flow),
-      .wdata(event_remaining),
-      .re   (issue_valid && issue_op == OP_GRANT && remain_known_q[issue_flow]),
-      .raddr(issue_flow),
-      .rdata(remain_rdata)
-  );
-
   // ===========================================================================
-  // D1: forwarding and status merge
+  // D1: forwarding and merge
   // ===========================================================================
 
   logic   [FlowW-1:0] d1_flow_q;
@@ -360,14 +304,14 @@ module fl_credit_flow #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d1_valid_q <= 1'b0;
-      d1_op_q    <= OP_REFRESH;
-      d1_flow_q  <= '0;
-      d1_open_q  <= 1'b0;
-      d1_demand_q <= '0;
-      d1_sent_q   <= '0;
+      d1_valid_q    <= 1'b0;
+      d1_op_q       <= OP_REFRESH;
+      d1_flow_q     <= '0;
+      d1_open_q     <= 1'b0;
+      d1_demand_q   <= '0;
+      d1_sent_q     <= '0;
       d1_returned_q <= '0;
-      d1_last_q  <= 1'b0;
+      d1_last_q     <= 1'b0;
     end else begin
       d1_valid_q    <= issue_valid;
       d1_op_q       <= issue_op;
@@ -380,26 +324,29 @@ module fl_credit_flow #(
     end
   end
 
-  logic                  d2_clear_last_q;
-  logic    [  FlowW-1:0] d2_flow_q;
-  record_t               d2_record_q;
-  record_t               w1_record_q;
+  logic                d2_clear_last_q;
+  logic    [FlowW-1:0] d2_flow_q;
+  record_t             d2_record_q;
+  record_t             w1_record_q;
 
-  record_t               d1_current;
-  record_t               d1_merged;
-  logic                  d1_bogus;
-  count_t                d1_ahead;
-  count_t                d1_out_old;
-  count_t                d1_out_base;
-  count_t                d1_want_base;
-  logic    [RemainW-1:0] d1_remaining;
+  record_t             d1_current;
+  record_t             d1_merged;
+  logic                d1_bogus;
+  logic                d1_expired;
+  time_t               d1_age;
+  count_t              d1_ahead;
+  count_t              d1_out_old;
+  count_t              d1_out_base;
+  count_t              d1_want_base;
+  count_t              d1_cover_old;
+  count_t              d1_cover_base;
 
   // The flow compares for forwarding are made in R against the operations
   // that will be one stage ahead, to keep them off the D1 adders.
-  logic                  d1_hit_d2_q;
-  logic                  d1_hit_w_q;
-  logic                  d1_hit_w1_q;
-  logic                  d2_hit_w_q;
+  logic                d1_hit_d2_q;
+  logic                d1_hit_w_q;
+  logic                d1_hit_w1_q;
+  logic                d2_hit_w_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,15 +355,15 @@ module fl_credit_flow #(
       d1_hit_w1_q <= 1'b0;
       d2_hit_w_q  <= 1'b0;
     end else begin
-      d1_hit_d2_q <= d1_valid_q && d1_flow_q == issue_flow && d1_op_q != OP_REFRESH;
-      d1_hit_w_q  <= d2_valid_q && d2_flow_q == issue_flow && d2_op_q != OP_REFRESH;
-      d1_hit_w1_q <= w_valid_q && w_flow_q == issue_flow && w_op_q != OP_REFRESH;
-      d2_hit_w_q  <= d1_hit_d2_q && d2_op_q == OP_GRANT && d1_op_q != OP_GRANT;
+      d1_hit_d2_q <= d1_valid_q && d1_flow_q == issue_flow;
+      d1_hit_w_q  <= d2_valid_q && d2_flow_q == issue_flow;
+      d1_hit_w1_q <= w_valid_q && w_flow_q == issue_flow;
+      d2_hit_w_q  <= d1_hit_d2_q;
     end
   end
 
-  // Youngest older writer first. Counts other than granted are final once an
-  // operation leaves D1; granted is final only after D2, except for a clear.
+  // Youngest older writer first. The D2 fields of the operation one stage
+  // ahead are not final yet: D2 takes them from W, except after a clear.
   always_comb begin
     d1_current = d1_known_q ? ram_rdata : '0;
     if (d1_hit_w1_q) begin
@@ -426,28 +373,79 @@ module fl_credit_flow #(
       d1_current = w_record_q;
     end
     if (d1_hit_d2_q) begin
-      d1_current.demand   = d2_record_q.demand;
-      d1_current.sent     = d2_record_q.sent;
-      d1_current.returned = d2_record_q.returned;
+      d1_current.demand    = d2_record_q.demand;
+      d1_current.sent      = d2_record_q.sent;
+      d1_current.returned  = d2_record_q.returned;
+      d1_current.received  = d2_record_q.received;
+      d1_current.mark      = d2_record_q.mark;
+      d1_current.mark_time = d2_record_q.mark_time;
+      d1_current.marked    = d2_record_q.marked;
+      d1_current.open      = d2_record_q.open;
+      d1_current.remaining = d2_record_q.remaining;
       if (d2_op_q == OP_CLEAR) begin
         d1_current.granted = '0;
+        d1_current.used    = '0;
+        d1_current.close   = 1'b0;
       end
     end
   end
 
+  // Expiry: a marked sent count held for 3 x CELL_LIFETIME is taken as
+  // received, and the pass that clears a mark takes the next one at once
   always_comb begin
-    d1_merged = d1_current;
-    d1_bogus  = 1'b0;
-    if (d1_op_q == OP_STATUS) begin
-      d1_merged.demand   = newest(d1_demand_q, d1_current.demand);
-      d1_merged.sent     = newest(d1_sent_q, d1_current.sent);
-      d1_merged.returned = newest(d1_returned_q, d1_current.returned);
-    end else if (d1_op_q == OP_CLEAR) begin
-      d1_merged = '0;
+    d1_age     = now_q - d1_current.mark_time;
+    d1_expired = d1_current.marked && !(d1_age < expiry_q);
+  end
+
+  // Every operation but a clear takes the newest reassembly step. A step
+  // behind a count that expiry raised is ignored whole.
+  record_t d1_stepped;
+
+  always_comb begin
+    d1_stepped = d1_current;
+    if (step_known && !count_after(d1_current.received, step_rdata.received)) begin
+      d1_stepped.received  = step_rdata.received;
+      d1_stepped.open      = step_rdata.open;
+      d1_stepped.remaining = step_rdata.remaining;
     end
+  end
+
+  always_comb begin
+    d1_merged = d1_stepped;
+    d1_bogus  = 1'b0;
+    case (d1_op_q)
+      OP_STATUS: begin
+        d1_merged.demand   = newest(d1_demand_q, d1_current.demand);
+        d1_merged.sent     = newest(d1_sent_q, d1_current.sent);
+        d1_merged.returned = newest(d1_returned_q, d1_current.returned);
+      end
+      OP_REFRESH: begin
+        if (d1_expired) begin
+          if (count_after(d1_current.mark, d1_stepped.received)) begin
+            d1_merged.received  = d1_current.mark;
+            d1_merged.open      = 1'b0;
+            d1_merged.remaining = '0;
+          end
+          d1_merged.marked    = count_after(d1_current.sent, d1_merged.received);
+          d1_merged.mark      = d1_current.sent;
+          d1_merged.mark_time = now_q;
+        end else if (!d1_current.marked && count_after(d1_current.sent, d1_stepped.received)) begin
+          d1_merged.marked    = 1'b1;
+          d1_merged.mark      = d1_current.sent;
+          d1_merged.mark_time = now_q;
+        end
+      end
+      OP_CLEAR: begin
+        d1_merged = '0;
+      end
+      default: begin
+      end
+    endcase
     d1_out_old = d1_current.granted - d1_current.sent - d1_current.returned;
     d1_out_base = d1_merged.granted - d1_merged.sent - d1_merged.returned;
     d1_want_base = d1_merged.demand - d1_merged.granted + d1_merged.returned;
+    d1_cover_old = d1_current.granted - d1_current.returned - d1_current.received;
+    d1_cover_base = d1_merged.granted - d1_merged.returned - d1_merged.received;
     // A status claiming more than was granted, or a demand more than a full
     // VOQ ahead of sent, is dropped whole. The check runs beside the merge
     // and picks the old values after it.
@@ -455,39 +453,30 @@ module fl_credit_flow #(
     d1_bogus     = d1_op_q == OP_STATUS
                  && (d1_out_base[CountW-1] || (!d1_ahead[CountW-1] && d1_ahead > FullVoq));
     if (d1_bogus) begin
-      d1_merged    = d1_current;
-      d1_out_base  = d1_out_old;
-      d1_want_base = d1_current.demand - d1_current.granted + d1_current.returned;
-    end
-  end
-
-  always_comb begin
-    d1_remaining = d1_remain_known_q ? remain_rdata : '0;
-    if (event_prev_valid_q && event_prev_flow_q == d1_flow_q) begin
-      d1_remaining = event_prev_remaining_q;
-    end
-    if (event_valid && event_flow == d1_flow_q) begin
-      d1_remaining = event_remaining;
+      d1_merged     = d1_stepped;
+      d1_out_base   = d1_out_old;
+      d1_want_base  = d1_current.demand - d1_current.granted + d1_current.returned;
+      d1_cover_base = d1_stepped.granted - d1_stepped.returned - d1_stepped.received;
     end
   end
 
   // reservation of the source, corrected in D2
-  logic [Cards-1:0][RsvW-1:0] reserve_q;
-  logic [ RsvW-1:0]           d1_reserve;
+  logic [RsvW-1:0] d1_reserve;
 
-  assign d1_reserve = reserve_q[d1_flow_q[FlowW-1-:SrcW]];
+  assign d1_reserve = reserve[d1_flow_q[FlowW-1-:SrcW]];
 
   // ===========================================================================
-  // D2: grant decision, gates and bitmap update
+  // D2: grant decision and gates
   // ===========================================================================
 
-  logic               d2_open_q;
-  logic [   OutW-1:0] d2_out_old_q;
-  logic [   OutW-1:0] d2_out_base_q;
-  logic [  WantW-1:0] d2_want_q;
-  logic [ DeltaW-1:0] d2_returned_delta_q;
-  logic [RemainW-1:0] d2_remaining_q;
-  logic [   RsvW-1:0] d2_reserve_q;
+  logic                d2_open_q;
+  logic                d2_open_old_q;
+  logic   [  OutW-1:0] d2_out_base_q;
+  logic   [ WantW-1:0] d2_want_q;
+  count_t              d2_cover_old_q;
+  count_t              d2_cover_base_q;
+  logic   [DeltaW-1:0] d2_returned_delta_q;
+  logic   [  RsvW-1:0] d2_reserve_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -495,27 +484,29 @@ module fl_credit_flow #(
       d2_op_q             <= OP_REFRESH;
       d2_flow_q           <= '0;
       d2_open_q           <= 1'b0;
+      d2_open_old_q       <= 1'b0;
       d2_record_q         <= '0;
-      d2_out_old_q        <= '0;
       d2_out_base_q       <= '0;
       d2_want_q           <= '0;
+      d2_cover_old_q      <= '0;
+      d2_cover_base_q     <= '0;
       d2_returned_delta_q <= '0;
-      d2_remaining_q      <= '0;
       d2_reserve_q        <= '0;
       d2_clear_last_q     <= 1'b0;
     end else begin
-      d2_valid_q <= d1_valid_q;
-      d2_op_q <= d1_op_q;
-      d2_flow_q <= d1_flow_q;
-      d2_open_q <= d1_open_q;
-      d2_record_q <= d1_merged;
-      d2_out_old_q <= clamp_out(d1_out_old);
-      d2_out_base_q <= clamp_out(d1_out_base);
-      d2_want_q <= clamp_want(d1_want_base);
+      d2_valid_q          <= d1_valid_q;
+      d2_op_q             <= d1_op_q;
+      d2_flow_q           <= d1_flow_q;
+      d2_open_q           <= d1_open_q;
+      d2_open_old_q       <= d1_current.open;
+      d2_record_q         <= d1_merged;
+      d2_out_base_q       <= clamp_out(d1_out_base);
+      d2_want_q           <= clamp_want(d1_want_base);
+      d2_cover_old_q      <= d1_cover_old;
+      d2_cover_base_q     <= d1_cover_base;
       d2_returned_delta_q <= DeltaW'(d1_merged.returned - d1_current.returned);
-      d2_remaining_q <= (event_valid && event_flow == d1_flow_q) ? event_remaining : d1_remaining;
-      d2_reserve_q <= d1_reserve;
-      d2_clear_last_q <= d1_op_q == OP_CLEAR && d1_last_q;
+      d2_reserve_q        <= d1_reserve;
+      d2_clear_last_q     <= d1_op_q == OP_CLEAR && d1_last_q;
     end
   end
 
@@ -526,76 +517,84 @@ module fl_credit_flow #(
   logic        [  SrcW-1:0] w_src_q;
   logic signed [  DeltaW:0] w_reserve_delta_q;
 
-  assign d2_src = d2_flow_q[FlowW-1-:SrcW];
+  assign d2_src  = d2_flow_q[FlowW-1-:SrcW];
   assign d2_port = d2_flow_q[ClassW+:PortW];
-  assign d2_cls = d2_flow_q[ClassW-1:0];
-  assign read_flow = d2_flow_q;
+  assign d2_cls  = d2_flow_q[ClassW-1:0];
 
-  // A grant that committed last cycle to this flow is added here, because
-  // D1 could not see it.
-  logic   [ GrantW-1:0] d2_granted_fix;
-  count_t               d2_granted;
-  logic   [     OutW:0] d2_out_old;
-  logic   [     OutW:0] d2_out_base;
-  logic   [    WantW:0] d2_want;
-  logic                 d2_open_now;
-  logic   [RemainW-1:0] d2_remaining;
+  // The operation one stage ahead on this flow wrote its D2 fields last
+  // cycle, after D1 read them, so they are taken from W here.
+  logic   [GrantW-1:0] d2_granted_fix;
+  count_t              d2_granted;
+  logic   [ UsedW-1:0] d2_used;
+  logic                d2_close;
+  logic   [    OutW:0] d2_out_base;
+  logic   [   WantW:0] d2_want;
+  logic   [CoverW-1:0] d2_cover_old;
+  logic   [CoverW-1:0] d2_cover_base;
+  logic                d2_active_old;
+  logic                d2_active;
 
   always_comb begin
     d2_granted_fix = '0;
+    d2_used        = d2_record_q.used;
+    d2_close       = d2_record_q.close;
     if (d2_hit_w_q) begin
       d2_granted_fix = w_cells_q;
+      d2_used        = w_record_q.used;
+      d2_close       = w_record_q.close;
     end
     d2_granted = d2_record_q.granted + count_t'(d2_granted_fix);
-    d2_out_old = {1'b0, d2_out_old_q} + (OutW + 1)'(d2_granted_fix);
     d2_out_base = {1'b0, d2_out_base_q} + (OutW + 1)'(d2_granted_fix);
     d2_want     = ({1'b0, d2_want_q} > (WantW + 1)'(d2_granted_fix))
                 ? {1'b0, d2_want_q} - (WantW + 1)'(d2_granted_fix) : '0;
-    d2_open_now = read_open;
-    d2_remaining = d2_remaining_q;
-    if (event_valid && event_flow == d2_flow_q) begin
-      d2_open_now  = event_open;
-      d2_remaining = event_remaining;
-    end
+    d2_cover_old = clamp_cover(d2_cover_old_q + count_t'(d2_granted_fix));
+    d2_cover_base = clamp_cover(d2_cover_base_q + count_t'(d2_granted_fix));
+    d2_active_old = d2_open_old_q || d2_cover_old != '0;
+    d2_active = d2_record_q.open || d2_cover_base != '0;
   end
 
-  // grant size
+  // grant size and giving way
   logic [GrantW-1:0] room;
   logic [GrantW-1:0] grant_cells;
   logic              open_packet;
   logic              completes;
+  logic              quantum_spent;
+  logic              giving_way;
 
   // A grant is always the full min(8, need, 8 - outstanding), never cut to
   // the open packet. Completion only selects the global reserve.
   always_comb begin
     room = (d2_out_base >= (OutW + 1)'(FlowCap)) ? '0 : GrantW'(FlowCap - OutW'(d2_out_base));
     grant_cells = ((WantW + 1)'(room) < d2_want) ? room : GrantW'(d2_want);
-    open_packet = d2_open_now && ((RemainW + 1)'(d2_remaining) > (RemainW + 1)'(d2_out_base));
-    completes = d2_open_now
-              && ((RemainW + 1)'(d2_remaining) <= (RemainW + 1)'(d2_out_base) + (RemainW + 1)'(grant_cells));
+    open_packet = d2_record_q.open
+                && ((CoverW + 1)'(d2_record_q.remaining) > (CoverW + 1)'(d2_cover_base));
+    completes = d2_record_q.open
+              && ((CoverW + 1)'(d2_record_q.remaining)
+                  <= (CoverW + 1)'(d2_cover_base) + (CoverW + 1)'(grant_cells));
+    quantum_spent = d2_active && !(d2_used < regs.active_quantum);
+    giving_way = quantum_spent && give_way[d2_port][d2_cls];
   end
 
   // gates
-  logic        [      RsvW:0] reserve_now;
-  logic                       gate_window;
-  logic                       gate_port;
-  logic                       gate_global;
-  logic                       gate_active;
-  logic                       gate_open;
-  logic                       grant_commit;
-  logic        [PortOutW-1:0] port_out_q         [NumPorts];
-  logic        [  TotalW-1:0] total_q;
+  logic        [  RsvW:0] reserve_now;
+  logic                   gate_window;
+  logic                   gate_port;
+  logic                   gate_global;
+  logic                   gate_active;
+  logic                   gate_give_way;
+  logic                   gate_open;
+  logic                   grant_commit;
 
-  port_t                      w_port_q;
-  logic signed [    DeltaW:0] w_port_delta_q;
-  logic        [    SrcW-1:0] w1_src_q;
-  logic signed [    DeltaW:0] w1_reserve_delta_q;
+  port_t                  w_port_q;
+  logic signed [CoverW:0] w_port_delta_q;
+  logic        [SrcW-1:0] w1_src_q;
+  logic signed [DeltaW:0] w1_reserve_delta_q;
 
   // Totals take their deltas in W, a cycle after the decision, so the gates
   // add the deltas still on their way.
   always_comb begin
     logic signed [DeltaW:0] window_fix;
-    logic signed [DeltaW:0] port_fix;
+    logic signed [CoverW:0] port_fix;
     window_fix = '0;
     if (w_src_q == d2_src) begin
       window_fix = window_fix + w_reserve_delta_q;
@@ -606,18 +605,19 @@ module fl_credit_flow #(
     port_fix = (w_port_q == d2_port) ? w_port_delta_q : '0;
     reserve_now = (RsvW + 1)'(signed'({2'b0, d2_reserve_q}) + (RsvW + 2)'(window_fix));
     gate_window = (reserve_now + (RsvW + 1)'(grant_cells)) <= (RsvW + 1)'(Window);
-    gate_port = (signed'(GateW'(occ_q.port_pages[d2_port])) + signed'(GateW'(port_out_q[d2_port]))
+    gate_port = (signed'(GateW'(occ_q.port_pages[d2_port])) + signed'(GateW'(port_cover[d2_port]))
                  + GateW'(port_fix) + signed'(GateW'(grant_cells)))
               < signed'(GateW'(regs.egq_port_limit));
-    gate_global = (signed'(GateW'(occ_q.total_pages)) + signed'(GateW'(total_q))
+    gate_global = (signed'(GateW'(occ_q.total_pages)) + signed'(GateW'(total))
                    + GateW'(w_reserve_delta_q) + signed'(GateW'(grant_cells)))
                 < signed'(GateW'(regs.egq_global_limit)
                    + (completes ? GateW'(regs.egq_complete_reserve) : '0));
-    gate_active = (d2_out_old != '0) || d2_open_now
-                || (active_count[d2_port] < regs.active_flow_limit);
+    gate_active = d2_active || (active_count[d2_port] < regs.active_flow_limit);
+    gate_give_way = !giving_way || open_packet;
     gate_open = !d2_open_q || open_packet;
     grant_commit = d2_valid_q && d2_op_q == OP_GRANT && up[d2_src] && grant_cells != '0
-                 && gate_window && gate_port && gate_global && gate_active && gate_open;
+                 && gate_window && gate_port && gate_global && gate_active && gate_give_way
+                 && gate_open;
   end
 
   assign commit_valid = grant_commit;
@@ -625,40 +625,77 @@ module fl_credit_flow #(
   assign commit_cls   = d2_cls;
   assign commit_src   = d2_src;
   assign commit_cells = grant_cells;
-  assign commit_close = 1'b0;
+  assign commit_close = giving_way;
   assign refused      = d2_valid_q && d2_op_q == OP_GRANT && !grant_commit;
-
-  logic signed [  DeltaW:0] reserve_delta;
-  logic signed [  DeltaW:0] port_delta;
-  logic                     retire_hit;
-  logic        [  SrcW-1:0] retire_src;
-  logic        [  RsvW-1:0] retire_amount;
-  logic        [  SrcW-1:0] clear_src;
 
   // new state of the flow
   record_t                  d2_final;
   logic        [    OutW:0] out_new;
   logic        [   WantW:0] want_new;
+  logic        [CoverW-1:0] cover_new;
+  logic                     active_new;
   logic        [GrantW-1:0] added;
+  logic signed [  DeltaW:0] reserve_delta;
+  logic signed [  CoverW:0] port_delta;
 
   always_comb begin
+    logic [UsedW:0] used_sum;
     added = grant_commit ? grant_cells : '0;
+    used_sum = {1'b0, d2_used} + (UsedW + 1)'(grant_cells);
     d2_final = d2_record_q;
     d2_final.granted = d2_granted + count_t'(added);
+    d2_final.used = d2_used;
+    d2_final.close = d2_close;
+    if (grant_commit) begin
+      d2_final.close = giving_way;
+      if (!d2_active) begin
+        d2_final.used = UsedW'(grant_cells);
+      end else begin
+        d2_final.used = used_sum[UsedW] ? '1 : used_sum[UsedW-1:0];
+      end
+    end
     out_new = d2_out_base + (OutW + 1)'(added);
     want_new = (d2_want > (WantW + 1)'(added)) ? d2_want - (WantW + 1)'(added) : '0;
+    cover_new = clamp_cover(d2_cover_base_q + count_t'(d2_granted_fix) + count_t'(added));
+    active_new = d2_final.open || cover_new != '0;
+    if (!active_new) begin
+      d2_final.used = '0;
+    end
     if (d2_op_q == OP_CLEAR) begin
-      d2_final = '0;
-      out_new  = '0;
-      want_new = '0;
+      d2_final   = '0;
+      out_new    = '0;
+      want_new   = '0;
+      cover_new  = '0;
+      active_new = 1'b0;
     end
   end
 
-  assign update_valid    = d2_valid_q && d2_op_q != OP_REFRESH;
-  assign update_flow     = d2_flow_q;
+  assign update_valid = d2_valid_q;
+  assign update_flow = d2_flow_q;
   assign update_eligible = want_new != '0 && out_new < (OutW + 1)'(FlowCap);
-  assign update_credit   = out_new != '0;
-  assign update_clear    = d2_op_q == OP_CLEAR;
+  assign update_cover = cover_new != '0;
+  assign update_sweep = out_new != '0 || cover_new != '0;
+  assign update_open = d2_final.open;
+  assign update_yield = active_new && !(d2_final.used < regs.active_quantum);
+  assign update_close_need = d2_final.open
+                           && ((CoverW + 1)'(d2_final.remaining) > (CoverW + 1)'(cover_new));
+  assign update_leave      = d2_op_q != OP_CLEAR && d2_active_old && !active_new
+                           && (d2_close || (!(d2_used < regs.active_quantum)
+                                            && give_way[d2_port][d2_cls]));
+  assign update_clear = d2_op_q == OP_CLEAR;
+
+  always_comb begin
+    reserve_delta = '0;
+    if (d2_valid_q && (d2_op_q == OP_GRANT || d2_op_q == OP_STATUS)) begin
+      reserve_delta = signed'({1'b0, (DeltaW)'(added)}) - signed'({1'b0, d2_returned_delta_q});
+    end
+    port_delta = '0;
+    if (d2_valid_q) begin
+      port_delta = signed'({1'b0, cover_new}) - signed'({1'b0, d2_cover_old});
+    end
+  end
+
+  assign clear_done = d2_valid_q && d2_clear_last_q;
 
   // ===========================================================================
   // Grant entries
@@ -669,6 +706,7 @@ module fl_credit_flow #(
   logic        entry_push;
   logic        entry_fifo_ready;
 
+  // the close flag is bit 0 of field b
   always_comb begin
     entry_item = '0;
     entry_item.dst = card_t'(d2_src);
@@ -676,6 +714,7 @@ module fl_credit_flow #(
     entry_item.entry.port = d2_port;
     entry_item.entry.cls = d2_cls;
     entry_item.entry.a = d2_final.granted;
+    entry_item.entry.b = count_t'(d2_final.close);
     entry_push = grant_commit
                || (d2_valid_q && d2_op_q == OP_REFRESH && up[d2_src] && d2_out_base != '0);
   end
@@ -701,7 +740,6 @@ module fl_credit_flow #(
   // ===========================================================================
   // W and W1: write-back and forwarding history
   // ===========================================================================
-
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -733,6 +771,11 @@ module fl_credit_flow #(
     end
   end
 
+  assign w_src           = w_src_q;
+  assign w_reserve_delta = w_reserve_delta_q;
+  assign w_port          = w_port_q;
+  assign w_port_delta    = w_port_delta_q;
+
   always_comb begin
     release_port = '0;
     if (w_valid_q && w_op_q == OP_GRANT) begin
@@ -741,108 +784,10 @@ module fl_credit_flow #(
   end
 
   // ===========================================================================
-  // Reservations and outstanding credit
-  // ===========================================================================
-
-
-  assign clear_done = d2_valid_q && d2_clear_last_q;
-  assign clear_src = d2_src;
-  assign retire_src = SrcW'(retire.src);
-  assign retire_hit = retire_valid && (int'(retire.src) < Cards)
-                    && !(clear_done && clear_src == retire_src);
-
-  always_comb begin
-    reserve_delta = '0;
-    if (d2_valid_q && (d2_op_q == OP_GRANT || d2_op_q == OP_STATUS)) begin
-      reserve_delta = signed'({1'b0, (DeltaW)'(added)}) - signed'({1'b0, d2_returned_delta_q});
-    end
-    port_delta = '0;
-    if (d2_valid_q && d2_op_q != OP_REFRESH) begin
-      port_delta = signed'((DeltaW + 1)'(out_new)) - signed'((DeltaW + 1)'(d2_out_old));
-    end
-    retire_amount = (RsvW'(retire.count) > reserve_q[retire_src]) ? reserve_q[retire_src]
-                  : RsvW'(retire.count);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reserve_q <= '0;
-      total_q   <= '0;
-    end else begin
-      logic signed [TotalW+1:0] total_next;
-      total_next = signed'({2'b0, total_q}) + (TotalW + 2)'(w_reserve_delta_q);
-      for (int s = 0; s < Cards; s++) begin
-        logic signed [RsvW+1:0] next;
-        next = signed'({2'b0, reserve_q[s]});
-        if (w_src_q == SrcW'(s)) begin
-          next = next + (RsvW + 2)'(w_reserve_delta_q);
-        end
-        if (retire_hit && retire_src == SrcW'(s)) begin
-          next = next - signed'({2'b0, retire_amount});
-        end
-        if (clear_done && clear_src == SrcW'(s)) begin
-          next = '0;
-        end
-        reserve_q[s] <= next[RsvW+1] ? '0 : RsvW'(next);
-      end
-      if (retire_hit) begin
-        total_next = total_next - signed'({2'b0, TotalW'(retire_amount)});
-      end
-      if (clear_done) begin
-        total_next = total_next - signed'({2'b0, TotalW'(reserve_q[clear_src])});
-      end
-      total_q <= total_next[TotalW+1] ? '0 : TotalW'(total_next);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int p = 0; p < NumPorts; p++) begin
-        port_out_q[p] <= '0;
-      end
-    end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        if (w_port_q == PortW'(p)) begin
-          port_out_q[p] <= PortOutW'(signed'({1'b0, port_out_q[p]}) + w_port_delta_q);
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Masks toward the picks
-  // ===========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      source_ok     <= '0;
-      port_open     <= '0;
-      global_closed <= 1'b1;
-    end else begin
-      for (int s = 0; s < Cards; s++) begin
-        source_ok[s] <= up[s] && (int'(reserve_q[s]) + GrantCells <= Window);
-      end
-      for (int p = 0; p < NumPorts; p++) begin
-        port_open[p] <= (GateW'(occ_q.port_pages[p]) + GateW'(port_out_q[p]) + GateW'(1))
-                      < GateW'(regs.egq_port_limit);
-      end
-      global_closed <= (GateW'(occ_q.total_pages) + GateW'(total_q) + GateW'(1))
-                     >= GateW'(regs.egq_global_limit);
-    end
-  end
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_status_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      status_valid && !status_ready |=> status_valid && $stable(
-      status
-  ))
-  else $error("status dropped or changed before it was taken");
-
   a_entry_room :
   assert property (@(posedge clk) disable iff (!rst_n) entry_push |-> entry_fifo_ready)
   else $error("grant entry with the entry FIFO full");
@@ -862,22 +807,14 @@ module fl_credit_flow #(
       grant_commit |-> int'(reserve_now) + int'(grant_cells) <= Window)
   else $error("grant beyond the source window");
 
-  a_reserve_not_negative :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retire_hit |-> int'(retire.count) <= int'(reserve_q[retire_src])
-                     + ((w_src_q == retire_src) ? int'(w_reserve_delta_q) : 0))
-  else $error("retire of more cells than reserved for source %0d", retire.src);
+  a_close_only_giving_way :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_commit && giving_way |-> open_packet)
+  else $error("closing grant to flow %0h with no open packet short of credit", d2_flow_q);
 
-  a_port_credit_not_negative :
+  a_active_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(port_out_q[w_port_q]) + int'(w_port_delta_q) >= 0)
-  else $error("outstanding credit of port %0d below zero", w_port_q);
-
-  a_total_reserve_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !clear_done |-> int'(total_q) >= int'(reserve_q[d2_src]))
-  else $error("reservation of a source above the total");
-
+      grant_commit && !d2_active |-> active_count[d2_port] < regs.active_flow_limit)
+  else $error("grant activates a flow of port %0d at its active limit", d2_port);
 `endif
 
 endmodule

@@ -42,6 +42,12 @@ module fl_credit_peer #(
   import fl_pkg::*;
 
   localparam int TimeW = 24;
+
+  // The clear sweep of a card takes one cycle a flow, so the quarantine
+  // timer ends that much early and the clear completes as the quarantine
+  // of L + T ends. The lead comes out of the refresh interval, never out
+  // of the lifetime.
+  localparam int ClearCycles = fl_pkg::NumPorts * fl_pkg::NumClasses;
   localparam int Lanes = (Cards < 8) ? Cards : 8;
   localparam int GroupW = (Cards > Lanes) ? $clog2(Cards / Lanes) : 1;
   localparam int LaneW = (Lanes > 1) ? $clog2(Lanes) : 1;
@@ -73,11 +79,17 @@ module fl_credit_peer #(
   end
 
   time_t now_q;
+  time_t clear_lead;
   time_t life_q;
   time_t quarantine_q;
   time_t grace_q;
   time_t holdoff_end_q;
   logic  holdoff_q;
+
+  // Every time register is one step from the registers, so a request taken
+  // in the first cycle after reset already sees its full quarantine
+  assign clear_lead = (time_t'(regs.refresh_interval) > time_t'(ClearCycles))
+                    ? time_t'(regs.refresh_interval) - time_t'(ClearCycles) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,18 +99,18 @@ module fl_credit_peer #(
       grace_q       <= '0;
       holdoff_end_q <= '1;
     end else begin
-      now_q         <= now_q + time_t'(1);
-      life_q        <= time_t'(regs.cell_lifetime);
-      quarantine_q  <= time_t'(regs.cell_lifetime) + time_t'(regs.refresh_interval);
-      grace_q       <= (time_t'(regs.cell_lifetime) << 1) + time_t'(regs.refresh_interval);
+      now_q <= now_q + time_t'(1);
+      life_q <= time_t'(regs.cell_lifetime);
+      quarantine_q <= time_t'(regs.cell_lifetime) + clear_lead;
+      grace_q <= (time_t'(regs.cell_lifetime) << 1) + time_t'(regs.refresh_interval);
       holdoff_end_q <= time_t'(regs.cell_lifetime) + (time_t'(regs.cell_lifetime) << 1)
-                     + time_t'(regs.refresh_interval);
+                     + (time_t'(regs.refresh_interval) << 1);
     end
   end
 
   // Acknowledgements from before our own reset may still be in the fabric,
-  // so requests and acknowledgements wait three lifetimes and a refresh
-  // interval after reset. The flag clears once and stays clear.
+  // so requests and acknowledgements wait three lifetimes and two refresh
+  // intervals after reset. The flag clears once and stays clear.
   // The first requests go out as the silence ends, not at the next tick
   logic holdoff_ending;
 
@@ -152,13 +164,13 @@ module fl_credit_peer #(
 
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
-      time_t  late;
-      card_t  wide;
-      lane_card[k]      = SrcW'({group_q, LaneW'(k)});
-      late              = now_q - deadline_q[lane_card[k]];
-      lane_due[k]       = !late[TimeW-1];
-      wide              = '0;
-      wide[SrcW-1:0]    = lane_card[k];
+      time_t late;
+      card_t wide;
+      lane_card[k] = SrcW'({group_q, LaneW'(k)});
+      late = now_q - deadline_q[lane_card[k]];
+      lane_due[k] = !late[TimeW-1];
+      wide = '0;
+      wide[SrcW-1:0] = lane_card[k];
       lane_reachable[k] = card_reachable[wide];
       lane_busy[k]      = (event_take && event_card == lane_card[k])
                         || (clear_done && clear_done_card == lane_card[k])

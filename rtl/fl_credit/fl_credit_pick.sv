@@ -23,7 +23,12 @@ module fl_credit_pick #(
     input logic             update_valid,
     input logic [FlowW-1:0] update_flow,
     input logic             update_eligible,
-    input logic             update_credit,
+    input logic             update_cover,
+    input logic             update_sweep,
+    input logic             update_open,
+    input logic             update_yield,
+    input logic             update_close_need,
+    input logic             update_leave,
     input logic             update_clear,
 
     // grant commit from the flow pipeline
@@ -34,18 +39,12 @@ module fl_credit_pick #(
     input logic           [          GrantW-1:0] commit_cells,
     input logic           [fl_pkg::NumPorts-1:0] release_port,
 
-    // open-packet events, already filtered
-    input logic             open_valid,
-    input logic [FlowW-1:0] open_flow,
-    input logic             open_set,
-
-    // bit reads
-    input  logic [FlowW-1:0] read_flow,
-    output logic             read_open,
-    input  logic [ SrcW-1:0] row_src,
-    output logic [     63:0] row_credit,
+    // coverage rows toward the refresh sweep
+    input  logic [SrcW-1:0] row_src,
+    output logic [    63:0] row_sweep,
 
     output logic [fl_pkg::NumPorts-1:0][ActiveW-1:0] active_count,
+    output logic [fl_pkg::NumPorts-1:0][fl_pkg::NumClasses-1:0] give_way,
 
     // pick toward the flow pipeline
     output logic             pick_valid,
@@ -74,52 +73,48 @@ module fl_credit_pick #(
   // Flow bitmaps
   // ===========================================================================
 
+  // A flow is active while it has an open packet or positive coverage.
+  // Yield marks an active flow past ACTIVE_QUANTUM, close need an open
+  // packet with more remaining cells than coverage. Sweep marks a flow with
+  // outstanding credit or coverage: a lost status can leave outstanding
+  // credit on a flow whose cells were all received.
   src_vec_t [Ports-1:0][Classes-1:0] eligible_q;
-  src_vec_t [Ports-1:0][Classes-1:0] credit_q;
+  src_vec_t [Ports-1:0][Classes-1:0] sweep_q;
+  src_vec_t [Ports-1:0][Classes-1:0] cover_q;
   src_vec_t [Ports-1:0][Classes-1:0] open_q;
+  src_vec_t [Ports-1:0][Classes-1:0] yield_q;
+  src_vec_t [Ports-1:0][Classes-1:0] close_need_q;
 
   logic     [ SrcW-1:0]              update_src;
   port_t                             update_port;
   class_t                            update_cls;
-  logic     [ SrcW-1:0]              event_src;
-  port_t                             event_port;
-  class_t                            event_cls;
-  logic                              same_flow;
 
   assign update_src  = update_flow[FlowW-1-:SrcW];
   assign update_port = update_flow[ClassW+:PortW];
   assign update_cls  = update_flow[ClassW-1:0];
-  assign event_src   = open_flow[FlowW-1-:SrcW];
-  assign event_port  = open_flow[ClassW+:PortW];
-  assign event_cls   = open_flow[ClassW-1:0];
-  assign same_flow   = update_valid && open_valid && (update_flow == open_flow);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eligible_q <= '0;
-      credit_q   <= '0;
-      open_q     <= '0;
-    end else begin
-      if (open_valid) begin
-        open_q[event_port][event_cls][event_src] <= open_set;
-      end
-      if (update_valid) begin
-        eligible_q[update_port][update_cls][update_src] <= update_eligible;
-        credit_q[update_port][update_cls][update_src]   <= update_credit;
-        if (update_clear) begin
-          open_q[update_port][update_cls][update_src] <= 1'b0;
-        end
-      end
+      eligible_q   <= '0;
+      cover_q      <= '0;
+      sweep_q      <= '0;
+      open_q       <= '0;
+      yield_q      <= '0;
+      close_need_q <= '0;
+    end else if (update_valid) begin
+      eligible_q[update_port][update_cls][update_src]   <= update_eligible;
+      cover_q[update_port][update_cls][update_src]      <= update_cover;
+      sweep_q[update_port][update_cls][update_src]      <= update_sweep;
+      open_q[update_port][update_cls][update_src]       <= update_open;
+      yield_q[update_port][update_cls][update_src]      <= update_yield;
+      close_need_q[update_port][update_cls][update_src] <= update_close_need;
     end
   end
-
-  // bit reads
-  assign read_open = open_q[read_flow[ClassW+:PortW]][read_flow[ClassW-1:0]][read_flow[FlowW-1-:SrcW]];
 
   always_comb begin
     for (int p = 0; p < Ports; p++) begin
       for (int c = 0; c < Classes; c++) begin
-        row_credit[p*Classes+c] = credit_q[p][c][row_src];
+        row_sweep[p*Classes+c] = sweep_q[p][c][row_src];
       end
     end
   end
@@ -128,58 +123,22 @@ module fl_credit_pick #(
   // Active flows per port
   // ===========================================================================
 
-  // An open event and a pipeline update of one flow in one cycle are folded
-  // into one transition, so the count moves once.
-  logic                          update_open_before;
-  logic                          update_credit_before;
-  logic                          event_open_before;
-  logic                          event_credit_before;
   logic                          update_active_before;
   logic                          update_active_after;
-  logic                          event_active_before;
-  logic                          event_active_after;
   logic [Ports-1:0][ActiveW-1:0] active_q;
 
-  assign update_open_before   = open_q[update_port][update_cls][update_src];
-  assign update_credit_before = credit_q[update_port][update_cls][update_src];
-  assign event_open_before    = open_q[event_port][event_cls][event_src];
-  assign event_credit_before  = credit_q[event_port][event_cls][event_src];
-
-  always_comb begin
-    update_active_before = update_open_before || update_credit_before;
-    if (update_clear) begin
-      update_active_after = update_credit;
-    end else if (same_flow) begin
-      update_active_after = open_set || update_credit;
-    end else begin
-      update_active_after = update_open_before || update_credit;
-    end
-    event_active_before = event_open_before || event_credit_before;
-    event_active_after  = open_set || event_credit_before;
-  end
+  assign update_active_before = open_q[update_port][update_cls][update_src]
+                              || cover_q[update_port][update_cls][update_src];
+  assign update_active_after = update_open || update_cover;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= '0;
-    end else begin
-      for (int p = 0; p < Ports; p++) begin
-        logic [ActiveW-1:0] next;
-        next = active_q[p];
-        if (update_valid && update_port == PortW'(p)) begin
-          if (update_active_after && !update_active_before) begin
-            next = next + ActiveW'(1);
-          end else if (!update_active_after && update_active_before) begin
-            next = next - ActiveW'(1);
-          end
-        end
-        if (open_valid && !same_flow && event_port == PortW'(p)) begin
-          if (event_active_after && !event_active_before) begin
-            next = next + ActiveW'(1);
-          end else if (!event_active_after && event_active_before) begin
-            next = next - ActiveW'(1);
-          end
-        end
-        active_q[p] <= next;
+    end else if (update_valid) begin
+      if (update_active_after && !update_active_before) begin
+        active_q[update_port] <= active_q[update_port] + ActiveW'(1);
+      end else if (!update_active_after && update_active_before) begin
+        active_q[update_port] <= active_q[update_port] - ActiveW'(1);
       end
     end
   end
@@ -190,30 +149,39 @@ module fl_credit_pick #(
   // Port conditions
   // ===========================================================================
 
-  logic [Ports-1:0] limit_reached_q;
-  logic [Ports-1:0] waiting_q;
-  logic [Ports-1:0] only_open;
+  // A flow is shut out when it needs credit and is not active while its
+  // port is at the limit. An active flow past its quantum gives way to a
+  // shut-out flow of its own class, or when both are deficit classes.
+  logic [Ports-1:0]              limit_reached_q;
+  logic [Ports-1:0][Classes-1:0] shut_q;
+  logic [Ports-1:0][Classes-1:0] give_way_q;
 
-  // A port at its active limit with an inactive flow waiting serves open
-  // packets only, so active flows drain and the waiting flow gets a place.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_reached_q <= '0;
-      waiting_q       <= '0;
+      shut_q          <= '0;
+      give_way_q      <= '0;
     end else begin
       for (int p = 0; p < Ports; p++) begin
-        logic waiting;
-        waiting = 1'b0;
+        logic limit;
+        logic drr_shut;
+        limit = !(active_q[p] < regs.active_flow_limit);
+        limit_reached_q[p] <= limit;
+        drr_shut = 1'b0;
         for (int c = 0; c < Classes; c++) begin
-          waiting |= |(eligible_q[p][c] & ~open_q[p][c] & ~credit_q[p][c] & source_ok);
+          shut_q[p][c] <= limit && |(eligible_q[p][c] & ~open_q[p][c] & ~cover_q[p][c] & source_ok);
+          if (c < DrrClasses) begin
+            drr_shut |= shut_q[p][c];
+          end
         end
-        limit_reached_q[p] <= active_q[p] >= regs.active_flow_limit;
-        waiting_q[p]       <= waiting && (active_q[p] >= regs.active_flow_limit);
+        for (int c = 0; c < Classes; c++) begin
+          give_way_q[p][c] <= shut_q[p][c] || (c < DrrClasses && drr_shut);
+        end
       end
     end
   end
 
-  assign only_open = waiting_q | {Ports{global_closed}};
+  assign give_way = give_way_q;
 
   // ===========================================================================
   // Source arbiters per (port, class)
@@ -230,21 +198,36 @@ module fl_credit_pick #(
       logic     [SrcW-1:0] grant_index;
       logic                commit_here;
 
+      logic                leave_here;
+
       assign commit_here = commit_valid && commit_port == PortW'(p) && commit_cls == ClassW'(c);
+      assign leave_here  = update_valid && update_leave && update_port == PortW'(p)
+                         && update_cls == ClassW'(c);
 
       always_comb begin
         masked = eligible_q[p][c] & source_ok;
         if (limit_reached_q[p]) begin
-          masked &= open_q[p][c] | credit_q[p][c];
+          masked &= open_q[p][c] | cover_q[p][c];
         end
-        if (only_open[p]) begin
+        if (give_way_q[p][c]) begin
+          masked &= ~yield_q[p][c] | close_need_q[p][c];
+        end
+        if (global_closed) begin
           masked &= open_q[p][c];
         end
       end
 
-      // The pointer moves on a committed grant, so the arbiter sees the
-      // granted source alone in that cycle.
-      assign request = commit_here ? (src_vec_t'(1) << commit_src) : masked;
+      // The pointer moves past a source on a committed grant, and past a
+      // flow that leaves after giving way, so the arbiter sees that source
+      // alone in the cycle.
+      always_comb begin
+        request = masked;
+        if (commit_here) begin
+          request = src_vec_t'(1) << commit_src;
+        end else if (leave_here) begin
+          request = src_vec_t'(1) << update_src;
+        end
+      end
 
       fl_rr_arb #(
           .N(Cards)
@@ -252,7 +235,7 @@ module fl_credit_pick #(
           .clk        (clk),
           .rst_n      (rst_n),
           .req        (request),
-          .accept     (commit_here),
+          .accept     (commit_here || leave_here),
           .grant      (grant),
           .grant_index(grant_index)
       );
@@ -262,7 +245,7 @@ module fl_credit_pick #(
           class_any_q[p][c] <= 1'b0;
           class_src_q[p][c] <= '0;
         end else begin
-          class_any_q[p][c] <= !commit_here && (grant != '0);
+          class_any_q[p][c] <= !commit_here && !leave_here && (grant != '0);
           class_src_q[p][c] <= grant_index;
         end
       end
@@ -431,7 +414,7 @@ module fl_credit_pick #(
       pick_flow <= {
         class_src_q[port_index][class_choice[port_index]], port_index, class_choice[port_index]
       };
-      pick_open <= only_open[port_index];
+      pick_open <= global_closed;
     end else if (pick_take) begin
       pick_valid <= 1'b0;
     end
@@ -513,10 +496,15 @@ module fl_credit_pick #(
       commit_valid |-> tokens_q[commit_port] >= (TokenW'(commit_cells) * TokenW'(CellPayload)) << FracBits)
   else $error("grant without the tokens for it");
 
-  a_update_not_event :
+  a_leave_not_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      update_valid && update_clear |-> !open_valid || open_flow != update_flow || !open_set)
-  else $error("open event on a flow being cleared");
+      update_valid && update_leave |-> !commit_valid)
+  else $error("flow left the active set in the cycle of a grant");
+
+  a_active_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid && update_clear |-> !update_open && !update_cover)
+  else $error("cleared flow left active");
 
   for (genvar p = 0; p < Ports; p++) begin : g_port_check
     a_active_range :

@@ -13,9 +13,9 @@ module fl_credit_sweep #(
     input fl_pkg::fl_regs_t             regs,
     input logic             [Cards-1:0] up,
 
-    // credit rows from the bitmaps
+    // sweep rows from the bitmaps
     output logic [SrcW-1:0] row_src,
-    input  logic [    63:0] row_credit,
+    input  logic [    63:0] row_sweep,
 
     // card clear
     input  logic             clear_req_valid,
@@ -101,12 +101,13 @@ module fl_credit_sweep #(
   end
 
   // ===========================================================================
-  // Refresh sweep over flows holding credit
+  // Refresh sweep over flows with outstanding credit or coverage
   // ===========================================================================
 
-  // One source row of credit bits is loaded at a time and its flows are
-  // visited in order, so a sweep takes about one cycle per source plus one
-  // per flow with credit.
+  // Flows whose received count is behind sent have coverage, so expiry sees
+  // every such flow once a sweep. One source row of sweep bits is loaded at
+  // a time and its flows are visited in order, so a sweep takes about one
+  // cycle per source plus one per flow it passes.
   logic                 sweep_active_q;
   logic                 sweep_pending_q;
   logic                 row_loaded_q;
@@ -149,7 +150,7 @@ module fl_credit_sweep #(
           row_loaded_q    <= 1'b0;
         end
       end else if (!row_loaded_q) begin
-        row_mask_q   <= up[sweep_src_q] ? row_credit : '0;
+        row_mask_q   <= up[sweep_src_q] ? row_sweep : '0;
         row_loaded_q <= 1'b1;
       end else if (row_empty) begin
         row_loaded_q <= 1'b0;

@@ -32,6 +32,8 @@ module tb_fl_credit;
   int                             control_delay;
   int                             data_delay;
   int                             loss_ppm;
+  int                             cell_loss_ppm;
+  int                             cover_wait;
   int                             dup_ppm;
   int                             ready_pct;
   int                             drain_cells_per_100;
@@ -224,6 +226,8 @@ module tb_fl_credit;
 
   int flow_arrived_index[Sources][Flows];  // cells of the open packet that arrived
   int flow_open[Sources][Flows];
+  int flow_received[Sources][Flows];
+  int cells_lost;
   int port_partial[NumPorts];  // pages of packets not yet complete
   int port_complete[NumPorts];  // pages of complete packets waiting to drain
   int drain_credit[NumPorts];
@@ -250,9 +254,13 @@ module tb_fl_credit;
     p = f / NumClasses;
     if (!peer.up[s]) return;
     retire_backlog[s]++;
-    ev.src  = card_t'(s);
+    flow_received[s][f]++;
+    ev.src = card_t'(s);
     ev.port = port_t'(p);
-    ev.cls  = class_t'(f % NumClasses);
+    ev.cls = class_t'(f % NumClasses);
+    ev.open = 1'b0;
+    ev.remaining = '0;
+    ev.received = count_t'(flow_received[s][f]);
     if (index == 0 && size == 1) begin
       port_complete[p]++;
     end else if (index == 0) begin
@@ -261,7 +269,6 @@ module tb_fl_credit;
       port_partial[p]++;
       ev.open = 1'b1;
       ev.remaining = 6'(size - 1);
-      open_queue.push_back(ev);
     end else if (flow_open[s][f]) begin
       flow_arrived_index[s][f]++;
       port_partial[p]++;
@@ -270,15 +277,37 @@ module tb_fl_credit;
         port_complete[p] += flow_arrived_index[s][f];
         flow_arrived_index[s][f] = 0;
         flow_open[s][f] = 0;
-        ev.open = 1'b0;
-        ev.remaining = '0;
       end else begin
         ev.open = 1'b1;
         ev.remaining = 6'(size - 1 - index);
       end
-      open_queue.push_back(ev);
     end else begin
       port_complete[p]++;
+    end
+    open_queue.push_back(ev);
+  endtask
+
+  // A cell lost with the cell that would name it. Reassembly retires its
+  // window slot at the hole timeout but never counts it for the flow, and it
+  // drops the flow's open packet, whose later cells are discarded.
+  task automatic cell_lost(int s, int f);
+    int p;
+    fl_open_t ev;
+    p = f / NumClasses;
+    if (!peer.up[s]) return;
+    retire_backlog[s]++;
+    cells_lost++;
+    if (flow_open[s][f]) begin
+      port_partial[p] -= flow_arrived_index[s][f];
+      flow_arrived_index[s][f] = 0;
+      flow_open[s][f] = 0;
+      ev.src = card_t'(s);
+      ev.port = port_t'(p);
+      ev.cls = class_t'(f % NumClasses);
+      ev.open = 1'b0;
+      ev.remaining = '0;
+      ev.received = count_t'(flow_received[s][f]);
+      open_queue.push_back(ev);
     end
   endtask
 
@@ -330,6 +359,7 @@ module tb_fl_credit;
       regs.class_quantum[c] = 16'd8;
     end
     regs.flow_quantum = 16'd9216;
+    regs.active_quantum = 16'd64;
   endtask
 
   task automatic clear_model();
@@ -352,6 +382,7 @@ module tb_fl_credit;
         view_granted[s][f] = 0;
         flow_arrived_index[s][f] = 0;
         flow_open[s][f] = 0;
+        flow_received[s][f] = 0;
       end
       present[s] = 0;
       send_pointer[s] = 0;
@@ -402,6 +433,7 @@ module tb_fl_credit;
       view_granted[s][f] = 0;
       flow_arrived_index[s][f] = 0;
       flow_open[s][f] = 0;
+      flow_received[s][f] = 0;
     end
     retired[s] = 0;
     reservations[s] = 0;
@@ -596,7 +628,11 @@ module tb_fl_credit;
     while (cell_queue.size() > 0 && cell_queue[0].due <= cycle) begin
       cell_msg_t c;
       c = cell_queue.pop_front();
-      cell_arrives(c.src, c.flow, c.size, c.index);
+      if (chance(cell_loss_ppm)) begin
+        cell_lost(c.src, c.flow);
+      end else begin
+        cell_arrives(c.src, c.flow, c.size, c.index);
+      end
     end
 
     // complete packets drain toward the line
@@ -868,11 +904,15 @@ module tb_fl_credit;
       end
       if (done && cell_queue.size() == 0 && grant_queue.size() == 0 && status_queue.size() == 0) begin
         $display("settled %0d cycles after the last loss", i);
-        // the DUT must hold no outstanding credit either
+        // the DUT must hold no coverage either, once expiry has counted
+        // every lost cell
         run_cycles(64);
+        for (int k = 0; k < cover_wait && dut.u_totals.port_cover_q != '0; k++) run_cycles(1);
         for (int p = 0; p < NumPorts; p++) begin
-          if (dut.u_flow.port_out_q[p] != 0)
-            fail($sformatf("port %0d still holds outstanding credit", p));
+          if (dut.u_totals.port_cover_q[p] != 0)
+            fail($sformatf("port %0d still holds coverage", p));
+          if (dut.u_pick.active_q[p] != 0)
+            fail($sformatf("port %0d still has %0d active flows", p, dut.u_pick.active_q[p]));
         end
         return;
       end
@@ -1010,6 +1050,29 @@ module tb_fl_credit;
   endtask
 
   // Random traffic with lost, duplicated and reordered control entries
+  // Data cells lost unnamed: expiry must release their coverage within
+  // 2E + 2T of the last status, with E three lifetimes
+  task automatic test_expiry();
+    for (int s = 0; s < 4; s++) present[s] = 1;
+    bring_up();
+    cell_loss_ppm = 20000;
+    for (int i = 0; i < 20000; i++) begin
+      if (($urandom % 40) == 0) begin
+        int s;
+        int f;
+        s = $urandom % 4;
+        f = $urandom % Flows;
+        enqueue(s, f, 1 + $urandom % 20);
+      end
+      run_cycles(1);
+    end
+    cell_loss_ppm = 0;
+    $display("%0d data cells lost", cells_lost);
+    if (cells_lost == 0) fail("no data cell lost");
+    cover_wait = 6 * lifetime + 2 * refresh + 500;
+    settle_check(refresh + 3000);
+  endtask
+
   task automatic test_loss();
     for (int s = 0; s < 6; s++) present[s] = 1;
     bring_up();
@@ -1109,7 +1172,7 @@ module tb_fl_credit;
     if (cycle - start < lifetime) fail("unreachable card taken down before one lifetime");
     while (clear_pulses[3] == 0 && cycle < start + 6 * lifetime + 2 * refresh + 1000) run_cycles(1);
     if (clear_pulses[3] == 0) fail("unreachable card not cleared");
-    if (dut.u_flow.reserve_q[3] != 0) fail("reservation of a removed card kept");
+    if (dut.u_totals.reserve_q[3] != 0) fail("reservation of a removed card kept");
     requests = request_cells[3];
     run_cycles(3 * refresh);
     if (request_cells[3] != requests) fail("restart requested from an unreachable card");
@@ -1193,6 +1256,9 @@ module tb_fl_credit;
     cycle               = 0;
     commits             = 0;
     lifetime            = 300;
+    cell_loss_ppm       = 0;
+    cover_wait          = 64;
+    cells_lost          = 0;
     refresh             = 1500;
     control_delay       = 40;
     data_delay          = 60;
@@ -1236,6 +1302,7 @@ module tb_fl_credit;
       "loss":     test_loss();
       "restart":  test_restart();
       "removed":  test_removed();
+      "expiry":   test_expiry();
       "random": begin
         test_random();
         check_quarantine(2);
