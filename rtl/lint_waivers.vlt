@@ -42,3 +42,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_csr/fl_csr.sv" -match "*_stat'*"
 // The reduced build has 16 cards, so the restart controller reads only the
 // low bits of the card number
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_credit/fl_credit_peer.sv" -match "*'card_id'[6:4]*"
+
+// The reduced build has 16 cards, so the dequeue flags read only the low bits
+// of the reachability vector
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_deq/fl_deq_flags.sv" -match "*'dst_reachable'[127:16]*"
