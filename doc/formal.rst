@@ -31,9 +31,11 @@ proof has a cover task besides its proof task, so that a property cannot pass
 because the event it checks is unreachable within the depth.
 
 The table below lists each proof with its depth and the result of one whole
-``make formal`` run on the shared build machine (load between 15 and 20 on 8
-cores). The run took 347 seconds of wall time and failed, because three of
-the four proofs did not pass. The tasks of one proof run side by side.
+``make formal`` run on the shared build machine, made while the simulation
+suite ran beside it (load between 25 and 40 on 8 cores). The run took 600
+seconds of wall time and failed, because the cover task of ``deq_credit``
+did not reach its cover point within its time limit. The tasks of one proof
+run side by side.
 
 .. list-table::
    :header-rows: 1
@@ -50,29 +52,26 @@ the four proofs did not pass. The tasks of one proof run side by side.
      - abc pdr
      - 4 pages, 2 VOQs
      - unbounded
-     - fails: PDR finds a counterexample at frame 5 in 5 s, and the
-       conversion of its trace stops with an internal error; cover passes
-       (3 s)
+     - passes (100 s); cover passes (4 s)
    * - ``reseq``
      - ``fl_reseq_win``
      - smtbmc (yices)
      - 4 sources, 16-cell window, 16 buffer pages
      - 10 cycles
-     - passes, bounded (47 s); cover passes (17 s)
+     - passes, bounded (84 s); cover passes (19 s)
    * - ``deq_credit``
      - ``fl_deq``
      - smtbmc (yices)
      - 2 cards (128 VOQs)
-     - 18 cycles
-     - fails: the bounded check passes (99 s), but the cover task timed
-       out at 290 s with ``c_send`` unreached at step 17
+     - 19 cycles
+     - fails: the bounded check passes (230 s), but the cover task timed
+       out at 290 s with ``c_send`` unreached
    * - ``credit``
      - ``fl_credit_flow``
      - abc bmc3
      - 2 cards (128 flows), 16-cell window
      - 11 cycles
-     - fails: the harness no longer elaborates against ``fl_credit_flow``
-       (port ``commit_advance`` removed), so nothing is checked
+     - passes, bounded (120 s); cover passes (15 s)
 
 2 Free list
 ===========
@@ -117,9 +116,10 @@ freed-count reads are tied off, because they do not reach the free list.
 The proof runs at 4 pages, which keeps the free FIFO in flops. PDR converges
 in about 20 seconds. At 8 pages it did not converge within 10 minutes. A copy
 of the unit whose counter never advances failed the proof within three
-cycles, which shows that the check is not vacuous. The last whole run did
-not repeat the proof. PDR found a counterexample at frame 5 against the
-present RTL, so the free list is not proved (section 1).
+cycles, which shows that the check is not vacuous. A counterexample at
+frame 5 came from the harness, whose conservation sum left out the third
+page that the buffer manager now holds in its pool. With that page counted
+the proof passes (section 1).
 
 3 Resequencer window
 ====================
@@ -198,12 +198,13 @@ counts over. Metadata, seal answers and commits are free inputs.
 4.3 Depth and run time
 ----------------------
 
-The first cell of the tracked VOQ leaves 17 cycles after reset, so the check
-runs to 18 cycles, in about 70 seconds. The cover point (a cell sent after a
-grant) is reached at cycle 17, and its search takes about four minutes, which
-is close to the five-minute limit of each task. The bound covers the first cells of one VOQ
-only. In the last whole run the cover search passed its limit under load,
-so the proof failed (section 1).
+The first cell of the tracked VOQ leaves 18 cycles after reset, since the
+card state is registered at the input, so the check runs to 19 cycles, in
+about four minutes under load. The cover point (a cell sent after a grant)
+lies at cycle 18. A run of the cover task alone with a 900-second limit
+spent eleven minutes on step 18 without a result, so the cover point has
+not been shown reachable within the depth and the proof fails. The bound
+covers the first cells of one VOQ only.
 
 5 Credit scheduler
 ==================
@@ -255,9 +256,9 @@ cycle 10 on ``a_grant_window``, because it let the resequencer retire cells
 that the peer later reported as returned, which no peer can do. The
 reservation then went below zero and the window gate wrapped.
 ``a_grant_port`` failed in the harness for a reason not yet found and was
-left out of it. Since then the ports of ``fl_credit_flow`` have changed, and
-the harness no longer builds, so the last whole run checked nothing here
-(section 1).
+left out of it. The harness follows the ports of ``fl_credit_flow`` after
+its split into issue, flow and totals modules, and the last whole run
+passed (section 1).
 
 6 Simulation of the properties
 ==============================
