@@ -210,8 +210,8 @@ its findings.
      - Protocol model (starvation configuration); fl_adm_spec unit test
        (+padding)
      - Padding built, fl_adm_spec +padding passes. The completion-only
-       grants gave way to closing grants (section 4), which fl_credit does
-       not make yet; fl_credit_spec replays the case and fails (known issue)
+       grants gave way to closing grants (section 4), which fl_credit now
+       makes; the replayed case (fl_credit_spec seed 11) passes
    * - S2
      - A cell for a card that no link reaches blocks the single stream from
        memory, and traffic to every other card stops.
@@ -288,8 +288,8 @@ the findings.
        acknowledgement at the end of a quarantine is sent even while Silent.
      - Protocol model (staggered reset configuration); fl_credit_spec
        restart cases
-     - Specified; the model and fl_credit are not yet checked against the
-       new wording
+     - Built. The model's staggered reset configuration fails with the old
+       wording and passes with the new; fl_credit_spec seed 21 passes
    * - R2
      - The last cell of a 39-cell packet and the next cell to that card,
        of another flow, are lost and nothing names the first. The flow's VOQ
@@ -315,7 +315,9 @@ the findings.
        control).
      - fl_credit_spec expiry case with a late cell; protocol model with a
        data cell lagging its status
-     - Specified; RTL not yet built (expiry is not in fl_credit)
+     - Built. The model's late cell configuration fails with the old
+       wording; fl_credit_spec seed 16 and the fl_credit expiry test
+       (seed 9) pass
    * - R4
      - The clear of the egress flow state lists only ``used``, ``close``,
        the open packet and the mark. Read literally, ``granted`` survives a
@@ -326,7 +328,8 @@ the findings.
      - The clear sets ``granted``, ``demand``, ``sent``, ``returned`` and
        ``received`` to zero as well.
      - fl_credit_spec restart case with the counts preset before the reset
-     - Specified; the RTL clears the whole flow record
+     - Built. The model's partial clear configuration fails with the old
+       wording; fl_credit_spec seed 18 passes
    * - R5
      - A's last repeated request takes the full lifetime, A resets, and
        its new request reaches B's window d cycles after the window would
@@ -336,8 +339,8 @@ the findings.
      - The silent period is ``3L + 2T``, one refresh interval longer than
        the window it must outlast, as every other restart timer.
      - Protocol model (double reset with the window rounded up)
-     - Specified; the model and fl_credit are not yet checked against the
-       new wording
+     - Built. The model's silent rounding configuration fails with the old
+       wording; fl_credit_spec seed 22 passes
    * - R6
      - 1,024 backlogged flows on one port, at most 11 active with 8 cells
        each, give 88 cells a loop. A 9,216-byte stream needs a loop under
@@ -350,7 +353,9 @@ the findings.
        deficit round robin class.
      - Uniform target runs; fl_credit unit test counting needless
        handovers
-     - Specified; not measured (the redesign is not in fl_credit)
+     - Built. fl_credit_spec seed 19 checks giving way by class and
+       passes. The model does not fail with the old wording at its depth
+       of 16. The loop budget was not measured at full length
    * - R7
      - A flow that gave way leaves the active set just after a grant to the
        flow before it in the scan, and the scan grants it again while the
@@ -359,7 +364,9 @@ the findings.
      - A flow that leaves after giving way moves its class pointer past
        itself.
      - fl_credit unit test of the case
-     - Specified; not built
+     - Built. fl_credit_spec seed 20 passes, but it also passed on the
+       scheduler before the fix, so it has not been shown to catch the
+       fault, and the model does not reproduce it
    * - R8
      - A marking pass takes mark m, the last status then reports cell n,
        and the pass that raises ``received`` to m leaves n for a later mark,
@@ -368,7 +375,8 @@ the findings.
      - The pass that clears a mark takes a new one at once, and the bound is
        2E + 2T.
      - Sweep case of fl_credit_spec
-     - Specified; not built
+     - Built. The model's mark renewal configuration fails with the old
+       wording; fl_credit_spec seed 17 passes
    * - R9
      - If a packet joined its port queue at its first cell, complete packets
        could sit behind an open one and the port gate could close on them.
@@ -383,4 +391,6 @@ the findings.
      - Minor
      - Both times are given.
      - fl_credit_spec removed-card case
-     - Specified
+     - fl_credit_spec seed 24 checks the time from the peer becoming
+       unreachable and passes. The time from the last reachability update
+       depends on the aging in fl_spray and is not checked
