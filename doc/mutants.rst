@@ -143,7 +143,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_rx 3``
      - killed
    * - m003
-     - ``fl_adm/fl_adm_pages.sv:257``
+     - ``fl_adm/fl_adm_pages.sv:274``
      - control
      - ``if (event_occupied[i] && event_entries[i].has_tag) begin``
      - ``if (event_occupied[i] || event_entries[i].has_tag) begin``
@@ -157,28 +157,28 @@ final outcome. Line numbers are those of the draw.
      - ``fl_adm 2``
      - left the table
    * - m005
-     - ``fl_adm/fl_adm_lanes.sv:435``
+     - ``fl_adm/fl_adm_lane.sv:346``
      - data
      - ``lane_event.close = 1'b1;``
      - ``lane_event.close = 1'b0;``
      - ``fl_adm 2``
      - killed
    * - m006
-     - ``fl_adm/fl_adm_lanes.sv:375``
+     - ``fl_adm/fl_adm_lane.sv:284``
      - data
      - ``w_tag = commit_tag_t'(int'(tag_next) + tags_used);``
      - ``w_tag = commit_tag_t'(int'(tag_next) - tags_used);``
      - ``fl_adm 2``
      - killed
    * - m007
-     - ``fl_mem/fl_mem_rd.sv:455``
+     - ``fl_mem/fl_mem_rel.sv:121``
      - control
      - ``assign slow_succ = rel_valid_q && !rel_took_q && has_succ_q[rel_id_q];``
      - ``assign slow_succ = rel_valid_q && rel_took_q && has_succ_q[rel_id_q];``
      - ``fl_mem 2``
      - killed
    * - m008
-     - ``fl_mem/fl_mem_rd.sv:526``
+     - ``fl_mem/fl_mem_rd.sv:459``
      - control
      - ``is_tail_q[i] <= 1'b0;``
      - ``is_tail_q[i] <= 1'b1;``
@@ -192,42 +192,42 @@ final outcome. Line numbers are those of the draw.
      - ``fl_mem 2``
      - killed
    * - m010
-     - ``fl_deq/fl_deq_slot.sv:519``
+     - ``fl_deq/fl_deq_slot.sv:491``
      - control
      - ``if (cmatch) begin``
      - ``if (!(cmatch)) begin``
      - ``fl_deq 1``
      - killed
    * - m011
-     - ``fl_deq/fl_deq.sv:684``
+     - ``fl_deq/fl_deq_flags.sv:184``
      - control
      - ``if (wb_valid && wb_set_owed) begin``
      - ``if (wb_valid || wb_set_owed) begin``
      - ``fl_deq 1``
      - killed
    * - m012
-     - ``fl_deq/fl_deq.sv:670``
+     - ``fl_deq/fl_deq_flags.sv:170``
      - data
      - ``owed_q <= owed_q | data_q;``
      - ``owed_q <= owed_q & data_q;``
      - ``fl_deq 1``
      - survived, then killed
    * - m013
-     - ``fl_deq/fl_deq_scan.sv:41``
+     - ``fl_deq/fl_deq_scan.sv:39``
      - data
      - ``assign owed_free = owed & ~busy;``
      - ``assign owed_free = owed & busy;``
      - ``fl_deq 1``
      - killed
    * - m014
-     - ``fl_spray/fl_spray.sv:281``
+     - ``fl_spray/fl_spray.sv:330``
      - control
      - ``assign drop_peer_down = place_new_q && place_data && !place_peer_up_q;``
      - ``assign drop_peer_down = place_new_q && place_data && place_peer_up_q;``
      - ``fl_spray 3``
      - killed
    * - m015
-     - ``fl_spray/fl_spray.sv:346``
+     - ``fl_spray/fl_spray.sv:395``
      - data
      - ``state_q[c].next_seq <= state_read.next_seq + seq_t'(1);``
      - ``state_q[c].next_seq <= state_read.next_seq - seq_t'(1);``
@@ -255,56 +255,56 @@ final outcome. Line numbers are those of the draw.
      - ``fl_frx 2``
      - killed
    * - m019
-     - ``fl_frx/fl_frx_ctrl.sv:279``
+     - ``fl_frx/fl_frx_ctrl.sv:280``
      - data
      - ``drop_sum = {1'b0, drop_owed_q} + {1'b0, dropped_q} - (DropBits + 1)'(drop_owed_q != '0);``
      - ``drop_sum = {1'b0, drop_owed_q} + {1'b0, dropped_q} - (DropBits + 1)'(drop_owed_q == '0);``
      - ``fl_frx 2``
      - killed
    * - m020
-     - ``fl_reseq/fl_reseq_win.sv:243``
+     - ``fl_reseq/fl_reseq_win.sv:211``
      - control
      - ``if (last_valid_q && last_src_q == a1_src && last_word_q == MapWordW'(a1_seq >> MapBitW)) begin``
      - ``if (!(last_valid_q && last_src_q == a1_src && last_word_q == MapWordW'(a1_seq >> MapBitW))) begin``
      - ``fl_reseq 3``
      - killed
    * - m021
-     - ``fl_reseq/fl_reseq_flow.sv:148``
+     - ``fl_reseq/fl_reseq_flow.sv:188``
      - control
      - ``op_pop = clear_index_q == 6'(FlowsPerSource - 1);``
      - ``op_pop = clear_index_q == 6'(FlowsPerSource + 1);``
      - ``fl_reseq 3``
      - killed
    * - m022
-     - ``fl_reseq/fl_reseq_win.sv:567``
+     - ``fl_reseq/fl_reseq_win.sv:473``
      - data
      - ``target_q[src_t'(peer.clear_card)] <= head_q[src_t'(peer.clear_card)] + seq_t'(Window);``
      - ``target_q[src_t'(peer.clear_card)] <= head_q[src_t'(peer.clear_card)] - seq_t'(Window);``
      - ``fl_reseq 3``
      - survived, then waived
    * - m023
-     - ``fl_reseq/fl_reseq_flow.sv:298``
+     - ``fl_reseq/fl_reseq_flow.sv:366``
      - data
      - ``new_state.rem = old_state.rem - 11'(f1_q.meta.fill);``
      - ``new_state.rem = old_state.rem + 11'(f1_q.meta.fill);``
      - ``fl_reseq 3``
      - killed
    * - m024
-     - ``fl_egq/fl_egq_free.sv:228``
+     - ``fl_egq/fl_egq_free.sv:290``
      - control
      - ``stage_valid_q <= 1'b0;``
      - ``stage_valid_q <= 1'b1;``
      - ``fl_egq 3``
      - killed
    * - m025
-     - ``fl_egq/fl_egq_tx.sv:489``
+     - ``fl_egq/fl_egq_tx.sv:455``
      - data
      - ``words_left_q <= run_words - 11'(take);``
      - ``words_left_q <= run_words + 11'(take);``
      - ``fl_egq 3``
      - killed
    * - m026
-     - ``fl_egq/fl_egq_tx.sv:334``
+     - ``fl_egq/fl_egq_tx.sv:188``
      - data
      - ``page_tail_q <= page_tail_q + PageSlotW'(data_q);``
      - ``page_tail_q <= page_tail_q - PageSlotW'(data_q);``
@@ -318,7 +318,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 7 +test=random``
      - left the table
    * - m028
-     - ``fl_credit/fl_credit_pick.sv:370``
+     - ``fl_credit/fl_credit_pick.sv:352``
      - control
      - ``if (k_sum >= 4'(DrrClasses)) begin``
      - ``if (!(k_sum >= 4'(DrrClasses))) begin``
@@ -332,7 +332,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 7 +test=random``
      - left the table
    * - m030
-     - ``fl_csr/fl_csr.sv:266``
+     - ``fl_csr/fl_csr_count.sv:105``
      - data
      - ``increment[CntRxPackets] = IncW'(rx_stat.packet[0]) + IncW'(rx_stat.packet[1]);``
      - ``increment[CntRxPackets] = IncW'(rx_stat.packet[0]) - IncW'(rx_stat.packet[1]);``
@@ -347,14 +347,14 @@ final outcome. Line numbers are those of the draw.
      - ``fl_adm 2``
      - killed
    * - m032
-     - ``fl_credit/fl_credit_sweep.sv:145``
+     - ``fl_credit/fl_credit_sweep.sv:146``
      - control
      - ``if (sweep_pending_q) begin``
      - ``if (!(sweep_pending_q)) begin``
      - ``fl_credit 7 +test=random``
      - killed
    * - m033
-     - ``fl_credit/fl_credit_pick.sv:481``
+     - ``fl_credit/fl_credit_pick.sv:464``
      - data
      - ``+ DeficitW'(regs.class_quantum[k]) - DeficitW'(commit_cells);``
      - ``+ DeficitW'(regs.class_quantum[k]) + DeficitW'(commit_cells);``
