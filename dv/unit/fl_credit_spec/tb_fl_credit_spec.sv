@@ -1586,20 +1586,22 @@ module tb_fl_credit_spec;
     settle("protocol_window_reopen", 40000);
   endtask
 
+  // Reset the card under test and return once its reset is released
+  task automatic reset_card();
+    reset_request = 5;
+    while (rst_n) @(posedge clk);
+    wait (rst_n);
+    reset_release = cycle;
+  endtask
+
   // An acknowledgement from the previous life lands while the card is
   // silent after its second reset, and is ignored
   task automatic case_double_reset(int b);
     longint release_at;
-    reset_request = 5;
-    while (rst_n) @(posedge clk);
-    wait (rst_n);
-    reset_release = cycle;
+    reset_card();
     bring_up(-1);
     repeat (100) @(posedge clk);
-    reset_request = 5;
-    while (rst_n) @(posedge clk);
-    wait (rst_n);
-    reset_release = cycle;
+    reset_card();
     release_at = cycle;
     send_restart(b, RESTART_ACK, cycle + 20);
     while (cycle < release_at + 3 * Lifetime + Refresh - 8) begin
@@ -1619,10 +1621,7 @@ module tb_fl_credit_spec;
     longint release_at;
     longint asked = -1;
     hold_ack[b] = 1'b1;
-    reset_request = 5;
-    while (rst_n) @(posedge clk);
-    wait (rst_n);
-    reset_release = cycle;
+    reset_card();
     release_at = cycle;
     source_sees_up[b] = 1'b0;
     expect_clear[b] = 1'b1;
@@ -1712,10 +1711,7 @@ module tb_fl_credit_spec;
     longint asked = -1;
     longint first_request;
     hold_ack[b] = 1'b1;
-    reset_request = 5;
-    while (rst_n) @(posedge clk);
-    wait (rst_n);
-    reset_release = cycle;
+    reset_card();
     release_at = cycle;
     source_sees_up[b] = 1'b0;
     expect_clear[b] = 1'b1;
@@ -1764,16 +1760,10 @@ module tb_fl_credit_spec;
   // 3L + 2T
   task automatic case_silent_rounding(int b);
     longint release_at;
-    reset_request = 5;
-    while (rst_n) @(posedge clk);
-    wait (rst_n);
-    reset_release = cycle;
+    reset_card();
     bring_up(-1);
     repeat (100) @(posedge clk);
-    reset_request = 5;
-    while (rst_n) @(posedge clk);
-    wait (rst_n);
-    reset_release = cycle;
+    reset_card();
     release_at = cycle;
     send_restart(b, RESTART_ACK, release_at + 3 * Lifetime + Refresh + Refresh / 2);
     while (cycle < release_at + 3 * Lifetime + 2 * Refresh - 8) begin
