@@ -1049,23 +1049,27 @@ module tb_fl_credit;
     $display("%0d jumbo packets completed", packets);
   endtask
 
-  // Random traffic with lost, duplicated and reordered control entries
+  // Packets of 1 to 20 cells to random flows of the first sources
+  task automatic random_enqueues(int sources, int cycles);
+    for (int i = 0; i < cycles; i++) begin
+      if (($urandom % 40) == 0) begin
+        int s;
+        int f;
+        s = $urandom % sources;
+        f = $urandom % Flows;
+        enqueue(s, f, 1 + $urandom % 20);
+      end
+      run_cycles(1);
+    end
+  endtask
+
   // Data cells lost unnamed: expiry must release their coverage within
   // 2E + 2T of the last status, with E three lifetimes
   task automatic test_expiry();
     for (int s = 0; s < 4; s++) present[s] = 1;
     bring_up();
     cell_loss_ppm = 20000;
-    for (int i = 0; i < 20000; i++) begin
-      if (($urandom % 40) == 0) begin
-        int s;
-        int f;
-        s = $urandom % 4;
-        f = $urandom % Flows;
-        enqueue(s, f, 1 + $urandom % 20);
-      end
-      run_cycles(1);
-    end
+    random_enqueues(4, 20000);
     cell_loss_ppm = 0;
     $display("%0d data cells lost", cells_lost);
     if (cells_lost == 0) fail("no data cell lost");
@@ -1073,21 +1077,13 @@ module tb_fl_credit;
     settle_check(refresh + 3000);
   endtask
 
+  // Random traffic with lost, duplicated and reordered control entries
   task automatic test_loss();
     for (int s = 0; s < 6; s++) present[s] = 1;
     bring_up();
     loss_ppm = 50000;
     dup_ppm  = 20000;
-    for (int i = 0; i < 30000; i++) begin
-      if (($urandom % 40) == 0) begin
-        int s;
-        int f;
-        s = $urandom % 6;
-        f = $urandom % Flows;
-        enqueue(s, f, 1 + $urandom % 20);
-      end
-      run_cycles(1);
-    end
+    random_enqueues(6, 30000);
     // stop losing, then everything must settle within one refresh sweep
     loss_ppm = 0;
     dup_ppm  = 0;
