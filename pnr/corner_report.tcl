@@ -1,0 +1,42 @@
+# ============================================================================
+# corner_report.tcl : slack per corner and open nets of the final layout
+# ============================================================================
+
+set report [file join $::env(REPORTS_DIR) 6_corners.rpt]
+set chan [open $report w]
+close $chan
+
+# ----------------------------------------------------------------------------
+# Worst setup and hold slack
+# ----------------------------------------------------------------------------
+
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set chan [open $report a]
+    puts $chan "corner $corner $check"
+    close $chan
+    report_checks -path_delay $delay -scenes $corner -format slack_only -digits 1 >> $report
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Nets without wires
+# ----------------------------------------------------------------------------
+
+# A signal net with two or more pins and no wire was left open by the router
+set open_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr open_nets
+  }
+}
+
+set chan [open $report a]
+puts $chan "open nets $open_nets"
+puts $chan "nets [llength [[ord::get_db_block] getNets]]"
+puts $chan "instances [llength [[ord::get_db_block] getInsts]]"
+close $chan
