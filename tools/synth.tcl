@@ -13,6 +13,7 @@ set defines     $env(SYN_DEFINES)
 set macro_names $env(SYN_MACROS)
 set threads     $env(SYN_THREADS)
 set effort      $env(SYN_EFFORT)
+set for_layout  [expr {[info exists env(SYN_LAYOUT)] && $env(SYN_LAYOUT) ne "" && $env(SYN_LAYOUT)}]
 
 # ----------------------------------------------------------------------------
 # File list
@@ -68,6 +69,14 @@ foreach macro $macro_names {
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count $threads
 
+# A netlist for layout keeps every register in its written polarity and
+# drives constants from tie cells, so that the routed netlist can be proved
+# against the source register by register
+if {$for_layout} {
+  set_design_rules -same_polarity
+  set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L} -per_port
+}
+
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
@@ -83,7 +92,12 @@ read_sdc $sdc_file
 # built here rather than left to layout, so the timing report holds them
 set_layout_estimate -figures {pin_trees 4}
 
-synthesize -effort $effort
+if {$for_layout} {
+  synthesize -effort $effort -stages $out_dir/$top.stages
+  write_reference -findings $out_dir/$top.ref.found $out_dir/$top.ref.v
+} else {
+  synthesize -effort $effort
+}
 
 # ----------------------------------------------------------------------------
 # Results
