@@ -52,7 +52,7 @@ module fl_credit_sva #(
 
 endmodule
 
-bind fl_credit_flow fl_credit_sva #(
+bind fl_credit_decide fl_credit_sva #(
     .Window    (Window),
     .PortCoverW(PortCoverW),
     .CoverW    (CoverW),

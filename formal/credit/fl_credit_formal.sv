@@ -307,12 +307,12 @@ module fl_credit_formal
 
   // outstanding credit of a flow after every update
   a_outstanding_cap :
-  assert property (@(posedge clk) !rst_n || !u_flow.d2_valid_q || int'(u_flow.out_new) <= Cap);
+  assert property (@(posedge clk) !rst_n || !u_flow.d2_valid_q || int'(u_flow.u_decide.out_new) <= Cap);
 
   // a grant stays inside the window of its source
   a_grant_window :
   assert property (@(posedge clk)
-      !rst_n || !commit_valid || int'(u_flow.reserve_now) + int'(commit_cells) <= Window);
+      !rst_n || !commit_valid || int'(u_flow.u_decide.reserve_now) + int'(commit_cells) <= Window);
 
   // a grant never above the cap of a flow
   a_grant_size :

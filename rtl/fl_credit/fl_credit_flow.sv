@@ -1,5 +1,5 @@
 // =============================================================================
-// fl_credit_flow.sv  Flow state pipeline and grant decision
+// fl_credit_flow.sv  Flow state RAM, merge and write-back
 // =============================================================================
 
 module fl_credit_flow
@@ -90,35 +90,11 @@ module fl_credit_flow
   import fl_pkg::*;
 
   localparam int Flows = Cards * NumPorts * NumClasses;
-  localparam int Window = int'(CFG.reseq_window);
-  localparam int GateW = 20;
   localparam int OutW = 5;
   localparam int WantW = 8;
-  localparam int UsedW = 16;
-  localparam int TimeW = 24;
   localparam int EntryDepth = 8;
   localparam int EntryCountW = $clog2(EntryDepth + 1);
-  localparam logic [OutW-1:0] FlowCap = OutW'(GrantCells);
   localparam count_t FullVoq = count_t'(1 << PageW);
-
-  typedef logic [TimeW-1:0] time_t;
-
-  // Fields down to received are final once an operation leaves D1, the
-  // last three only after D2
-  typedef struct packed {
-    count_t             demand;
-    count_t             sent;
-    count_t             returned;
-    count_t             received;
-    count_t             mark;
-    time_t              mark_time;
-    logic               marked;
-    logic               open;
-    logic [RemainW-1:0] remaining;
-    count_t             granted;
-    logic [UsedW-1:0]   used;
-    logic               close;
-  } record_t;
 
   typedef struct packed {
     card_t dst;
@@ -135,34 +111,6 @@ module fl_credit_flow
 
   function automatic count_t newest(count_t a, count_t b);
     return count_after(a, b) ? a : b;
-  endfunction
-
-  // Signed 18-bit difference, clamped to a small unsigned range
-  function automatic logic [OutW-1:0] clamp_out(count_t value);
-    if (value[CountW-1]) begin
-      return '0;
-    end else if (value > count_t'((1 << OutW) - 1)) begin
-      return '1;
-    end
-    return OutW'(value);
-  endfunction
-
-  function automatic logic [WantW-1:0] clamp_want(count_t value);
-    if (value[CountW-1]) begin
-      return '0;
-    end else if (value > count_t'((1 << WantW) - 1)) begin
-      return '1;
-    end
-    return WantW'(value);
-  endfunction
-
-  function automatic logic [CoverW-1:0] clamp_cover(count_t value);
-    if (value[CountW-1]) begin
-      return '0;
-    end else if (value > count_t'((1 << CoverW) - 1)) begin
-      return '1;
-    end
-    return CoverW'(value);
   endfunction
 
   // ===========================================================================
@@ -188,24 +136,24 @@ module fl_credit_flow
   // Issue: one read of the flow state a cycle
   // ===========================================================================
 
-  logic                      issue_valid;
-  op_e                       issue_op;
-  logic    [      FlowW-1:0] issue_flow;
-  logic                      step_known;
-  step_t                     step_rdata;
-  logic                      entry_room;
-  logic    [EntryCountW-1:0] entry_count;
+  logic                           issue_valid;
+  op_e                            issue_op;
+  logic         [      FlowW-1:0] issue_flow;
+  logic                           step_known;
+  step_t                          step_rdata;
+  logic                           entry_room;
+  logic         [EntryCountW-1:0] entry_count;
 
   // Later stage registers, declared here for the issue rules
-  logic                      w_valid_q;
-  op_e                       w_op_q;
-  logic    [      FlowW-1:0] w_flow_q;
-  record_t                   w_record_q;
-  logic                      d1_valid_q;
-  op_e                       d1_op_q;
-  logic                      d2_valid_q;
-  op_e                       d2_op_q;
-  logic                      w_writes;
+  logic                           w_valid_q;
+  op_e                            w_op_q;
+  logic         [      FlowW-1:0] w_flow_q;
+  flow_record_t                   w_record_q;
+  logic                           d1_valid_q;
+  op_e                            d1_op_q;
+  logic                           d2_valid_q;
+  op_e                            d2_op_q;
+  logic                           w_writes;
 
   assign w_writes = w_valid_q;
 
@@ -275,11 +223,11 @@ module fl_credit_flow
     end
   end
 
-  record_t ram_rdata;
+  flow_record_t ram_rdata;
 
   fl_ram_1r1w #(
       .Depth       (Flows),
-      .Width       ($bits(record_t)),
+      .Width       ($bits(flow_record_t)),
       .EvenOddBanks(1'b1)
   ) u_state_ram (
       .clk  (clk),
@@ -324,29 +272,29 @@ module fl_credit_flow
     end
   end
 
-  logic                d2_clear_last_q;
-  logic    [FlowW-1:0] d2_flow_q;
-  record_t             d2_record_q;
-  record_t             w1_record_q;
+  logic                     d2_clear_last_q;
+  logic         [FlowW-1:0] d2_flow_q;
+  flow_record_t             d2_record_q;
+  flow_record_t             w1_record_q;
 
-  record_t             d1_current;
-  record_t             d1_merged;
-  logic                d1_bogus;
-  logic                d1_expired;
-  time_t               d1_age;
-  count_t              d1_ahead;
-  count_t              d1_out_old;
-  count_t              d1_out_base;
-  count_t              d1_want_base;
-  count_t              d1_cover_old;
-  count_t              d1_cover_base;
+  flow_record_t             d1_current;
+  flow_record_t             d1_merged;
+  logic                     d1_bogus;
+  logic                     d1_expired;
+  time_t                    d1_age;
+  count_t                   d1_ahead;
+  count_t                   d1_out_old;
+  count_t                   d1_out_base;
+  count_t                   d1_want_base;
+  count_t                   d1_cover_old;
+  count_t                   d1_cover_base;
 
   // The flow compares for forwarding are made in R against the operations
   // that will be one stage ahead, to keep them off the D1 adders.
-  logic                d1_hit_d2_q;
-  logic                d1_hit_w_q;
-  logic                d1_hit_w1_q;
-  logic                d2_hit_w_q;
+  logic                     d1_hit_d2_q;
+  logic                     d1_hit_w_q;
+  logic                     d1_hit_w1_q;
+  logic                     d2_hit_w_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -399,7 +347,7 @@ module fl_credit_flow
 
   // Every operation but a clear takes the newest reassembly step. A step
   // behind a count that expiry raised is ignored whole.
-  record_t d1_stepped;
+  flow_record_t d1_stepped;
 
   always_comb begin
     d1_stepped = d1_current;
@@ -500,8 +448,8 @@ module fl_credit_flow
       d2_open_q           <= d1_open_q;
       d2_open_old_q       <= d1_current.open;
       d2_record_q         <= d1_merged;
-      d2_out_base_q       <= clamp_out(d1_out_base);
-      d2_want_q           <= clamp_want(d1_want_base);
+      d2_out_base_q       <= OutW'(clamp_count(d1_out_base, OutW));
+      d2_want_q           <= WantW'(clamp_count(d1_want_base, WantW));
       d2_cover_old_q      <= d1_cover_old;
       d2_cover_base_q     <= d1_cover_base;
       d2_returned_delta_q <= DeltaW'(d1_merged.returned - d1_current.returned);
@@ -510,115 +458,83 @@ module fl_credit_flow
     end
   end
 
-  logic        [  SrcW-1:0] d2_src;
-  port_t                    d2_port;
-  class_t                   d2_cls;
-  logic        [GrantW-1:0] w_cells_q;
-  logic        [  SrcW-1:0] w_src_q;
-  logic signed [  DeltaW:0] w_reserve_delta_q;
+  logic         [  SrcW-1:0] d2_src;
+  port_t                     d2_port;
+  class_t                    d2_cls;
+  logic         [GrantW-1:0] w_cells_q;
+  logic         [  SrcW-1:0] w_src_q;
+  logic signed  [  DeltaW:0] w_reserve_delta_q;
+  port_t                     w_port_q;
+  logic signed  [  CoverW:0] w_port_delta_q;
+  logic         [  SrcW-1:0] w1_src_q;
+  logic signed  [  DeltaW:0] w1_reserve_delta_q;
+
+  logic                      grant_commit;
+  logic         [GrantW-1:0] grant_cells;
+  logic                      giving_way;
+  logic         [GrantW-1:0] added;
+  flow_record_t              d2_final;
+  logic         [CoverW-1:0] d2_cover_old;
+  logic                      cover_left;
+  logic                      out_left;
+  logic                      entry_due;
+  logic signed  [  DeltaW:0] reserve_delta;
+  logic signed  [  CoverW:0] port_delta;
 
   assign d2_src  = d2_flow_q[FlowW-1-:SrcW];
   assign d2_port = d2_flow_q[ClassW+:PortW];
   assign d2_cls  = d2_flow_q[ClassW-1:0];
 
-  // The operation one stage ahead on this flow wrote its D2 fields last
-  // cycle, after D1 read them, so they are taken from W here.
-  logic   [GrantW-1:0] d2_granted_fix;
-  count_t              d2_granted;
-  logic   [ UsedW-1:0] d2_used;
-  logic                d2_close;
-  logic   [    OutW:0] d2_out_base;
-  logic   [   WantW:0] d2_want;
-  logic   [CoverW-1:0] d2_cover_old;
-  logic   [CoverW-1:0] d2_cover_base;
-  logic                d2_active_old;
-  logic                d2_active;
-
-  always_comb begin
-    d2_granted_fix = '0;
-    d2_used        = d2_record_q.used;
-    d2_close       = d2_record_q.close;
-    if (d2_hit_w_q) begin
-      d2_granted_fix = w_cells_q;
-      d2_used        = w_record_q.used;
-      d2_close       = w_record_q.close;
-    end
-    d2_granted = d2_record_q.granted + count_t'(d2_granted_fix);
-    d2_out_base = {1'b0, d2_out_base_q} + (OutW + 1)'(d2_granted_fix);
-    d2_want     = ({1'b0, d2_want_q} > (WantW + 1)'(d2_granted_fix))
-                ? {1'b0, d2_want_q} - (WantW + 1)'(d2_granted_fix) : '0;
-    d2_cover_old = clamp_cover(d2_cover_old_q + count_t'(d2_granted_fix));
-    d2_cover_base = clamp_cover(d2_cover_base_q + count_t'(d2_granted_fix));
-    d2_active_old = d2_open_old_q || d2_cover_old != '0;
-    d2_active = d2_record_q.open || d2_cover_base != '0;
-  end
-
-  // grant size and giving way
-  logic [GrantW-1:0] room;
-  logic [GrantW-1:0] grant_cells;
-  logic              open_packet;
-  logic              completes;
-  logic              quantum_spent;
-  logic              giving_way;
-
-  // A grant is always the full min(8, need, 8 - outstanding), never cut to
-  // the open packet. Completion only selects the global reserve.
-  always_comb begin
-    room = (d2_out_base >= (OutW + 1)'(FlowCap)) ? '0 : GrantW'(FlowCap - OutW'(d2_out_base));
-    grant_cells = ((WantW + 1)'(room) < d2_want) ? room : GrantW'(d2_want);
-    open_packet = d2_record_q.open
-                && ((CoverW + 1)'(d2_record_q.remaining) > (CoverW + 1)'(d2_cover_base));
-    completes = d2_record_q.open
-              && ((CoverW + 1)'(d2_record_q.remaining)
-                  <= (CoverW + 1)'(d2_cover_base) + (CoverW + 1)'(grant_cells));
-    quantum_spent = d2_active && !(d2_used < regs.active_quantum);
-    giving_way = quantum_spent && give_way[d2_port][d2_cls];
-  end
-
-  // gates
-  logic        [  RsvW:0] reserve_now;
-  logic                   gate_window;
-  logic                   gate_port;
-  logic                   gate_global;
-  logic                   gate_active;
-  logic                   gate_give_way;
-  logic                   gate_open;
-  logic                   grant_commit;
-
-  port_t                  w_port_q;
-  logic signed [CoverW:0] w_port_delta_q;
-  logic        [SrcW-1:0] w1_src_q;
-  logic signed [DeltaW:0] w1_reserve_delta_q;
-
-  // Totals take their deltas in W, a cycle after the decision, so the gates
-  // add the deltas still on their way.
-  always_comb begin
-    logic signed [DeltaW:0] window_fix;
-    logic signed [CoverW:0] port_fix;
-    window_fix = '0;
-    if (w_src_q == d2_src) begin
-      window_fix = window_fix + w_reserve_delta_q;
-    end
-    if (w1_src_q == d2_src) begin
-      window_fix = window_fix + w1_reserve_delta_q;
-    end
-    port_fix = (w_port_q == d2_port) ? w_port_delta_q : '0;
-    reserve_now = (RsvW + 1)'(signed'({2'b0, d2_reserve_q}) + (RsvW + 2)'(window_fix));
-    gate_window = (reserve_now + (RsvW + 1)'(grant_cells)) <= (RsvW + 1)'(Window);
-    gate_port = (signed'(GateW'(occ_q.port_pages[d2_port])) + signed'(GateW'(port_cover[d2_port]))
-                 + GateW'(port_fix) + signed'(GateW'(grant_cells)))
-              < signed'(GateW'(regs.egq_port_limit));
-    gate_global = (signed'(GateW'(occ_q.total_pages)) + signed'(GateW'(total))
-                   + GateW'(w_reserve_delta_q) + signed'(GateW'(grant_cells)))
-                < signed'(GateW'(regs.egq_global_limit)
-                   + (completes ? GateW'(regs.egq_complete_reserve) : '0));
-    gate_active = d2_active || (active_count[d2_port] < regs.active_flow_limit);
-    gate_give_way = !giving_way || open_packet;
-    gate_open = !d2_open_q || open_packet;
-    grant_commit = d2_valid_q && d2_op_q == OP_GRANT && up[d2_src] && grant_cells != '0
-                 && gate_window && gate_port && gate_global && gate_active && gate_give_way
-                 && gate_open;
-  end
+  fl_credit_decide #(
+      .CFG(CFG)
+  ) u_decide (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs               (regs),
+      .occ_q              (occ_q),
+      .up                 (up),
+      .d2_valid_q         (d2_valid_q),
+      .d2_op_q            (d2_op_q),
+      .d2_flow_q          (d2_flow_q),
+      .d2_open_q          (d2_open_q),
+      .d2_open_old_q      (d2_open_old_q),
+      .d2_record_q        (d2_record_q),
+      .d2_out_base_q      (d2_out_base_q),
+      .d2_want_q          (d2_want_q),
+      .d2_cover_old_q     (d2_cover_old_q),
+      .d2_cover_base_q    (d2_cover_base_q),
+      .d2_returned_delta_q(d2_returned_delta_q),
+      .d2_reserve_q       (d2_reserve_q),
+      .d2_hit_w_q         (d2_hit_w_q),
+      .w_used_q           (w_record_q.used),
+      .w_close_q          (w_record_q.close),
+      .w_cells_q          (w_cells_q),
+      .w_src_q            (w_src_q),
+      .w_reserve_delta_q  (w_reserve_delta_q),
+      .w_port_q           (w_port_q),
+      .w_port_delta_q     (w_port_delta_q),
+      .w1_src_q           (w1_src_q),
+      .w1_reserve_delta_q (w1_reserve_delta_q),
+      .total              (total),
+      .port_cover         (port_cover),
+      .give_way           (give_way),
+      .active_count       (active_count),
+      .grant_commit       (grant_commit),
+      .grant_cells        (grant_cells),
+      .giving_way         (giving_way),
+      .added              (added),
+      .d2_final           (d2_final),
+      .d2_cover_old       (d2_cover_old),
+      .cover_left         (cover_left),
+      .out_left           (out_left),
+      .entry_due          (entry_due),
+      .update_eligible    (update_eligible),
+      .update_yield       (update_yield),
+      .update_close_need  (update_close_need),
+      .update_leave       (update_leave),
+      .reserve_delta      (reserve_delta),
+      .port_delta         (port_delta)
+  );
 
   assign commit_valid = grant_commit;
   assign commit_port  = d2_port;
@@ -628,74 +544,14 @@ module fl_credit_flow
   assign commit_close = giving_way;
   assign refused      = d2_valid_q && d2_op_q == OP_GRANT && !grant_commit;
 
-  // new state of the flow
-  record_t                  d2_final;
-  logic        [    OutW:0] out_new;
-  logic        [   WantW:0] want_new;
-  logic        [CoverW-1:0] cover_new;
-  logic                     active_new;
-  logic        [GrantW-1:0] added;
-  logic signed [  DeltaW:0] reserve_delta;
-  logic signed [  CoverW:0] port_delta;
-
-  always_comb begin
-    logic [UsedW:0] used_sum;
-    added = grant_commit ? grant_cells : '0;
-    used_sum = {1'b0, d2_used} + (UsedW + 1)'(grant_cells);
-    d2_final = d2_record_q;
-    d2_final.granted = d2_granted + count_t'(added);
-    d2_final.used = d2_used;
-    d2_final.close = d2_close;
-    if (grant_commit) begin
-      d2_final.close = giving_way;
-      if (!d2_active) begin
-        d2_final.used = UsedW'(grant_cells);
-      end else begin
-        d2_final.used = used_sum[UsedW] ? '1 : used_sum[UsedW-1:0];
-      end
-    end
-    out_new = d2_out_base + (OutW + 1)'(added);
-    want_new = (d2_want > (WantW + 1)'(added)) ? d2_want - (WantW + 1)'(added) : '0;
-    cover_new = clamp_cover(d2_cover_base_q + count_t'(d2_granted_fix) + count_t'(added));
-    active_new = d2_final.open || cover_new != '0;
-    if (!active_new) begin
-      d2_final.used = '0;
-    end
-    if (d2_op_q == OP_CLEAR) begin
-      d2_final   = '0;
-      out_new    = '0;
-      want_new   = '0;
-      cover_new  = '0;
-      active_new = 1'b0;
-    end
-  end
-
   assign update_valid = d2_valid_q;
-  assign update_flow = d2_flow_q;
-  assign update_eligible = want_new != '0 && out_new < (OutW + 1)'(FlowCap);
-  assign update_cover = cover_new != '0;
-  assign update_sweep = out_new != '0 || cover_new != '0;
-  assign update_open = d2_final.open;
-  assign update_yield = active_new && !(d2_final.used < regs.active_quantum);
-  assign update_close_need = d2_final.open
-                           && ((CoverW + 1)'(d2_final.remaining) > (CoverW + 1)'(cover_new));
-  assign update_leave      = d2_op_q != OP_CLEAR && d2_active_old && !active_new
-                           && (d2_close || (!(d2_used < regs.active_quantum)
-                                            && give_way[d2_port][d2_cls]));
+  assign update_flow  = d2_flow_q;
+  assign update_cover = cover_left;
+  assign update_sweep = out_left || cover_left;
+  assign update_open  = d2_final.open;
   assign update_clear = d2_op_q == OP_CLEAR;
 
-  always_comb begin
-    reserve_delta = '0;
-    if (d2_valid_q && (d2_op_q == OP_GRANT || d2_op_q == OP_STATUS)) begin
-      reserve_delta = signed'({1'b0, (DeltaW)'(added)}) - signed'({1'b0, d2_returned_delta_q});
-    end
-    port_delta = '0;
-    if (d2_valid_q) begin
-      port_delta = signed'({1'b0, cover_new}) - signed'({1'b0, d2_cover_old});
-    end
-  end
-
-  assign clear_done = d2_valid_q && d2_clear_last_q;
+  assign clear_done   = d2_valid_q && d2_clear_last_q;
 
   // ===========================================================================
   // Grant entries
@@ -715,8 +571,7 @@ module fl_credit_flow
     entry_item.entry.cls = d2_cls;
     entry_item.entry.a = d2_final.granted;
     entry_item.entry.b = count_t'(d2_final.close);
-    entry_push = grant_commit
-               || (d2_valid_q && d2_op_q == OP_REFRESH && up[d2_src] && d2_out_base != '0);
+    entry_push = grant_commit || entry_due;
   end
 
   fl_fifo #(
@@ -791,30 +646,6 @@ module fl_credit_flow
   a_entry_room :
   assert property (@(posedge clk) disable iff (!rst_n) entry_push |-> entry_fifo_ready)
   else $error("grant entry with the entry FIFO full");
-
-  a_outstanding_cap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      d2_valid_q |-> out_new <= (OutW + 1)'(FlowCap))
-  else $error("outstanding credit of a flow above the cap");
-
-  a_full_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_commit |-> out_new == (OutW + 1)'(FlowCap) || want_new == '0)
-  else $error("grant of flow %0h left both room and need", d2_flow_q);
-
-  a_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_commit |-> int'(reserve_now) + int'(grant_cells) <= Window)
-  else $error("grant beyond the source window");
-
-  a_close_only_giving_way :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_commit && giving_way |-> open_packet)
-  else $error("closing grant to flow %0h with no open packet short of credit", d2_flow_q);
-
-  a_active_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_commit && !d2_active |-> active_count[d2_port] < regs.active_flow_limit)
-  else $error("grant activates a flow of port %0d at its active limit", d2_port);
 `endif
 
 endmodule
