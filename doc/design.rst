@@ -882,11 +882,13 @@ accepted beats of every link carrying cells rather than idle cells.
 
 Each card has, in flops, the next sequence number and the port, class and flow
 cell count of the last data cell sent to it, with their valid bit (29 bits a
-card). A data cell reads and updates its card's entry in the place stage, so
-back-to-back cells to one card need no forwarding. A control cell reads the
-entry without changing it. ``peer.clear_valid`` zeroes the entry of
-``clear_card``. A clear and a cell to the same card in one cycle are applied
-clear first, so the cell sees sequence 0 and no previous cell.
+card). A data cell reads its card's entry in the place stage, and the updated
+entry is written one cycle later to keep the link choice off the entries'
+write enables. A cell to the same card in that cycle reads the pending entry.
+A control cell reads the entry without changing it. ``peer.clear_valid``
+zeroes the entry of ``clear_card``. A clear and a cell to the same card in one
+cycle are applied clear first, so the cell sees sequence 0 and no previous
+cell. A clear in the cycle of a pending write wins over that write.
 
 8.3 Placement rules
 -------------------

@@ -320,6 +320,11 @@ module fl_spray #(
   dst_state_t [CFG.cards-1:0]                  state_q;
   dst_state_t                                  state_read;
   logic                                        clear_hit;
+  logic                                        update_hit;
+  logic                                        update_valid_q;
+  card_t                                       update_card_q;
+  dst_state_t                                  update_q;
+  dst_state_t                                  update_next;
 
   assign place_data = place_cell_q.hdr.ctype == CELL_DATA;
   assign place_in_range = int'(place_cell_q.hdr.dst) < CFG.cards;
@@ -368,10 +373,20 @@ module fl_spray #(
   // sequence state of the destination, a clear in this cycle applied first
   assign clear_hit  = peer.clear_valid && (peer.clear_card == place_cell_q.hdr.dst);
 
+  // The state of a taken number reaches the table a cycle later, to keep the
+  // link choice off the table's write enables. A place to the same card in
+  // that cycle reads the pending state instead.
+  assign update_hit = update_valid_q && (update_card_q == place_cell_q.hdr.dst);
+
+  always_comb begin
+    update_next          = update_q;
+    update_next.next_seq = update_q.next_seq + seq_t'(1);
+  end
+
   always_comb begin
     state_read = '0;
     if (place_in_range && !clear_hit) begin
-      state_read = state_q[CardIdxW'(place_cell_q.hdr.dst)];
+      state_read = update_hit ? update_next : state_q[CardIdxW'(place_cell_q.hdr.dst)];
     end
   end
 
@@ -388,17 +403,33 @@ module fl_spray #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= take_seq;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_seq) begin
+      update_card_q       <= place_cell_q.hdr.dst;
+      update_q.next_seq   <= state_read.next_seq;
+      update_q.prev_valid <= 1'b1;
+      update_q.prev_port  <= place_cell_q.hdr.port;
+      update_q.prev_cls   <= place_cell_q.hdr.cls;
+      update_q.prev_fcc   <= place_cell_q.hdr.fcc;
+    end
+  end
+
+  // A clear in the cycle of the write came after the take, so it wins
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       state_q <= '0;
     end else begin
       for (int c = 0; c < CFG.cards; c++) begin
-        if (take_seq && (place_cell_q.hdr.dst == card_t'(c))) begin
-          state_q[c].next_seq   <= state_read.next_seq + seq_t'(1);
-          state_q[c].prev_valid <= 1'b1;
-          state_q[c].prev_port  <= place_cell_q.hdr.port;
-          state_q[c].prev_cls   <= place_cell_q.hdr.cls;
-          state_q[c].prev_fcc   <= place_cell_q.hdr.fcc;
-        end else if (peer.clear_valid && (peer.clear_card == card_t'(c))) begin
+        if (peer.clear_valid && (peer.clear_card == card_t'(c))) begin
           state_q[c] <= '0;
+        end else if (update_valid_q && (update_card_q == card_t'(c))) begin
+          state_q[c] <= update_next;
         end
       end
     end
@@ -512,9 +543,9 @@ module fl_spray #(
     if (!rst_n) begin
       check_take_q <= 1'b0;
     end else begin
-      check_take_q <= take_seq && !peer.clear_valid;
-      check_dst_q  <= CardIdxW'(place_cell_q.hdr.dst);
-      check_seq_q  <= stamped.hdr.seq;
+      check_take_q <= update_valid_q && !peer.clear_valid;
+      check_dst_q  <= CardIdxW'(update_card_q);
+      check_seq_q  <= update_q.next_seq;
     end
   end
 

@@ -187,8 +187,10 @@ module fl_spray_link #(
     end
   end
 
+  // An abort leaves the word unused, so it is loaded without looking at
+  // abort to keep the enable one gate behind tx_ready
   always_ff @(posedge clk) begin
-    if (load && !abort) begin
+    if (load) begin
       out_data_q <= beat_data;
     end
   end

@@ -61,9 +61,12 @@ module fl_spray_reach #(
       end else if (update) begin
         map_q[l] <= reach.cards[CFG.cards-1:0];
         age_q[l] <= '0;
-      end else if (expired) begin
-        map_q[l] <= '0;
       end else begin
+        // The count runs on past the limit, which keeps the compare off the
+        // counter. A count that wraps finds its map already clear.
+        if (expired) begin
+          map_q[l] <= '0;
+        end
         age_q[l] <= age_q[l] + age_t'(1);
       end
     end
