@@ -304,7 +304,10 @@ A seal request takes a turn in stage 1 in place of an rx beat. When both
 wait, the two alternate, so neither is starved.
 
 Stage 2 processes lane 0 and then lane 1 in one cycle. Lane 1 is worked out
-from lane 0's results whether or not lane 0 goes, and goes only after it.
+from lane 0's results whether or not lane 0 goes, and goes only after it. A
+lane places a packet start from the tail entry whether or not the packet is
+admitted, and the admission decision only gates what the lane takes and
+writes, so the limit compares run beside the placement.
 Lane 1 waits for the next cycle when its resources run out after lane 0: free
 pages in the supply pool (two), room in the page event queue (four, two a
 cycle), commit tags, memory beats (three a cycle) and room in the port queues.
@@ -317,9 +320,12 @@ The tail table is written one cycle after stage 2 decides a write, so it sees
 a read and a write per copy and bank each cycle. Stage 1 takes the entry from
 the write being decided or the write waiting for the table, the newer first,
 in place of the table's word. The read stage registers the words, so stage 2
-starts from flops and not from the table outputs. While an operation waits in
-the read stage or in stage 2, its copies of the entries follow the writes of
-stage 2.
+starts from flops and not from the table outputs. The tail table and the freed
+page counts are read for the operation that stage 1 offers, taken or not, so
+the stall of stage 2 does not reach the read enables. The read stage uses the
+words only in the cycle after its operation was taken. While an operation
+waits in the read stage or in stage 2, its copies of the entries follow the
+writes of stage 2.
 
 5.2 Admission and page counts
 -----------------------------

@@ -110,6 +110,7 @@ module fl_adm_lane #(
     logic              lane_drop;
     class_t            lane_cls;
     logic              fits;
+    logic              placed;
     fl_rx_seg_t        seg;
     tail_t             tail;
     logic              tail_exists;
@@ -181,6 +182,7 @@ module fl_adm_lane #(
     seal_ok         = 1'b0;
     held            = '0;
     forward_hit     = 1'b0;
+    placed          = 1'b0;
     voq_room        = 1'b0;
     start_alloc     = '0;
     count           = '0;
@@ -274,7 +276,9 @@ module fl_adm_lane #(
         w_new_pages = '0;
         w_first_done = 1'b0;
         w_first_carried = 1'b0;
-        if (lane_admit) begin
+        // The start is worked out for a dropped packet too, so the limit
+        // compares run beside the placement and only gate its results
+        begin
           // The last beat of the record that ended in lane 0 becomes this
           // record's first beat when both lie in one memory beat
           carry           = (Lane == 1) && prior_in.emit_acc && !prior_in.pad &&
@@ -315,7 +319,9 @@ module fl_adm_lane #(
       // Word placement of an admitted packet
       // ------------------------------------------------------------------
 
-      if (w_active && w_write) begin
+      placed = w_active && w_write;
+
+      if (w_active) begin
         start_alloc = w_alloc;
         count = lane_words_t'(seg.sop) +
                 (seg.eop ? lane_words_t'((seg.bytes + 7'd7) >> 3) : lane_words_t'(SegWords));
@@ -455,6 +461,30 @@ module fl_adm_lane #(
           end
           lane_info.new_pages = w_new_pages;
         end
+      end
+
+      // a dropped packet takes nothing and writes nothing
+      if (!placed) begin
+        carry        = 1'b0;
+        need_pages   = 0;
+        need_events  = 0;
+        need_tags    = 0;
+        need_port[0] = 0;
+        need_port[1] = 0;
+        tag_beats    = 0;
+        has_event    = 1'b0;
+        lane_event   = '0;
+        pad          = 1'b0;
+        pad_event    = '0;
+        lane_plan    = '0;
+        write_tail   = 1'b0;
+        write_voq    = '0;
+        write_bank   = 1'b0;
+        write_data   = '0;
+        lane_end     = 1'b0;
+        lane_info    = '0;
+        start_alloc  = '0;
+        page_cross   = 1'b0;
       end
 
       if (seg.eop) begin

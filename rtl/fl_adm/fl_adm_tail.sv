@@ -186,6 +186,7 @@ module fl_adm_tail #(
   logic                               read_move;
   logic                               take_seal;
   logic                               s1_take;
+  logic                               s1_offer;
   voq_idx_t    [Lanes-1:0]            s1_voq;
   logic        [Lanes-1:0]            s1_lookup;
   logic        [Lanes-1:0]            done_d;
@@ -200,7 +201,8 @@ module fl_adm_tail #(
   assign read_accept = !read_valid_q || s2_accept;
   assign beat_ready  = read_accept && !take_seal;
   assign seal_ready  = read_accept && take_seal;
-  assign s1_take     = read_accept && (beat_valid || seal_valid);
+  assign s1_offer    = beat_valid || seal_valid;
+  assign s1_take     = read_accept && s1_offer;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
@@ -216,7 +218,9 @@ module fl_adm_tail #(
 
   // Reads go out as the operation enters the read stage; a write in the same
   // cycle is caught by the forward below because the table returns the old
-  // word.
+  // word. They are issued for an operation that stage 1 offers, taken or
+  // not, to keep the stage 2 stall off the read enables. The read stage
+  // uses a word only in the cycle after its operation was taken.
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       for (int c = 0; c < Lanes; c++) begin
@@ -231,8 +235,8 @@ module fl_adm_tail #(
       end
       s1_decided[l] = (lane_go[0] && s1_hit[l][0]) || (lane_go[1] && s1_hit[l][1]);
       s1_pending[l] = table_we_q[s1_bank[l]] && (table_wvoq_q[s1_bank[l]] == s1_voq[l]);
-      tail_re[s1_bank[l]][l] = s1_take && s1_lookup[l] && voq_valid_q[voq_addr_t'(s1_voq[l])];
-      freed_rd_en[l] = s1_take && s1_lookup[l];
+      tail_re[s1_bank[l]][l] = s1_offer && s1_lookup[l] && voq_valid_q[voq_addr_t'(s1_voq[l])];
+      freed_rd_en[l] = s1_offer && s1_lookup[l];
       freed_rd_voq[l] = s1_voq[l];
     end
   end
