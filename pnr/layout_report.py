@@ -11,8 +11,7 @@ CORNER = re.compile(r"^corner (\S+) (setup|hold)$")
 GROUP = re.compile(r"^(\S+)\s+(-?[0-9.]+)$")
 COUNT = re.compile(r"^(open nets|nets|instances) (\d+)$")
 SUMMARY = re.compile(r"^(cells|worst slack) (\S+)$")
-PEAK = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
-WALL = re.compile(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)")
+TOTAL = re.compile(r"^Total\s+(\d+)\s+(\d+)\s*$", re.MULTILINE)
 
 
 class ReportError(Exception):
@@ -76,10 +75,12 @@ def drc_count(path):
 
 
 def run_figures(path):
-    text = "\n".join(read(path))
-    peak = PEAK.search(text)
-    wall = WALL.search(text)
-    return (int(peak.group(1)) // 1024 if peak else None, wall.group(1) if wall else "?")
+    # The flow's own table of step times ends with the whole run
+    totals = TOTAL.findall("\n".join(read(path)))
+    if not totals:
+        raise ReportError(f"{path}: no run time table")
+    seconds, peak = totals[-1]
+    return int(seconds), int(peak)
 
 
 def unit_result(unit_dir):
@@ -90,7 +91,7 @@ def unit_result(unit_dir):
     slacks, counts = corners(reports / "6_corners.rpt")
     drc = drc_count(reports / "5_route_drc.rpt")
     equivalence = " ".join(read(unit_dir / "eq" / "result.txt")).strip()
-    peak, wall = run_figures(base / "time.txt")
+    seconds, peak = run_figures(base / "flow.log")
 
     faults = []
     if counts["open nets"]:
@@ -104,7 +105,7 @@ def unit_result(unit_dir):
         faults.append(equivalence)
 
     print(f"{unit}: {cells} cells, synthesis slack {syn_slack:.1f} ps, "
-          f"open nets {counts['open nets']}, DRC {drc}, layout {wall} in {peak} MB")
+          f"open nets {counts['open nets']}, DRC {drc}, layout {seconds} s, peak {peak} MB")
     for corner in sorted({c for c, _ in slacks}, reverse=True):
         print(f"  {corner}: setup {slacks[(corner, 'setup')]:.1f} ps, "
               f"hold {slacks[(corner, 'hold')]:.1f} ps")
