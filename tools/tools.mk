@@ -122,7 +122,7 @@ pnr-layout:
 	macros=$$({ grep -o -w -E 'fake(ram7|regfile)_[0-9x]+' $(PNR_DIR)/$(UNIT)/syn/$(UNIT).v || true; } | sort -u | xargs); \
 	lock=""; if [ -n "$(PNR_LOCK)" ] && [ "$$cells" -gt $(PNR_LOCK_AT) ]; then lock="flock $(PNR_LOCK)"; fi; \
 	echo "$(UNIT): $$cells cells, macros: $${macros:-none}"; \
-	cd $(PNR_DIR)/$(UNIT)/flow && TMPDIR=/tmp /usr/bin/time -v -o time.txt $$lock $(pnr_flow) \
+	cd $(PNR_DIR)/$(UNIT)/flow && TMPDIR=/tmp $$lock $(pnr_flow) \
 	    PNR_MACROS="$$macros" finish > flow.log 2>&1 || { tail -n 30 flow.log; exit 1; }
 
 # The routed netlist against the source; the checker refuses inputs in its
