@@ -114,7 +114,8 @@ pnr-syn:
 	$(call syn_run,$(UNIT),$(PNR_DIR)/$(UNIT)/syn,$(PNR_LIST),1)
 
 # The flow copies the netlist and runs from the floorplan to the final
-# report. Blocks past PNR_LOCK_AT cells wait for PNR_LOCK, if one is named.
+# report. Blocks past PNR_LOCK_AT cells wait for PNR_LOCK, if one is named,
+# here and in the equivalence check.
 pnr-layout:
 	rm -rf $(PNR_DIR)/$(UNIT)/flow
 	@mkdir -p $(PNR_DIR)/$(UNIT)/flow
@@ -149,7 +150,9 @@ pnr-eq:
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: $(EQ_WALL)"; \
 	  echo "report_json: 'report.json'"; } > $(PNR_DIR)/$(UNIT)/eq/job.yaml
-	@cd $(PNR_DIR)/$(UNIT)/eq && rc=0; $(EQCHECK) --config job.yaml > eq.log 2>&1 || rc=$$?; \
+	@cells=$$(awk '$$1 == "cells" {print $$2; exit}' $(PNR_DIR)/$(UNIT)/syn/$(UNIT).timing.rpt); \
+	lock=""; if [ -n "$(PNR_LOCK)" ] && [ "$$cells" -gt $(PNR_LOCK_AT) ]; then lock="flock $(PNR_LOCK)"; fi; \
+	cd $(PNR_DIR)/$(UNIT)/eq && rc=0; $$lock $(EQCHECK) --config job.yaml > eq.log 2>&1 || rc=$$?; \
 	if [ $$rc -eq 0 ]; then echo "equivalence proved" > result.txt; \
 	else echo "equivalence not proved (exit $$rc)" > result.txt; fi; \
 	grep -E 'Verdict' eq.log || tail -n 5 eq.log; cat result.txt
