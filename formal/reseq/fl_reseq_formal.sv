@@ -126,7 +126,7 @@ module fl_reseq_formal (
   logic [1:0] finish_src;
   seq_t       expect_q   [Sources];
 
-  assign pick_src   = u_win.pick_src;
+  assign pick_src   = u_win.step_src_q;
   assign finish_src = u_win.finish_src;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -134,10 +134,13 @@ module fl_reseq_formal (
       for (int s = 0; s < Sources; s++) begin
         expect_q[s] <= '0;
       end
-    end else if (u_win.finish_any) begin
-      expect_q[finish_src] <= '0;
-    end else if (u_win.pick) begin
-      expect_q[pick_src] <= expect_q[pick_src] + 1'b1;
+    end else begin
+      if (u_win.step_q) begin
+        expect_q[pick_src] <= expect_q[pick_src] + 1'b1;
+      end
+      if (u_win.finish_any) begin
+        expect_q[finish_src] <= '0;
+      end
     end
   end
 
@@ -153,7 +156,7 @@ module fl_reseq_formal (
   logic      track_r2_q;
 
   assign track_commit = u_win.a1_commit && u_win.a1_src == track_src && u_win.a1_seq == track_seq;
-  assign track_pick   = u_win.pick && pick_src == track_src && u_win.pick_seq == track_seq;
+  assign track_pick   = u_win.step_q && pick_src == track_src && u_win.step_seq == track_seq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,7 +169,7 @@ module fl_reseq_formal (
       end else if (track_pick || (u_win.finish_any && finish_src == track_src)) begin
         track_held_q <= 1'b0;
       end
-      track_r1_q <= track_pick && u_win.pick_cell && !u_win.pick_flush;
+      track_r1_q <= track_pick && u_win.step_cell_q && !u_win.step_flush_q;
       track_r2_q <= track_r1_q;
     end
   end
@@ -183,7 +186,7 @@ module fl_reseq_formal (
 
   // in order per source, no number twice, none skipped
   a_release_in_order :
-  assert property (@(posedge clk) !rst_n || !u_win.pick || u_win.pick_seq == expect_q[pick_src]);
+  assert property (@(posedge clk) !rst_n || !u_win.step_q || u_win.step_seq == expect_q[pick_src]);
 
   // a number is accepted once until it is released
   a_accept_once :
@@ -191,7 +194,7 @@ module fl_reseq_formal (
 
   // a held number is released as its cell, a missing one as a hole
   a_release_matches :
-  assert property (@(posedge clk) !rst_n || !track_pick || u_win.pick_cell == track_held_q);
+  assert property (@(posedge clk) !rst_n || !track_pick || u_win.step_cell_q == track_held_q);
 
   // the released cell names the page it was written to
   a_release_page :
@@ -202,6 +205,6 @@ module fl_reseq_formal (
   c_release_cell :
   cover property (@(posedge clk) rst_n && track_r2_q);
   c_release_hole :
-  cover property (@(posedge clk) rst_n && track_pick && !u_win.pick_cell);
+  cover property (@(posedge clk) rst_n && track_pick && !u_win.step_cell_q);
 
 endmodule

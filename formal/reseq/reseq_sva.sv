@@ -51,12 +51,15 @@ module fl_reseq_sva #(
       if (a1_commit) begin
         held_q[a1_src][SlotW'(a1_seq)] <= 1'b1;
       end
+      // the step trails the choice by a cycle, so it may meet another
+      // source's clear
+      if (pick) begin
+        expect_q[pick_src]                 <= expect_q[pick_src] + 1'b1;
+        held_q[pick_src][SlotW'(pick_seq)] <= 1'b0;
+      end
       if (finish_any) begin
         expect_q[finish_src] <= '0;
         held_q[finish_src]   <= '0;
-      end else if (pick) begin
-        expect_q[pick_src]                 <= expect_q[pick_src] + 1'b1;
-        held_q[pick_src][SlotW'(pick_seq)] <= 1'b0;
       end
       r1_check_q <= pick && pick_cell && !pick_flush;
       r2_check_q <= r1_check_q;
@@ -125,11 +128,11 @@ bind fl_reseq_win fl_reseq_sva #(
     .a1_src    (a1_src),
     .a1_seq    (a1_seq),
     .cw_page   (cw_page),
-    .pick      (pick),
-    .pick_src  (pick_src),
-    .pick_seq  (pick_seq),
-    .pick_cell (pick_cell),
-    .pick_flush(pick_flush),
+    .pick      (step_q),
+    .pick_src  (step_src_q),
+    .pick_seq  (step_seq),
+    .pick_cell (step_cell_q),
+    .pick_flush(step_flush_q),
     .finish_any(finish_any),
     .finish_src(finish_src),
     .r2_kind_q (u_rel.r2_kind_q),

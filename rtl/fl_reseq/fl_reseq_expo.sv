@@ -19,7 +19,7 @@ module fl_reseq_expo #(
     input  logic         [   SrcW-1:0] move_src,
     input  fl_pkg::seq_t               move_end,
     input  logic         [  TimeW-1:0] move_time,
-    // head of every window, and a head moved by one
+    // head of every window, and the head move of the cycle before
     input  fl_pkg::seq_t               head        [Sources],
     input  logic                       step_valid,
     input  logic         [   SrcW-1:0] step_src,
@@ -79,14 +79,15 @@ module fl_reseq_expo #(
   // ==========================================================================
 
   // Every source is tested at once, so the move and the step each select
-  // one bit by their source
+  // one bit by their source. A step is applied the cycle after its head
+  // moved, so the head already points past the released number.
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
       time_t age;
       age = move_time - newest_q[s];
       mergeable[s] = count_q[s] != '0 &&
           (age < time_t'(hole_eighth) || count_q[s] == (SlotW + 1)'(Slots));
-      at_end[s] = head_valid_q[s] && head[s] + 1'b1 == head_end_q[s];
+      at_end[s] = head_valid_q[s] && head[s] == head_end_q[s];
     end
   end
 
@@ -205,7 +206,10 @@ module fl_reseq_expo #(
       oldest_valid[s] = head_valid_q[s] && !loading_q[s];
       oldest_time[s]  = head_time_q[s];
     end
-    busy = loading_q;
+    // a step that drops the oldest record holds its source one cycle early
+    for (int s = 0; s < Sources; s++) begin
+      busy[s] = loading_q[s] || (step_valid && step_src == src_t'(s) && at_end[s]);
+    end
   end
 
   // ==========================================================================

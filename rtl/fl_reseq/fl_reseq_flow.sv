@@ -81,6 +81,8 @@ module fl_reseq_flow #(
   logic                                 sweep_start;
   logic                                 sweep_done;
   logic         [            Flows-1:0] open_q;
+  logic         [          Sources-1:0] open_src_q;
+  logic                                 others_open;
 
   logic                                 op_valid;
   op_t                                  op;
@@ -91,6 +93,7 @@ module fl_reseq_flow #(
   logic         [            Flows-1:0] fvalid_q;
   logic                                 f1_valid_q;
   op_t                                  f1_q;
+  logic                                 f1_known_q;
   state_t                               state_rdata;
   logic                                 last_valid_q;
   logic         [            FlowW-1:0] last_flow_q;
@@ -104,6 +107,17 @@ module fl_reseq_flow #(
   logic                                 step_valid;
   logic         [                  2:0] discards;
   fcc_t                                 missed;
+
+  logic                                 o1_valid_q;
+  logic                                 o1_event_q;
+  logic         [            FlowW-1:0] o1_flow_q;
+  logic                                 o1_was_open_q;
+  logic                                 o1_is_open_q;
+  logic         [                 10:0] o1_was_rem_q;
+  logic         [                 10:0] o1_is_rem_q;
+  count_t                               o1_received_q;
+  logic         [                  5:0] o1_was_cells;
+  logic         [                  5:0] o1_is_cells;
 
   // ==========================================================================
   // Operations from released sequence numbers
@@ -123,7 +137,7 @@ module fl_reseq_flow #(
   // first, one flow a cycle, since any of them may have lost its next cell.
   // A source with no open flow needs no sweep, so a run of lost cells
   // still leaves at one a cycle
-  assign source_open = open_q[{rel.src[SrcW-1:0], 6'd0}+:FlowsPerSource] != '0 ||
+  assign source_open = open_src_q[rel.src[SrcW-1:0]] ||
       (f1_valid_q && f1_q.flow[FlowW-1-:SrcW] == rel.src[SrcW-1:0]);
   assign orphan_wait = rel_valid && pending_hole_q[rel.src[SrcW-1:0]] && source_open &&
       (rel.kind == REL_HOLE || (rel.kind == REL_CELL && !rel.meta.prev_valid));
@@ -249,18 +263,36 @@ module fl_reseq_flow #(
       .rdata(state_rdata)
   );
 
+  // The open flag of every flow of the source, but the one written now
+  assign others_open = (open_q[{f1_q.flow[FlowW-1-:SrcW], 6'd0}+:FlowsPerSource] &
+      ~(source_mask_t'(1) << f1_q.flow[5:0])) != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f1_valid_q   <= 1'b0;
       last_valid_q <= 1'b0;
       fvalid_q     <= '0;
       open_q       <= '0;
+      open_src_q   <= '0;
     end else begin
       f1_valid_q   <= op_valid;
       last_valid_q <= f1_valid_q && f1_q.kind != OP_FREE;
       if (f1_valid_q && f1_q.kind != OP_FREE) begin
-        fvalid_q[f1_q.flow] <= new_valid;
-        open_q[f1_q.flow]   <= new_valid && new_state.open;
+        fvalid_q[f1_q.flow]                  <= new_valid;
+        open_q[f1_q.flow]                    <= new_valid && new_state.open;
+        open_src_q[f1_q.flow[FlowW-1-:SrcW]] <= others_open || (new_valid && new_state.open);
+      end
+    end
+  end
+
+  // Whether the flow has state is looked up with the read, and a write to
+  // the same flow in that cycle is forwarded
+  always_ff @(posedge clk) begin
+    if (op_valid) begin
+      if (f1_valid_q && f1_q.kind != OP_FREE && f1_q.flow == op.flow) begin
+        f1_known_q <= new_valid;
+      end else begin
+        f1_known_q <= fvalid_q[op.flow];
       end
     end
   end
@@ -277,7 +309,7 @@ module fl_reseq_flow #(
 
   // The read issued alongside the previous write missed it
   always_comb begin
-    in_valid  = fvalid_q[f1_q.flow];
+    in_valid  = f1_known_q;
     old_state = state_rdata;
     if (last_valid_q && last_flow_q == f1_q.flow) begin
       old_state = last_state_q;
@@ -484,37 +516,43 @@ module fl_reseq_flow #(
   // Open packet events and discard count
   // ==========================================================================
 
+  // The step's open state is registered first and turned into cell counts a
+  // cycle later, to keep the two multiplications off the state update.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      o1_valid_q     <= 1'b0;
       open_valid     <= 1'b0;
       packet_discard <= '0;
     end else begin
-      logic       was_open;
-      logic       is_open;
-      logic [5:0] was_cells;
-      logic [5:0] is_cells;
-      was_open  = f1_q.kind != OP_FREE && in_valid && old_state.open;
-      is_open   = f1_q.kind != OP_FREE && new_valid && new_state.open;
-      was_cells = was_open ? cells_for(old_state.rem) : '0;
-      is_cells  = is_open ? cells_for(new_state.rem) : '0;
-      open_valid     <= f1_valid_q && (f1_q.kind == OP_CELL || f1_q.kind == OP_LOSS ||
-                                       was_open != is_open || was_cells != is_cells);
+      o1_valid_q     <= f1_valid_q;
+      open_valid     <= o1_valid_q && (o1_event_q || o1_was_open_q != o1_is_open_q ||
+                                       o1_was_cells != o1_is_cells);
       packet_discard <= f1_valid_q ? discards : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (f1_valid_q) begin
-      open.src <= card_t'(f1_q.flow >> (PortW + ClassW));
-      open.port <= PortW'(f1_q.flow >> ClassW);
-      open.cls <= ClassW'(f1_q.flow);
-      open.open <= f1_q.kind != OP_FREE && new_valid && new_state.open;
-      open.remaining <= (f1_q.kind != OP_FREE && new_valid && new_state.open) ? cells_for(
-          new_state.rem
-      ) : '0;
-      open.received <= (f1_q.kind != OP_FREE && new_valid) ? new_state.received : '0;
+      o1_event_q    <= f1_q.kind == OP_CELL || f1_q.kind == OP_LOSS;
+      o1_flow_q     <= f1_q.flow;
+      o1_was_open_q <= f1_q.kind != OP_FREE && in_valid && old_state.open;
+      o1_is_open_q  <= f1_q.kind != OP_FREE && new_valid && new_state.open;
+      o1_was_rem_q  <= old_state.rem;
+      o1_is_rem_q   <= new_state.rem;
+      o1_received_q <= (f1_q.kind != OP_FREE && new_valid) ? new_state.received : '0;
+    end
+    if (o1_valid_q) begin
+      open.src       <= card_t'(o1_flow_q >> (PortW + ClassW));
+      open.port      <= PortW'(o1_flow_q >> ClassW);
+      open.cls       <= ClassW'(o1_flow_q);
+      open.open      <= o1_is_open_q;
+      open.remaining <= o1_is_cells;
+      open.received  <= o1_received_q;
     end
   end
+
+  assign o1_was_cells = o1_was_open_q ? cells_for(o1_was_rem_q) : '0;
+  assign o1_is_cells  = o1_is_open_q ? cells_for(o1_is_rem_q) : '0;
 
   // ==========================================================================
   // Assertions

@@ -25,9 +25,10 @@ module fl_reseq_front #(
     input  fl_pkg::seq_t               head        [Sources],
     input  logic         [Sources-1:0] flush,
     input  logic         [Sources-1:0] force_on,
-    // head moved by one, window cleared
-    input  logic                       pick,
-    input  logic         [   SrcW-1:0] pick_src,
+    // head moved by one, the same step a cycle later, window cleared
+    input  logic         [Sources-1:0] pick_hot,
+    input  logic                       step_valid,
+    input  logic         [   SrcW-1:0] step_src,
     input  logic                       clear_valid,
     input  logic         [   SrcW-1:0] clear_src,
     // head of each window present, head word being loaded
@@ -65,6 +66,7 @@ module fl_reseq_front #(
   logic  [Sources-1:0] oldest_valid;
   time_t               oldest_time   [Sources];
 
+  logic  [Sources-1:0] expired_next;
   logic  [  ScanW-1:0] scan_q;
   logic                recheck_q;
   src_t                recheck_src_q;
@@ -73,20 +75,28 @@ module fl_reseq_front #(
   // Frontier
   // ==========================================================================
 
-  // A control cell's next sequence number moves the frontier like a cell
+  // A control cell's next sequence number moves the frontier like a cell.
+  // Both candidates are tested before the commit picks one, because the
+  // commit is the last signal of the arrival decision.
   always_comb begin
-    seq_t dist_head;
-    seq_t dist_front;
-    front_src = commit_valid ? commit_src : info_src;
-    front_seq = commit_valid ? commit_seq : info_last;
-    dist_head = front_seq - head[front_src];
-    dist_front = front_seq - front_q[front_src];
-    front_move = (commit_valid || (info_valid && info_up && !flush[front_src] &&
-                                   dist_head < seq_t'(Window))) &&
-                 !dist_front[SeqW-1];
-    front_new = front_seq + 1'b1;
+    seq_t commit_front;
+    seq_t info_head;
+    seq_t info_front;
+    logic commit_move;
+    logic info_move;
+    commit_front = commit_seq - front_q[commit_src];
+    info_head    = info_last - head[info_src];
+    info_front   = info_last - front_q[info_src];
+    commit_move  = !commit_front[SeqW-1];
+    info_move    = info_valid && info_up && !flush[info_src] && info_head < seq_t'(Window) &&
+        !info_front[SeqW-1];
+
+    front_src  = commit_valid ? commit_src : info_src;
+    front_seq  = commit_valid ? commit_seq : info_last;
+    front_move = commit_valid ? commit_move : info_move;
+    front_new  = front_seq + 1'b1;
     // an arrival right at the frontier leaves no hole, a control cell always
-    front_hole = front_move && (!commit_valid || dist_front != '0);
+    front_hole = commit_valid ? commit_move && commit_front != '0 : info_move;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,8 +156,8 @@ module fl_reseq_front #(
       .move_end    (move_end_q),
       .move_time   (move_time_q),
       .head        (head),
-      .step_valid  (pick),
-      .step_src    (pick_src),
+      .step_valid  (step_valid),
+      .step_src    (step_src),
       .clear_valid (clear_valid),
       .clear_src   (clear_src),
       .oldest_valid(oldest_valid),
@@ -169,8 +179,28 @@ module fl_reseq_front #(
     end
   end
 
-  // Scan four cycles a pass, and recheck the source released last cycle at
-  // once, so holes behind a burst of cells expire back to back
+  // Scan four cycles a pass, and recheck the source whose step was applied
+  // last cycle at once, so holes behind a burst of cells expire back to back.
+  // A source whose step is applied now may still show the record it passes,
+  // so it is not scanned in that cycle.
+  always_comb begin
+    expired_next = expired;
+    if (recheck_q) begin
+      expired_next[recheck_src_q] = !cur_bit[recheck_src_q] && due[recheck_src_q] &&
+          !loading[recheck_src_q] && !busy[recheck_src_q];
+    end
+    for (int k = 0; k < ScanPer; k++) begin
+      int s;
+      s = int'(scan_q) + k * ScanGroups;
+      if (s < Sources) begin
+        expired_next[s] = !cur_bit[s] && due[s] && !loading[s] && !busy[s];
+      end
+    end
+    if (clear_valid) begin
+      expired_next[clear_src] = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expired       <= '0;
@@ -179,25 +209,9 @@ module fl_reseq_front #(
       recheck_src_q <= '0;
     end else begin
       scan_q        <= scan_q + 1'b1;
-      recheck_q     <= pick;
-      recheck_src_q <= pick_src;
-      if (recheck_q) begin
-        expired[recheck_src_q] <= !cur_bit[recheck_src_q] && due[recheck_src_q] &&
-            !loading[recheck_src_q];
-      end
-      for (int k = 0; k < ScanPer; k++) begin
-        int s;
-        s = int'(scan_q) + k * ScanGroups;
-        if (s < Sources) begin
-          expired[s] <= !cur_bit[s] && due[s] && !loading[s];
-        end
-      end
-      if (pick) begin
-        expired[pick_src] <= 1'b0;
-      end
-      if (clear_valid) begin
-        expired[clear_src] <= 1'b0;
-      end
+      recheck_q     <= step_valid;
+      recheck_src_q <= step_src;
+      expired       <= expired_next & ~pick_hot;
     end
   end
 

@@ -128,7 +128,9 @@ module fl_reseq_rel #(
   // Release pipeline: slot, then page header fields
   // ==========================================================================
 
-  assign room = 32'(rel_count) + 32'(r1_valid_q) + 32'(r2_valid_q) < RelDepth - 1;
+  // the step entering now is counted too, since the choice runs a cycle ahead
+  assign room = 32'(rel_count) + 32'(pick || finish_any) + 32'(r1_valid_q) + 32'(r2_valid_q) <
+      RelDepth - 1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

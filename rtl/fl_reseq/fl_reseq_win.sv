@@ -128,12 +128,24 @@ module fl_reseq_win #(
   src_t                          pick_src;
   logic                          pick_cell;
   logic                          pick_flush;
-  logic                          pick_cross;
-  seq_t                          pick_seq;
-  logic           [MapWordW-1:0] load_word;
+  logic           [ Sources-1:0] word_end;
+  logic           [ Sources-1:0] next_valid;
   logic                          finish_any;
   src_t                          finish_src;
   logic                          rel_room;
+
+  logic                          step_q;
+  logic           [ Sources-1:0] step_hot_q;
+  src_t                          step_src_q;
+  logic                          step_cell_q;
+  logic                          step_flush_q;
+  logic                          step_named_q;
+  logic                          step_cross_q;
+  logic                          step_map_q;
+  logic                          finish_q;
+  src_t                          finish_src_q;
+  seq_t                          step_seq;
+  logic           [MapWordW-1:0] step_word;
 
   logic                          load_q;
   src_t                          load_src_q;
@@ -141,6 +153,24 @@ module fl_reseq_win #(
   map_t                          map_b_rdata;
 
   fl_reseq_meta_t                a1_meta;
+
+  logic                          a1_masks;
+  logic           [ Sources-1:0] cur_bit_q;
+  logic           [ Sources-1:0] bit_here;
+  logic           [ Sources-1:0] bit_after;
+
+  seq_t                          a1_head_q;
+  map_t                          a1_bits_q;
+  logic                          a1_loading_q;
+  logic                          a1_flush_q;
+  seq_t                          in_head;
+  map_t                          in_bits;
+  logic                          in_loading;
+  logic                          in_flush;
+  seq_t                          hold_head;
+  map_t                          hold_bits;
+  logic                          hold_loading;
+  logic                          hold_flush;
 
   // ==========================================================================
   // Arrival: bitmap word read on entry, decision one cycle later
@@ -218,23 +248,78 @@ module fl_reseq_win #(
 
   assign a1_src = src_t'(a1_cell_q.hdr.src);
   assign a1_seq = a1_cell_q.hdr.seq;
-  assign a1_dist = a1_seq - head_q[a1_src];
-  assign a1_up = peer.up[a1_cell_q.hdr.src] && !flush_q[a1_src];
+  assign a1_dist = a1_seq - a1_head_q;
+  assign a1_up = peer.up[a1_cell_q.hdr.src] && !a1_flush_q;
   assign a1_behind = a1_dist[SeqW-1];
   assign a1_inwin = !a1_behind && (a1_dist < seq_t'(Window));
   assign a1_beyond = !a1_behind && !a1_inwin;
-  assign a1_head_word = (a1_seq >> MapBitW) == (head_q[a1_src] >> MapBitW);
-  assign a1_present   = a1_head_word ? hbits_q[a1_src][a1_seq[MapBitW-1:0]] :
+  assign a1_head_word = (a1_seq >> MapBitW) == (a1_head_q >> MapBitW);
+  assign a1_present   = a1_head_word ? a1_bits_q[a1_seq[MapBitW-1:0]] :
                                        a1_map[a1_seq[MapBitW-1:0]];
 
   assign cw_valid = a1_valid_q && a1_up && a1_inwin && !a1_present && !a1_wait;
   // A cell for the head word waits while that word is being loaded
-  assign a1_wait = a1_head_word && loading_q[a1_src];
+  assign a1_wait = a1_head_word && a1_loading_q;
   assign a1_commit = cw_valid && cw_ready;
   assign a1_drop = a1_valid_q && (!a1_up || a1_behind || (a1_inwin && a1_present && !a1_wait));
   assign a1_advance = a1_commit || a1_drop;
   assign rcell_ready = live_q && (!a1_valid_q || a1_advance);
   assign window_drop = a1_valid_q && a1_up && (a1_behind || (a1_inwin && a1_present && !a1_wait));
+
+  // The arrival compares against copies of its source's head, head word,
+  // load and flush flags, kept in step with the per-source state, so the
+  // decision does not wait for a lookup by the source. A new cell takes the
+  // next state of its source, a waiting one the next state of its copies.
+  always_comb begin
+    src_t in_at;
+    logic in_finish;
+    logic in_load;
+    logic a1_finish;
+    logic a1_load;
+    map_t set_bit;
+    in_at     = in_src;
+    in_finish = finish_any && finish_src == in_at;
+    in_load   = load_q && load_src_q == in_at;
+    a1_finish = finish_any && finish_src == a1_src;
+    a1_load   = load_q && load_src_q == a1_src;
+    set_bit   = (a1_commit && a1_head_word) ? map_t'(1) << a1_seq[MapBitW-1:0] : '0;
+
+    in_head    = in_finish ? '0 : head_q[in_at] + seq_t'(pick_hot[in_at]);
+    in_flush   = !in_finish && (flush_q[in_at] || (peer.clear_valid && src_t'(peer.clear_card) == in_at));
+    in_loading = (loading_q[in_at] || (pick_hot[in_at] && word_end[in_at])) && !in_load;
+    if (in_finish) begin
+      in_bits = '0;
+    end else if (in_load) begin
+      in_bits = load_map_q ? map_b_rdata : '0;
+    end else begin
+      in_bits = hbits_q[in_at] | (a1_src == in_at ? set_bit : '0);
+    end
+
+    hold_head    = a1_finish ? '0 : a1_head_q + seq_t'(pick_hot[a1_src]);
+    hold_flush   = !a1_finish && (a1_flush_q || (peer.clear_valid && src_t'(peer.clear_card) == a1_src));
+    hold_loading = (a1_loading_q || (pick_hot[a1_src] && word_end[a1_src])) && !a1_load;
+    if (a1_finish) begin
+      hold_bits = '0;
+    end else if (a1_load) begin
+      hold_bits = load_map_q ? map_b_rdata : '0;
+    end else begin
+      hold_bits = a1_bits_q | set_bit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_cell) begin
+      a1_head_q    <= in_head;
+      a1_bits_q    <= in_bits;
+      a1_loading_q <= in_loading;
+      a1_flush_q   <= in_flush;
+    end else begin
+      a1_head_q    <= hold_head;
+      a1_bits_q    <= hold_bits;
+      a1_loading_q <= hold_loading;
+      a1_flush_q   <= hold_flush;
+    end
+  end
 
   assign cw.payload = a1_cell_q.payload;
   assign cw.port = a1_cell_q.hdr.port;
@@ -280,8 +365,9 @@ module fl_reseq_win #(
       .head        (head_q),
       .flush       (flush_q),
       .force_on    (force_q),
-      .pick        (pick),
-      .pick_src    (pick_src),
+      .pick_hot    (pick_hot),
+      .step_valid  (step_q),
+      .step_src    (step_src_q),
       .clear_valid (finish_any),
       .clear_src   (finish_src),
       .cur_bit     (cur_bit),
@@ -297,18 +383,54 @@ module fl_reseq_win #(
   // ==========================================================================
 
   // A cell in arrival at the head number, or in the window while the head
-  // is about to enter the next word, keeps its source from release. The
-  // window test is made for every source at once, so no lookup by the
-  // arrival's source lies on this path.
+  // is about to enter the next word, keeps its source from release
+  assign a1_masks = a1_valid_q &&
+      (a1_dist == '0 || (a1_head_q[MapBitW-1:0] == '1 && a1_dist < seq_t'(Window)));
+
+  // The head bit of every source is kept in a flop. Its next value is taken
+  // at the head and one past it, and the choice selects between the two.
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      logic                fin;
+      logic                load;
+      logic [MapBitW-1:0] here;
+      logic [MapBitW-1:0] after;
+      logic                commit;
+      fin    = finish_any && finish_src == src_t'(s);
+      load   = load_q && load_src_q == src_t'(s);
+      here   = head_q[s][MapBitW-1:0];
+      after  = here + 1'b1;
+      commit = a1_commit && a1_head_word && a1_src == src_t'(s);
+      if (fin) begin
+        bit_here[s]  = 1'b0;
+        bit_after[s] = 1'b0;
+      end else if (load) begin
+        // a loaded word is entered at its first number
+        bit_here[s]  = load_map_q && map_b_rdata[0];
+        bit_after[s] = load_map_q && map_b_rdata[1];
+      end else begin
+        bit_here[s]  = hbits_q[s][here] || (commit && a1_seq[MapBitW-1:0] == here);
+        bit_after[s] = hbits_q[s][after] || (commit && a1_seq[MapBitW-1:0] == after);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_bit_q <= '0;
+    end else begin
+      cur_bit_q <= (bit_after & pick_hot) | (bit_here & ~pick_hot);
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
       logic forcing;
-      seq_t ahead;
-      cur_bit[s] = hbits_q[s][head_q[s][MapBitW-1:0]];
-      ahead = a1_seq - head_q[s];
-      masked[s]  = a1_valid_q && a1_src == src_t'(s) &&
-          (ahead == '0 || (head_q[s][MapBitW-1:0] == '1 && ahead < seq_t'(Window)));
+      cur_bit[s] = cur_bit_q[s];
+      masked[s]  = a1_masks && a1_src == src_t'(s);
       forcing = force_q[s] && head_q[s] != target_q[s];
+      word_end[s] = head_q[s][MapBitW-1:0] == '1;
+      next_valid[s] = wvalid_q[s][MapWordW'((head_q[s]>>MapBitW)+1'b1)];
       cell_ready[s] = rel_room && !loading_q[s] && !expo_busy[s] && !moving[s] && !masked[s] &&
           cur_bit[s];
       hole_ready[s] = rel_room && !loading_q[s] && !expo_busy[s] && !moving[s] && !masked[s] &&
@@ -353,7 +475,7 @@ module fl_reseq_win #(
     finish_any = 1'b0;
     finish_src = '0;
     for (int s = Sources - 1; s >= 0; s--) begin
-      if (flush_q[s] && held_q[s] == '0 && !loading_q[s] && !moving[s]) begin
+      if (flush_q[s] && held_q[s] == '0 && !loading_q[s] && !moving[s] && !step_hot_q[s]) begin
         finish_any = 1'b1;
         finish_src = src_t'(s);
       end
@@ -387,12 +509,47 @@ module fl_reseq_win #(
     end else begin
       pick_hot = cell_grant;
     end
-    pick_cell  = cur_bit[pick_src];
-    pick_flush = flush_q[pick_src];
-    pick_seq   = head_q[pick_src];
-    pick_cross = head_q[pick_src][MapBitW-1:0] == '1;
-    load_word  = MapWordW'((head_q[pick_src] + 1'b1) >> MapBitW);
+    pick_cell  = (pick_hot & cur_bit) != '0;
+    pick_flush = (pick_hot & flush_q) != '0;
   end
+
+  // ==========================================================================
+  // Release step, applied one cycle after the choice
+  // ==========================================================================
+
+  // The choice moves the head and the per-source flags at once by its one-hot
+  // vector. Everything addressed by the source index (slot, header and name
+  // tables, map load, exposure records) follows from these registers, so the
+  // index never lies behind the arbiters.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q     <= 1'b0;
+      step_hot_q <= '0;
+      finish_q   <= 1'b0;
+    end else begin
+      step_q     <= pick;
+      step_hot_q <= pick_hot;
+      finish_q   <= finish_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      step_src_q   <= pick_src;
+      step_cell_q  <= pick_cell;
+      step_flush_q <= pick_flush;
+      step_named_q <= (pick_hot & name_set_q) != '0;
+      step_cross_q <= (pick_hot & word_end) != '0;
+      step_map_q   <= (pick_hot & word_end & next_valid) != '0;
+    end
+    if (finish_any) begin
+      finish_src_q <= finish_src;
+    end
+  end
+
+  // the head has already moved past the released number
+  assign step_seq  = head_q[step_src_q] - 1'b1;
+  assign step_word = MapWordW'(head_q[step_src_q] >> MapBitW);
 
   // ==========================================================================
   // Per-source state
@@ -418,7 +575,7 @@ module fl_reseq_win #(
       held_total_q <= '0;
     end else begin
       now_q  <= now_q + 1'b1;
-      load_q <= pick && pick_cross;
+      load_q <= step_q && step_cross_q;
 
       // arrival
       if (a1_commit) begin
@@ -481,7 +638,7 @@ module fl_reseq_win #(
         name_set_q[finish_src] <= 1'b0;
       end
 
-      held_total_q <= held_total_q + 11'(a1_commit) - 11'(pick && pick_cell);
+      held_total_q <= held_total_q + 11'(a1_commit) - 11'(step_q && step_cell_q);
     end
   end
 
@@ -494,15 +651,15 @@ module fl_reseq_win #(
       .we   (a1_commit && !a1_head_word),
       .waddr({a1_src, MapWordW'(a1_seq >> MapBitW)}),
       .wdata(a1_map | (map_t'(1) << a1_seq[MapBitW-1:0])),
-      .re   (pick && pick_cross && wvalid_q[pick_src][load_word]),
-      .raddr({pick_src, load_word}),
+      .re   (step_q && step_cross_q && step_map_q),
+      .raddr({step_src_q, step_word}),
       .rdata(map_b_rdata)
   );
 
   always_ff @(posedge clk) begin
-    if (pick && pick_cross) begin
-      load_src_q <= pick_src;
-      load_map_q <= wvalid_q[pick_src][load_word];
+    if (step_q && step_cross_q) begin
+      load_src_q <= step_src_q;
+      load_map_q <= step_map_q;
     end
   end
 
@@ -524,14 +681,14 @@ module fl_reseq_win #(
       .wr_meta      (a1_meta),
       .info_valid   (take_seqinfo),
       .info         (seqinfo),
-      .pick         (pick),
-      .pick_src     (pick_src),
-      .pick_seq     (pick_seq),
-      .pick_cell    (pick_cell),
-      .pick_flush   (pick_flush),
-      .pick_named   (name_set_q[pick_src]),
-      .finish_any   (finish_any),
-      .finish_src   (finish_src),
+      .pick         (step_q),
+      .pick_src     (step_src_q),
+      .pick_seq     (step_seq),
+      .pick_cell    (step_cell_q),
+      .pick_flush   (step_flush_q),
+      .pick_named   (step_named_q),
+      .finish_any   (finish_q),
+      .finish_src   (finish_src_q),
       .room         (rel_room),
       .rel_valid    (rel_valid),
       .rel_ready    (rel_ready),
@@ -570,6 +727,24 @@ module fl_reseq_win #(
   a_release_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) pick && pick_cell |-> held_q[pick_src] != '0)
   else $error("cell released from an empty window");
+
+  for (genvar s = 0; s < Sources; s++) begin : g_head_bit
+    a_head_bit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cur_bit_q[s] == hbits_q[s][head_q[s][MapBitW-1:0]])
+    else $error("head bit of source %0d out of step", s);
+  end
+
+  a_load_at_word_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_q |-> head_q[load_src_q][MapBitW-1:0] == '0)
+  else $error("head word loaded away from its first number");
+
+  a_arrival_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a1_valid_q |-> a1_head_q == head_q[a1_src] && a1_bits_q == hbits_q[a1_src] &&
+          a1_loading_q == loading_q[a1_src] && a1_flush_q == flush_q[a1_src])
+  else $error("arrival copies of source %0d out of step", a1_src);
 
   a_data_cell :
   assert property (@(posedge clk) disable iff (!rst_n) rcell_valid |-> rcell.hdr.ctype == CELL_DATA)

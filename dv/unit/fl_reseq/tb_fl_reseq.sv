@@ -40,6 +40,7 @@ module tb_fl_reseq;
   int             seed;
   int             retired          [int];
   int             discards;
+  int             total_discards;
   int             window_drops;
   int             timeouts;
   int             cw_ready_percent;
@@ -418,8 +419,14 @@ module tb_fl_reseq;
         end while (!cb.seqinfo_ready);
         cb.seqinfo_valid <= 1'b0;
       end else begin
+        fl_rcell_t r;
+        r = items[i].c.to_rcell();
+        // the link receiver parses no record starts in a void cell
+        if (items[i].c.void_cell) begin
+          r.recs = '0;
+        end
         cb.rcell_valid <= 1'b1;
-        cb.rcell       <= items[i].c.to_rcell();
+        cb.rcell       <= r;
         do begin
           @(cb);
         end while (!cb.rcell_ready);
@@ -558,6 +565,37 @@ module tb_fl_reseq;
     discard_times.delete();
   endtask
 
+  // Removed packets whose delimiter reached the block in an intact cell. One
+  // that starts in a lost or void cell cannot be seen and is not counted.
+  function automatic int expected_discards(traffic_c t);
+    bit started[int];
+    int n;
+    n = 0;
+    foreach (t.cells[i]) begin
+      foreach (t.cells[i].touched[k]) begin
+        packet_c p;
+        p = t.cells[i].touched[k];
+        if (!started.exists(p.key)) begin
+          started[p.key] = 1'b1;
+          if (p.removed && !t.cells[i].lost && !t.cells[i].void_cell) begin
+            n++;
+          end
+        end
+      end
+    end
+    return n;
+  endfunction
+
+  task automatic check_discards(string what, traffic_c t);
+    int want;
+    want = expected_discards(t);
+    if (discards != want) begin
+      fail($sformatf("%s: %0d packets counted as removed, expected %0d", what, discards, want));
+    end
+    total_discards += discards;
+    discards = 0;
+  endtask
+
   // Item index of the cell with sequence number seq of source src
   function automatic int item_of(int src, int seq);
     foreach (items[i]) begin
@@ -577,6 +615,7 @@ module tb_fl_reseq;
     longint   visible   [$];
     int       lost_seq  [$];
     int       total_seq;
+    int       inner_flows[2] = '{3, 5};
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -621,6 +660,7 @@ module tb_fl_reseq;
       end
     end
     wait_drained("five losses");
+    check_discards("five losses", t);
     check_removal("five losses", visible);
 
     // ------------------------------------------------------------------------
@@ -641,6 +681,7 @@ module tb_fl_reseq;
     visible.push_back(seen_at[item_of(5, t.cells[22].seq+1)]);
     visible.push_back(seen_at[item_of(5, t.cells[45].seq+1)]);
     wait_drained("two losses");
+    check_discards("two losses", t);
     check_removal("two losses", visible);
 
     // ------------------------------------------------------------------------
@@ -657,6 +698,7 @@ module tb_fl_reseq;
     visible.delete();
     visible.push_back(seen_at[items.size()-1]);
     wait_drained("trailing loss");
+    check_discards("trailing loss", t);
     check_removal("trailing loss", visible);
 
     // ------------------------------------------------------------------------
@@ -680,7 +722,38 @@ module tb_fl_reseq;
     visible.delete();
     visible.push_back(seen_at[item_of(4, t.cells[8].seq)]);
     wait_drained("orphan");
+    check_discards("orphan", t);
     check_removal("orphan", visible);
+
+    // ------------------------------------------------------------------------
+    // Packets inside a lost cell and inside a void cell. Of each run of
+    // packets only the one open across the cell is counted as removed: the
+    // two small packets wholly inside it and the one that starts in it are
+    // removed unseen.
+    // ------------------------------------------------------------------------
+    t = new_traffic(8);
+    t.seal_percent = 0;
+    foreach (inner_flows[f]) begin
+      void'(t.add_packet(2, inner_flows[f], inner_flows[f] + 1, 1000, 0));
+      void'(t.add_packet(2, inner_flows[f], inner_flows[f] + 1, 64, 0));
+      void'(t.add_packet(2, inner_flows[f], inner_flows[f] + 1, 64, 0));
+      void'(t.add_packet(2, inner_flows[f], inner_flows[f] + 1, 64, 0));
+      void'(t.add_packet(2, inner_flows[f], inner_flows[f] + 1, 1000, 0));
+      t.emit_all(2, inner_flows[f], inner_flows[f] + 1);
+    end
+    if (t.cells.size() != 20 || t.cells[4].touched.size() != 4 || t.cells[14].touched.size() != 4) begin
+      fail("inner: unexpected cell layout");
+    end
+    t.cells[4].lost       = 1'b1;
+    t.cells[14].void_cell = 1'b1;
+    build_items(t, 0, 0, 0, 0, 1);
+    discards = 0;
+    drive_items();
+    wait_drained("inner");
+    if (discards != 2) begin
+      fail($sformatf("inner: %0d packets counted as removed, expected 2", discards));
+    end
+    check_discards("inner", t);
 
     // ------------------------------------------------------------------------
     // A run of lost cells on one link of a source with several open packets.
@@ -725,6 +798,7 @@ module tb_fl_reseq;
       end
       drive_items();
       wait_drained("one link");
+      check_discards("one link", t);
       if (timeouts != lost) begin
         fail($sformatf("one link: %0d sequence numbers declared lost, %0d were", timeouts, lost));
       end
@@ -750,6 +824,7 @@ module tb_fl_reseq;
     build_items(t, 6, 0, 0, 0, 1);
     drive_items();
     wait_drained("wrap");
+    check_discards("wrap", t);
     if (timeouts != 3) begin
       fail($sformatf("wrap: %0d sequence numbers declared lost, expected 3", timeouts));
     end
@@ -804,6 +879,7 @@ module tb_fl_reseq;
       end
       $display("random: %0d cells, %0d lost, %0d duplicates, %0d packets delivered, %0d removed",
                total_seq, lost, window_drops, delivered, discards);
+      check_discards("random", t);
     end
     foreach (previous.next_seq[s]) begin
       int sent;
@@ -874,8 +950,10 @@ module tb_fl_reseq;
       end
       foreach (t.flows[id]) t.emit_all(t.flows[id].src, t.flows[id].port, t.flows[id].cls);
       build_items(t, 8, 0, 0, 0, 1);
+      discards = 0;
       drive_items();
       wait_drained("after restart");
+      check_discards("after restart", t);
       $display("restart: held cells freed, %0d packets delivered from sequence number 0",
                delivered);
     end
@@ -912,11 +990,13 @@ module tb_fl_reseq;
     end
     foreach (t.flows[id]) t.emit_all(t.flows[id].src, t.flows[id].port, t.flows[id].cls);
     build_items(t, 20, 5, 3, 5, 1);
+    discards = 0;
     drive_items();
     wait_drained("after reset");
+    check_discards("after reset", t);
 
     $display("delivered %0d packets, %0d removed, %0d window drops, %0d timeouts", delivered,
-             discards, window_drops, timeouts);
+             total_discards, window_drops, timeouts);
     $display("PASS");
     $finish;
   end
