@@ -307,7 +307,9 @@ Stage 2 processes lane 0 and then lane 1 in one cycle. Lane 1 is worked out
 from lane 0's results whether or not lane 0 goes, and goes only after it. A
 lane places a packet start from the tail entry whether or not the packet is
 admitted, and the admission decision only gates what the lane takes and
-writes, so the limit compares run beside the placement.
+writes, so the limit compares run beside the placement. Lane 1 is worked out
+twice, once behind each admission outcome of lane 0, and lane 0's outcome
+selects one, so lane 0's limit compares do not lead into lane 1.
 Lane 1 waits for the next cycle when its resources run out after lane 0: free
 pages in the supply pool (two), room in the page event queue (four, two a
 cycle), commit tags, memory beats (three a cycle) and room in the port queues.

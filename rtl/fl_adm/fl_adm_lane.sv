@@ -6,7 +6,11 @@ module fl_adm_lane #(
     parameter type seal_req_t = fl_pkg::fl_seal_req_t,
     parameter type commit_t = fl_pkg::fl_commit_t,
     parameter int QueueCountW = 4,
-    parameter int Lane = 0
+    parameter int Lane = 0,
+    // Take the admission outcome as given, for the copies that work out the
+    // next lane behind each outcome
+    parameter bit AssumeOutcome = 1'b0,
+    parameter bit AssumedAdmit = 1'b0
 ) (
     // operation in stage 2
     input logic seal,
@@ -119,6 +123,7 @@ module fl_adm_lane #(
     page_count_t       held;
     logic              forward_hit;
     logic              voq_room;
+    logic        [3:0] room_after;
     page_count_t       start_alloc;
     lane_words_t       count;
     lane_words_t       room;
@@ -184,6 +189,7 @@ module fl_adm_lane #(
     forward_hit     = 1'b0;
     placed          = 1'b0;
     voq_room        = 1'b0;
+    room_after      = '0;
     start_alloc     = '0;
     count           = '0;
     room            = '0;
@@ -258,15 +264,21 @@ module fl_adm_lane #(
         // start and page crossing, both ready before lane 0's write
         if (forward_hit) begin
           held = prior_in.alloc - freed_base;
-          voq_room = (held + PageCountW'(prior_in.extra)) < voq_limit[lane_cls];
+          for (int e = 0; e <= 2; e++) begin
+            room_after[e] = (held + PageCountW'(e)) < voq_limit[lane_cls];
+          end
+          voq_room = room_after[prior_in.extra];
         end else begin
-          held     = tail_exists ? tail.allocated - freed_base : '0;
+          held     = exists ? tail_base.allocated - freed_base : '0;
           voq_room = held < voq_limit[lane_cls];
         end
         lane_admit = voq_room &&
                      (prior_in.cls[lane_cls] ? pool_room[1][lane_cls] :
                                               pool_room[0][lane_cls]) &&
                      ((pages_used != 0) ? free_room[1] : free_room[0]);
+        if (AssumeOutcome) begin
+          lane_admit = AssumedAdmit;
+        end
         lane_drop = !lane_admit;
         w_active = 1'b1;
         w_write = lane_admit;
@@ -463,7 +475,9 @@ module fl_adm_lane #(
         end
       end
 
-      // a dropped packet takes nothing and writes nothing
+      // A dropped packet takes nothing and writes nothing. Its start count,
+      // page crossing and pad stay in the lane results, which lane 1 reads
+      // only behind a tail write of this lane.
       if (!placed) begin
         carry        = 1'b0;
         need_pages   = 0;
@@ -474,7 +488,6 @@ module fl_adm_lane #(
         tag_beats    = 0;
         has_event    = 1'b0;
         lane_event   = '0;
-        pad          = 1'b0;
         pad_event    = '0;
         lane_plan    = '0;
         write_tail   = 1'b0;
@@ -483,8 +496,6 @@ module fl_adm_lane #(
         write_data   = '0;
         lane_end     = 1'b0;
         lane_info    = '0;
-        start_alloc  = '0;
-        page_cross   = 1'b0;
       end
 
       if (seg.eop) begin
@@ -572,7 +583,7 @@ module fl_adm_lane #(
     end
 
     // Work of the lane, first event first
-    event_count  = 2'(has_event) + 2'(pad);
+    event_count  = 2'(has_event) + 2'(pad && placed);
     events[0]    = has_event ? lane_event : pad_event;
     events[1]    = pad_event;
     tag_take     = need_tags != 0;

@@ -69,6 +69,34 @@ module fl_adm_lanes #(
   // Lanes in segment order
   // ==========================================================================
 
+  typedef struct packed {
+    logic              chain;
+    open_pkt_t         state;
+    lane_use_t         used;
+    lane_prior_t       prior;
+    tail_fwd_t         fwd;
+    logic              go;
+    logic [1:0]        alloc;
+    class_t            alloc_cls;
+    logic              write;
+    voq_idx_t          write_voq;
+    logic              write_bank;
+    tail_t             write_data;
+    logic [1:0]        event_count;
+    page_event_t [1:0] events;
+    logic              tag_take;
+    voq_idx_t          tag_take_voq;
+    commit_tag_t       tag;
+    lane_plan_t        plan;
+    logic [1:0]        beats;
+    logic              carried;
+    logic              end_valid;
+    commit_t           end_info;
+    logic              admit;
+    logic              drop;
+    class_t            drop_cls;
+  } lane_out_t;
+
   // The chain outputs of the last lane feed no further lane
   // verilator lint_off UNUSEDSIGNAL
   logic        [Lanes:0] chain;
@@ -97,38 +125,111 @@ module fl_adm_lanes #(
   logic                  drop        [Lanes];
   class_t                drop_cls    [Lanes];
 
-  assign chain[0] = s2_valid;
-  assign state[0] = open_in;
-  assign used[0]  = '0;
-  assign prior[0] = '0;
-  assign fwd[0]   = '0;
+  // Lane 1 is worked out twice, behind each admission outcome of lane 0, and
+  // lane 0's outcome picks one. Lane 0's limit compares then run beside lane
+  // 1 instead of ahead of it. Only the chain fields of lane_in are read.
+  // verilator lint_off UNUSEDSIGNAL
+  lane_out_t             lane_in;
+  // verilator lint_on UNUSEDSIGNAL
+  lane_out_t             first;
+  lane_out_t   [    1:0] first_as;
+  lane_out_t   [    1:0] second_as;
+  lane_out_t             second;
 
-  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+  always_comb begin
+    lane_in       = '0;
+    lane_in.chain = s2_valid;
+    lane_in.state = open_in;
+  end
+
+  fl_adm_lane #(
+      .seal_req_t   (seal_req_t),
+      .commit_t     (commit_t),
+      .QueueCountW  (QueueCountW),
+      .Lane         (0),
+      .AssumeOutcome(1'b0),
+      .AssumedAdmit (1'b0)
+  ) u_lane0 (
+      .seal        (s2_seal),
+      .seal_req    (s2_seal_req),
+      .lane_seg    (s2_beat.seg[0]),
+      .done        (s2_done[0]),
+      .voq         (s2_voq[0]),
+      .bank        (s2_bank[0]),
+      .exists      (s2_exists[0]),
+      .tail_base   (tail_base[0]),
+      .freed_base  (freed_base[0]),
+      .chain_in    (lane_in.chain),
+      .state_in    (lane_in.state),
+      .used_in     (lane_in.used),
+      .prior_in    (lane_in.prior),
+      .fwd_in      (lane_in.fwd),
+      .chain_out   (first.chain),
+      .state_out   (first.state),
+      .used_out    (first.used),
+      .prior_out   (first.prior),
+      .fwd_out     (first.fwd),
+      .voq_limit   (voq_limit),
+      .pool_room   (pool_room),
+      .free_room   (free_room),
+      .supply_valid(supply_valid),
+      .supply_page (supply_page),
+      .event_space (event_space),
+      .tag_next    (tag_next),
+      .tags_free   (tags_free),
+      .tag_busy    (tag_busy),
+      .tag_voq     (tag_voq),
+      .queue_space (queue_space),
+      .go          (first.go),
+      .alloc       (first.alloc),
+      .alloc_cls   (first.alloc_cls),
+      .write       (first.write),
+      .write_voq   (first.write_voq),
+      .write_bank  (first.write_bank),
+      .write_data  (first.write_data),
+      .event_count (first.event_count),
+      .events      (first.events),
+      .tag_take    (first.tag_take),
+      .tag_take_voq(first.tag_take_voq),
+      .tag         (first.tag),
+      .plan        (first.plan),
+      .beats       (first.beats),
+      .carried     (first.carried),
+      .end_valid   (first.end_valid),
+      .end_info    (first.end_info),
+      .admit       (first.admit),
+      .drop        (first.drop),
+      .drop_cls    (first.drop_cls)
+  );
+
+  for (genvar v = 0; v < 2; v++) begin : g_outcome
     fl_adm_lane #(
-        .seal_req_t (seal_req_t),
-        .commit_t   (commit_t),
-        .QueueCountW(QueueCountW),
-        .Lane       (l)
-    ) u_lane (
+        .seal_req_t   (seal_req_t),
+        .commit_t     (commit_t),
+        .QueueCountW  (QueueCountW),
+        .Lane         (0),
+        .AssumeOutcome(1'b1),
+        .AssumedAdmit (1'(v))
+    ) u_lane0 (
         .seal        (s2_seal),
         .seal_req    (s2_seal_req),
-        .lane_seg    (s2_beat.seg[l]),
-        .done        (s2_done[l]),
-        .voq         (s2_voq[l]),
-        .bank        (s2_bank[l]),
-        .exists      (s2_exists[l]),
-        .tail_base   (tail_base[l]),
-        .freed_base  (freed_base[l]),
-        .chain_in    (chain[l]),
-        .state_in    (state[l]),
-        .used_in     (used[l]),
-        .prior_in    (prior[l]),
-        .fwd_in      (fwd[l]),
-        .chain_out   (chain[l+1]),
-        .state_out   (state[l+1]),
-        .used_out    (used[l+1]),
-        .prior_out   (prior[l+1]),
-        .fwd_out     (fwd[l+1]),
+        .lane_seg    (s2_beat.seg[0]),
+        .done        (s2_done[0]),
+        .voq         (s2_voq[0]),
+        .bank        (s2_bank[0]),
+        .exists      (s2_exists[0]),
+        .tail_base   (tail_base[0]),
+        .freed_base  (freed_base[0]),
+        .chain_in    (lane_in.chain),
+        .state_in    (lane_in.state),
+        .used_in     (lane_in.used),
+        .prior_in    (lane_in.prior),
+        .fwd_in      (lane_in.fwd),
+        .chain_out   (first_as[v].chain),
+        .state_out   (first_as[v].state),
+        .used_out    (first_as[v].used),
+        .prior_out   (first_as[v].prior),
+        .fwd_out     (first_as[v].fwd),
         .voq_limit   (voq_limit),
         .pool_room   (pool_room),
         .free_room   (free_room),
@@ -140,27 +241,129 @@ module fl_adm_lanes #(
         .tag_busy    (tag_busy),
         .tag_voq     (tag_voq),
         .queue_space (queue_space),
-        .go          (go[l]),
-        .alloc       (lane_alloc[l]),
-        .alloc_cls   (lane_alloc_cls[l]),
-        .write       (write[l]),
-        .write_voq   (write_voq[l]),
-        .write_bank  (write_bank[l]),
-        .write_data  (write_data[l]),
-        .event_count (event_count[l]),
-        .events      (events[l]),
-        .tag_take    (tag_take[l]),
-        .tag_take_voq(tag_take_voq[l]),
-        .tag         (tag[l]),
-        .plan        (lane_plan[l]),
-        .beats       (beats[l]),
-        .carried     (carried[l]),
-        .end_valid   (lane_end[l]),
-        .end_info    (lane_info[l]),
-        .admit       (admit[l]),
-        .drop        (drop[l]),
-        .drop_cls    (drop_cls[l])
+        .go          (first_as[v].go),
+        .alloc       (first_as[v].alloc),
+        .alloc_cls   (first_as[v].alloc_cls),
+        .write       (first_as[v].write),
+        .write_voq   (first_as[v].write_voq),
+        .write_bank  (first_as[v].write_bank),
+        .write_data  (first_as[v].write_data),
+        .event_count (first_as[v].event_count),
+        .events      (first_as[v].events),
+        .tag_take    (first_as[v].tag_take),
+        .tag_take_voq(first_as[v].tag_take_voq),
+        .tag         (first_as[v].tag),
+        .plan        (first_as[v].plan),
+        .beats       (first_as[v].beats),
+        .carried     (first_as[v].carried),
+        .end_valid   (first_as[v].end_valid),
+        .end_info    (first_as[v].end_info),
+        .admit       (first_as[v].admit),
+        .drop        (first_as[v].drop),
+        .drop_cls    (first_as[v].drop_cls)
     );
+
+    fl_adm_lane #(
+        .seal_req_t   (seal_req_t),
+        .commit_t     (commit_t),
+        .QueueCountW  (QueueCountW),
+        .Lane         (1),
+        .AssumeOutcome(1'b0),
+        .AssumedAdmit (1'b0)
+    ) u_lane1 (
+        .seal        (s2_seal),
+        .seal_req    (s2_seal_req),
+        .lane_seg    (s2_beat.seg[1]),
+        .done        (s2_done[1]),
+        .voq         (s2_voq[1]),
+        .bank        (s2_bank[1]),
+        .exists      (s2_exists[1]),
+        .tail_base   (tail_base[1]),
+        .freed_base  (freed_base[1]),
+        .chain_in    (first_as[v].chain),
+        .state_in    (first_as[v].state),
+        .used_in     (first_as[v].used),
+        .prior_in    (first_as[v].prior),
+        .fwd_in      (first_as[v].fwd),
+        .chain_out   (second_as[v].chain),
+        .state_out   (second_as[v].state),
+        .used_out    (second_as[v].used),
+        .prior_out   (second_as[v].prior),
+        .fwd_out     (second_as[v].fwd),
+        .voq_limit   (voq_limit),
+        .pool_room   (pool_room),
+        .free_room   (free_room),
+        .supply_valid(supply_valid),
+        .supply_page (supply_page),
+        .event_space (event_space),
+        .tag_next    (tag_next),
+        .tags_free   (tags_free),
+        .tag_busy    (tag_busy),
+        .tag_voq     (tag_voq),
+        .queue_space (queue_space),
+        .go          (second_as[v].go),
+        .alloc       (second_as[v].alloc),
+        .alloc_cls   (second_as[v].alloc_cls),
+        .write       (second_as[v].write),
+        .write_voq   (second_as[v].write_voq),
+        .write_bank  (second_as[v].write_bank),
+        .write_data  (second_as[v].write_data),
+        .event_count (second_as[v].event_count),
+        .events      (second_as[v].events),
+        .tag_take    (second_as[v].tag_take),
+        .tag_take_voq(second_as[v].tag_take_voq),
+        .tag         (second_as[v].tag),
+        .plan        (second_as[v].plan),
+        .beats       (second_as[v].beats),
+        .carried     (second_as[v].carried),
+        .end_valid   (second_as[v].end_valid),
+        .end_info    (second_as[v].end_info),
+        .admit       (second_as[v].admit),
+        .drop        (second_as[v].drop),
+        .drop_cls    (second_as[v].drop_cls)
+    );
+  end
+
+  assign second   = second_as[first.admit];
+
+  assign chain[0] = lane_in.chain;
+  assign state[0] = lane_in.state;
+  assign used[0]  = lane_in.used;
+  assign prior[0] = lane_in.prior;
+  assign fwd[0]   = lane_in.fwd;
+
+  always_comb begin
+    lane_out_t result[Lanes];
+
+    result[0] = first;
+    result[1] = second;
+    for (int l = 0; l < Lanes; l++) begin
+      chain[l+1]        = result[l].chain;
+      state[l+1]        = result[l].state;
+      used[l+1]         = result[l].used;
+      prior[l+1]        = result[l].prior;
+      fwd[l+1]          = result[l].fwd;
+      go[l]             = result[l].go;
+      lane_alloc[l]     = result[l].alloc;
+      lane_alloc_cls[l] = result[l].alloc_cls;
+      write[l]          = result[l].write;
+      write_voq[l]      = result[l].write_voq;
+      write_bank[l]     = result[l].write_bank;
+      write_data[l]     = result[l].write_data;
+      event_count[l]    = result[l].event_count;
+      events[l]         = result[l].events;
+      tag_take[l]       = result[l].tag_take;
+      tag_take_voq[l]   = result[l].tag_take_voq;
+      tag[l]            = result[l].tag;
+      lane_plan[l]      = result[l].plan;
+      beats[l]          = result[l].beats;
+      carried[l]        = result[l].carried;
+      lane_end[l]       = result[l].end_valid;
+      lane_info[l]      = result[l].end_info;
+      admit[l]          = result[l].admit;
+      drop[l]           = result[l].drop;
+      drop_cls[l]       = result[l].drop_cls;
+    end
   end
 
   // ==========================================================================
