@@ -207,6 +207,9 @@ module tb_fl_deq_spec;
     longint return_due;      // return of the balance owed, or 0
     int     close_stops;
     bit     last_ends;       // the last cell sent ended a packet
+    bit     stop_seen;       // a packet end was sent under a closing grant
+    int     stop_recv;       // newest grant and cells sent at that packet end
+    int     stop_sent;
     int     accept_sent;     // cells sent when the newest grant was taken
     longint filled_at;       // the queue last turned backlogged
     longint empty_at;        // the last page queued was sent
@@ -234,6 +237,7 @@ module tb_fl_deq_spec;
     v.return_due     = 0;
     v.close_stops    = 0;
     v.last_ends      = 1'b0;
+    v.stop_seen      = 1'b0;
     v.filled_at      = 0;
     v.empty_at       = 0;
     voqs[voq]        = v;
@@ -395,9 +399,9 @@ module tb_fl_deq_spec;
       if (owed > 0 && chance(grant_percent) || chance(extra_grant_percent)) begin
         fl_grant_t g;
         int        amount = chance(20) ? pick(1, GrantCells) : GrantCells;
-        g.card = card_t'(v.card);
-        g.port = port_t'(voq >> 3);
-        g.cls  = class_t'(voq);
+        g.card  = card_t'(v.card);
+        g.port  = port_t'(voq >> 3);
+        g.cls   = class_t'(voq);
         g.close = close_percent != 0 && chance(close_percent);
         // a repeated or older grant must change nothing
         if (chance(5) && voqs[voq].granted > 3)
@@ -511,10 +515,10 @@ module tb_fl_deq_spec;
     if (meta_jobs.size() != 0 && meta_jobs[0].due == cycle) begin
       meta_job_t job = meta_jobs.pop_front();
       meta_t     m = meta_of[job.page];
-      meta_rd_data.next      = page_t'(m.next);
-      meta_rd_data.first_off = word_idx_t'(m.first_off);
-      meta_rd_data.fill      = word_idx_t'(m.fill);
-      meta_rd_data.err       = m.err;
+      meta_rd_data.next        = page_t'(m.next);
+      meta_rd_data.first_off   = word_idx_t'(m.first_off);
+      meta_rd_data.fill        = word_idx_t'(m.fill);
+      meta_rd_data.err         = m.err;
       meta_rd_data.ends_packet = m.ends;
     end
 
@@ -614,6 +618,13 @@ module tb_fl_deq_spec;
     if (voq == trace_voq)
       $display("%0d VOQ %0h cell page %0d ends %0b close %0b", cycle, voq, page, m.ends, v.close);
     voqs[voq].last_ends = m.ends;
+    // A packet end under a closing grant may stop the VOQ even within the lag
+    // of a newer grant, so the return it would give is noted either way
+    if (v.close && m.ends) begin
+      voqs[voq].stop_seen = 1'b1;
+      voqs[voq].stop_recv = v.recv;
+      voqs[voq].stop_sent = v.sent + 1;
+    end
     // the first page ending a packet under a closing grant stops the VOQ
     if (v.close && m.ends && cycle > v.close_since + CloseLag) begin
       voqs[voq].closed     = 1'b1;
@@ -686,10 +697,13 @@ module tb_fl_deq_spec;
              ));
       if (int'(e.c) > v.returned) begin
         // an empty VOQ returns its balance, and so does one stopped by a
-        // closing grant after a page that ends a packet
+        // closing grant after a page that ends a packet. The entry of that
+        // stop can arrive after a newer grant, so the return it accounts for
+        // (granted less sent at the stop) stays allowed.
         if (v.queue.size() != 0 && cycle - v.filled_at > answer_limit() + CloseLag &&
             cycle - v.empty_at > answer_limit() + CloseLag && !v.closed &&
-            !(v.close && v.last_ends && v.last_send >= v.close_since))
+            !(v.close && v.last_ends && v.last_send >= v.close_since) &&
+            !(v.stop_seen && int'(e.c) + v.stop_sent <= v.stop_recv))
           fail($sformatf(
                "status of VOQ %0h returns %0d cells while backlogged (%0d pages) with no closing grant",
                voq,
@@ -1039,7 +1053,7 @@ module tb_fl_deq_spec;
   // Round robin within one card: VOQs with long backlogs and the same
   // credit each get the same cells within FairBound
   task automatic fairness(int count, int window);
-    int card = cards[pick(0, Cards - 1)];
+    int card = cards[pick(0, Cards-1)];
     int set[$];
     int base[$];
     int first;
@@ -1070,8 +1084,8 @@ module tb_fl_deq_spec;
     while (cells - first < window) begin
       @(negedge clk);
       foreach (set[i])
-        if (voqs[set[i]].queue.size() < 40)
-          fail($sformatf("fairness: VOQ %0h ran short of pages", set[i]));
+      if (voqs[set[i]].queue.size() < 40)
+        fail($sformatf("fairness: VOQ %0h ran short of pages", set[i]));
     end
     low  = 1 << 30;
     high = 0;
@@ -1179,8 +1193,8 @@ module tb_fl_deq_spec;
     wait_sent(a, sent + 8, 2000);
     repeat (answer_limit()) @(negedge clk);
     if (voqs[a].sent != sent + 8)
-      fail($sformatf(
-           "open grant after a stop: VOQ %0h sent %0d of %0d", a, voqs[a].sent, sent + 8));
+      fail($sformatf("open grant after a stop: VOQ %0h sent %0d of %0d", a, voqs[a].sent, sent + 8
+           ));
 
     // a refreshed closing grant while open does not close it
     voqs[a].granted = 56;
@@ -1211,8 +1225,8 @@ module tb_fl_deq_spec;
     wait_grants();
     repeat (answer_limit() + 50) @(negedge clk);
     if (voqs[b].returned != 15)
-      fail($sformatf("empty VOQ %0h under a closing grant returned %0d of 15", b,
-                     voqs[b].returned));
+      fail($sformatf("empty VOQ %0h under a closing grant returned %0d of 15", b, voqs[b].returned
+           ));
     for (int n = 0; n < 4; n++) begin
       commit_q.push_back(b);
       commit_q.push_back(3 * Words / 2);
@@ -1268,8 +1282,8 @@ module tb_fl_deq_spec;
     peer.up[card] = 1'b1;
     repeat (1000) @(negedge clk);
     if (voqs[voq].sent != 0)
-      fail($sformatf("case: VOQ %0h sent %0d cells on a grant of the old session", voq,
-                     voqs[voq].sent));
+      fail($sformatf(
+           "case: VOQ %0h sent %0d cells on a grant of the old session", voq, voqs[voq].sent));
     voqs[voq].granted = 8;
     push_grant(voq, 8, 1'b0);
     wait_sent(voq, 1, 2000);
