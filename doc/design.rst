@@ -1086,7 +1086,10 @@ reassembly needs (flow, flow cell count, ``first_off``, ``fill``, ``prev_*``,
 
 A cell is taken from ``rcell`` and its map word read in the same cycle. One
 cycle later it is compared with its source's head in serial-number arithmetic
-and one of the following happens.
+and one of the following happens. The comparison uses copies of the source's
+head, head map word, load flag and flush flag that are kept beside the cell
+and updated with the per-source state, so no lookup by source lies in the
+decision.
 
 ==========================  =================================================
 Cell                        Outcome
@@ -1102,7 +1105,7 @@ Beyond the window           The window is forced forward (10.4). The cell
 A write to the map word read by the next cell is forwarded to it. ``rcell_ready``
 is low only in these cases: fl_egq has no free page outside the bank it reads
 in that cycle, the cell belongs to the head word while that word is being
-loaded (one cycle), and a cell beyond the window, until the head has moved.
+loaded (two cycles), and a cell beyond the window, until the head has moved.
 
 10.3 Hole exposure times
 ------------------------
@@ -1114,7 +1117,8 @@ source cover two timeouts of moves. The oldest record of each source is kept
 in flops, and a record is dropped when the head passes its end. A record is
 written one cycle after its move, stamped with the cycle of the move. A forced
 source is held from release in that cycle, because only forcing can pass the
-holes of a new record at once. A hole at the
+holes of a new record at once. A control cell's sequence information passes a
+register stage before it moves the frontier. A hole at the
 head expires when the oldest record is ``HOLE_TIMEOUT`` old. Because of the
 merge, a hole can expire up to ``HOLE_TIMEOUT`` / 8 cycles early, and never
 late. ``HOLE_TIMEOUT`` must stay below 32,768 cycles (the time stamps are 17
@@ -1122,10 +1126,11 @@ bits). Its value is copied into a flop, so a write takes effect one cycle
 later.
 
 Expiry is checked for 32 sources a cycle (a pass takes 4 cycles) and for the
-source released in the previous cycle, so holes left behind a run of cells are
-declared one after another without waiting for the pass. The expiry flag is
-set within 4 cycles of the deadline, and the hole is declared in that cycle
-unless another source holds the release.
+source whose release was applied in the previous cycle, so holes left behind a
+run of cells are declared one after another without waiting for the pass. A
+source is not checked in the cycle its release drops its oldest record. The
+expiry flag is set within 4 cycles of the deadline, and the hole is declared
+in that cycle unless another source holds the release.
 
 10.4 Release
 ------------
@@ -1135,10 +1140,17 @@ source of a hole declared in the cycle before, so the cell that names the lost
 flow follows at once, then round robin over sources with an expired or forced
 hole at the head, then round robin over sources with a cell at the head. A
 cell beyond the window sets a target head, and the source's holes up to it
-are declared at once. A source pauses for one cycle when its head enters a
-new map word and when its oldest exposure record is reloaded. It is not
+are declared at once. A source pauses for two cycles when its head enters a
+new map word, and for one or two when a release drops its oldest exposure
+record. It is not
 released while the cell in arrival carries its head number, nor while that
-cell lies in the window and the head is about to enter a new map word.
+cell lies in the next map word and the head is about to enter it.
+
+The choice moves the head, the head bit and the other per-source flags at
+once through its one-hot vector. Everything addressed by the chosen source's
+index (the slot, header and name tables, the map word load and the exposure
+records) follows one cycle later from registers. The head bit of every source
+is kept in a flop, whose next value is taken at the head and one past it.
 
 Each released or declared number gives one ``retire`` event ``{src, 1}``. A
 released cell reads its slot, then its page's header fields, and enters an
@@ -1148,8 +1160,9 @@ every release in flight.
 10.5 Reassembly
 ---------------
 
-Flow state is read one cycle after the operation enters and written in the
-next, with the last write forwarded. A valid bit per flow in flops marks the
+Flow state is read when the operation enters, the read data is registered,
+and the state is written in the cycle after that, with the two writes before
+it forwarded. A valid bit per flow in flops marks the
 entries written since reset. The state holds the received count, the expected
 flow cell count, whether a record is open or being skipped, the open record's
 remaining words, start page and word, length, pages touched, second page and
