@@ -13,7 +13,7 @@ smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS --top fl_reseq_formal \
-    fl_pkg.sv fl_ram_1r1w.sv fl_ram_1p.sv fl_fifo.sv fl_rr_arb.sv \
+    fl_pkg.sv fl_ram_1r1w.sv fl_ram_1p.sv fl_fifo.sv fl_skid.sv fl_rr_arb.sv \
     fl_reseq_expo.sv fl_reseq_front.sv fl_reseq_rel.sv fl_reseq_win.sv fl_reseq_formal.sv
 prep -top fl_reseq_formal
 
@@ -22,6 +22,7 @@ prep -top fl_reseq_formal
 ../../rtl/common/fl_ram_1r1w.sv
 ../../rtl/common/fl_ram_1p.sv
 ../../rtl/common/fl_fifo.sv
+../../rtl/common/fl_skid.sv
 ../../rtl/common/fl_rr_arb.sv
 ../../rtl/fl_reseq/fl_reseq_expo.sv
 ../../rtl/fl_reseq/fl_reseq_front.sv

@@ -13,6 +13,7 @@ module fl_reseq_expo #(
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  logic         [  TimeW-1:0] now,
     input  logic         [       15:3] hole_eighth,
     // frontier jump leaving holes up to end (exclusive)
     input  logic                       move_valid,
@@ -56,6 +57,8 @@ module fl_reseq_expo #(
   logic   [Sources-1:0] loading_q;
 
   logic   [Sources-1:0] mergeable;
+  logic   [Sources-1:0] recent_q;
+  logic                 pushed_recent;
   logic   [Sources-1:0] at_end;
   logic                 merge;
   logic                 push;
@@ -83,10 +86,7 @@ module fl_reseq_expo #(
   // moved, so the head already points past the released number.
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
-      time_t age;
-      age = move_time - newest_q[s];
-      mergeable[s] = count_q[s] != '0 &&
-          (age < time_t'(hole_eighth) || count_q[s] == (SlotW + 1)'(Slots));
+      mergeable[s] = count_q[s] != '0 && (recent_q[s] || count_q[s] == (SlotW + 1)'(Slots));
       at_end[s] = head_valid_q[s] && head[s] == head_end_q[s];
     end
   end
@@ -105,6 +105,23 @@ module fl_reseq_expo #(
     ram_waddr = push ? write_q[move_src] : merge_slot;
     ram_wdata.stop = move_end;
     ram_wdata.stamp = push ? move_time : newest_q[move_src];
+  end
+
+  assign pushed_recent = now - move_time < time_t'(hole_eighth);
+
+  // Whether a move stamped now would merge into the newest record is worked
+  // out a cycle ahead, since a move is stamped with the cycle before it
+  // arrives here
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_q <= '0;
+    end else begin
+      for (int s = 0; s < Sources; s++) begin
+        time_t since;
+        since       = now - newest_q[s];
+        recent_q[s] <= (push && move_src == src_t'(s)) ? pushed_recent : since < time_t'(hole_eighth);
+      end
+    end
   end
 
   fl_ram_1r1w #(

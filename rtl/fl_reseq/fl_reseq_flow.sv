@@ -82,6 +82,7 @@ module fl_reseq_flow #(
   logic                                 sweep_done;
   logic         [            Flows-1:0] open_q;
   logic         [          Sources-1:0] open_src_q;
+  source_mask_t                         source_known;
   logic                                 others_open;
 
   logic                                 op_valid;
@@ -91,13 +92,22 @@ module fl_reseq_flow #(
   logic         [$clog2(EvDepth+1)-1:0] ev_count;
 
   logic         [            Flows-1:0] fvalid_q;
+  logic                                 f0_valid_q;
+  op_t                                  f0_q;
+  logic                                 f0_known_q;
   logic                                 f1_valid_q;
   op_t                                  f1_q;
   logic                                 f1_known_q;
+  state_t                               f1_state_q;
   state_t                               state_rdata;
   logic                                 last_valid_q;
   logic         [            FlowW-1:0] last_flow_q;
   state_t                               last_state_q;
+  logic                                 last_known_q;
+  logic                                 prior_valid_q;
+  logic         [            FlowW-1:0] prior_flow_q;
+  state_t                               prior_state_q;
+  logic                                 prior_known_q;
 
   logic                                 in_valid;
   state_t                               old_state;
@@ -107,6 +117,9 @@ module fl_reseq_flow #(
   logic                                 step_valid;
   logic         [                  2:0] discards;
   fcc_t                                 missed;
+
+  logic                                 f2_valid_q;
+  ev_t                                  f2_step_q;
 
   logic                                 o1_valid_q;
   logic                                 o1_event_q;
@@ -130,7 +143,7 @@ module fl_reseq_flow #(
     return {src[SrcW-1:0], port, cls};
   endfunction
 
-  assign room = 32'(ev_count) + 32'(f1_valid_q) < EvDepth - 1;
+  assign room = 32'(ev_count) + 32'(f0_valid_q) + 32'(f1_valid_q) + 32'(f2_valid_q) < EvDepth - 1;
 
   // A hole followed by another hole, or by a cell that names nothing, keeps
   // its flow unknown. The open packet of every flow of the source is removed
@@ -138,10 +151,11 @@ module fl_reseq_flow #(
   // A source with no open flow needs no sweep, so a run of lost cells
   // still leaves at one a cycle
   assign source_open = open_src_q[rel.src[SrcW-1:0]] ||
+      (f0_valid_q && f0_q.flow[FlowW-1-:SrcW] == rel.src[SrcW-1:0]) ||
       (f1_valid_q && f1_q.flow[FlowW-1-:SrcW] == rel.src[SrcW-1:0]);
   assign orphan_wait = rel_valid && pending_hole_q[rel.src[SrcW-1:0]] && source_open &&
       (rel.kind == REL_HOLE || (rel.kind == REL_CELL && !rel.meta.prev_valid));
-  assign sweep_start = orphan_wait && !sweep_q && room && !f1_valid_q;
+  assign sweep_start = orphan_wait && !sweep_q && room && !f0_valid_q && !f1_valid_q;
   assign sweep_done = sweep_q && room && sweep_mask_q == '0;
   assign sweep_pick = sweep_mask_q & (~sweep_mask_q + source_mask_t'(1));
 
@@ -258,10 +272,14 @@ module fl_reseq_flow #(
       .we   (f1_valid_q && f1_q.kind != OP_FREE && new_valid),
       .waddr(f1_q.flow),
       .wdata(new_state),
-      .re   (op_valid && op.kind != OP_FREE && fvalid_q[op.flow]),
+      .re   (op_valid && op.kind != OP_FREE && source_known[op.flow[5:0]]),
       .raddr(op.flow),
       .rdata(state_rdata)
   );
+
+  // Every operation addresses a flow of the released number's source, so the
+  // valid bits of that source are selected before the flow is known
+  assign source_known = fvalid_q[{rel.src[SrcW-1:0], 6'd0}+:FlowsPerSource];
 
   // The open flag of every flow of the source, but the one written now
   assign others_open = (open_q[{f1_q.flow[FlowW-1-:SrcW], 6'd0}+:FlowsPerSource] &
@@ -269,14 +287,18 @@ module fl_reseq_flow #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      f1_valid_q   <= 1'b0;
-      last_valid_q <= 1'b0;
-      fvalid_q     <= '0;
-      open_q       <= '0;
-      open_src_q   <= '0;
+      f0_valid_q    <= 1'b0;
+      f1_valid_q    <= 1'b0;
+      last_valid_q  <= 1'b0;
+      prior_valid_q <= 1'b0;
+      fvalid_q      <= '0;
+      open_q        <= '0;
+      open_src_q    <= '0;
     end else begin
-      f1_valid_q   <= op_valid;
-      last_valid_q <= f1_valid_q && f1_q.kind != OP_FREE;
+      f0_valid_q    <= op_valid;
+      f1_valid_q    <= f0_valid_q;
+      last_valid_q  <= f1_valid_q && f1_q.kind != OP_FREE;
+      prior_valid_q <= last_valid_q;
       if (f1_valid_q && f1_q.kind != OP_FREE) begin
         fvalid_q[f1_q.flow]                  <= new_valid;
         open_q[f1_q.flow]                    <= new_valid && new_state.open;
@@ -285,34 +307,40 @@ module fl_reseq_flow #(
     end
   end
 
-  // Whether the flow has state is looked up with the read, and a write to
-  // the same flow in that cycle is forwarded
+  // The read data is registered before the step is worked out, so the two
+  // steps before it have not reached the table and are forwarded, the later
+  // one first. Whether the flow has state is looked up with the read.
   always_ff @(posedge clk) begin
     if (op_valid) begin
-      if (f1_valid_q && f1_q.kind != OP_FREE && f1_q.flow == op.flow) begin
-        f1_known_q <= new_valid;
-      end else begin
-        f1_known_q <= fvalid_q[op.flow];
-      end
+      f0_q       <= op;
+      f0_known_q <= source_known[op.flow[5:0]];
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (op_valid) begin
-      f1_q <= op;
+    if (f0_valid_q) begin
+      f1_q       <= f0_q;
+      f1_known_q <= f0_known_q;
+      f1_state_q <= state_rdata;
     end
     if (f1_valid_q) begin
       last_flow_q  <= f1_q.flow;
       last_state_q <= new_state;
+      last_known_q <= new_valid;
+    end
+    if (last_valid_q) begin
+      prior_flow_q  <= last_flow_q;
+      prior_state_q <= last_state_q;
+      prior_known_q <= last_known_q;
     end
   end
 
-  // The read issued alongside the previous write missed it
   always_comb begin
     in_valid  = f1_known_q;
-    old_state = state_rdata;
+    old_state = f1_state_q;
     if (last_valid_q && last_flow_q == f1_q.flow) begin
+      in_valid  = last_known_q;
       old_state = last_state_q;
+    end else if (prior_valid_q && prior_flow_q == f1_q.flow) begin
+      in_valid  = prior_known_q;
+      old_state = prior_state_q;
     end
     if (!in_valid) begin
       old_state      = '0;
@@ -497,15 +525,30 @@ module fl_reseq_flow #(
     end
   end
 
+  // The step is registered once before its queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f2_valid_q <= 1'b0;
+    end else begin
+      f2_valid_q <= f1_valid_q && step_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f1_valid_q && step_valid) begin
+      f2_step_q <= step;
+    end
+  end
+
   fl_fifo #(
       .T    (ev_t),
       .Depth(EvDepth)
   ) u_ev_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (f1_valid_q && step_valid),
+      .in_valid (f2_valid_q),
       .in_ready (),
-      .in_data  (step),
+      .in_data  (f2_step_q),
       .out_valid(ev_valid),
       .out_ready(ev_ready),
       .out_data (ev),
@@ -561,8 +604,13 @@ module fl_reseq_flow #(
 `ifndef SYNTHESIS
   a_ev_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      f1_valid_q && step_valid |-> 32'(ev_count) < EvDepth)
+      f2_valid_q |-> 32'(ev_count) < EvDepth)
   else $error("reassembly step queue overflow");
+
+  a_op_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid |-> op.flow[FlowW-1-:SrcW] == rel.src[SrcW-1:0])
+  else $error("operation on a flow of another source");
 
   a_batch_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -150,6 +150,7 @@ module fl_reseq_front #(
   ) u_expo (
       .clk         (clk),
       .rst_n       (rst_n),
+      .now         (now),
       .hole_eighth (hole_timeout[15:3]),
       .move_valid  (move_valid_q),
       .move_src    (move_src_q),

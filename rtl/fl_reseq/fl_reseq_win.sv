@@ -70,6 +70,7 @@ module fl_reseq_win #(
   seq_t                          target_q     [Sources];
   logic           [ Sources-1:0] flush_q;
   logic           [ Sources-1:0] due;
+  logic           [ Sources-1:0] due_q;
   logic           [ Sources-1:0] expired;
   logic           [ Sources-1:0] name_set_q;
   time_t                         now_q;
@@ -109,6 +110,8 @@ module fl_reseq_win #(
   logic           [ Sources-1:0] expo_busy;
   logic           [ Sources-1:0] moving;
   logic                          take_seqinfo;
+  logic                          si_valid;
+  seqinfo_t                      si;
   seq_t                          si_last;
 
   logic           [ Sources-1:0] cur_bit;
@@ -122,7 +125,8 @@ module fl_reseq_win #(
   logic           [ Sources-1:0] pick_hot;
   logic                          lock_valid_q;
   src_t                          lock_src_q;
-  logic                          lock_hole;
+  logic           [ Sources-1:0] lock_hot_q;
+  logic           [ Sources-1:0] lock_ready;
   logic                          lock_pick;
   logic                          pick;
   src_t                          pick_src;
@@ -159,15 +163,22 @@ module fl_reseq_win #(
   logic           [ Sources-1:0] bit_here;
   logic           [ Sources-1:0] bit_after;
 
-  seq_t                          a1_head_q;
+  seq_t                          a1_head;
+  logic                          a1_loading;
+  seq_t                          a1_base_q;
+  seq_t                          a1_plus_q;
+  logic                          a1_stepped;
+  logic                          a1_end_q;
   map_t                          a1_bits_q;
   logic                          a1_loading_q;
   logic                          a1_flush_q;
-  seq_t                          in_head;
+  seq_t                          in_base;
+  logic                          in_end;
   map_t                          in_bits;
   logic                          in_loading;
   logic                          in_flush;
-  seq_t                          hold_head;
+  seq_t                          hold_base;
+  logic                          hold_end;
   map_t                          hold_bits;
   logic                          hold_loading;
   logic                          hold_flush;
@@ -248,18 +259,18 @@ module fl_reseq_win #(
 
   assign a1_src = src_t'(a1_cell_q.hdr.src);
   assign a1_seq = a1_cell_q.hdr.seq;
-  assign a1_dist = a1_seq - a1_head_q;
+  assign a1_dist = a1_seq - a1_head;
   assign a1_up = peer.up[a1_cell_q.hdr.src] && !a1_flush_q;
   assign a1_behind = a1_dist[SeqW-1];
   assign a1_inwin = !a1_behind && (a1_dist < seq_t'(Window));
   assign a1_beyond = !a1_behind && !a1_inwin;
-  assign a1_head_word = (a1_seq >> MapBitW) == (a1_head_q >> MapBitW);
+  assign a1_head_word = (a1_seq >> MapBitW) == (a1_head >> MapBitW);
   assign a1_present   = a1_head_word ? a1_bits_q[a1_seq[MapBitW-1:0]] :
                                        a1_map[a1_seq[MapBitW-1:0]];
 
   assign cw_valid = a1_valid_q && a1_up && a1_inwin && !a1_present && !a1_wait;
   // A cell for the head word waits while that word is being loaded
-  assign a1_wait = a1_head_word && a1_loading_q;
+  assign a1_wait = a1_head_word && a1_loading;
   assign a1_commit = cw_valid && cw_ready;
   assign a1_drop = a1_valid_q && (!a1_up || a1_behind || (a1_inwin && a1_present && !a1_wait));
   assign a1_advance = a1_commit || a1_drop;
@@ -270,6 +281,12 @@ module fl_reseq_win #(
   // load and flush flags, kept in step with the per-source state, so the
   // decision does not wait for a lookup by the source. A new cell takes the
   // next state of its source, a waiting one the next state of its copies.
+  // The head is kept as the value before the last release choice and one
+  // past it, and the choice itself is read back from its registered vector.
+  assign a1_stepped = step_hot_q[a1_src];
+  assign a1_head    = a1_stepped ? a1_plus_q : a1_base_q;
+  assign a1_loading = a1_loading_q || (a1_stepped && a1_end_q);
+
   always_comb begin
     src_t in_at;
     logic in_finish;
@@ -284,9 +301,10 @@ module fl_reseq_win #(
     a1_load   = load_q && load_src_q == a1_src;
     set_bit   = (a1_commit && a1_head_word) ? map_t'(1) << a1_seq[MapBitW-1:0] : '0;
 
-    in_head    = in_finish ? '0 : head_q[in_at] + seq_t'(pick_hot[in_at]);
+    in_base    = in_finish ? '0 : head_q[in_at];
+    in_end     = head_q[in_at][MapBitW-1:0] == '1;
     in_flush   = !in_finish && (flush_q[in_at] || (peer.clear_valid && src_t'(peer.clear_card) == in_at));
-    in_loading = (loading_q[in_at] || (pick_hot[in_at] && word_end[in_at])) && !in_load;
+    in_loading = loading_q[in_at] && !in_load;
     if (in_finish) begin
       in_bits = '0;
     end else if (in_load) begin
@@ -295,9 +313,10 @@ module fl_reseq_win #(
       in_bits = hbits_q[in_at] | (a1_src == in_at ? set_bit : '0);
     end
 
-    hold_head    = a1_finish ? '0 : a1_head_q + seq_t'(pick_hot[a1_src]);
+    hold_base    = a1_finish ? '0 : a1_head;
+    hold_end     = a1_head[MapBitW-1:0] == '1;
     hold_flush   = !a1_finish && (a1_flush_q || (peer.clear_valid && src_t'(peer.clear_card) == a1_src));
-    hold_loading = (a1_loading_q || (pick_hot[a1_src] && word_end[a1_src])) && !a1_load;
+    hold_loading = a1_loading && !a1_load;
     if (a1_finish) begin
       hold_bits = '0;
     end else if (a1_load) begin
@@ -309,12 +328,16 @@ module fl_reseq_win #(
 
   always_ff @(posedge clk) begin
     if (take_cell) begin
-      a1_head_q    <= in_head;
+      a1_base_q    <= in_base;
+      a1_plus_q    <= in_base + 1'b1;
+      a1_end_q     <= in_end;
       a1_bits_q    <= in_bits;
       a1_loading_q <= in_loading;
       a1_flush_q   <= in_flush;
     end else begin
-      a1_head_q    <= hold_head;
+      a1_base_q    <= hold_base;
+      a1_plus_q    <= hold_base + 1'b1;
+      a1_end_q     <= hold_end;
       a1_bits_q    <= hold_bits;
       a1_loading_q <= hold_loading;
       a1_flush_q   <= hold_flush;
@@ -342,9 +365,23 @@ module fl_reseq_win #(
   // Frontier and hole exposure times
   // ==========================================================================
 
-  assign take_seqinfo  = seqinfo_valid && seqinfo_ready;
-  assign seqinfo_ready = live_q && !a1_commit;
-  assign si_last       = seqinfo.next_seq - 1'b1;
+  // Sequence information enters through a register stage, as its source
+  // selects the head and frontier compared in the same cycle
+  fl_skid #(
+      .T(seqinfo_t)
+  ) u_si_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (seqinfo_valid),
+      .in_ready (seqinfo_ready),
+      .in_data  (seqinfo),
+      .out_valid(si_valid),
+      .out_ready(live_q && !a1_commit),
+      .out_data (si)
+  );
+
+  assign take_seqinfo = si_valid && live_q && !a1_commit;
+  assign si_last      = si.next_seq - 1'b1;
 
   fl_reseq_front #(
       .Sources(Sources),
@@ -359,9 +396,9 @@ module fl_reseq_win #(
       .commit_src  (a1_src),
       .commit_seq  (a1_seq),
       .info_valid  (take_seqinfo),
-      .info_src    (src_t'(seqinfo.src)),
+      .info_src    (src_t'(si.src)),
       .info_last   (si_last),
-      .info_up     (peer.up[seqinfo.src]),
+      .info_up     (peer.up[si.src]),
       .head        (head_q),
       .flush       (flush_q),
       .force_on    (force_q),
@@ -382,10 +419,19 @@ module fl_reseq_win #(
   // Release choice: the locked source, then expired holes, then cells
   // ==========================================================================
 
-  // A cell in arrival at the head number, or in the window while the head
-  // is about to enter the next word, keeps its source from release
-  assign a1_masks = a1_valid_q &&
-      (a1_dist == '0 || (a1_head_q[MapBitW-1:0] == '1 && a1_dist < seq_t'(Window)));
+  // A cell in arrival at the head number, or in the next map word while the
+  // head is about to enter it, keeps its source from release. Only that word
+  // is loaded by the move, so no other cell of the window can race it.
+  // Tested against both head copies, so the last choice only selects
+  always_comb begin
+    logic at_base;
+    logic at_plus;
+    at_base  = a1_seq == a1_base_q ||
+        (a1_base_q[MapBitW-1:0] == '1 && (a1_seq >> MapBitW) == (a1_base_q >> MapBitW) + 1'b1);
+    at_plus  = a1_seq == a1_plus_q ||
+        (a1_plus_q[MapBitW-1:0] == '1 && (a1_seq >> MapBitW) == (a1_plus_q >> MapBitW) + 1'b1);
+    a1_masks = a1_valid_q && (a1_stepped ? at_plus : at_base);
+  end
 
   // The head bit of every source is kept in a flop. Its next value is taken
   // at the head and one past it, and the choice selects between the two.
@@ -462,13 +508,23 @@ module fl_reseq_win #(
   );
 
   // The source of a declared hole keeps the release port, so the cell that
-  // names the lost flow follows at once and back-to-back holes expire together
+  // names the lost flow follows at once and back-to-back holes expire together.
+  // The deadline test of the cycle before is used: it only turns true with
+  // time, and a release that drops the record holds its source anyway.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_q <= '0;
+    end else begin
+      due_q <= due;
+    end
+  end
+
   always_comb begin
-    lock_hole = !cur_bit[lock_src_q] && due[lock_src_q];
-    lock_pick = lock_valid_q && !finish_any && rel_room && !loading_q[lock_src_q] &&
-                !expo_busy[lock_src_q] && !moving[lock_src_q] &&
-                !masked[lock_src_q] && (cur_bit[lock_src_q] || lock_hole ||
-                                        hole_ready[lock_src_q]);
+    for (int s = 0; s < Sources; s++) begin
+      lock_ready[s] = lock_hot_q[s] && !loading_q[s] && !expo_busy[s] && !moving[s] &&
+          !masked[s] && (cur_bit[s] || due_q[s] || hole_ready[s]);
+    end
+    lock_pick = lock_valid_q && !finish_any && rel_room && lock_ready != '0;
   end
 
   always_comb begin
@@ -503,7 +559,7 @@ module fl_reseq_win #(
     if (finish_any) begin
       pick_hot = '0;
     end else if (lock_pick) begin
-      pick_hot[lock_src_q] = 1'b1;
+      pick_hot = lock_hot_q;
     end else if (hole_ready != '0) begin
       pick_hot = hole_grant;
     end else begin
@@ -555,6 +611,7 @@ module fl_reseq_win #(
   // Per-source state
   // ==========================================================================
 
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < Sources; s++) begin
@@ -570,6 +627,7 @@ module fl_reseq_win #(
       name_set_q   <= '0;
       lock_valid_q <= 1'b0;
       lock_src_q   <= '0;
+      lock_hot_q   <= '0;
       load_q       <= 1'b0;
       now_q        <= '0;
       held_total_q <= '0;
@@ -579,7 +637,6 @@ module fl_reseq_win #(
 
       // arrival
       if (a1_commit) begin
-        held_q[a1_src] <= held_q[a1_src] + 1'b1;
         if (a1_head_word) begin
           hbits_q[a1_src][a1_seq[MapBitW-1:0]] <= 1'b1;
         end else begin
@@ -591,16 +648,15 @@ module fl_reseq_win #(
         target_q[a1_src] <= a1_seq - seq_t'(Window - 1);
       end
       if (take_seqinfo) begin
-        name_set_q[src_t'(seqinfo.src)] <= 1'b1;
+        name_set_q[src_t'(si.src)] <= 1'b1;
       end
 
       // release, by the one-hot choice to keep the index off the updates
       for (int s = 0; s < Sources; s++) begin
+        held_q[s] <= held_q[s] + 11'(a1_commit && a1_src == src_t'(s)) -
+            11'(step_hot_q[s] && step_cell_q);
         if (pick_hot[s]) begin
           head_q[s] <= head_q[s] + 1'b1;
-          if (cur_bit[s]) begin
-            held_q[s] <= held_q[s] - 1'b1 + 11'(a1_commit && a1_src == src_t'(s));
-          end
           if (force_q[s] && head_q[s] + 1'b1 == target_q[s]) begin
             force_q[s] <= 1'b0;
           end
@@ -613,6 +669,7 @@ module fl_reseq_win #(
       if (pick) begin
         lock_valid_q <= !pick_cell && !pick_flush;
         lock_src_q   <= pick_src;
+        lock_hot_q   <= pick_hot;
       end else begin
         lock_valid_q <= 1'b0;
       end
@@ -680,7 +737,7 @@ module fl_reseq_win #(
       .wr_page      (cw_page),
       .wr_meta      (a1_meta),
       .info_valid   (take_seqinfo),
-      .info         (seqinfo),
+      .info         (si),
       .pick         (step_q),
       .pick_src     (step_src_q),
       .pick_seq     (step_seq),
@@ -721,11 +778,13 @@ module fl_reseq_win #(
   else $error("cell write changed while waiting");
 
   a_held_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) a1_commit |-> held_q[a1_src] < 11'(Window))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a1_commit |-> held_q[a1_src] - 11'(step_hot_q[a1_src] && step_cell_q) < 11'(Window))
   else $error("window of source %0d holds more than its size", a1_src);
 
   a_release_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) pick && pick_cell |-> held_q[pick_src] != '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick && pick_cell |-> held_q[pick_src] - 11'(step_hot_q[pick_src] && step_cell_q) != '0)
   else $error("cell released from an empty window");
 
   for (genvar s = 0; s < Sources; s++) begin : g_head_bit
@@ -742,8 +801,8 @@ module fl_reseq_win #(
 
   a_arrival_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-      a1_valid_q |-> a1_head_q == head_q[a1_src] && a1_bits_q == hbits_q[a1_src] &&
-          a1_loading_q == loading_q[a1_src] && a1_flush_q == flush_q[a1_src])
+      a1_valid_q |-> a1_head == head_q[a1_src] && a1_bits_q == hbits_q[a1_src] &&
+          a1_loading == loading_q[a1_src] && a1_flush_q == flush_q[a1_src])
   else $error("arrival copies of source %0d out of step", a1_src);
 
   a_data_cell :
