@@ -6,13 +6,15 @@ cover
 # The first cell of the tracked VOQ can leave at step 20, so the check runs
 # to 21 steps. The cover search starts at that step, because proving the
 # earlier steps empty took longer than the search itself. Its trace is kept
-# without a VCD, whose writing took minutes.
+# without a VCD, and the limit of the cover task is longer than the bounded
+# check's, because writing the trace of the whole unit took minutes more.
 bmc: mode bmc
 cover: mode cover
 cover: skip 20
 cover: vcd off
 depth 21
-timeout 900
+bmc: timeout 900
+cover: timeout 1800
 
 [engines]
 bmc: smtbmc yices

@@ -98,6 +98,8 @@ module fl_deq #(
   logic            [ Voqs-1:0]              voq_busy;
   logic            [ Voqs-1:0]              voq_owed;
   logic            [ Voqs-1:0]              voq_written;
+  logic                                     written_valid;
+  vidx_t                                    written_index;
   logic                                     clearing;
   fl_pkg::card_t                            clearing_card;
   logic                                     clear_pending;
@@ -231,6 +233,44 @@ module fl_deq #(
   end
 
   // ==========================================================================
+  // First-write bits of the slots' VOQs
+  // ==========================================================================
+
+  // Each slot's head and tail entry bits are kept in a register, looked up a
+  // cycle ahead with the writes landing at that edge, and taken from the pick
+  // in the cycle of an allocation. The load's read enables then start there.
+  logic  [Slots-1:0] slot_written_q;
+  logic  [Slots-1:0] slot_committed_q;
+  vidx_t             pick_lookup;
+
+  assign pick_lookup = index_of(pick_voq);
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < Slots; s++) begin
+      if (alloc[s]) begin
+        slot_written_q[s] <= voq_written[pick_lookup] ||
+                             (written_valid && written_index == pick_lookup);
+        slot_committed_q[s] <= voq_committed[pick_lookup] || (cfwd.valid && index_of(
+            cfwd.voq
+        ) == pick_lookup);
+      end else begin
+        slot_written_q[s] <= voq_written[index_of(
+            slot_voq[s]
+        )] || (written_valid && written_index == index_of(
+            slot_voq[s]
+        ));
+        slot_committed_q[s] <= voq_committed[index_of(
+            slot_voq[s]
+        )] || (cfwd.valid && index_of(
+            cfwd.voq
+        ) == index_of(
+            slot_voq[s]
+        ));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Slots and their arbiters
   // ==========================================================================
 
@@ -320,12 +360,11 @@ module fl_deq #(
   // Grants and peer clears
   // ==========================================================================
 
-  logic            grant_take;
-  logic            grant_out_written;
-  logic            written_valid;
-  vidx_t           written_index;
-  logic            clear_take;
-  logic  [PcW-1:0] clear_pc;
+  logic           grant_take;
+  logic           grant_out_written;
+  logic           clear_take;
+  logic [PcW-1:0] clear_pc;
+  logic           clear_written;
 
   fl_deq_grants #(
       .CFG    (CFG),
@@ -347,6 +386,7 @@ module fl_deq #(
       .clearing     (clearing),
       .clearing_card(clearing_card),
       .clear_pc     (clear_pc),
+      .clear_written(clear_written),
       .clear_take   (clear_take),
       .clear_pending(clear_pending)
   );
@@ -466,6 +506,7 @@ module fl_deq #(
       .seal_fwd        (seal_fwd),
       .clear_valid     (clearing),
       .clear_index     ({clearing_card[CardIdxW-1:0], clear_pc}),
+      .clear_written   (clear_written),
       .clear_take      (clear_take),
       .seal_valid      (seal_op_valid),
       .seal_rsp        (seal_op_rsp),
@@ -485,6 +526,8 @@ module fl_deq #(
       .tail_rd_index   (tail_rd_index),
       .tail_rd_init    (tail_rd_init),
       .committed       (voq_committed),
+      .slot_written    (slot_written_q),
+      .slot_committed  (slot_committed_q),
       .tail_rd_tail    (tail_rd_tail),
       .tail_rd_restart (tail_rd_restart),
       .wb_valid        (wb_valid),

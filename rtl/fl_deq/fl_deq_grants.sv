@@ -31,6 +31,7 @@ module fl_deq_grants #(
     output logic                           clearing,
     output fl_pkg::card_t                  clearing_card,
     output logic             [    PcW-1:0] clear_pc,
+    output logic                           clear_written,
     input  logic                           clear_take,
     output logic                           clear_pending
 );
@@ -166,6 +167,26 @@ module fl_deq_grants #(
     end
   end
 
+  // The written bit of the VOQ the walk reaches next is looked up a cycle
+  // ahead, with the table write landing at that edge, for the same reason as
+  // the grant's
+  logic [VoqIdxW-1:0] walk_next;
+  logic               walk_written_q;
+
+  always_comb begin
+    walk_next = {clearing_card_q[CardIdxW-1:0], clear_pc_q};
+    if (!clearing_q) begin
+      walk_next = {clear_queue_card[CardIdxW-1:0], PcW'(0)};
+    end else if (clear_take) begin
+      walk_next = {clearing_card_q[CardIdxW-1:0], clear_pc_q + 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    walk_written_q <= written[walk_next] || (written_valid && written_index == walk_next);
+  end
+
+  assign clear_written = walk_written_q;
   assign clearing      = clearing_q;
   assign clearing_card = clearing_card_q;
   assign clear_pc      = clear_pc_q;

@@ -205,14 +205,25 @@ module fl_deq_slot #(
   logic           late_grant_q;
   fl_pkg::count_t late_granted_q;
   logic           late_close_q;
-  logic           take_grant;
   fl_pkg::count_t take_granted;
   logic           take_close;
 
-  assign take_grant = grant_fwd || late_grant_q;
+  // Both compares and differences are formed before the forward selects one
+  logic           newer_now;
+  logic           newer_late;
+  fl_pkg::count_t delta_now;
+  fl_pkg::count_t delta_late;
+  fl_pkg::count_t take_delta;
+
+  assign newer_now = fl_pkg::count_after(grant_granted, recv_q);
+  assign newer_late = fl_pkg::count_after(late_granted_q, recv_q);
+  assign delta_now = grant_granted - recv_q;
+  assign delta_late = late_granted_q - recv_q;
+
   assign take_granted = grant_fwd ? grant_granted : late_granted_q;
   assign take_close = grant_fwd ? grant_close : late_close_q;
-  assign grant_newer = take_grant && fl_pkg::count_after(take_granted, recv_q);
+  assign take_delta = grant_fwd ? delta_now : delta_late;
+  assign grant_newer = grant_fwd ? newer_now : (late_grant_q && newer_late);
   assign closing = send && close_q && (head_entry.ends || head_entry.sealed);
 
   assign send_cell.page = head_entry.page;
@@ -536,7 +547,7 @@ module fl_deq_slot #(
         end
         if (grant_newer) begin
           recv_q  <= take_granted;
-          delta_q <= take_granted - recv_q;
+          delta_q <= take_delta;
         end
         // both sums are formed before the send decision selects one
         spent_q <= send ? spent_q + 1'b1 : spent_q;

@@ -43,6 +43,7 @@ module fl_deq_table #(
     // other requesters
     input  logic                                    clear_valid,
     input  logic                      [VoqIdxW-1:0] clear_index,
+    input  logic                                    clear_written,
     output logic                                    clear_take,
     input  logic                                    seal_valid,
     input  seal_rsp_t                               seal_rsp,
@@ -64,6 +65,8 @@ module fl_deq_table #(
     output logic                      [VoqIdxW-1:0] tail_rd_index,
     output logic                                    tail_rd_init,
     input  logic                      [   Voqs-1:0] committed,
+    input  logic                      [  Slots-1:0] slot_written,
+    input  logic                      [  Slots-1:0] slot_committed,
     input  fl_deq_pkg::deq_tail_t                   tail_rd_tail,
     input  fl_pkg::page_t                           tail_rd_restart,
     // flop updates
@@ -262,21 +265,15 @@ module fl_deq_table #(
   // The two tables may only be read once a VOQ has an entry. Each requester
   // looks its bit up from its own index in parallel with the choice, so the
   // 8,192-way lookups do not follow the priority chain into the read enables.
-  logic [Slots-1:0] slot_written;
-  logic [Slots-1:0] slot_committed;
-  logic             op_written;
-  logic             op_committed;
+  logic op_written;
+  logic op_committed;
 
   always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      slot_written[s]   = written[index_of(slot_voq[s])];
-      slot_committed[s] = committed[index_of(slot_voq[s])];
-    end
     if (wb_any) begin
       op_written   = 1'b0;
       op_committed = 1'b0;
     end else if (clear_valid) begin
-      op_written   = written[clear_index];
+      op_written   = clear_written;
       op_committed = 1'b0;
     end else if (seal_valid) begin
       op_written   = written[index_of(seal_rsp.voq)];
