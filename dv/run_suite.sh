@@ -33,12 +33,12 @@ fi
 
 declare -A broken=()
 
-# Top-level binaries, one per FIC count, build beside the unit benches
-declare -A top_pids=()
-for fics in $(printf '%s\n' "${tests[@]}" | awk '$1 == "top"' | grep -o '+fics=[0-9]*' | sort -u); do
-    make --no-print-directory top-build ARGS="$fics" > "$out/logs/build_top_${fics#+fics=}.log" 2>&1 &
-    top_pids[$fics]=$!
-done
+# The top-level binary holds every FIC count and builds beside the unit benches
+top_pid=
+if printf '%s\n' "${tests[@]}" | awk '$1 == "top"' | grep -q .; then
+    make --no-print-directory top-build > "$out/logs/build_top.log" 2>&1 &
+    top_pid=$!
+fi
 
 build_unit() {
     if make --no-print-directory unit-build UNIT="$1" > "$out/logs/build_$1.log" 2>&1; then
@@ -60,12 +60,10 @@ for unit in $units; do
     fi
 done
 
-for fics in "${!top_pids[@]}"; do
-    if ! wait "${top_pids[$fics]}"; then
-        echo "BUILD FAIL top $fics (see $out/logs/build_top_${fics#+fics=}.log)"
-        broken["top:$fics"]=1
-    fi
-done
+if [ -n "$top_pid" ] && ! wait "$top_pid"; then
+    echo "BUILD FAIL top (see $out/logs/build_top.log)"
+    broken["top:"]=1
+fi
 
 # ----------------------------------------------------------------------------
 # Run
@@ -80,7 +78,7 @@ run_one() {
     local verdict=FAIL start=$SECONDS
 
     local key="$kind:$name"
-    [ "$kind" = top ] && key="top:$(grep -o '+fics=[0-9]*' <<< "$args" | tail -n 1)"
+    [ "$kind" = top ] && key="top:"
     if grep -qxF -- "$key" <<< "$BROKEN_KEYS"; then
         echo "bench did not build" > "$log"
     else

@@ -25,6 +25,7 @@
 #define FL_MAX_TOUCH     8
 #define FL_PENDING_ID    (-2)
 #define FL_ERRORS_KEPT   16
+#define FL_SEQ_SPACE     16384
 
 /* ==========================================================================
  * Types
@@ -115,7 +116,7 @@ static long long     g_adm_reported[FL_MAX_FICS][8];
 static int           g_adm_known[FL_MAX_FICS];
 static uint8_t      *g_lost;
 static int           g_old_session[FL_MAX_CARDS][FL_MAX_CARDS];
-static int           g_last_lost_seq[FL_MAX_CARDS][FL_MAX_CARDS];
+static uint8_t       g_seq_lost[FL_MAX_FICS][FL_MAX_FICS][FL_SEQ_SPACE / 8];
 
 /* ==========================================================================
  * Helpers
@@ -273,7 +274,7 @@ void fl_model_init(int fics, int gap_wait) {
   g_lost      = (uint8_t *)calloc((size_t)g_cells_cap, 1);
   g_ncells    = 1;
   memset(g_old_session, 0, sizeof g_old_session);
-  memset(g_last_lost_seq, 0xFF, sizeof g_last_lost_seq);
+  memset(g_seq_lost, 0, sizeof g_seq_lost);
 }
 
 void fl_model_set_card(int fic, int card) {
@@ -292,6 +293,8 @@ int fl_model_offer(int fic, int dst_card, int port, int cls, int len, int kind, 
   p->len        = (uint32_t)len;
   p->kind       = (uint8_t)kind;
   p->fate       = kind == FL_KIND_RUNT ? FL_FATE_MALFORMED : FL_FATE_OFFERED;
+  p->excused    = 0;
+  p->delim_id   = 0;
   p->offered_at = now;
   fl_count_add(fic, FL_CNT_OFFERED, cls, 1);
   if (kind == FL_KIND_RUNT) fl_count_add(fic, FL_CNT_RUNTS, 0, 1);
@@ -579,6 +582,51 @@ static void fl_skip_gap(fl_flow_t *f) {
 }
 
 /* ==========================================================================
+ * Holes no cell names
+ * ========================================================================== */
+
+static int fl_seq_bit(int src, int dst, int seq, int set) {
+  int      sf = g_fic_of[src & 127], df = g_fic_of[dst & 127];
+  uint8_t *byte;
+  int      was;
+  if (sf < 0 || df < 0) return 0;
+  seq &= FL_SEQ_SPACE - 1;
+  byte = &g_seq_lost[sf][df][seq >> 3];
+  was  = (*byte >> (seq & 7)) & 1;
+  if (set > 0) *byte |= (uint8_t)(1u << (seq & 7));
+  if (set == 0) *byte &= (uint8_t)~(1u << (seq & 7));
+  return was;
+}
+
+/* Every packet of the source toward dst that reassembly may hold open */
+static void fl_excuse_source(int src, int dst) {
+  int port, cls;
+  for (port = 0; port < 8; port++)
+    for (cls = 0; cls < 8; cls++) {
+      fl_flow_t *f = g_flows[fl_key(src, dst, port, cls)];
+      uint32_t   i;
+      if (!f) continue;
+      for (i = 0; i < f->npkt; i++)
+        if (f->pkt[i].fate == FL_FATE_SEEN) f->pkt[i].excused = 1;
+    }
+}
+
+/* The flow of a lost cell is named by the cell after it. When that one is
+   lost too the egress removes the open packet of every flow of the source,
+   so those packets may go either way. A control cell may still name the
+   hole, which the model does not follow. */
+static void fl_seq_loss(int src, int dst, int seq) {
+  int before = fl_seq_bit(src, dst, seq - 1, -1);
+  int after  = fl_seq_bit(src, dst, seq + 1, -1);
+  fl_seq_bit(src, dst, seq, 1);
+  if (before || after) fl_excuse_source(src, dst);
+}
+
+/* A sequence number lost with no whole cell behind it, such as a cell cut
+   off on a link that went down */
+void fl_model_seq_lost(int src_card, int dst_card, int seq) { fl_seq_loss(src_card, dst_card, seq); }
+
+/* ==========================================================================
  * Fabric records
  * ========================================================================== */
 
@@ -625,6 +673,7 @@ int fl_model_cell_in(int plane, int src_fic, const svBitVecVal *cell, long long 
   }
   c->id           = g_ncells++;
   g_cells[c->id]  = c;
+  fl_seq_bit(src, dst, c->seq, 0);
 
   if (!f->started && f->nheld == 0) f->expect_fcc = 0;
   d = (c->fcc - f->expect_fcc) & 255;
@@ -645,22 +694,6 @@ int fl_model_cell_in(int plane, int src_fic, const svBitVecVal *cell, long long 
   return c->id;
 }
 
-/* Two lost cells in a row toward one card hide the flow of the first, so
-   the egress may remove the open packet of every flow of that source */
-static void fl_double_loss(fl_cellrec_t *c) {
-  int src = c->flow->src, dst = c->flow->dst, key;
-  int last = g_last_lost_seq[src][dst];
-  g_last_lost_seq[src][dst] = c->seq;
-  if (last < 0 || (((c->seq - last) & 0x3FFF) != 1 && ((last - c->seq) & 0x3FFF) != 1)) return;
-  for (key = 0; key < FL_FLOW_KEYS; key++) {
-    fl_flow_t *f = g_flows[key];
-    uint32_t   i;
-    if (!f || f->src != src || f->dst != dst) continue;
-    for (i = 0; i < f->npkt; i++)
-      if (f->pkt[i].fate == FL_FATE_SEEN) f->pkt[i].excused = 1;
-  }
-}
-
 void fl_model_cell_lost(int id, int reason, long long now) {
   fl_cellrec_t *c;
   int           i;
@@ -671,7 +704,7 @@ void fl_model_cell_lost(int id, int reason, long long now) {
   c->done = 1;
   g_lost[id] = 1;
   fl_count_add(c->dst_fic, FL_CNT_LOST_DATA, reason, 1);
-  fl_double_loss(c);
+  fl_seq_loss(c->flow->src, c->flow->dst, c->seq);
   for (i = 0; i < c->ntouch; i++)
     if (c->touch[i] >= 0) fl_remove(c->flow, c->touch[i], "a lost cell carried its bytes");
   fl_cell_release(c);

@@ -74,6 +74,7 @@ int       fl_model_cell_in(int plane, int src_fic, const svBitVecVal *cell,
                            long long now);
 void      fl_model_cell_lost(int id, int reason, long long now);
 void      fl_model_cell_out(int id);
+void      fl_model_seq_lost(int src_card, int dst_card, int seq);
 int       fl_model_deliver(int fic, int port, int src_card, int cls, int len,
                            const unsigned char *data, long long now);
 void      fl_model_tick(long long now);

@@ -93,6 +93,7 @@ module fl_tb_axi_mem #(
   int            writes;
   int            peak_reads;
   int            reverse_seen;
+  int            since_reset;
 
   function automatic int latency();
     return $urandom_range(fl_tb_cfg::mem_lat_max, fl_tb_cfg::mem_lat_min);
@@ -261,11 +262,25 @@ module fl_tb_axi_mem #(
   // Cycle
   // ==========================================================================
 
+  // In reset tests every request channel is ready in reset and in the first
+  // cycles after it, so a request made there would be taken
+  initial begin
+    wr_errors    = 0;
+    rd_errors    = 0;
+    reads        = 0;
+    writes       = 0;
+    peak_reads   = 0;
+    reverse_seen = 0;
+    since_reset  = 0;
+    for (int p = 0; p < Ports; p++) r_active[p] = 1'b0;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mem_awready <= '0;
-      mem_wready  <= '0;
-      mem_arready <= '0;
+      since_reset = 0;
+      mem_awready <= {Ports{fl_tb_cfg::reset_offer != 0}};
+      mem_wready  <= {Ports{fl_tb_cfg::reset_offer != 0}};
+      mem_arready <= {Ports{fl_tb_cfg::reset_offer != 0}};
       mem_bvalid  <= '0;
       mem_rvalid  <= '0;
       mem_bid     <= '0;
@@ -285,6 +300,12 @@ module fl_tb_axi_mem #(
       end
     end else begin
       for (int p = 0; p < Ports; p++) port_cycle(p);
+      if (fl_tb_cfg::reset_offer != 0 && since_reset < 3) begin
+        mem_awready <= '1;
+        mem_wready  <= '1;
+        mem_arready <= '1;
+      end
+      if (since_reset < 1000) since_reset++;
     end
   end
 

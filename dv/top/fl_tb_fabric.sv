@@ -3,11 +3,12 @@
 // ============================================================================
 
 module fl_tb_fabric #(
-  parameter int FICS = 4
+  parameter int FICS = 8
 ) (
   input  logic                 clk,
   input  logic                 rst_n,
   input  logic                 fic_rst_n    [FICS],
+  input  int                   edges_since  [FICS],
   input  logic [7:0]           link_tx_valid[FICS],
   output logic [7:0]           link_tx_ready[FICS],
   input  logic [7:0][255:0]    link_tx_data [FICS],
@@ -44,6 +45,7 @@ module fl_tb_fabric #(
   bit          in_sync      [Planes][FICS];
   bit  [2047:0] out_cell    [Planes][FICS];
   int          out_beat     [Planes][FICS];
+  int          out_id       [Planes][FICS];
   longint      last_reach   [Planes][FICS];
   int          delay        [Planes];
   bit  [127:0] reach_map    [Planes];
@@ -53,7 +55,26 @@ module fl_tb_fabric #(
   int          corrupt_sent [FICS][Planes];
   int          lost_cells   [5];
   int          data_cells_in;
+  int          data_cells_from[FICS];
+  int          ctrl_cells_from[FICS];
+  int          data_cells_to[128];
   int          peak_held;
+
+  // Directed losses and marked cells
+  int          pair_src     = -1;
+  int          pair_dst     = -1;
+  int          pair_seq     = -1;
+  int          pair_port    = -1;
+  int          pair_cls     = -1;
+  int          pair_next_port = -1;
+  int          pair_next_cls  = -1;
+  longint      pair_drop_time = -1;
+  longint      pair_next_time = -1;
+  longint      pair_visible   = -1;
+  bit          corrupt_idle [Planes][FICS];
+  bit          marked       [Planes][FICS];
+  longint      marked_start [FICS];
+  longint      marked_done  [FICS];
 
   // ==========================================================================
   // Set-up
@@ -77,6 +98,7 @@ module fl_tb_fabric #(
       for (int f = 0; f < FICS; f++) begin
         last_reach[l][f] = -1000000;
         out_beat[l][f]   = 0;
+        out_id[l][f]     = 0;
         in_beat[l][f]    = 0;
         in_sync[l][f]    = 0;
       end
@@ -101,6 +123,74 @@ module fl_tb_fabric #(
   endfunction
 
   // ==========================================================================
+  // Two lost cells in a row
+  // ==========================================================================
+
+  // The last cell of the first packet of flow (0, pair_fcc) toward the second
+  // card is dropped, then the cell with the next sequence number toward that
+  // card, wherever it is.
+  function automatic bit pair_drop(held_t h);
+    int src  = int'(h.cell_bits[8:2]);
+    int dst  = int'(h.cell_bits[15:9]);
+    int seq  = int'(h.cell_bits[29:16]);
+    int port = int'(h.cell_bits[32:30]);
+    int cls  = int'(h.cell_bits[35:33]);
+    int fcc  = int'(h.cell_bits[43:36]);
+    if (fl_tb_cfg::pair_fcc < 0 || fl_tb_cfg::fics < 2) return 1'b0;
+    if (fl_tb_cfg::pair_a_time < 0 && src == fl_tb_cfg::cards[0] && dst == fl_tb_cfg::cards[1] && port == 0)
+      fl_tb_cfg::pair_a_time = fl_tb_cfg::now;
+    if (pair_seq < 0 && src == fl_tb_cfg::cards[0] && dst == fl_tb_cfg::cards[1] && port == 0 && cls == 0 &&
+        fcc == fl_tb_cfg::pair_fcc) begin
+      pair_src = src;
+      pair_dst = dst;
+      pair_seq = seq;
+      pair_port = port;
+      pair_cls = cls;
+      pair_drop_time = fl_tb_cfg::now;
+      $display("[%0d] fabric: dropping cell seq %0d of flow p%0d c%0d fcc %0d", fl_tb_cfg::now, seq, port, cls, fcc);
+      record_loss(h, LossDrop);
+      pair_pull_next();
+      return 1'b1;
+    end
+    if (pair_seq >= 0 && pair_next_time < 0 && src == pair_src && dst == pair_dst && seq == ((pair_seq + 1) & 16'h3FFF)) begin
+      pair_next_port = port;
+      pair_next_cls = cls;
+      pair_next_time = fl_tb_cfg::now;
+      $display("[%0d] fabric: dropping the next cell seq %0d of flow p%0d c%0d", fl_tb_cfg::now, seq, port, cls);
+      record_loss(h, LossDrop);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The next cell may have overtaken the first on another plane
+  function automatic void pair_pull_next();
+    int g = fl_tb_cfg::card_fic(pair_dst);
+    for (int l = 0; l < Planes; l++)
+      for (int i = 0; i < queue_q[l][g].size(); i++) begin
+        held_t h = queue_q[l][g][i];
+        if (h.ctype == 1 && int'(h.cell_bits[8:2]) == pair_src && int'(h.cell_bits[29:16]) == ((pair_seq + 1) & 16'h3FFF)) begin
+          queue_q[l][g].delete(i);
+          held_from[l][h.src]--;
+          data_from[l][h.src]--;
+          void'(pair_drop(h));
+          return;
+        end
+      end
+  endfunction
+
+  // A hole shows once a data cell beyond both lost cells, or a control cell
+  // whose next sequence number lies beyond the first, reaches the card
+  function automatic void pair_watch(bit [2047:0] cell_bits);
+    int ctype = int'(cell_bits[1:0]);
+    int ahead = (int'(cell_bits[29:16]) - pair_seq) & 16'h3FFF;
+    if (pair_seq < 0 || pair_visible >= 0 || int'(cell_bits[8:2]) != pair_src || int'(cell_bits[15:9]) != pair_dst)
+      return;
+    if ((ctype == 1 && ahead >= 2 && ahead < 8192) || (ctype == 2 && ahead >= 1 && ahead < 8192))
+      pair_visible = fl_tb_cfg::now + 1;
+  endfunction
+
+  // ==========================================================================
   // Intake from a FIC
   // ==========================================================================
 
@@ -120,10 +210,14 @@ module fl_tb_fabric #(
     h.ctype = ctype;
     h.t_in  = fl_tb_cfg::now;
     h.id    = 0;
+    if (ctype == 2) ctrl_cells_from[f]++;
     if (ctype == 1) begin
       if ($test$plusargs("trace_cells")) $display("[%0d] in l%0d f%0d seq %0d fcc %0d p%0d c%0d fill %0d off %0d", fl_tb_cfg::now, l, f, cell_bits[29:16], cell_bits[43:36], cell_bits[32:30], cell_bits[35:33], cell_bits[53:49], cell_bits[48:44]);
       h.id = fl_model_cell_in(l, f, cell_bits, fl_tb_cfg::now);
       data_cells_in++;
+      data_cells_from[f]++;
+      data_cells_to[dst_card]++;
+      if (pair_drop(h)) return;
       if (data_cells_in == fl_tb_cfg::drop_nth) begin
         $display("[%0d] fabric: dropping data cell %0d (%0d>%0d fcc %0d)", fl_tb_cfg::now, data_cells_in,
                  cell_bits[8:2], cell_bits[15:9], cell_bits[43:36]);
@@ -207,9 +301,21 @@ module fl_tb_fabric #(
       end
     end
     if (!found) cell_bits = idle_cell(0);
+    out_id[l][g] = 0;
 
     cell_bits[72] = held_from[l][g] > fl_tb_cfg::fc_threshold;
     fl_tb_cell_seal(cell_bits);
+
+    // a requested CRC error goes into a payload bit of an idle cell
+    if (!found && corrupt_idle[l][g]) begin
+      corrupt_idle[l][g] = 1'b0;
+      marked[l][g] = 1'b1;
+      marked_start[g] = fl_tb_cfg::now + 1;
+      cell_bits[1500] = ~cell_bits[1500];
+      corrupt_sent[g][l]++;
+      lost_cells[LossCorrupt]++;
+      return cell_bits;
+    end
 
     if (fl_tb_cfg::cell_corrupt > 0.0 && fl_tb_cfg::urand() < fl_tb_cfg::cell_corrupt) begin
       int bit_index = $urandom_range(2047, 0);
@@ -218,7 +324,7 @@ module fl_tb_fabric #(
       lost_cells[LossCorrupt]++;
       if (ctype == 1) fl_model_cell_lost(id, LossCorrupt, fl_tb_cfg::now);
     end else if (ctype == 1) begin
-      fl_model_cell_out(id);
+      out_id[l][g] = id;
     end
     return cell_bits;
   endfunction
@@ -227,6 +333,29 @@ module fl_tb_fabric #(
   // Link down and reachability events
   // ==========================================================================
 
+  // A data cell leaves the plane only with its last beat. One cut off before
+  // it is lost, and the model must hear of it.
+  function automatic void cut_out(int l, int g, int reason);
+    if (out_beat[l][g] != 0 && out_id[l][g] != 0) begin
+      lost_cells[reason]++;
+      fl_model_cell_lost(out_id[l][g], reason, fl_tb_cfg::now);
+    end
+    out_id[l][g]   = 0;
+    out_beat[l][g] = 0;
+  endfunction
+
+  // The sequence number of a data cell cut off on its way in is a hole at
+  // the egress, although the model never saw the cell
+  function automatic void cut_in(int l, int f);
+    bit [2047:0] header = '0;
+    if (in_beat[l][f] != 0) header[255:0] = in_cell[l][f][255:0];
+    else if (link_tx_valid[f][l] && link_tx_ready[f][l]) header[255:0] = link_tx_data[f][l];
+    else return;
+    if (header[1:0] != 2'd1 || fl_tb_hcs(header) == 0) return;
+    lost_cells[LossLinkDown]++;
+    fl_model_seq_lost(int'(header[8:2]), int'(header[15:9]), int'(header[29:16]));
+  endfunction
+
   task automatic plane_down(int l);
     plane_up[l] = 1'b0;
     for (int g = 0; g < FICS; g++) begin
@@ -234,11 +363,14 @@ module fl_tb_fabric #(
         held_t h = queue_q[l][g].pop_front();
         record_loss(h, LossLinkDown);
       end
+      if (g < fl_tb_cfg::fics) begin
+        cut_out(l, g, LossLinkDown);
+        cut_in(l, g);
+      end
       held_from[l][g] = 0;
       data_from[l][g] = 0;
       in_beat[l][g]   = 0;
       in_sync[l][g]   = 1'b0;
-      out_beat[l][g]  = 0;
     end
     $display("[%0d] fabric: plane %0d down", fl_tb_cfg::now, l);
   endtask
@@ -247,13 +379,34 @@ module fl_tb_fabric #(
   // Cycle
   // ==========================================================================
 
+  // Runs start from random state, so every count and flag starts here
   initial begin
     for (int f = 0; f < FICS; f++) begin
-      link_tx_ready[f] = '0;
-      link_rx_valid[f] = '0;
-      link_rx_data[f]  = '0;
-      link_up[f]       = '0;
+      link_tx_ready[f]   = '0;
+      link_rx_valid[f]   = '0;
+      link_rx_data[f]    = '0;
+      link_up[f]         = '0;
+      data_cells_from[f] = 0;
+      ctrl_cells_from[f] = 0;
+      marked_start[f]    = -1;
+      marked_done[f]     = -1;
+      for (int l = 0; l < Planes; l++) begin
+        held_from[l][f]    = 0;
+        data_from[l][f]    = 0;
+        in_beat[l][f]      = 0;
+        in_sync[l][f]      = 1'b0;
+        out_beat[l][f]     = 0;
+        out_id[l][f]       = 0;
+        corrupt_sent[f][l] = 0;
+        corrupt_idle[l][f] = 1'b0;
+        marked[l][f]       = 1'b0;
+      end
     end
+    for (int l = 0; l < Planes; l++) plane_up[l] = 1'b0;
+    for (int r = 0; r < 5; r++) lost_cells[r] = 0;
+    for (int c = 0; c < 128; c++) data_cells_to[c] = 0;
+    data_cells_in = 0;
+    peak_held     = 0;
   end
 
   always @(posedge clk) begin
@@ -275,7 +428,7 @@ module fl_tb_fabric #(
       end
     end
 
-    for (int f = 0; f < FICS; f++) begin
+    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
       for (int l = 0; l < Planes; l++) begin
         // intake
         if (!rst_n || !plane_up[l] || !fic_rst_n[f]) begin
@@ -285,18 +438,39 @@ module fl_tb_fabric #(
           intake_beat(l, f, link_tx_data[f][l]);
         end
 
-        // output
-        if (!rst_n || !plane_up[l]) begin
+        // output; in reset tests a beat is offered all through a reset and a
+        // new cell starts in the first cycle after it
+        if (fl_tb_cfg::reset_offer != 0 && plane_up[l] && edges_since[f] < 3) begin
+          if (edges_since[f] == 2 && fic_rst_n[f] && rst_n) begin
+            out_cell[l][f] = next_cell(l, f);
+            link_rx_valid[f][l] <= 1'b1;
+            link_rx_data[f][l]  <= out_cell[l][f][255:0];
+            out_beat[l][f] = 1;
+          end else begin
+            link_rx_valid[f][l] <= 1'b1;
+            link_rx_data[f][l]  <= '0;
+            cut_out(l, f, LossDrop);
+          end
+        end else if (!rst_n || !plane_up[l]) begin
           link_rx_valid[f][l] <= 1'b0;
         end else if (link_rx_valid[f][l] && !link_rx_ready[f][l]) begin
           // held beat is lost to the receiver; the cell restarts after reset
           link_rx_valid[f][l] <= 1'b0;
-          out_beat[l][f] = 0;
-        end else if (link_rx_ready[f][l] && fl_tb_cfg::urand() < BeatShare) begin
+          cut_out(l, f, LossDrop);
+        end else if (link_rx_ready[f][l] && (marked[l][f] || fl_tb_cfg::urand() < BeatShare)) begin
           if (out_beat[l][f] == 0) out_cell[l][f] = next_cell(l, f);
           link_rx_valid[f][l] <= 1'b1;
           link_rx_data[f][l]  <= out_cell[l][f][out_beat[l][f]*256+:256];
           out_beat[l][f] = (out_beat[l][f] + 1) % Beats;
+          if (out_beat[l][f] == 0) begin
+            if (out_id[l][f] != 0) fl_model_cell_out(out_id[l][f]);
+            out_id[l][f] = 0;
+            pair_watch(out_cell[l][f]);
+            if (marked[l][f]) begin
+              marked[l][f] = 1'b0;
+              marked_done[f] = fl_tb_cfg::now + 1;
+            end
+          end
         end else begin
           link_rx_valid[f][l] <= 1'b0;
         end

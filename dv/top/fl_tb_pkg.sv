@@ -39,6 +39,11 @@ package fl_tb_pkg;
     input longint now
   );
   import "DPI-C" function void fl_model_cell_out(input int id);
+  import "DPI-C" function void fl_model_seq_lost(
+    input int src_card,
+    input int dst_card,
+    input int seq
+  );
   import "DPI-C" function int fl_model_deliver(
     input int fic,
     input int port,
@@ -98,6 +103,9 @@ package fl_tb_pkg;
   localparam int CntGaps         = 8;
   localparam int CntPending      = 9;
   localparam int CntDelivered    = 10;
+  localparam int CntRemovedUnseen = 11;
+  localparam int CntRemovedMaybe = 12;
+  localparam int CntDeliveredCls = 13;
 
   // ==========================================================================
   // Register map
@@ -133,13 +141,40 @@ package fl_tb_pkg;
   localparam logic [15:0] RegDiscardPkts   = 16'h1070;
   localparam logic [15:0] RegTxPackets     = 16'h1080;
   localparam logic [15:0] RegTxBytes       = 16'h10A0;
+  localparam logic [15:0] RegTxClassPkts   = 16'h10C0;
   localparam logic [15:0] RegPeakReseq     = 16'h10E0;
   localparam logic [15:0] RegPeakEgq       = 16'h10E4;
   localparam logic [15:0] RegPeakAdm       = 16'h10E8;
   localparam logic [15:0] RegDataCellsTx   = 16'h10EC;
   localparam logic [15:0] RegCtrlCellsTx   = 16'h10F0;
+  localparam logic [15:0] RegAdmAdmit      = 16'h10F4;
+  localparam logic [15:0] RegSyncLost      = 16'h1100;
+  localparam logic [15:0] RegGrantCells    = 16'h1140;
+  localparam logic [15:0] RegPeerDown      = 16'h116C;
+  localparam logic [15:0] RegCreditCellsTx = 16'h1170;
 
   localparam int unsigned IdValue = 32'h464C_0100;
+  localparam int unsigned IrqAll  = 32'h0000_0FFF;
+
+  // Interrupt bits
+  localparam int IrqAdmDrop   = 0;
+  localparam int IrqMalformed = 1;
+  localparam int IrqTruncated = 2;
+  localparam int IrqCrc       = 3;
+  localparam int IrqTimeout   = 4;
+  localparam int IrqWindow    = 5;
+  localparam int IrqMemWrErr  = 6;
+  localparam int IrqMemRdErr  = 7;
+  localparam int IrqUnreach   = 8;
+  localparam int IrqEntryDrop = 9;
+  localparam int IrqSyncLost  = 10;
+  localparam int IrqPeerDown  = 11;
+
+  // Reset values the restart bound is computed from
+  localparam int LifetimeReset = 4096;
+  localparam int RefreshReset  = 4096;
+  localparam int CtrlWaitReset = 64;
+  localparam int SealWaitReset = 32;
 
   // Line bytes per cycle at 400 Gb/s and 600 MHz
   localparam real LineBytesPerCycle = 400.0e9 / 8.0 / 600.0e6;
@@ -192,6 +227,24 @@ package fl_tb_pkg;
     static int       fixed_class   = -1;
     static int       drop_nth      = -1;
     static real      tx_stall      = 0.0;
+    static int       reset_offer   = 0;
+    static int       hold_port     = -1;
+    static int       hold_release  = 0;
+    static int       adm_limit     = -1;
+    static int       ctrl_wait     = -1;
+    static int       pair_fcc      = -1;
+    static int       pair_gap      = 0;
+    static int       irq_trials    = 0;
+    static int       bringup_check = 0;
+    static longint   pair_a_time   = -1;
+    static longint   pair_done     = -1;
+
+    // Per-FIC tallies of the line models
+    static longint   first_at      [8][128];
+    static int       class_out     [8][8];
+    static longint   words_in      [8];
+    static longint   words_out     [8];
+    static int       line_packets  [8];
     static int       cards[8];
     static int       drained_end   = 1;
     static int       sources_stop  = 0;

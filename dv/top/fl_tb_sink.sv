@@ -51,6 +51,9 @@ module fl_tb_sink #(
     void'(fl_model_deliver(FIC, pkt_port, pkt_src, pkt_cls, len, data, fl_tb_cfg::now));
     tx_packets[pkt_port]++;
     tx_bytes[pkt_port] += len;
+    fl_tb_cfg::class_out[FIC][pkt_cls]++;
+    if (fl_tb_cfg::first_at[FIC][pkt_src] < 0) fl_tb_cfg::first_at[FIC][pkt_src] = fl_tb_cfg::now;
+    fl_tb_cfg::words_out[FIC] += 1 + (len + 7) / 8;
     delivered++;
     if (fl_tb_cfg::now >= fl_tb_cfg::window_start && fl_tb_cfg::now < fl_tb_cfg::window_end) begin
       window_bits[pkt_port] += 8 * (len + Overhead);
@@ -126,12 +129,14 @@ module fl_tb_sink #(
 
   // Ready follows the buckets after this cycle's debits
   always @(negedge clk) begin
-    for (int p = 0; p < Ports; p++) tx_port_ready[p] <= bucket[p] >= 0.0;
+    for (int p = 0; p < Ports; p++)
+      tx_port_ready[p] <= bucket[p] >= 0.0 && !(p == fl_tb_cfg::hold_port && fl_tb_cfg::hold_release == 0);
   end
 
   initial begin
     pkt_open  = 1'b0;
     delivered = 0;
+
     for (int p = 0; p < Ports; p++) begin
       bucket[p]      = 0.0;
       rate[p]        = real'(fl_tb_cfg::port_rate) / 65536.0;

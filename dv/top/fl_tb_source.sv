@@ -33,13 +33,31 @@ module fl_tb_source #(
   int             runts_sent;
   int             oversize_sent;
   int             gen_count;
+  bit             reset_held;
 
   // ==========================================================================
   // Packet choice
   // ==========================================================================
 
+  // Packets of the hole_pair test from FIC 0 to the second card: flow A
+  // (port 0), flow B (port 1), then one more of each once the check is done
+  localparam int ScriptPort[5] = '{0, 1, 0, 1, 0};
+  localparam int ScriptLen[5] = '{472, 1000, 472, 1000, 200};
+  int script_step = 0;
+
+  function automatic bit script_due();
+    if (FIC != 0 || script_step >= 5) return 1'b0;
+    case (script_step)
+      0: return 1'b1;
+      1: return fl_tb_cfg::pair_gap == 0 ||
+                (fl_tb_cfg::pair_a_time >= 0 && fl_tb_cfg::now >= fl_tb_cfg::pair_a_time + fl_tb_cfg::pair_gap);
+      default: return fl_tb_cfg::pair_done >= 0 && fl_tb_cfg::now >= fl_tb_cfg::pair_done + 2000;
+    endcase
+  endfunction
+
   function automatic bit sends();
     if (fl_tb_cfg::sources_stop != 0) return 1'b0;
+    if (fl_tb_cfg::pair_fcc >= 0) return script_due();
     if (fl_tb_cfg::packets > 0 && gen_count >= fl_tb_cfg::packets) return 1'b0;
     if (fl_tb_cfg::test == "incast") return FIC >= 1 && FIC <= fl_tb_cfg::sources;
     return 1'b1;
@@ -82,6 +100,14 @@ module fl_tb_source #(
     if (fl_tb_cfg::fixed_class >= 0) cls = fl_tb_cfg::fixed_class;
 
     pkt_len = pick_size(kind);
+    if (fl_tb_cfg::pair_fcc >= 0) begin
+      card = fl_tb_cfg::cards[1];
+      port = ScriptPort[script_step];
+      cls  = 0;
+      kind = KindNormal;
+      pkt_len = ScriptLen[script_step];
+      script_step++;
+    end
     number = fl_model_offer(FIC, card, port, cls, pkt_len, kind, fl_tb_cfg::now);
     pkt_bytes = new[pkt_len];
     for (int k = 0; 8 * k < pkt_len; k++) begin
@@ -97,6 +123,8 @@ module fl_tb_source #(
     offered++;
     gen_count++;
     offered_bytes += pkt_len;
+    fl_tb_cfg::words_in[FIC] += 1 + (pkt_len + 7) / 8;
+    fl_tb_cfg::line_packets[FIC]++;
     if (kind == KindRunt) runts_sent++;
     if (kind == KindOversize) oversize_sent++;
   endtask
@@ -105,12 +133,12 @@ module fl_tb_source #(
   // Beat assembly
   // ==========================================================================
 
-  task automatic next_beat();
+  task automatic next_beat(bit forced = 1'b0);
     fl_pkg::fl_line_beat_t beat = '0;
     for (int s = 0; s < 2; s++) begin
       int count;
       if (!pkt_open) begin
-        if (tokens >= 0.0 && sends()) start_packet();
+        if ((tokens >= 0.0 || (forced && s == 0)) && sends()) start_packet();
         else break;
       end
       count = pkt_len - pkt_off;
@@ -129,11 +157,20 @@ module fl_tb_source #(
   endtask
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+    if (!rst_n && fl_tb_cfg::reset_offer != 0) begin
+      // offer a packet start all through the reset; it must be taken in the
+      // first cycle after it
+      if (!reset_held) begin
+        pkt_open = 1'b0;
+        reset_held = 1'b1;
+        next_beat(1'b1);
+      end
+    end else if (!rst_n) begin
       line_rx_valid <= 1'b0;
       line_rx       <= '0;
       pkt_open = 1'b0;
     end else begin
+      reset_held = 1'b0;
       tokens += fl_tb_cfg::load * LineBytesPerCycle;
       if (tokens > TokenCap) tokens = TokenCap;
       if (!line_rx_valid || line_rx_ready) next_beat();
@@ -146,6 +183,7 @@ module fl_tb_source #(
     offered       = 0;
     offered_bytes = 0;
     gen_count     = 0;
+    reset_held    = 1'b0;
   end
 
 endmodule

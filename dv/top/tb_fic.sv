@@ -3,7 +3,7 @@
 // ============================================================================
 
 module tb_fic #(
-  parameter int FICS = 4
+  parameter int FICS = 8
 );
 
   import fl_pkg::*;
@@ -14,6 +14,7 @@ module tb_fic #(
   localparam int TickCycles = 256;
   localparam int ApbTimeout = 8;
   localparam int EgqPages = 4096;
+  localparam int DefaultFics = 4;
 
   // ==========================================================================
   // Clock, resets and run state
@@ -21,19 +22,35 @@ module tb_fic #(
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic fic_clk[FICS];
+  bit   fic_on[FICS];
   logic fic_rst_n[FICS];
   card_t card_id[FICS];
   int   edges_since[FICS];
-  longint last_delivery;
-  int   last_delivered;
-  bit   running;
+  bit   offer_mode;
+  bit   powered = 1'b0;
+  longint released_at;
 
-  always #1 clk = ~clk;
+  // The clock starts after every reset has fallen, so asynchronous resets
+  // see an edge before the first clock edge, whatever state a run starts in
+  initial begin
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   always @(posedge clk) begin
+    powered <= 1'b1;
     fl_tb_cfg::now <= fl_tb_cfg::now + 1;
     if (fl_tb_cfg::now % TickCycles == 0) fl_model_tick(fl_tb_cfg::now);
-    for (int f = 0; f < FICS; f++) edges_since[f] <= !fic_rst_n[f] ? 0 : (edges_since[f] < 1000000 ? edges_since[f] + 1 : edges_since[f]);
+  end
+
+  // The clock of a FIC beyond +fics is held low from time zero, so the
+  // simulator never evaluates it, its models or its checks.
+  for (genvar f = 0; f < FICS; f++) begin : g_clock
+    assign fic_clk[f] = clk & fic_on[f];
+
+    always @(posedge fic_clk[f])
+      edges_since[f] <= !fic_rst_n[f] ? 0 : (edges_since[f] < 1000000 ? edges_since[f] + 1 : edges_since[f]);
   end
 
   // ==========================================================================
@@ -102,8 +119,8 @@ module tb_fic #(
   // ==========================================================================
 
   for (genvar f = 0; f < FICS; f++) begin : g_fic
-    fl_fic u_fic (
-      .clk          (clk),
+    fl_tb_fic_shell u_fic (
+      .clk          (fic_clk[f]),
       .rst_n        (fic_rst_n[f]),
       .card_id      (card_id[f]),
       .irq          (irq[f]),
@@ -165,7 +182,7 @@ module tb_fic #(
     fl_tb_source #(
       .FIC(f)
     ) u_source (
-      .clk          (clk),
+      .clk          (fic_clk[f]),
       .rst_n        (fic_rst_n[f]),
       .line_rx_valid(line_rx_valid[f]),
       .line_rx_ready(line_rx_ready[f]),
@@ -175,7 +192,7 @@ module tb_fic #(
     fl_tb_sink #(
       .FIC(f)
     ) u_sink (
-      .clk          (clk),
+      .clk          (fic_clk[f]),
       .rst_n        (fic_rst_n[f]),
       .line_tx_valid(line_tx_valid[f]),
       .line_tx_ready(line_tx_ready[f]),
@@ -186,7 +203,7 @@ module tb_fic #(
     fl_tb_axi_mem #(
       .FIC(f)
     ) u_mem (
-      .clk        (clk),
+      .clk        (fic_clk[f]),
       .rst_n      (fic_rst_n[f]),
       .mem_awvalid(mem_awvalid[f]),
       .mem_awready(mem_awready[f]),
@@ -248,17 +265,37 @@ module tb_fic #(
                  mem_awvalid[f] == '0 && mem_wvalid[f] == '0 && mem_arvalid[f] == '0 &&
                  mem_bready[f] == '0 && mem_rready[f] == '0 && !pready[f] && !irq[f];
 
-    a_reset_quiet : assert property (@(posedge clk) edges_since[f] < 3 |-> quiet)
-    else fl_tb_cfg::fail($sformatf("FIC %0d: a port is active in reset or in the three cycles after it", f));
+    // From a random start, a flop whose asynchronous reset starts low sees
+    // no reset edge and takes its reset value only at the first clock edge,
+    // so the first edge after time zero is not checked
+    a_reset_quiet : assert property (@(posedge fic_clk[f]) powered && edges_since[f] < 3 |-> quiet)
+    else
+      fl_tb_cfg::fail($sformatf({"FIC %0d: a port is active in reset or in the three cycles after it (rst_n %0d, edge %0d, ",
+                                 "line %0d%0d, link %h %h, mem %b%b%b%b%b, apb %0d, irq %0d)"}, f, fic_rst_n[f],
+                                edges_since[f], line_rx_ready[f], line_tx_valid[f], link_tx_valid[f], link_rx_ready[f],
+                                mem_awvalid[f], mem_wvalid[f], mem_arvalid[f], mem_bready[f], mem_rready[f], pready[f],
+                                irq[f]));
 
-    a_rx_ready_fourth_edge : assert property (@(posedge clk) fic_rst_n[f] && edges_since[f] == 3 |-> line_rx_ready[f])
+    a_rx_ready_fourth_edge : assert property (@(posedge fic_clk[f]) fic_rst_n[f] && edges_since[f] == 3 |-> line_rx_ready[f])
     else fl_tb_cfg::fail($sformatf("FIC %0d: line_rx_ready low at the fourth edge after reset", f));
 
-    a_link_rx_ready : assert property (@(posedge clk) edges_since[f] >= 3 |-> link_rx_ready[f] == '1)
+    a_link_rx_ready : assert property (@(posedge fic_clk[f]) fic_rst_n[f] && edges_since[f] >= 3 |-> link_rx_ready[f] == '1)
     else fl_tb_cfg::fail($sformatf("FIC %0d: link_rx_ready low out of reset", f));
 
-    a_mem_rready : assert property (@(posedge clk) edges_since[f] >= 3 |-> mem_rready[f] == '1)
+    a_mem_rready : assert property (@(posedge fic_clk[f]) fic_rst_n[f] && edges_since[f] >= 3 |-> mem_rready[f] == '1)
     else fl_tb_cfg::fail($sformatf("FIC %0d: mem_rready low out of reset", f));
+
+    // In reset tests the line and every up link offer a beat in the first
+    // cycle after reset, and both must be taken
+    a_first_cycle_line : assert property (@(posedge fic_clk[f]) offer_mode && fic_rst_n[f] && edges_since[f] == 3 |->
+      line_rx_valid[f] && line_rx_ready[f])
+    else fl_tb_cfg::fail($sformatf("FIC %0d: no line transfer in the first cycle after reset (valid %0d ready %0d)", f,
+                                   line_rx_valid[f], line_rx_ready[f]));
+
+    a_first_cycle_links : assert property (@(posedge fic_clk[f]) offer_mode && fic_rst_n[f] && edges_since[f] == 3 |->
+      (link_rx_valid[f] & link_rx_ready[f] & link_up[f]) == link_up[f])
+    else fl_tb_cfg::fail($sformatf("FIC %0d: link transfers %b of %b in the first cycle after reset", f,
+                                   link_rx_valid[f] & link_rx_ready[f], link_up[f]));
 
     // Previous-cycle copies for the hold checks; the simulator's $stable
     // mixes up generate iterations, so the past values are kept by hand.
@@ -277,7 +314,7 @@ module tb_fic #(
     logic [1:0][31:0]   araddr_q;
     logic [1:0][6:0]    arid_q;
 
-    always @(posedge clk) begin
+    always @(posedge fic_clk[f]) begin
       line_tx_q       <= line_tx_w;
       link_tx_data_q  <= link_tx_data_w;
       line_tx_stall_q <= fic_rst_n[f] && line_tx_valid[f] && !line_tx_ready[f];
@@ -294,27 +331,27 @@ module tb_fic #(
       arid_q          <= arid_w;
     end
 
-    a_line_tx_hold : assert property (@(posedge clk) disable iff (!fic_rst_n[f])
+    a_line_tx_hold : assert property (@(posedge fic_clk[f]) disable iff (!fic_rst_n[f])
       line_tx_stall_q |-> line_tx_valid[f] && line_tx_w == line_tx_q)
     else fl_tb_cfg::fail($sformatf("FIC %0d: line transmit beat changed while stalled", f));
 
     for (genvar l = 0; l < Links; l++) begin : g_link
-      a_link_tx_hold : assert property (@(posedge clk) disable iff (!fic_rst_n[f] || !link_up[f][l])
+      a_link_tx_hold : assert property (@(posedge fic_clk[f]) disable iff (!fic_rst_n[f] || !link_up[f][l])
         link_stall_q[l] |-> link_tx_valid[f][l] && link_tx_data_w[l] == link_tx_data_q[l])
       else fl_tb_cfg::fail($sformatf("FIC %0d: link %0d beat changed while stalled", f, l));
     end
 
     for (genvar p = 0; p < 2; p++) begin : g_mem
-      a_aw_hold : assert property (@(posedge clk) disable iff (!fic_rst_n[f])
+      a_aw_hold : assert property (@(posedge fic_clk[f]) disable iff (!fic_rst_n[f])
         aw_stall_q[p] |-> mem_awvalid[f][p] && awaddr_w[p] == awaddr_q[p] && awlen_w[p] == awlen_q[p])
       else fl_tb_cfg::fail($sformatf("FIC %0d: mem %0d write address dropped while stalled", f, p));
 
-      a_w_hold : assert property (@(posedge clk) disable iff (!fic_rst_n[f])
+      a_w_hold : assert property (@(posedge fic_clk[f]) disable iff (!fic_rst_n[f])
         w_stall_q[p] |-> mem_wvalid[f][p] && wdata_w[p] == wdata_q[p] && wstrb_w[p] == wstrb_q[p] &&
           wlast_w[p] == wlast_q[p])
       else fl_tb_cfg::fail($sformatf("FIC %0d: mem %0d write data dropped while stalled", f, p));
 
-      a_ar_hold : assert property (@(posedge clk) disable iff (!fic_rst_n[f])
+      a_ar_hold : assert property (@(posedge fic_clk[f]) disable iff (!fic_rst_n[f])
         ar_stall_q[p] |-> mem_arvalid[f][p] && araddr_w[p] == araddr_q[p] && arid_w[p] == arid_q[p])
       else fl_tb_cfg::fail($sformatf("FIC %0d: mem %0d read address dropped while stalled", f, p));
     end
@@ -331,6 +368,7 @@ module tb_fic #(
     .clk          (clk),
     .rst_n        (rst_n),
     .fic_rst_n    (fic_rst_n),
+    .edges_since  (edges_since),
     .link_tx_valid(link_tx_valid),
     .link_tx_ready(link_tx_ready),
     .link_tx_data (link_tx_data),
@@ -481,9 +519,16 @@ module tb_fic #(
         parse_sizes("64:4000");
       end
       "reset": begin
+        fl_tb_cfg::reset_offer = 1;
         fl_tb_cfg::reset_fic = 1;
         fl_tb_cfg::at = 30000;
         fl_tb_cfg::slow_plane = 5;
+        // The slow plane keeps cells in flight across the reset. Its delay
+        // plus its queue must stay below the hole timeout, or cells between
+        // FICs that are not reset time out as the specification allows and
+        // the model cannot predict which.
+        fl_tb_cfg::slow_delay = 800;
+        fl_tb_cfg::hole_timeout = 2000;
         fl_tb_cfg::load = 0.5;
         fl_tb_cfg::cycles = 80000;
         parse_sizes("64:4000");
@@ -501,6 +546,44 @@ module tb_fic #(
         fl_tb_cfg::cycles = 60000;
         parse_sizes("64:9216");
       end
+      "hole_pair": begin
+        fl_tb_cfg::pair_fcc = 1;
+        fl_tb_cfg::load = 0.3;
+        fl_tb_cfg::cycles = 50000;
+        parse_sizes("472");
+      end
+      "voq_deep": begin
+        fl_tb_cfg::load = 1.0;
+        fl_tb_cfg::fixed_dst = 0;
+        fl_tb_cfg::fixed_port = 0;
+        fl_tb_cfg::fixed_class = 0;
+        fl_tb_cfg::hold_port = 0;
+        fl_tb_cfg::adm_limit = 131071;
+        fl_tb_cfg::ctrl_wait = 0;
+        fl_tb_cfg::port_rate = 4369067;
+        fl_tb_cfg::mem_lat_min = 10;
+        fl_tb_cfg::mem_lat_max = 40;
+        fl_tb_cfg::cycles = 200000;
+        fl_tb_cfg::drain = 1500000;
+        parse_sizes("1000:9216");
+      end
+      "regs": begin
+        fl_tb_cfg::runts = 0.02;
+        fl_tb_cfg::oversize = 0.01;
+        fl_tb_cfg::cell_corrupt = 1.0e-4;
+        fl_tb_cfg::cell_drop = 1.0e-4;
+        fl_tb_cfg::adm_limit = 40;
+        fl_tb_cfg::irq_trials = 9;
+        fl_tb_cfg::load = 0.6;
+        fl_tb_cfg::cycles = 50000;
+        parse_sizes("64:4000");
+      end
+      "bringup": begin
+        fl_tb_cfg::bringup_check = 1;
+        fl_tb_cfg::load = 0.2;
+        fl_tb_cfg::cycles = 36000;
+        parse_sizes("64:1500");
+      end
       default: begin
         fl_tb_cfg::cycles = 50000;
         parse_sizes("64:9216");
@@ -517,7 +600,7 @@ module tb_fic #(
     test_defaults(fl_tb_cfg::test);
     if ($value$plusargs("seed=%d", value)) fl_tb_cfg::seed = value;
     if ($value$plusargs("fics=%d", value)) fl_tb_cfg::fics = value;
-    else fl_tb_cfg::fics = FICS;
+    else fl_tb_cfg::fics = DefaultFics;
     if ($value$plusargs("load=%f", number)) fl_tb_cfg::load = number;
     if ($value$plusargs("sizes=%s", text)) parse_sizes(text);
     if ($value$plusargs("sources=%d", value)) fl_tb_cfg::sources = value;
@@ -560,6 +643,13 @@ module tb_fic #(
     if ($value$plusargs("drop_nth=%d", value)) fl_tb_cfg::drop_nth = value;
     if ($value$plusargs("drained=%d", value)) fl_tb_cfg::drained_end = value;
     if ($value$plusargs("tx_stall=%f", number)) fl_tb_cfg::tx_stall = number;
+    if ($value$plusargs("reset_offer=%d", value)) fl_tb_cfg::reset_offer = value;
+    if ($value$plusargs("hold_port=%d", value)) fl_tb_cfg::hold_port = value;
+    if ($value$plusargs("adm_limit=%d", value)) fl_tb_cfg::adm_limit = value;
+    if ($value$plusargs("ctrl_wait=%d", value)) fl_tb_cfg::ctrl_wait = value;
+    if ($value$plusargs("pair_fcc=%d", value)) fl_tb_cfg::pair_fcc = value;
+    if ($value$plusargs("pair_gap=%d", value)) fl_tb_cfg::pair_gap = value;
+    if ($value$plusargs("irq_trials=%d", value)) fl_tb_cfg::irq_trials = value;
     if ($test$plusargs("spread")) fl_tb_cfg::spread_cards = 1;
     if (fl_tb_cfg::test == "reach" && fl_tb_cfg::reach_card < 0) fl_tb_cfg::reach_card = 1;
     if (fl_tb_cfg::test == "jumbo_drop" && fl_tb_cfg::drop_nth < 0) fl_tb_cfg::drop_nth = 20;
@@ -588,7 +678,7 @@ module tb_fic #(
     bit          holes_exact = exact && fl_tb_cfg::test != "link_down" && fl_tb_cfg::test != "reach" &&
                                fl_tb_cfg::mem_rd_err == 0.0 && fl_tb_cfg::mem_wr_err == 0.0;
 
-    for (int f = 0; f < FICS; f++)
+    for (int f = 0; f < fl_tb_cfg::fics; f++)
       for (int c = 0; c < 8; c++) begin
         apb_read(f, RegAdmDrop + 16'(4 * c), value);
         adm_seen[f][c] = value;
@@ -597,7 +687,7 @@ module tb_fic #(
     $display("");
     $display("Delivered line bits per egress port, cycles %0d to %0d, rate %s per port:", fl_tb_cfg::window_start,
              fl_tb_cfg::window_end, rate_text(rate_bits, 1.0));
-    for (int f = 0; f < FICS; f++) begin
+    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
       string line = $sformatf("  FIC %0d", f);
       for (int p = 0; p < Ports; p++)
         line = {line, $sformatf("  p%0d %6.2f%%", p, 100.0 * real'(sink_bits(f, p)) / (rate_bits * window))};
@@ -606,8 +696,8 @@ module tb_fic #(
 
     if (fl_tb_cfg::test == "uniform" && fl_tb_cfg::load >= 1.0 && window > 0.0) begin
       bit any_adm = 1'b0;
-      for (int f = 0; f < FICS; f++) for (int c = 0; c < 8; c++) if (adm_drops(f, c) != 0) any_adm = 1'b1;
-      for (int f = 0; f < FICS; f++)
+      for (int f = 0; f < fl_tb_cfg::fics; f++) for (int c = 0; c < 8; c++) if (adm_drops(f, c) != 0) any_adm = 1'b1;
+      for (int f = 0; f < fl_tb_cfg::fics; f++)
         for (int p = 0; p < Ports; p++) begin
           real share = real'(sink_bits(f, p)) / (rate_bits * window);
           if (share < 0.99)
@@ -630,7 +720,7 @@ module tb_fic #(
     end
 
     $display("Drops and counters (design against model):");
-    for (int f = 0; f < FICS; f++) begin
+    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
       int adm_total = 0;
       int lost_data = fl_model_count(f, CntLostData, -1);
       if (f == fl_tb_cfg::reset_fic) begin
@@ -663,7 +753,8 @@ module tb_fic #(
       apb_read(f, RegDiscardPkts, value);
       if (drained && exact)
         check_count(f, "RESEQ_DISCARD_PACKETS", value, fl_model_count(f, CntRemoved, 0),
-                    fl_model_count(f, CntRemoved, 0) + fl_model_count(f, CntRemovedAmbig, 0));
+                    fl_model_count(f, CntRemoved, 0) + fl_model_count(f, CntRemovedAmbig, 0) +
+                    fl_model_count(f, CntRemovedMaybe, 0));
       else $display("  FIC %0d %-22s %10d", f, "RESEQ_DISCARD_PACKETS", value);
       apb_read(f, RegWindowDrop, value);
       if (exact && fl_tb_cfg::test != "link_down") check_count(f, "RESEQ_WINDOW_DROP", value, 0, 0);
@@ -688,7 +779,81 @@ module tb_fic #(
         fl_tb_cfg::fail($sformatf("egress occupancy %0d pages reaches 75%% of the buffer", value));
       apb_read(f, RegPeakAdm, value);
       $display("  FIC %0d %-22s %10d pages", f, "PEAK_ADM", value);
+      if (fl_tb_cfg::irq_trials > 0 && drained && exact) check_regs(f);
     end
+  endtask
+
+  // Counters per class and cell, and the interrupt status each event sets
+  task automatic check_regs(int f);
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] enable;
+    logic [31:0] expect_status = '0;
+    int          crc_sent = 0;
+    int          adm_total = 0;
+    longint      sum;
+
+    apb_read(f, RegRxPackets, value);
+    check_count(f, "RX_PACKETS", value, fl_tb_cfg::line_packets[f], fl_tb_cfg::line_packets[f]);
+    for (int c = 0; c < 8; c++) begin
+      apb_read(f, RegTxClassPkts + 16'(4 * c), value);
+      if (fl_tb_cfg::class_out[f][c] != fl_model_count(f, CntDeliveredCls, c))
+        fl_tb_cfg::fail($sformatf("FIC %0d: sink and model disagree on class %0d deliveries", f, c));
+      check_count(f, $sformatf("TX_CLASS_PACKETS[%0d]", c), value, fl_tb_cfg::class_out[f][c], fl_tb_cfg::class_out[f][c]);
+    end
+
+    // Data cells are drained; a control cell may be on its way over each link
+    apb_read(f, RegDataCellsTx, value);
+    check_count(f, "DATA_CELLS_TX", value, u_fabric.data_cells_from[f], u_fabric.data_cells_from[f]);
+    apb_read(f, RegCtrlCellsTx, value);
+    check_count(f, "CTRL_CELLS_TX", value, u_fabric.ctrl_cells_from[f], u_fabric.ctrl_cells_from[f] + Links);
+    apb_read(f, RegCreditCellsTx, status);
+    check_count(f, "CREDIT_CELLS_TX", status, 0, value);
+
+    // Every packet started is malformed, refused or admitted
+    for (int c = 0; c < 8; c++) adm_total += adm_seen[f][c];
+    apb_read(f, RegAdmAdmit, value);
+    check_count(f, "ADM_ADMIT", value, fl_tb_cfg::line_packets[f] - fl_model_count(f, CntRunts, 0) - adm_total,
+                fl_tb_cfg::line_packets[f] - fl_model_count(f, CntRunts, 0) - adm_total);
+
+    // Every data cell toward this card was sent against its grants
+    // (a VOQ may send one cell past its credit)
+    sum = 0;
+    for (int c = 0; c < 8; c++) begin
+      apb_read(f, RegGrantCells + 16'(4 * c), value);
+      sum += value;
+    end
+    check_count(f, "CREDIT_GRANT_CELLS sum", sum, u_fabric.data_cells_to[fl_tb_cfg::cards[f]] - 64 * fl_tb_cfg::fics,
+                32'hFFFF_FFFF);
+
+    for (int l = 0; l < Links; l++) crc_sent += u_fabric.corrupt_sent[f][l];
+    expect_status[IrqAdmDrop]   = adm_total != 0;
+    expect_status[IrqMalformed] = fl_model_count(f, CntRunts, 0) != 0;
+    expect_status[IrqTruncated] = fl_model_count(f, CntOversize, 0) != 0;
+    expect_status[IrqCrc]       = crc_sent != 0;
+    apb_read(f, RegTimeoutCells, value);
+    expect_status[IrqTimeout]   = value != 0;
+    apb_read(f, RegWindowDrop, value);
+    expect_status[IrqWindow]    = value != 0;
+    expect_status[IrqMemWrErr]  = mem_errors(f, 0) != 0;
+    expect_status[IrqMemRdErr]  = mem_errors(f, 1) != 0;
+    apb_read(f, RegUnreachDrop, value);
+    expect_status[IrqUnreach]   = value != 0;
+    apb_read(f, RegEntryDrop, value);
+    expect_status[IrqEntryDrop] = value != 0;
+    sum = 0;
+    for (int l = 0; l < Links; l++) begin
+      apb_read(f, RegSyncLost + 16'(4 * l), value);
+      sum += value;
+    end
+    expect_status[IrqSyncLost]  = sum != 0;
+    apb_read(f, RegPeerDown, value);
+    expect_status[IrqPeerDown]  = value != 0;
+    apb_read(f, RegIrqStatus, status);
+    apb_read(f, RegIrqEnable, enable);
+    check_count(f, "IRQ_STATUS", status, expect_status, expect_status);
+    if (irq[f] != ((status & enable) != 0))
+      fl_tb_cfg::fail($sformatf("FIC %0d: irq %0d with IRQ_STATUS %h and IRQ_ENABLE %h", f, irq[f], status, enable));
   endtask
 
   // ==========================================================================
@@ -703,6 +868,7 @@ module tb_fic #(
   int     delivered_a   [FICS];
   int     runts_a       [FICS];
 
+  // Sampled on the common clock, so the arrays have one driving clock
   for (genvar f = 0; f < FICS; f++) begin : g_peek
     always @(posedge clk) begin
       delivered_a[f] <= g_fic[f].u_sink.delivered;
@@ -742,7 +908,7 @@ module tb_fic #(
 
   function automatic int total_delivered();
     int sum = 0;
-    for (int f = 0; f < FICS; f++) sum += delivered_a[f];
+    for (int f = 0; f < fl_tb_cfg::fics; f++) sum += delivered_a[f];
     return sum;
   endfunction
 
@@ -754,6 +920,10 @@ module tb_fic #(
     for (int p = 0; p < Ports; p++) apb_write(f, RegPortRate + 16'(4 * p), fl_tb_cfg::port_rate);
     apb_write(f, RegCellLifetime, fl_tb_cfg::lifetime + 1000);
     apb_write(f, RegHoleTimeout, fl_tb_cfg::hole_timeout);
+    if (fl_tb_cfg::adm_limit >= 0)
+      for (int c = 0; c < 8; c++) apb_write(f, RegAdmVoqLimit + 16'(4 * c), fl_tb_cfg::adm_limit);
+    if (fl_tb_cfg::ctrl_wait >= 0) apb_write(f, RegCtrlWait, fl_tb_cfg::ctrl_wait);
+    if (fl_tb_cfg::irq_trials > 0) apb_write(f, RegIrqEnable, IrqAll);
   endtask
 
   task automatic first_access(int f);
@@ -779,15 +949,22 @@ module tb_fic #(
   endtask
 
   task automatic reset_one(int f, int cycles);
-    longint settle;
     $display("[%0d] resetting FIC %0d for %0d cycles", fl_tb_cfg::now, f, cycles);
     @(negedge clk);
     fic_rst_n[f] = 1'b0;
-    repeat (cycles) @(negedge clk);
+    fl_model_reset_fic(f, fl_tb_cfg::now);
+
+    // an APB read is held open through the reset and must not complete
+    psel[f]    = 1'b1;
+    penable[f] = 1'b0;
+    pwrite[f]  = 1'b0;
+    paddr[f]   = RegId;
+    @(negedge clk);
+    penable[f] = 1'b1;
+    repeat (cycles - 1) @(negedge clk);
+    psel[f]    = 1'b0;
+    penable[f] = 1'b0;
     fic_rst_n[f] = 1'b1;
-    // the restart handshake waits a cell lifetime each way before traffic resumes
-    settle = fl_tb_cfg::now + 4 * (fl_tb_cfg::lifetime + 1000) + 20000;
-    fl_model_reset_fic(f, settle);
     @(negedge clk);
     @(negedge clk);
     first_access(f);
@@ -800,8 +977,19 @@ module tb_fic #(
     int          outstanding;
     longint      quiet_since;
 
+    // Runs start from random state, so the clock enables and the shared
+    // tallies are cleared before anything reads them
     for (int f = 0; f < FICS; f++) begin
-      fic_rst_n[f] = 1'b0;
+      fic_on[f]                  = 1'b0;
+      fic_rst_n[f]               = 1'b1;
+      fl_tb_cfg::words_in[f]     = 0;
+      fl_tb_cfg::words_out[f]    = 0;
+      fl_tb_cfg::line_packets[f] = 0;
+      for (int c = 0; c < 8; c++) begin
+        fl_tb_cfg::class_out[f][c] = 0;
+        adm_seen[f][c]             = 0;
+        adm_definite[f][c]         = 0;
+      end
       psel[f]      = 1'b0;
       penable[f]   = 1'b0;
       pwrite[f]    = 1'b0;
@@ -811,47 +999,59 @@ module tb_fic #(
       pprot[f]     = '0;
     end
 
+    // Only the FICs in use see their reset fall. The others keep rst_n high
+    // and their clock low, so their testbench models never run.
     read_plusargs();
+    #1;
+    for (int f = 0; f < fl_tb_cfg::fics && f < FICS; f++) fic_rst_n[f] = 1'b0;
+
+    offer_mode = fl_tb_cfg::reset_offer != 0;
+    for (int f = 0; f < FICS; f++) for (int c = 0; c < 128; c++) fl_tb_cfg::first_at[f][c] = -1;
     void'($urandom(fl_tb_cfg::seed));
     process::self().srandom(fl_tb_cfg::seed);
-    if (fl_tb_cfg::fics != FICS) begin
-      $display("FAIL: +fics=%0d but this build has %0d FICs", fl_tb_cfg::fics, FICS);
+    if (fl_tb_cfg::fics < 1 || fl_tb_cfg::fics > FICS) begin
+      $display("FAIL: +fics=%0d, this build holds 1 to %0d FICs", fl_tb_cfg::fics, FICS);
       fl_tb_exit(1);
     end
-    for (int f = 0; f < FICS; f++) begin
-      fl_tb_cfg::cards[f] = fl_tb_cfg::spread_cards != 0 ? (f * 127 / (FICS > 1 ? FICS - 1 : 1)) : f;
+    for (int f = 0; f < fl_tb_cfg::fics; f++) fic_on[f] = 1'b1;
+    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+      fl_tb_cfg::cards[f] = fl_tb_cfg::spread_cards != 0 ? (f * 127 / (fl_tb_cfg::fics > 1 ? fl_tb_cfg::fics - 1 : 1)) : f;
       card_id[f] = card_t'(fl_tb_cfg::cards[f]);
     end
-    if (fl_tb_cfg::test == "reach" && fl_tb_cfg::reach_card < FICS) fl_tb_cfg::reach_card = fl_tb_cfg::cards[fl_tb_cfg::reach_card];
-    fl_model_init(FICS, 8000);
-    for (int f = 0; f < FICS; f++) fl_model_set_card(f, fl_tb_cfg::cards[f]);
+    if (fl_tb_cfg::test == "reach" && fl_tb_cfg::reach_card < fl_tb_cfg::fics) fl_tb_cfg::reach_card = fl_tb_cfg::cards[fl_tb_cfg::reach_card];
+    fl_model_init(fl_tb_cfg::fics, 8000);
+    for (int f = 0; f < fl_tb_cfg::fics; f++) fl_model_set_card(f, fl_tb_cfg::cards[f]);
     u_fabric.setup();
     fl_tb_cfg::window_start = fl_tb_cfg::warmup;
     fl_tb_cfg::window_end   = fl_tb_cfg::cycles;
     $display("test %s seed %0d fics %0d load %0.3f sizes %0d:%0d (%0d listed) cycles %0d warmup %0d",
-             fl_tb_cfg::test, fl_tb_cfg::seed, FICS, fl_tb_cfg::load, fl_tb_cfg::size_min, fl_tb_cfg::size_max,
+             fl_tb_cfg::test, fl_tb_cfg::seed, fl_tb_cfg::fics, fl_tb_cfg::load, fl_tb_cfg::size_min, fl_tb_cfg::size_max,
              fl_tb_cfg::size_list.size(), fl_tb_cfg::cycles, fl_tb_cfg::warmup);
 
     // reset, then an access in the first cycle out of it
     repeat (10) @(negedge clk);
+    released_at = fl_tb_cfg::now;
     rst_n = 1'b1;
-    for (int f = 0; f < FICS; f++) fic_rst_n[f] = 1'b1;
+    for (int f = 0; f < fl_tb_cfg::fics; f++) fic_rst_n[f] = 1'b1;
     @(negedge clk);
     @(negedge clk);
     first_access(0);
-    for (int f = 0; f < FICS; f++) begin
+    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
       apb_read(f, RegCard, value);
       if (value != 32'(fl_tb_cfg::cards[f])) fl_tb_cfg::fail($sformatf("FIC %0d: CARD reads %0d", f, value));
       apb_access(f, 1'b0, 16'h0FFC, '0, value, 1'b1);
       program_fic(f);
     end
-    running = 1'b1;
+    if (fl_tb_cfg::pair_fcc >= 0) fork
+      watch_pair();
+    join_none
 
     // traffic
     while (fl_tb_cfg::now < fl_tb_cfg::cycles) begin
       @(negedge clk);
+      if (fl_tb_cfg::hold_port >= 0 && fl_tb_cfg::now % 1000 == 0 && deep_enough()) break;
       if (fl_tb_cfg::now == fl_tb_cfg::warmup && fl_tb_cfg::warmup > 0)
-        for (int f = 0; f < FICS; f++) begin
+        for (int f = 0; f < fl_tb_cfg::fics; f++) begin
           apb_write(f, RegPeakReseq, 0);
           apb_write(f, RegPeakEgq, 0);
           apb_write(f, RegPeakAdm, 0);
@@ -861,6 +1061,7 @@ module tb_fic #(
     fl_tb_cfg::sources_stop = 1;
     fl_tb_cfg::cell_corrupt = 0.0;
     $display("[%0d] sources stopped, %0d packets delivered", fl_tb_cfg::now, total_delivered());
+    if (fl_tb_cfg::hold_port >= 0) release_port();
 
     // drain until every packet is delivered or explained
     drained = 1'b0;
@@ -884,6 +1085,8 @@ module tb_fic #(
     report(drained);
     void'(fl_model_finish(drained));
     check_admission(drained);
+    if (fl_tb_cfg::irq_trials > 0) irq_sweep(fl_tb_cfg::fics - 1);
+    if (fl_tb_cfg::bringup_check != 0) check_bringup();
     if (fl_model_errors() > 0) fl_tb_cfg::fail($sformatf("scoreboard: %s", fl_model_first_error()));
     $display("Scoreboard: %0d packets delivered, %0d removed (%0d more ambiguous), %0d pending at the end",
              total_delivered(), sum_count(CntRemoved), sum_count(CntRemovedAmbig), sum_count(CntPending));
@@ -910,7 +1113,7 @@ module tb_fic #(
   // packet of their flow was sent, at most those plus the ambiguous ones and
   // the unsent packets the model assigned to the count at the end
   task automatic check_admission(bit drained);
-    for (int f = 0; f < FICS; f++) begin
+    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
       if (f == fl_tb_cfg::reset_fic) continue;
       for (int c = 0; c < 8; c++) begin
         int low  = adm_definite[f][c];
@@ -926,9 +1129,189 @@ module tb_fic #(
 
   function automatic int sum_count(int what);
     int sum = 0;
-    for (int f = 0; f < FICS; f++) sum += fl_model_count(f, what, -1);
+    for (int f = 0; f < fl_tb_cfg::fics; f++) sum += fl_model_count(f, what, -1);
     return sum;
   endfunction
+
+  // ==========================================================================
+  // Deep VOQ: one port held until its VOQ passes 32,767 pages
+  // ==========================================================================
+
+  // Words queued beyond what the held port's egress share and the cells in
+  // flight can hold, so the VOQ itself is past 32,767 pages
+  localparam longint DeepWords = longint'(32768 + 1024 + 256) * 30;
+
+  function automatic bit deep_enough();
+    return fl_tb_cfg::words_in[0] - fl_tb_cfg::words_out[0] >= DeepWords;
+  endfunction
+
+  task automatic release_port();
+    logic [31:0] value;
+    if (!deep_enough())
+      fl_tb_cfg::fail($sformatf("the held VOQ reached only %0d words by cycle %0d",
+                                fl_tb_cfg::words_in[0] - fl_tb_cfg::words_out[0], fl_tb_cfg::now));
+    apb_read(0, RegPeakAdm, value);
+    $display("[%0d] releasing port %0d with %0d words queued, PEAK_ADM %0d pages", fl_tb_cfg::now,
+             fl_tb_cfg::hold_port, fl_tb_cfg::words_in[0] - fl_tb_cfg::words_out[0], value);
+    if (value < 32768) fl_tb_cfg::fail($sformatf("PEAK_ADM is %0d pages, the VOQ never passed 32,767", value));
+    for (int c = 0; c < 8; c++) begin
+      apb_read(0, RegAdmDrop + 16'(4 * c), value);
+      if (value != 0) fl_tb_cfg::fail($sformatf("ADM_DROP[%0d] is %0d with the VOQ limit raised", c, value));
+    end
+    fl_tb_cfg::hold_release = 1;
+  endtask
+
+  // ==========================================================================
+  // Two lost cells in a row: removal deadline of the first flow's packet
+  // ==========================================================================
+
+  task automatic watch_pair();
+    logic [31:0] value;
+    longint      deadline;
+    longint      done_at = -1;
+    int          expect_low;
+    int          expect_high;
+    while (u_fabric.pair_visible < 0 && fl_tb_cfg::now < fl_tb_cfg::cycles) @(negedge clk);
+    if (u_fabric.pair_visible < 0 || u_fabric.pair_next_time < 0) begin
+      fl_tb_cfg::fail($sformatf("two consecutive cells were not lost (first %0d, next %0d, visible %0d)",
+                                u_fabric.pair_drop_time, u_fabric.pair_next_time, u_fabric.pair_visible));
+      fl_tb_cfg::pair_done = fl_tb_cfg::now;
+      return;
+    end
+    if (u_fabric.pair_next_port == u_fabric.pair_port && u_fabric.pair_next_cls == u_fabric.pair_cls)
+      fl_tb_cfg::fail("the second lost cell belongs to the first flow");
+
+    // one more cycle for each open packet of the source, here at most two
+    deadline = u_fabric.pair_visible + fl_tb_cfg::hole_timeout + 32 + 2;
+    $display("[%0d] hole at seq %0d visible at %0d, removal due by %0d", fl_tb_cfg::now, u_fabric.pair_seq,
+             u_fabric.pair_visible, deadline);
+
+    // the first read sampled after the deadline must show the removal
+    while (done_at < 0) begin
+      apb_read(1, RegDiscardPkts, value);
+      if (fl_tb_cfg::now > deadline) done_at = fl_tb_cfg::now;
+    end
+    expect_low  = fl_model_count(1, CntRemoved, 0);
+    expect_high = expect_low + fl_model_count(1, CntRemovedMaybe, 0) + fl_model_count(1, CntRemovedAmbig, 0);
+    $display("[%0d] RESEQ_DISCARD_PACKETS %0d at the deadline, model %0d to %0d (%0d removed unseen)", done_at, value,
+             expect_low, expect_high, fl_model_count(1, CntRemovedUnseen, 0));
+    if (expect_low < 1) fl_tb_cfg::fail("the model removed no packet of the first flow");
+    if (value < expect_low || value > expect_high)
+      fl_tb_cfg::fail($sformatf("RESEQ_DISCARD_PACKETS %0d by cycle %0d, model %0d to %0d", value, done_at,
+                                expect_low, expect_high));
+    fl_tb_cfg::pair_done = fl_tb_cfg::now;
+  endtask
+
+  // ==========================================================================
+  // Interrupt status cleared in the cycle of a new event
+  // ==========================================================================
+
+  // A CRC error is put into an idle cell on link 0 and IRQ_STATUS is written
+  // one to clear at a sweep of offsets around the cycle the error is counted.
+  // Whatever the order, the event must show on irq at least once.
+  task automatic irq_sweep(int f);
+    logic [31:0] value;
+    logic [31:0] crc_before;
+    logic [31:0] crc_after;
+    longint      start;
+    longint      last_beat;
+    longint      rise;
+    int          latency = -1;
+    int          write_cycles = 0;
+    bit          issue_late = 1'b0;
+
+    apb_write(f, RegIrqEnable, 32'(1) << IrqCrc);
+    start = fl_tb_cfg::now;
+    apb_write(f, RegIrqStatus, IrqAll);
+    write_cycles = int'(fl_tb_cfg::now - start);
+
+    for (int trial = 0; trial <= fl_tb_cfg::irq_trials; trial++) begin
+      int offset = trial == 0 ? 0 : (trial - 1) % 9 - 4;
+      bit seen = 1'b0;
+      if (issue_late) break;
+      apb_write(f, RegIrqStatus, IrqAll);
+      apb_read(f, RegCrcDrop, crc_before);
+      if (irq[f]) fl_tb_cfg::fail($sformatf("FIC %0d: irq high after IRQ_STATUS was cleared", f));
+      // the marked cell goes out in eight back-to-back beats
+      u_fabric.marked_start[f] = -1;
+      u_fabric.corrupt_idle[0][f] = 1'b1;
+      while (u_fabric.marked_start[f] < 0 && fl_tb_cfg::now < start + 100000) @(negedge clk);
+      last_beat = u_fabric.marked_start[f] + 7;
+
+      if (trial == 0) begin
+        // calibration: the cycle irq rises after the cell's last beat
+        rise = -1;
+        repeat (400) begin
+          @(negedge clk);
+          if (irq[f] && rise < 0) rise = fl_tb_cfg::now;
+        end
+        if (rise < 0) begin
+          fl_tb_cfg::fail($sformatf("FIC %0d: a CRC error never raised irq", f));
+          return;
+        end
+        latency = int'(rise - last_beat);
+        $display("[%0d] FIC %0d: irq rises %0d cycles after the last beat of a bad cell, a write takes %0d",
+                 fl_tb_cfg::now, f, latency, write_cycles);
+      end else begin
+        longint issue = last_beat + latency + offset - write_cycles;
+        if (issue < fl_tb_cfg::now) begin
+          fl_tb_cfg::fail($sformatf("irq sweep: the clear for offset %0d would start in the past", offset));
+          issue_late = 1'b1;
+        end
+        fork
+          begin
+            while (fl_tb_cfg::now < issue) @(negedge clk);
+            apb_write(f, RegIrqStatus, 32'(1) << IrqCrc);
+          end
+          begin
+            while (fl_tb_cfg::now < last_beat + latency + 40) begin
+              @(negedge clk);
+              if (irq[f]) seen = 1'b1;
+            end
+          end
+        join
+        if (u_fabric.marked_done[f] != last_beat)
+          fl_tb_cfg::fail($sformatf("irq sweep: the marked cell ended at %0d, not %0d", u_fabric.marked_done[f],
+                                    last_beat));
+        if (!seen)
+          fl_tb_cfg::fail($sformatf("FIC %0d: CRC event lost, W1C of IRQ_STATUS at offset %0d cleared it", f, offset));
+      end
+      apb_read(f, RegCrcDrop, crc_after);
+      if (crc_after != crc_before + 1)
+        fl_tb_cfg::fail($sformatf("FIC %0d: CRC_DROP[0] went from %0d to %0d for one bad cell", f, crc_before, crc_after));
+    end
+    $display("[%0d] FIC %0d: %0d clears of IRQ_STATUS around a CRC event", fl_tb_cfg::now, f, fl_tb_cfg::irq_trials);
+  endtask
+
+  // ==========================================================================
+  // Bring-up bound
+  // ==========================================================================
+
+  // A card is up with each peer 3L + 2T + d + (L + T) + d after reset, and
+  // the restart controller may round each of its three waits up by 16
+  // cycles. The first packet then needs a status, a grant and its data cell,
+  // each one transit, plus the seal wait, a memory read and reassembly.
+  task automatic check_bringup();
+    int     lifetime = fl_tb_cfg::lifetime + 1000 > LifetimeReset ? fl_tb_cfg::lifetime + 1000 : LifetimeReset;
+    int     slowest = 0;
+    longint transit;
+    longint bound;
+    for (int l = 0; l < 8; l++) if (u_fabric.delay[l] > slowest) slowest = u_fabric.delay[l];
+    transit = slowest + 2 * 12 + CtrlWaitReset;
+    bound = released_at + 3 * lifetime + 2 * RefreshReset + lifetime + RefreshReset + 2 * transit + 3 * 16 +
+            3 * transit + SealWaitReset + fl_tb_cfg::mem_lat_max + 256;
+    $display("First packet delivered per pair (bound %0d cycles after reset):", bound);
+    for (int g = 0; g < fl_tb_cfg::fics; g++) begin
+      string line = $sformatf("  to FIC %0d:", g);
+      for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+        longint at = fl_tb_cfg::first_at[g][fl_tb_cfg::cards[f]];
+        line = {line, $sformatf(" %7d", at)};
+        if (at < 0 || at > bound)
+          fl_tb_cfg::fail($sformatf("first packet from FIC %0d to FIC %0d at %0d, bound %0d", f, g, at, bound));
+      end
+      $display("%s", line);
+    end
+  endtask
 
   // ==========================================================================
   // Watchdogs
