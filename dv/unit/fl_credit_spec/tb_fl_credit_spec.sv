@@ -1232,6 +1232,9 @@ module tb_fl_credit_spec;
     end else if (test_name == "removed") begin
       removed_card();
       finish_run();
+    end else if (test_name == "incast") begin
+      incast_shares();
+      finish_run();
     end else if (test_name != "") fail($sformatf("unknown test %s", test_name));
 
     // ------------------------------------------------------------------------
@@ -1667,7 +1670,10 @@ module tb_fl_credit_spec;
     foreach (peers[i])
       for (int c = 0; c < NumClasses; c++) begin
         automatic Flow f = add_flow(peers[i], port, c);
-        f.packet_cells = 5;
+        // A VOQ holds whole packets, so the demand is four packets of six
+        // cells. A part packet would stay open at the egress and keep its
+        // flow active for good.
+        f.packet_cells = 6;
         add_demand(f, 24);
       end
     $display("many flows: %0d flows on port %0d", flows.size(), port);
@@ -1697,6 +1703,50 @@ module tb_fl_credit_spec;
     if (drop_closing != 0 || repaired != 3)
       violation($sformatf("many flows: %0d of 3 dropped closing grants resent", repaired));
     if (restart_on_close != 0) violation("many flows: no source restart during a closing grant");
+  endtask
+
+  // Seven cards send one class with the same packet size to one port whose
+  // ACTIVE_FLOW_LIMIT is 2, as the reduced build's incast, so places change
+  // hands by giving way and closing grants. Each card must get its equal
+  // share of the granted cells.
+  task automatic incast_shares();
+    int     port = 2;
+    int     cards = 7;
+    longint total = 0;
+    longint card_cells[int];
+    real    mean;
+    real    low = 2.0;
+    real    high = 0.0;
+    regs.port_rate[port]   = 24'(40 << 16);
+    regs.active_flow_limit = 11'd2;
+    regs.active_quantum    = 16'd16;
+    for (int i = 0; i < cards; i++) begin
+      automatic Flow f = add_flow(peers[i], port, 0);
+      card_cells[peers[i]] = 0;
+      f.packet_cells = 13;
+      add_demand(f, 13 * 100);
+    end
+    repeat (4000) @(posedge clk);
+    measuring = 1'b1;
+    repeat (40000) @(posedge clk);
+    measuring = 1'b0;
+    foreach (flows[i]) begin
+      card_cells[flows[i].card] += flows[i].measured;
+      total += flows[i].measured;
+    end
+    mean = real'(total) / real'(cards);
+    foreach (card_cells[card]) begin
+      real ratio = real'(card_cells[card]) / mean;
+      $display("incast: card %0d got %0d cells, %5.3f of equal", card, card_cells[card], ratio);
+      if (ratio < low) low = ratio;
+      if (ratio > high) high = ratio;
+    end
+    $display("incast: %0d cells over %0d cards, shares %5.3f to %5.3f of equal", total, cards, low,
+             high);
+    if (closing_grants == 0) fail("incast: no closing grant, so no flow gave way");
+    if (low < 0.95 || high > 1.05)
+      fail($sformatf("incast shares %5.3f to %5.3f of equal, against 5 %%", low, high));
+    settle("incast", 150000);
   endtask
 
   // ==========================================================================
