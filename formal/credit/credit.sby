@@ -5,7 +5,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 11
+depth 14
 timeout 280
 
 [engines]

@@ -1,4 +1,5 @@
 rtl/fl_credit/fl_credit_pkg.sv
+rtl/fl_credit/fl_credit_arb.sv
 rtl/fl_credit/fl_credit_pick.sv
 rtl/fl_credit/fl_credit_issue.sv
 rtl/fl_credit/fl_credit_decide.sv

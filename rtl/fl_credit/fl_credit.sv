@@ -51,6 +51,8 @@ module fl_credit #(
   localparam int DeltaW = 6;
   localparam int CoverW = 13;
 
+  fl_regs_t                                   regs_q;
+  card_t                                      card_id_q;
   logic        [   Cards-1:0]                 up;
 
   logic        [   Cards-1:0]                 source_ok;
@@ -81,6 +83,7 @@ module fl_credit #(
   logic        [    SrcW-1:0]                 commit_src;
   logic        [  GrantW-1:0]                 commit_cells;
   logic                                       commit_close;
+  logic                                       commit_active;
   logic                                       refused;
   logic                                       restart_handled;
   logic                                       peer_down;
@@ -116,6 +119,14 @@ module fl_credit #(
   restart_e                                   handshake_code;
   logic                                       handshake_take;
 
+  // Configuration and the card number are static data, so their registers
+  // have no reset. The clock runs in reset, so they hold the input values
+  // before the first operation.
+  always_ff @(posedge clk) begin
+    regs_q    <= regs;
+    card_id_q <= card_id;
+  end
+
   // ===========================================================================
   // Units
   // ===========================================================================
@@ -123,36 +134,37 @@ module fl_credit #(
   fl_credit_pick #(
       .CFG(CFG)
   ) u_pick (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .regs             (regs),
-      .source_ok        (source_ok),
-      .port_open        (port_open),
-      .global_closed    (global_closed),
-      .update_valid     (update_valid),
-      .update_flow      (update_flow),
-      .update_eligible  (update_eligible),
-      .update_cover     (update_cover),
-      .update_sweep     (update_sweep),
-      .update_open      (update_open),
-      .update_yield     (update_yield),
-      .update_close_need(update_close_need),
-      .update_leave     (update_leave),
-      .update_clear     (update_clear),
-      .commit_valid     (commit_valid),
-      .commit_port      (commit_port),
-      .commit_cls       (commit_cls),
-      .commit_src       (commit_src),
-      .commit_cells     (commit_cells),
-      .release_port     (release_port),
-      .row_src          (row_src),
-      .row_sweep        (row_sweep),
-      .active_count     (active_count),
-      .give_way         (give_way),
-      .pick_valid       (pick_valid),
-      .pick_take        (pick_take),
-      .pick_flow        (pick_flow),
-      .pick_open        (pick_open)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs                  (regs_q),
+      .source_ok             (source_ok),
+      .port_open             (port_open),
+      .global_closed         (global_closed),
+      .flow_update_valid     (update_valid),
+      .flow_update_flow      (update_flow),
+      .flow_update_eligible  (update_eligible),
+      .flow_update_cover     (update_cover),
+      .flow_update_sweep     (update_sweep),
+      .flow_update_open      (update_open),
+      .flow_update_yield     (update_yield),
+      .flow_update_close_need(update_close_need),
+      .flow_update_leave     (update_leave),
+      .flow_update_clear     (update_clear),
+      .flow_commit_valid     (commit_valid),
+      .flow_commit_port      (commit_port),
+      .flow_commit_cls       (commit_cls),
+      .flow_commit_src       (commit_src),
+      .flow_commit_cells     (commit_cells),
+      .flow_commit_active    (commit_active),
+      .flow_release_port     (release_port),
+      .row_src               (row_src),
+      .row_sweep             (row_sweep),
+      .active_count          (active_count),
+      .give_way              (give_way),
+      .pick_valid            (pick_valid),
+      .pick_take             (pick_take),
+      .pick_flow             (pick_flow),
+      .pick_open             (pick_open)
   );
 
   fl_credit_flow #(
@@ -162,7 +174,7 @@ module fl_credit #(
   ) u_flow (
       .clk              (clk),
       .rst_n            (rst_n),
-      .regs             (regs),
+      .regs             (regs_q),
       .occ              (occ),
       .up               (up),
       .status_valid     (status_valid),
@@ -208,6 +220,7 @@ module fl_credit #(
       .commit_src       (commit_src),
       .commit_cells     (commit_cells),
       .commit_close     (commit_close),
+      .commit_active    (commit_active),
       .refused          (refused),
       .release_port     (release_port),
       .entry_valid      (entry_valid),
@@ -222,7 +235,7 @@ module fl_credit #(
   ) u_totals (
       .clk            (clk),
       .rst_n          (rst_n),
-      .regs           (regs),
+      .regs           (regs_q),
       .occ_q          (occ_q),
       .up             (up),
       .w_src          (w_src),
@@ -246,7 +259,7 @@ module fl_credit #(
   ) u_sweep (
       .clk            (clk),
       .rst_n          (rst_n),
-      .regs           (regs),
+      .regs           (regs_q),
       .up             (up),
       .row_src        (row_src),
       .row_sweep      (row_sweep),
@@ -270,8 +283,8 @@ module fl_credit #(
   ) u_peer (
       .clk            (clk),
       .rst_n          (rst_n),
-      .regs           (regs),
-      .card_id        (card_id),
+      .regs           (regs_q),
+      .card_id        (card_id_q),
       .refresh_tick   (refresh_tick),
       .restart_valid  (restart_valid),
       .restart_ready  (restart_ready),
@@ -298,7 +311,7 @@ module fl_credit #(
   ) u_cells (
       .clk              (clk),
       .rst_n            (rst_n),
-      .regs             (regs),
+      .regs             (regs_q),
       .up               (up),
       .entry_valid      (entry_valid),
       .entry_ready      (entry_ready),
@@ -347,15 +360,13 @@ module fl_credit #(
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> up[commit_src])
   else $error("grant to a card that is not up");
 
+  // The pick module applies an update a cycle after D2
   a_cover_bit_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      update_valid && !update_clear |->
-      (u_flow.d2_cover_old != '0) == u_pick.cover_q[update_flow[ClassW+:PortW]]
-                                                [update_flow[ClassW-1:0]]
-                                                [update_flow[FlowW-1-:SrcW]]
-      && u_flow.d2_open_old_q == u_pick.open_q[update_flow[ClassW+:PortW]]
-                                              [update_flow[ClassW-1:0]]
-                                              [update_flow[FlowW-1-:SrcW]])
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid && !update_clear |=> $past(
+      u_flow.d2_cover_old != '0
+  ) == u_pick.cover_q[u_pick.update_port][u_pick.update_cls][u_pick.update_src] && $past(
+      u_flow.d2_open_old_q
+  ) == u_pick.open_q[u_pick.update_port][u_pick.update_cls][u_pick.update_src])
   else $error("coverage or open bit out of step with the flow state");
 
   a_card_id_stable :

@@ -64,6 +64,7 @@ module fl_credit_decide
     output logic         [GrantW-1:0] added,
     output flow_record_t              d2_final,
     output logic         [CoverW-1:0] d2_cover_old,
+    output logic                      active_before,
     output logic                      cover_left,
     output logic                      out_left,
     output logic                      entry_due,
@@ -195,66 +196,101 @@ module fl_credit_decide
   // New state of the flow
   // ===========================================================================
 
-  logic [    OutW:0] out_new;
-  logic [   WantW:0] want_new;
-  logic [CoverW-1:0] cover_new;
-  logic              active_new;
+  // Both outcomes, without and with the grant, are formed beside the gates,
+  // so the commit only selects between them at the end of the cycle.
+  typedef struct packed {
+    logic [OutW:0]          out;
+    logic [WantW:0]         want;
+    logic [CoverW-1:0]      coverage;
+    logic                   active;
+    logic [UsedW-1:0]       used;
+    logic                   close;
+    logic                   leave;
+    logic signed [DeltaW:0] reserve_delta;
+    logic signed [CoverW:0] port_delta;
+  } outcome_t;
+
+  outcome_t [1:0] outcomes;
+  outcome_t       chosen;
+
+  for (genvar take = 0; take < 2; take++) begin : g_outcome
+    always_comb begin
+      logic     [GrantW-1:0] cells;
+      logic     [   UsedW:0] used_sum;
+      outcome_t              result;
+      cells = (take != 0) ? grant_cells : '0;
+      used_sum = {1'b0, d2_used} + (UsedW + 1)'(grant_cells);
+      result.out = d2_out_base + (OutW + 1)'(cells);
+      result.want = (d2_want > (WantW + 1)'(cells)) ? d2_want - (WantW + 1)'(cells) : '0;
+      result.coverage = CoverW
+          '(clamp_count(d2_cover_base_q + count_t'(d2_granted_fix) + count_t'(cells), CoverW));
+      result.active = d2_record_q.open || result.coverage != '0;
+      result.used = d2_used;
+      result.close = d2_close;
+      if (take != 0) begin
+        result.close = giving_way;
+        if (!d2_active) begin
+          result.used = UsedW'(grant_cells);
+        end else begin
+          result.used = used_sum[UsedW] ? '1 : used_sum[UsedW-1:0];
+        end
+      end
+      if (!result.active) begin
+        result.used = '0;
+      end
+      if (d2_op_q == OP_CLEAR) begin
+        result.out    = '0;
+        result.want   = '0;
+        result.coverage  = '0;
+        result.active = 1'b0;
+        result.used   = '0;
+        result.close  = 1'b0;
+      end
+      result.leave = d2_op_q != OP_CLEAR && d2_active_old && !result.active
+                   && (d2_close || (quantum_spent(d2_used, regs.active_quantum) &&
+          give_way[d2_port][d2_cls]));
+      result.reserve_delta = '0;
+      if (d2_valid_q && (d2_op_q == OP_GRANT || d2_op_q == OP_STATUS)) begin
+        result.reserve_delta = signed'({1'b0, DeltaW'(cells)})
+                             - signed'({1'b0, d2_returned_delta_q});
+      end
+      result.port_delta = '0;
+      if (d2_valid_q) begin
+        result.port_delta = signed'({1'b0, result.coverage}) - signed'({1'b0, d2_cover_old});
+      end
+      outcomes[take] = result;
+    end
+  end
+
+  logic [OutW:0] out_new;
+
+  assign chosen  = outcomes[grant_commit];
+  assign out_new = chosen.out;
+  assign added   = grant_commit ? grant_cells : '0;
 
   always_comb begin
-    logic [UsedW:0] used_sum;
-    added = grant_commit ? grant_cells : '0;
-    used_sum = {1'b0, d2_used} + (UsedW + 1)'(grant_cells);
     d2_final = d2_record_q;
     d2_final.granted = d2_granted + count_t'(added);
-    d2_final.used = d2_used;
-    d2_final.close = d2_close;
-    if (grant_commit) begin
-      d2_final.close = giving_way;
-      if (!d2_active) begin
-        d2_final.used = UsedW'(grant_cells);
-      end else begin
-        d2_final.used = used_sum[UsedW] ? '1 : used_sum[UsedW-1:0];
-      end
-    end
-    out_new = d2_out_base + (OutW + 1)'(added);
-    want_new = (d2_want > (WantW + 1)'(added)) ? d2_want - (WantW + 1)'(added) : '0;
-    cover_new =
-        CoverW'(clamp_count(d2_cover_base_q + count_t'(d2_granted_fix) + count_t'(added), CoverW));
-    active_new = d2_final.open || cover_new != '0;
-    if (!active_new) begin
-      d2_final.used = '0;
-    end
+    d2_final.used = chosen.used;
+    d2_final.close = chosen.close;
     if (d2_op_q == OP_CLEAR) begin
-      d2_final   = '0;
-      out_new    = '0;
-      want_new   = '0;
-      cover_new  = '0;
-      active_new = 1'b0;
+      d2_final = '0;
     end
   end
 
-  assign cover_left = cover_new != '0;
-  assign out_left = out_new != '0;
+  assign active_before = d2_active;
+  assign cover_left = chosen.coverage != '0;
+  assign out_left = chosen.out != '0;
   assign entry_due = d2_valid_q && d2_op_q == OP_REFRESH && up[d2_src] && d2_out_base != '0;
 
-  assign update_eligible = want_new != '0 && out_new < (OutW + 1)'(FlowCap);
-  assign update_yield = active_new && quantum_spent(d2_final.used, regs.active_quantum);
-  assign update_close_need = short_of_cover(d2_final.open, d2_final.remaining, count_t'(cover_new));
-  assign update_leave      = d2_op_q != OP_CLEAR && d2_active_old && !active_new
-                           && (d2_close || (quantum_spent(
-      d2_used, regs.active_quantum
-  ) && give_way[d2_port][d2_cls]));
-
-  always_comb begin
-    reserve_delta = '0;
-    if (d2_valid_q && (d2_op_q == OP_GRANT || d2_op_q == OP_STATUS)) begin
-      reserve_delta = signed'({1'b0, (DeltaW)'(added)}) - signed'({1'b0, d2_returned_delta_q});
-    end
-    port_delta = '0;
-    if (d2_valid_q) begin
-      port_delta = signed'({1'b0, cover_new}) - signed'({1'b0, d2_cover_old});
-    end
-  end
+  assign update_eligible = chosen.want != '0 && chosen.out < (OutW + 1)'(FlowCap);
+  assign update_yield = chosen.active && quantum_spent(chosen.used, regs.active_quantum);
+  assign update_close_need = short_of_cover(
+      d2_final.open, d2_final.remaining, count_t'(chosen.coverage)
+  );
+  assign update_leave = chosen.leave;
+  assign reserve_delta = chosen.reserve_delta;
+  assign port_delta = chosen.port_delta;
 
   // ===========================================================================
   // Assertions
@@ -268,7 +304,7 @@ module fl_credit_decide
 
   a_full_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_commit |-> out_new == (OutW + 1)'(FlowCap) || want_new == '0)
+      grant_commit |-> out_new == (OutW + 1)'(FlowCap) || chosen.want == '0)
   else $error("grant of flow %0h left both room and need", d2_flow_q);
 
   a_window :

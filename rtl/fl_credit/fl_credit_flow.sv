@@ -77,6 +77,7 @@ module fl_credit_flow
     output logic           [            SrcW-1:0]                         commit_src,
     output logic           [          GrantW-1:0]                         commit_cells,
     output logic                                                          commit_close,
+    output logic                                                          commit_active,
     output logic                                                          refused,
     output logic           [fl_pkg::NumPorts-1:0]                         release_port,
 
@@ -107,10 +108,6 @@ module fl_credit_flow
 
   function automatic logic [FlowW-1:0] address_of(logic [FlowW-1:0] flow);
     return {flow[FlowW-1:1], bank_of(flow[ClassW+PortW:0])};
-  endfunction
-
-  function automatic count_t newest(count_t a, count_t b);
-    return count_after(a, b) ? a : b;
   endfunction
 
   // ===========================================================================
@@ -145,14 +142,24 @@ module fl_credit_flow
   logic         [EntryCountW-1:0] entry_count;
 
   // Later stage registers, declared here for the issue rules
+  logic                           a_valid_q;
+  op_e                            a_op_q;
+  logic         [      FlowW-1:0] a_flow_q;
+  logic                           d0_valid_q;
+  op_e                            d0_op_q;
+  logic         [      FlowW-1:0] d0_flow_q;
+  logic                           d1_valid_q;
+  op_e                            d1_op_q;
+  logic         [      FlowW-1:0] d1_flow_q;
+  logic                           d2_valid_q;
+  op_e                            d2_op_q;
+  logic         [      FlowW-1:0] d2_flow_q;
   logic                           w_valid_q;
   op_e                            w_op_q;
   logic         [      FlowW-1:0] w_flow_q;
   flow_record_t                   w_record_q;
-  logic                           d1_valid_q;
-  op_e                            d1_op_q;
-  logic                           d2_valid_q;
-  op_e                            d2_op_q;
+  flow_record_t                   w1_record_q;
+  flow_record_t                   d2_final;
   logic                           w_writes;
 
   assign w_writes = w_valid_q;
@@ -161,6 +168,12 @@ module fl_credit_flow
   always_comb begin
     int reserved;
     reserved = int'(entry_count);
+    if (a_valid_q && (a_op_q == OP_GRANT || a_op_q == OP_REFRESH)) begin
+      reserved++;
+    end
+    if (d0_valid_q && (d0_op_q == OP_GRANT || d0_op_q == OP_REFRESH)) begin
+      reserved++;
+    end
     if (d1_valid_q && (d1_op_q == OP_GRANT || d1_op_q == OP_REFRESH)) begin
       reserved++;
     end
@@ -193,8 +206,11 @@ module fl_credit_flow
       .refresh_flow (refresh_flow),
       .refresh_take (refresh_take),
       .entry_room   (entry_room),
-      .w_writes     (w_writes),
-      .w_bank       (bank_of(w_flow_q[ClassW+PortW:0])),
+      .w_writes     (d2_valid_q),
+      .w_bank       (bank_of(d2_flow_q[ClassW+PortW:0])),
+      .read_valid   (a_valid_q),
+      .read_op      (a_op_q),
+      .read_flow    (a_flow_q),
       .issue_valid  (issue_valid),
       .issue_op     (issue_op),
       .issue_flow   (issue_flow),
@@ -203,23 +219,56 @@ module fl_credit_flow
   );
 
   // ===========================================================================
-  // Flow state RAM
+  // A: flow state read
   // ===========================================================================
+
+  // The RAM is read a cycle after the choice, from registers, and its data
+  // is registered in D0 before the merge. An operation reaches D1 three
+  // cycles after its choice, so D1 forwards from D2, W, W1 and W2. The
+  // flow compares are made in A against the operations that will be
+  // ahead of it in D1.
+  logic   a_open_q;
+  count_t a_demand_q;
+  count_t a_sent_q;
+  count_t a_returned_q;
+  logic   a_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid_q    <= 1'b0;
+      a_op_q       <= OP_REFRESH;
+      a_flow_q     <= '0;
+      a_open_q     <= 1'b0;
+      a_demand_q   <= '0;
+      a_sent_q     <= '0;
+      a_returned_q <= '0;
+      a_last_q     <= 1'b0;
+    end else begin
+      a_valid_q    <= issue_valid;
+      a_op_q       <= issue_op;
+      a_flow_q     <= issue_flow;
+      a_open_q     <= pick_open;
+      a_demand_q   <= status.demand;
+      a_sent_q     <= status.sent;
+      a_returned_q <= status.returned;
+      a_last_q     <= clear_last;
+    end
+  end
 
   // A flow record counts as zero until its first write, so reset needs no
   // sweep of the RAM, and an unwritten address is never read
   logic [Flows-1:0] known_q;
-  logic             d1_known_q;
+  logic             d0_known_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       known_q    <= '0;
-      d1_known_q <= 1'b0;
+      d0_known_q <= 1'b0;
     end else begin
       if (w_writes) begin
         known_q[w_flow_q] <= 1'b1;
       end
-      d1_known_q <= known_q[issue_flow];
+      d0_known_q <= known_q[a_flow_q];
     end
   end
 
@@ -234,92 +283,126 @@ module fl_credit_flow
       .we   (w_writes),
       .waddr(address_of(w_flow_q)),
       .wdata(w_record_q),
-      .re   (issue_valid && known_q[issue_flow]),
-      .raddr(address_of(issue_flow)),
+      .re   (a_valid_q && known_q[a_flow_q]),
+      .raddr(address_of(a_flow_q)),
       .rdata(ram_rdata)
   );
+
+  // ===========================================================================
+  // D0: read data registered
+  // ===========================================================================
+
+  logic   d0_open_q;
+  count_t d0_demand_q;
+  count_t d0_sent_q;
+  count_t d0_returned_q;
+  logic   d0_last_q;
+  logic   d0_hit_d2_q;
+  logic   d0_hit_w_q;
+  logic   d0_hit_w1_q;
+  logic   d0_hit_w2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d0_valid_q    <= 1'b0;
+      d0_op_q       <= OP_REFRESH;
+      d0_flow_q     <= '0;
+      d0_open_q     <= 1'b0;
+      d0_demand_q   <= '0;
+      d0_sent_q     <= '0;
+      d0_returned_q <= '0;
+      d0_last_q     <= 1'b0;
+      d0_hit_d2_q   <= 1'b0;
+      d0_hit_w_q    <= 1'b0;
+      d0_hit_w1_q   <= 1'b0;
+      d0_hit_w2_q   <= 1'b0;
+    end else begin
+      d0_valid_q    <= a_valid_q;
+      d0_op_q       <= a_op_q;
+      d0_flow_q     <= a_flow_q;
+      d0_open_q     <= a_open_q;
+      d0_demand_q   <= a_demand_q;
+      d0_sent_q     <= a_sent_q;
+      d0_returned_q <= a_returned_q;
+      d0_last_q     <= a_last_q;
+      d0_hit_d2_q   <= d0_valid_q && d0_flow_q == a_flow_q;
+      d0_hit_w_q    <= d1_valid_q && d1_flow_q == a_flow_q;
+      d0_hit_w1_q   <= d2_valid_q && d2_flow_q == a_flow_q;
+      d0_hit_w2_q   <= w_valid_q && w_flow_q == a_flow_q;
+    end
+  end
 
   // ===========================================================================
   // D1: forwarding and merge
   // ===========================================================================
 
-  logic   [FlowW-1:0] d1_flow_q;
-  logic               d1_open_q;
-  count_t             d1_demand_q;
-  count_t             d1_sent_q;
-  count_t             d1_returned_q;
-  logic               d1_last_q;
+  logic         d1_open_q;
+  count_t       d1_demand_q;
+  count_t       d1_sent_q;
+  count_t       d1_returned_q;
+  logic         d1_last_q;
+  flow_record_t d1_rdata_q;
+  logic         d1_step_known_q;
+  step_t        d1_step_q;
+  logic         d1_hit_d2_q;
+  logic         d2_hit_w_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d1_valid_q    <= 1'b0;
-      d1_op_q       <= OP_REFRESH;
-      d1_flow_q     <= '0;
-      d1_open_q     <= 1'b0;
-      d1_demand_q   <= '0;
-      d1_sent_q     <= '0;
-      d1_returned_q <= '0;
-      d1_last_q     <= 1'b0;
+      d1_valid_q      <= 1'b0;
+      d1_op_q         <= OP_REFRESH;
+      d1_flow_q       <= '0;
+      d1_open_q       <= 1'b0;
+      d1_demand_q     <= '0;
+      d1_sent_q       <= '0;
+      d1_returned_q   <= '0;
+      d1_last_q       <= 1'b0;
+      d1_rdata_q      <= '0;
+      d1_step_known_q <= 1'b0;
+      d1_step_q       <= '0;
+      d1_hit_d2_q     <= 1'b0;
+      d2_hit_w_q      <= 1'b0;
     end else begin
-      d1_valid_q    <= issue_valid;
-      d1_op_q       <= issue_op;
-      d1_flow_q     <= issue_flow;
-      d1_open_q     <= pick_open;
-      d1_demand_q   <= status.demand;
-      d1_sent_q     <= status.sent;
-      d1_returned_q <= status.returned;
-      d1_last_q     <= clear_last;
+      d1_valid_q <= d0_valid_q;
+      d1_op_q <= d0_op_q;
+      d1_flow_q <= d0_flow_q;
+      d1_open_q <= d0_open_q;
+      d1_demand_q <= d0_demand_q;
+      d1_sent_q <= d0_sent_q;
+      d1_returned_q <= d0_returned_q;
+      d1_last_q <= d0_last_q;
+      d1_rdata_q      <= d0_hit_w_q ? d2_final : d0_hit_w1_q ? w_record_q
+                       : d0_hit_w2_q ? w1_record_q : d0_known_q ? ram_rdata : '0;
+      d1_step_known_q <= step_known;
+      d1_step_q <= step_rdata;
+      d1_hit_d2_q <= d0_hit_d2_q;
+      d2_hit_w_q <= d1_hit_d2_q;
     end
   end
 
-  logic                     d2_clear_last_q;
-  logic         [FlowW-1:0] d2_flow_q;
-  flow_record_t             d2_record_q;
-  flow_record_t             w1_record_q;
+  logic         d2_clear_last_q;
+  flow_record_t d2_record_q;
 
-  flow_record_t             d1_current;
-  flow_record_t             d1_merged;
-  logic                     d1_bogus;
-  logic                     d1_expired;
-  time_t                    d1_age;
-  count_t                   d1_ahead;
-  count_t                   d1_out_old;
-  count_t                   d1_out_base;
-  count_t                   d1_want_base;
-  count_t                   d1_cover_old;
-  count_t                   d1_cover_base;
+  flow_record_t d1_current;
+  flow_record_t d1_merged;
+  logic         d1_bogus;
+  logic         d1_expired;
+  time_t        d1_age;
+  count_t       d1_ahead;
+  count_t       d1_out_old;
+  count_t       d1_out_base;
+  count_t       d1_want_base;
+  count_t       d1_cover_old;
+  count_t       d1_cover_base;
+  count_t       d1_want_old;
+  count_t       d1_cover_stepped;
 
-  // The flow compares for forwarding are made in R against the operations
-  // that will be one stage ahead, to keep them off the D1 adders.
-  logic                     d1_hit_d2_q;
-  logic                     d1_hit_w_q;
-  logic                     d1_hit_w1_q;
-  logic                     d2_hit_w_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d1_hit_d2_q <= 1'b0;
-      d1_hit_w_q  <= 1'b0;
-      d1_hit_w1_q <= 1'b0;
-      d2_hit_w_q  <= 1'b0;
-    end else begin
-      d1_hit_d2_q <= d1_valid_q && d1_flow_q == issue_flow;
-      d1_hit_w_q  <= d2_valid_q && d2_flow_q == issue_flow;
-      d1_hit_w1_q <= w_valid_q && w_flow_q == issue_flow;
-      d2_hit_w_q  <= d1_hit_d2_q;
-    end
-  end
-
-  // Youngest older writer first. The D2 fields of the operation one stage
-  // ahead are not final yet: D2 takes them from W, except after a clear.
+  // Youngest older writer first. W, W1 and W2 were merged into the read
+  // data in D0, W from the record D2 was finishing then. The D2 fields of
+  // the operation one stage ahead are not final yet: D2 takes them from W,
+  // except after a clear.
   always_comb begin
-    d1_current = d1_known_q ? ram_rdata : '0;
-    if (d1_hit_w1_q) begin
-      d1_current = w1_record_q;
-    end
-    if (d1_hit_w_q) begin
-      d1_current = w_record_q;
-    end
+    d1_current = d1_rdata_q;
     if (d1_hit_d2_q) begin
       d1_current.demand    = d2_record_q.demand;
       d1_current.sent      = d2_record_q.sent;
@@ -348,13 +431,33 @@ module fl_credit_flow
   // Every operation but a clear takes the newest reassembly step. A step
   // behind a count that expiry raised is ignored whole.
   flow_record_t d1_stepped;
+  logic         d1_step_behind;
+
+  logic         d1_newer_demand;
+  logic         d1_newer_sent;
+  logic         d1_newer_returned;
+
+  // The step and the status are compared against each source of the record
+  // at once, and the forwarding then selects the result
+  always_comb begin
+    d1_step_behind    = count_after(d1_rdata_q.received, d1_step_q.received);
+    d1_newer_demand   = count_after(d1_demand_q, d1_rdata_q.demand);
+    d1_newer_sent     = count_after(d1_sent_q, d1_rdata_q.sent);
+    d1_newer_returned = count_after(d1_returned_q, d1_rdata_q.returned);
+    if (d1_hit_d2_q) begin
+      d1_step_behind    = count_after(d2_record_q.received, d1_step_q.received);
+      d1_newer_demand   = count_after(d1_demand_q, d2_record_q.demand);
+      d1_newer_sent     = count_after(d1_sent_q, d2_record_q.sent);
+      d1_newer_returned = count_after(d1_returned_q, d2_record_q.returned);
+    end
+  end
 
   always_comb begin
     d1_stepped = d1_current;
-    if (step_known && !count_after(d1_current.received, step_rdata.received)) begin
-      d1_stepped.received  = step_rdata.received;
-      d1_stepped.open      = step_rdata.open;
-      d1_stepped.remaining = step_rdata.remaining;
+    if (d1_step_known_q && !d1_step_behind) begin
+      d1_stepped.received  = d1_step_q.received;
+      d1_stepped.open      = d1_step_q.open;
+      d1_stepped.remaining = d1_step_q.remaining;
     end
   end
 
@@ -363,9 +466,9 @@ module fl_credit_flow
     d1_bogus  = 1'b0;
     case (d1_op_q)
       OP_STATUS: begin
-        d1_merged.demand   = newest(d1_demand_q, d1_current.demand);
-        d1_merged.sent     = newest(d1_sent_q, d1_current.sent);
-        d1_merged.returned = newest(d1_returned_q, d1_current.returned);
+        d1_merged.demand   = d1_newer_demand ? d1_demand_q : d1_current.demand;
+        d1_merged.sent     = d1_newer_sent ? d1_sent_q : d1_current.sent;
+        d1_merged.returned = d1_newer_returned ? d1_returned_q : d1_current.returned;
       end
       OP_REFRESH: begin
         if (d1_expired) begin
@@ -396,16 +499,12 @@ module fl_credit_flow
     d1_cover_base = d1_merged.granted - d1_merged.returned - d1_merged.received;
     // A status claiming more than was granted, or a demand more than a full
     // VOQ ahead of sent, is dropped whole. The check runs beside the merge
-    // and picks the old values after it.
+    // and the D2 registers pick the old values after the clamps.
     d1_ahead = d1_merged.demand - d1_merged.sent;
     d1_bogus     = d1_op_q == OP_STATUS
                  && (d1_out_base[CountW-1] || (!d1_ahead[CountW-1] && d1_ahead > FullVoq));
-    if (d1_bogus) begin
-      d1_merged     = d1_stepped;
-      d1_out_base   = d1_out_old;
-      d1_want_base  = d1_current.demand - d1_current.granted + d1_current.returned;
-      d1_cover_base = d1_stepped.granted - d1_stepped.returned - d1_stepped.received;
-    end
+    d1_want_old = d1_current.demand - d1_current.granted + d1_current.returned;
+    d1_cover_stepped = d1_stepped.granted - d1_stepped.returned - d1_stepped.received;
   end
 
   // reservation of the source, corrected in D2
@@ -442,44 +541,52 @@ module fl_credit_flow
       d2_reserve_q        <= '0;
       d2_clear_last_q     <= 1'b0;
     end else begin
-      d2_valid_q          <= d1_valid_q;
-      d2_op_q             <= d1_op_q;
-      d2_flow_q           <= d1_flow_q;
-      d2_open_q           <= d1_open_q;
-      d2_open_old_q       <= d1_current.open;
-      d2_record_q         <= d1_merged;
-      d2_out_base_q       <= OutW'(clamp_count(d1_out_base, OutW));
-      d2_want_q           <= WantW'(clamp_count(d1_want_base, WantW));
-      d2_cover_old_q      <= d1_cover_old;
-      d2_cover_base_q     <= d1_cover_base;
-      d2_returned_delta_q <= DeltaW'(d1_merged.returned - d1_current.returned);
-      d2_reserve_q        <= d1_reserve;
-      d2_clear_last_q     <= d1_op_q == OP_CLEAR && d1_last_q;
+      d2_valid_q <= d1_valid_q;
+      d2_op_q <= d1_op_q;
+      d2_flow_q <= d1_flow_q;
+      d2_open_q <= d1_open_q;
+      d2_open_old_q <= d1_current.open;
+      d2_record_q <= d1_bogus ? d1_stepped : d1_merged;
+      d2_out_base_q <= d1_bogus ? OutW'(clamp_count(
+          d1_out_old, OutW
+      )) : OutW'(clamp_count(
+          d1_out_base, OutW
+      ));
+      d2_want_q <= d1_bogus ? WantW'(clamp_count(
+          d1_want_old, WantW
+      )) : WantW'(clamp_count(
+          d1_want_base, WantW
+      ));
+      d2_cover_old_q <= d1_cover_old;
+      d2_cover_base_q <= d1_bogus ? d1_cover_stepped : d1_cover_base;
+      d2_returned_delta_q <= d1_bogus ? '0 : DeltaW'(d1_merged.returned - d1_current.returned);
+      d2_reserve_q <= d1_reserve;
+      d2_clear_last_q <= d1_op_q == OP_CLEAR && d1_last_q;
     end
   end
 
-  logic         [  SrcW-1:0] d2_src;
-  port_t                     d2_port;
-  class_t                    d2_cls;
-  logic         [GrantW-1:0] w_cells_q;
-  logic         [  SrcW-1:0] w_src_q;
-  logic signed  [  DeltaW:0] w_reserve_delta_q;
-  port_t                     w_port_q;
-  logic signed  [  CoverW:0] w_port_delta_q;
-  logic         [  SrcW-1:0] w1_src_q;
-  logic signed  [  DeltaW:0] w1_reserve_delta_q;
+  logic        [  SrcW-1:0] d2_src;
+  port_t                    d2_port;
+  class_t                   d2_cls;
+  logic        [GrantW-1:0] w_cells_q;
+  logic        [  SrcW-1:0] w_src_q;
+  logic signed [  DeltaW:0] w_reserve_delta_q;
+  port_t                    w_port_q;
+  logic signed [  CoverW:0] w_port_delta_q;
+  logic        [  SrcW-1:0] w1_src_q;
+  logic signed [  DeltaW:0] w1_reserve_delta_q;
 
-  logic                      grant_commit;
-  logic         [GrantW-1:0] grant_cells;
-  logic                      giving_way;
-  logic         [GrantW-1:0] added;
-  flow_record_t              d2_final;
-  logic         [CoverW-1:0] d2_cover_old;
-  logic                      cover_left;
-  logic                      out_left;
-  logic                      entry_due;
-  logic signed  [  DeltaW:0] reserve_delta;
-  logic signed  [  CoverW:0] port_delta;
+  logic                     grant_commit;
+  logic        [GrantW-1:0] grant_cells;
+  logic                     giving_way;
+  logic                     active_before;
+  logic        [GrantW-1:0] added;
+  logic        [CoverW-1:0] d2_cover_old;
+  logic                     cover_left;
+  logic                     out_left;
+  logic                     entry_due;
+  logic signed [  DeltaW:0] reserve_delta;
+  logic signed [  CoverW:0] port_delta;
 
   assign d2_src  = d2_flow_q[FlowW-1-:SrcW];
   assign d2_port = d2_flow_q[ClassW+:PortW];
@@ -525,6 +632,7 @@ module fl_credit_flow
       .added              (added),
       .d2_final           (d2_final),
       .d2_cover_old       (d2_cover_old),
+      .active_before      (active_before),
       .cover_left         (cover_left),
       .out_left           (out_left),
       .entry_due          (entry_due),
@@ -536,22 +644,23 @@ module fl_credit_flow
       .port_delta         (port_delta)
   );
 
-  assign commit_valid = grant_commit;
-  assign commit_port  = d2_port;
-  assign commit_cls   = d2_cls;
-  assign commit_src   = d2_src;
-  assign commit_cells = grant_cells;
-  assign commit_close = giving_way;
-  assign refused      = d2_valid_q && d2_op_q == OP_GRANT && !grant_commit;
+  assign commit_valid  = grant_commit;
+  assign commit_port   = d2_port;
+  assign commit_cls    = d2_cls;
+  assign commit_src    = d2_src;
+  assign commit_cells  = grant_cells;
+  assign commit_close  = giving_way;
+  assign commit_active = active_before;
+  assign refused       = d2_valid_q && d2_op_q == OP_GRANT && !grant_commit;
 
-  assign update_valid = d2_valid_q;
-  assign update_flow  = d2_flow_q;
-  assign update_cover = cover_left;
-  assign update_sweep = out_left || cover_left;
-  assign update_open  = d2_final.open;
-  assign update_clear = d2_op_q == OP_CLEAR;
+  assign update_valid  = d2_valid_q;
+  assign update_flow   = d2_flow_q;
+  assign update_cover  = cover_left;
+  assign update_sweep  = out_left || cover_left;
+  assign update_open   = d2_final.open;
+  assign update_clear  = d2_op_q == OP_CLEAR;
 
-  assign clear_done   = d2_valid_q && d2_clear_last_q;
+  assign clear_done    = d2_valid_q && d2_clear_last_q;
 
   // ===========================================================================
   // Grant entries

@@ -39,6 +39,11 @@ module fl_credit_issue
     input logic w_writes,
     input logic w_bank,
 
+    // read stage, a cycle after the choice
+    input logic             read_valid,
+    input op_e              read_op,
+    input logic [FlowW-1:0] read_flow,
+
     output logic              issue_valid,
     output op_e               issue_op,
     output logic  [FlowW-1:0] issue_flow,
@@ -71,6 +76,20 @@ module fl_credit_issue
   // Reassembly steps
   // ===========================================================================
 
+  // Steps are registered on arrival, off the step RAM address
+  logic  open_valid_q;
+  open_t open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_q <= 1'b0;
+      open_q       <= '0;
+    end else begin
+      open_valid_q <= open_valid;
+      open_q       <= open;
+    end
+  end
+
   // Every step carries the flow's whole reassembly state and has no ready,
   // so it is written straight into the step RAM and the flow is queued for
   // a visit that merges it into the record. A visit that finds the queue
@@ -92,11 +111,11 @@ module fl_credit_issue
   logic                              visit_pop;
 
   always_comb begin
-    step_flow         = flow_of(SrcW'(open.src), open.port, open.cls);
-    step_in.received  = open.received;
-    step_in.open      = open.open;
-    step_in.remaining = open.open ? open.remaining : '0;
-    step_write        = open_valid && (int'(open.src) < Cards) && up[SrcW'(open.src)];
+    step_flow         = flow_of(SrcW'(open_q.src), open_q.port, open_q.cls);
+    step_in.received  = open_q.received;
+    step_in.open      = open_q.open;
+    step_in.remaining = open_q.open ? open_q.remaining : '0;
+    step_write        = open_valid_q && (int'(open_q.src) < Cards) && up[SrcW'(open_q.src)];
   end
 
   assign visit_last = visit_tail_q - VisitPtrW'(1);
@@ -145,13 +164,13 @@ module fl_credit_issue
       step_known_q <= '0;
       step_known   <= 1'b0;
     end else begin
-      if (issue_valid && issue_op == OP_CLEAR) begin
-        step_known_q[issue_flow] <= 1'b0;
+      if (clear_take) begin
+        step_known_q[clear_flow] <= 1'b0;
       end
       if (step_write) begin
         step_known_q[step_flow] <= 1'b1;
       end
-      step_known <= step_known_q[issue_flow] && !(issue_valid && issue_op == OP_CLEAR);
+      step_known <= step_known_q[read_flow] && !(read_valid && read_op == OP_CLEAR);
     end
   end
 
@@ -163,8 +182,8 @@ module fl_credit_issue
       .we   (step_write),
       .waddr(step_flow),
       .wdata(step_in),
-      .re   (issue_valid && step_known_q[issue_flow]),
-      .raddr(issue_flow),
+      .re   (read_valid && step_known_q[read_flow]),
+      .raddr(read_flow),
       .rdata(step_rdata)
   );
 
@@ -182,8 +201,8 @@ module fl_credit_issue
   assign status_drop = !(int'(status.card) < Cards) || !up[SrcW'(status.card)];
 
   // The flow state RAM is two one-port banks by bank_of(). An operation
-  // may not read the bank that W writes in the same cycle, so it waits a
-  // cycle.
+  // reads a cycle after its choice and may not read the bank that W writes
+  // then, so it waits a cycle when the operation now in D2 uses its bank.
   logic [FlowW-1:0] status_flow;
   logic             status_bank_ok;
   logic             grant_bank_ok;

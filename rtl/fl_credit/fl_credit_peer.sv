@@ -108,6 +108,24 @@ module fl_credit_peer #(
     end
   end
 
+  // Deadlines of the waits that start in a cycle, formed a cycle ahead so
+  // that no adder sits before the 128 deadline registers
+  time_t life_end_q;
+  time_t quarantine_end_q;
+  time_t grace_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      life_end_q       <= '0;
+      quarantine_end_q <= '0;
+      grace_end_q      <= '0;
+    end else begin
+      life_end_q       <= now_q + time_t'(1) + life_q;
+      quarantine_end_q <= now_q + time_t'(1) + quarantine_q;
+      grace_end_q      <= now_q + time_t'(1) + grace_q;
+    end
+  end
+
   // Acknowledgements from before our own reset may still be in the fabric,
   // so requests and acknowledgements wait three lifetimes and two refresh
   // intervals after reset. The flag clears once and stays clear.
@@ -128,61 +146,106 @@ module fl_credit_peer #(
   // Peer state
   // ===========================================================================
 
-  phase_e [   Cards-1:0] phase_q;
-  time_t  [   Cards-1:0] deadline_q;
-  logic   [   Cards-1:0] up_q;
-  logic   [   Cards-1:0] requesting_q;
-  logic   [   Cards-1:0] answer_q;
-  logic   [   Cards-1:0] ack_pending_q;
-  logic   [   Cards-1:0] request_pending_q;
-  logic   [  GroupW-1:0] group_q;
+  phase_e   [   Cards-1:0] phase_q;
+  time_t    [   Cards-1:0] deadline_q;
+  logic     [   Cards-1:0] up_q;
+  logic     [   Cards-1:0] requesting_q;
+  logic     [   Cards-1:0] answer_q;
+  logic     [   Cards-1:0] ack_pending_q;
+  logic     [   Cards-1:0] request_pending_q;
+  logic     [  GroupW-1:0] group_q;
 
-  logic   [   Cards-1:0] cell_wanted;
-  logic   [   Cards-1:0] cell_grant;
-  logic   [    SrcW-1:0] cell_src;
+  logic     [   Cards-1:0] cell_wanted;
+  logic                    cell_any;
+  logic     [    SrcW-1:0] cell_src;
+  logic                    cell_load;
+  logic                    cell_valid_q;
+  logic     [    SrcW-1:0] cell_src_q;
+  restart_e                cell_code_q;
 
-  logic   [    SrcW-1:0] own;
-  logic                  event_take;
-  logic   [    SrcW-1:0] event_card;
-  logic                  event_in_range;
-  logic                  event_own;
-  logic   [MaxCards-1:0] up_wide;
+  logic     [    SrcW-1:0] own;
+  logic                    event_take;
+  logic     [    SrcW-1:0] event_card;
+  logic                    event_in_range;
+  logic                    event_own;
+  logic     [MaxCards-1:0] up_wide;
 
-  assign own            = SrcW'(card_id);
-  assign event_in_range = int'(restart.card) < Cards;
-  assign event_card     = SrcW'(restart.card);
-  assign event_own      = event_card == own;
-  assign restart_ready  = live_q && !(clear_done && clear_done_card == event_card);
-  assign event_take     = restart_valid && restart_ready && event_in_range && !event_own;
+  // Restart events come from another unit late in the cycle and pass a
+  // register slice before they reach the peer state
+  logic                    restart_slice_valid;
+  logic                    restart_slice_ready;
+  restart_t                restart_slice;
+
+  fl_skid #(
+      .T(restart_t)
+  ) u_restart_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (restart_valid),
+      .in_ready (restart_ready),
+      .in_data  (restart),
+      .out_valid(restart_slice_valid),
+      .out_ready(restart_slice_ready),
+      .out_data (restart_slice)
+  );
+
+  assign own = SrcW'(card_id);
+  assign event_in_range = int'(restart_slice.card) < Cards;
+  assign event_card = SrcW'(restart_slice.card);
+  assign event_own = event_card == own;
+  assign restart_slice_ready = live_q && !(clear_done && clear_done_card == event_card);
+  assign event_take = restart_slice_valid && restart_slice_ready && event_in_range && !event_own;
 
   // Timers are checked for one group of peers a cycle, so a wait ends at
-  // most one round of Cards / Lanes cycles after its deadline.
-  logic [Lanes-1:0][SrcW-1:0] lane_card;
-  logic [Lanes-1:0]           lane_due;
-  logic [Lanes-1:0]           lane_reachable;
-  logic [Lanes-1:0]           lane_busy;
+  // most one round of Cards / Lanes cycles after its deadline. A group is
+  // read in one cycle and acted on in the next, so the read compares the
+  // deadline with the next cycle's time. A card with an event or a clear
+  // in either cycle is skipped for that round.
+  logic   [Lanes-1:0][SrcW-1:0] lane_card;
+  logic   [Lanes-1:0]           lane_event;
+  logic   [Lanes-1:0][SrcW-1:0] lane_card_q;
+  logic   [Lanes-1:0]           lane_due_q;
+  logic   [Lanes-1:0]           lane_reachable_q;
+  logic   [Lanes-1:0]           lane_up_q;
+  phase_e [Lanes-1:0]           lane_phase_q;
+  logic   [Lanes-1:0]           lane_event_q;
+  logic   [Lanes-1:0]           lane_busy;
 
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
-      time_t late;
-      card_t wide;
       lane_card[k] = SrcW'({group_q, LaneW'(k)});
-      late = now_q - deadline_q[lane_card[k]];
-      lane_due[k] = !late[TimeW-1];
-      wide = '0;
-      wide[SrcW-1:0] = lane_card[k];
-      lane_reachable[k] = card_reachable[wide];
-      lane_busy[k]      = (event_take && event_card == lane_card[k])
-                        || (clear_done && clear_done_card == lane_card[k])
-                        || lane_card[k] == own;
+      lane_event[k] = (event_take && event_card == lane_card[k])
+                    || (clear_done && clear_done_card == lane_card[k]);
+      lane_busy[k]  = lane_event_q[k] || (event_take && event_card == lane_card_q[k])
+                    || (clear_done && clear_done_card == lane_card_q[k])
+                    || lane_card_q[k] == own;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_q <= '0;
+      group_q          <= '0;
+      lane_card_q      <= '0;
+      lane_due_q       <= '0;
+      lane_reachable_q <= '0;
+      lane_up_q        <= '0;
+      lane_phase_q     <= {Lanes{PH_NONE}};
+      lane_event_q     <= '0;
     end else begin
       group_q <= group_q + GroupW'(1);
+      for (int k = 0; k < Lanes; k++) begin
+        time_t late;
+        card_t wide;
+        late = now_q + time_t'(1) - deadline_q[lane_card[k]];
+        wide = '0;
+        wide[SrcW-1:0] = lane_card[k];
+        lane_card_q[k]      <= lane_card[k];
+        lane_due_q[k]       <= !late[TimeW-1];
+        lane_reachable_q[k] <= card_reachable[wide];
+        lane_up_q[k]        <= up_q[lane_card[k]];
+        lane_phase_q[k]     <= phase_q[lane_card[k]];
+        lane_event_q[k]     <= lane_event[k];
+      end
     end
   end
 
@@ -200,33 +263,33 @@ module fl_credit_peer #(
       // timers, one group of peers a cycle
       for (int k = 0; k < Lanes; k++) begin
         if (!lane_busy[k]) begin
-          case (phase_q[lane_card[k]])
+          case (lane_phase_q[k])
             PH_QUARANTINE: begin
-              if (lane_due[k]) begin
-                phase_q[lane_card[k]] <= PH_CLEAR_WAIT;
+              if (lane_due_q[k]) begin
+                phase_q[lane_card_q[k]] <= PH_CLEAR_WAIT;
               end
             end
             PH_GRACE: begin
-              if (lane_due[k]) begin
-                phase_q[lane_card[k]] <= PH_NONE;
+              if (lane_due_q[k]) begin
+                phase_q[lane_card_q[k]] <= PH_NONE;
               end
             end
             PH_NONE: begin
-              if (up_q[lane_card[k]] && !lane_reachable[k]) begin
-                phase_q[lane_card[k]]    <= PH_UNREACH;
-                deadline_q[lane_card[k]] <= now_q + life_q;
+              if (lane_up_q[k] && !lane_reachable_q[k]) begin
+                phase_q[lane_card_q[k]]    <= PH_UNREACH;
+                deadline_q[lane_card_q[k]] <= life_end_q;
               end
             end
             PH_UNREACH: begin
-              if (lane_reachable[k]) begin
-                phase_q[lane_card[k]] <= PH_NONE;
-              end else if (lane_due[k]) begin
+              if (lane_reachable_q[k]) begin
+                phase_q[lane_card_q[k]] <= PH_NONE;
+              end else if (lane_due_q[k]) begin
                 // a card gone for a lifetime is cleared, then asked to restart
-                phase_q[lane_card[k]]      <= PH_QUARANTINE;
-                deadline_q[lane_card[k]]   <= now_q + quarantine_q;
-                up_q[lane_card[k]]         <= 1'b0;
-                requesting_q[lane_card[k]] <= 1'b1;
-                answer_q[lane_card[k]]     <= 1'b0;
+                phase_q[lane_card_q[k]]      <= PH_QUARANTINE;
+                deadline_q[lane_card_q[k]]   <= quarantine_end_q;
+                up_q[lane_card_q[k]]         <= 1'b0;
+                requesting_q[lane_card_q[k]] <= 1'b1;
+                answer_q[lane_card_q[k]]     <= 1'b0;
               end
             end
             default: begin
@@ -249,7 +312,7 @@ module fl_credit_peer #(
         up_q[clear_done_card] <= !requesting_q[clear_done_card];
         if (answer_q[clear_done_card]) begin
           phase_q[clear_done_card]       <= PH_GRACE;
-          deadline_q[clear_done_card]    <= now_q + grace_q;
+          deadline_q[clear_done_card]    <= grace_end_q;
           ack_pending_q[clear_done_card] <= 1'b1;
         end else begin
           phase_q[clear_done_card] <= PH_NONE;
@@ -257,24 +320,25 @@ module fl_credit_peer #(
       end
 
       // restart requests and acknowledgements
-      if (event_take && restart.code == RESTART_REQUEST) begin
+      if (event_take && restart_slice.code == RESTART_REQUEST) begin
         case (phase_q[event_card])
           PH_QUARANTINE, PH_CLEAR_WAIT, PH_CLEARING: begin
             answer_q[event_card] <= 1'b1;
           end
           PH_GRACE: begin
             ack_pending_q[event_card] <= 1'b1;
-            deadline_q[event_card]    <= now_q + grace_q;
+            deadline_q[event_card]    <= grace_end_q;
           end
           default: begin
             phase_q[event_card]    <= PH_QUARANTINE;
-            deadline_q[event_card] <= now_q + quarantine_q;
+            deadline_q[event_card] <= quarantine_end_q;
             up_q[event_card]       <= 1'b0;
             answer_q[event_card]   <= 1'b1;
           end
         endcase
       end
-      if (event_take && restart.code == RESTART_ACK && requesting_q[event_card] && !holdoff_q) begin
+      if (event_take && restart_slice.code == RESTART_ACK && requesting_q[event_card]
+          && !holdoff_q) begin
         requesting_q[event_card] <= 1'b0;
         if (phase_q[event_card] != PH_QUARANTINE && phase_q[event_card] != PH_CLEAR_WAIT
             && phase_q[event_card] != PH_CLEARING) begin
@@ -292,9 +356,9 @@ module fl_credit_peer #(
       end
       if (cell_take) begin
         if (cell_code == RESTART_ACK) begin
-          ack_pending_q[cell_src] <= 1'b0;
+          ack_pending_q[cell_src_q] <= 1'b0;
         end else begin
-          request_pending_q[cell_src] <= 1'b0;
+          request_pending_q[cell_src_q] <= 1'b0;
         end
       end
     end
@@ -305,23 +369,30 @@ module fl_credit_peer #(
   // ===========================================================================
 
   logic [Cards-1:0] clear_wanted;
-  logic [Cards-1:0] clear_grant;
+  logic             clear_any;
   logic [ SrcW-1:0] clear_index;
 
-  always_comb begin
-    for (int s = 0; s < Cards; s++) begin
-      clear_wanted[s] = phase_q[s] == PH_CLEAR_WAIT;
+  // Registered, leaving out the card whose request is being taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_wanted <= '0;
+    end else begin
+      for (int s = 0; s < Cards; s++) begin
+        clear_wanted[s] <= phase_q[s] == PH_CLEAR_WAIT
+                         && !(clear_req_valid && clear_req_card == SrcW'(s));
+      end
     end
   end
 
-  fl_rr_arb #(
+  fl_credit_arb #(
       .N(Cards)
   ) u_clear_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (clear_wanted),
-      .accept     (!clear_req_valid),
-      .grant      (clear_grant),
+      .move       (!clear_req_valid && clear_any),
+      .move_index (clear_index),
+      .any        (clear_any),
       .grant_index(clear_index)
   );
 
@@ -331,7 +402,7 @@ module fl_credit_peer #(
       clear_req_valid <= 1'b0;
       clear_req_card  <= '0;
     end else if (!clear_req_valid) begin
-      clear_req_valid <= clear_grant != '0;
+      clear_req_valid <= clear_any;
       clear_req_card  <= clear_index;
     end else if (clear_req_ready) begin
       clear_req_valid <= 1'b0;
@@ -342,22 +413,44 @@ module fl_credit_peer #(
   // Handshake cells
   // ===========================================================================
 
-  assign cell_wanted = ack_pending_q | request_pending_q;
+  // The chosen cell waits in a register, to keep the arbiter off the cell
+  // builder's paths. The card it holds is left out of the next choice.
+  always_comb begin
+    cell_wanted = ack_pending_q | request_pending_q;
+    if (cell_valid_q) begin
+      cell_wanted[cell_src_q] = 1'b0;
+    end
+  end
 
-  fl_rr_arb #(
+  assign cell_load = !cell_valid_q || cell_take;
+
+  fl_credit_arb #(
       .N(Cards)
   ) u_cell_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (cell_wanted),
-      .accept     (cell_take),
-      .grant      (cell_grant),
+      .move       (cell_load && cell_any),
+      .move_index (cell_src),
+      .any        (cell_any),
       .grant_index(cell_src)
   );
 
-  assign cell_valid = cell_grant != '0;
-  assign cell_card  = card_t'(cell_src);
-  assign cell_code  = ack_pending_q[cell_src] ? RESTART_ACK : RESTART_REQUEST;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_valid_q <= 1'b0;
+      cell_src_q   <= '0;
+      cell_code_q  <= RESTART_NONE;
+    end else if (cell_load) begin
+      cell_valid_q <= cell_any;
+      cell_src_q   <= cell_src;
+      cell_code_q  <= ack_pending_q[cell_src] ? RESTART_ACK : RESTART_REQUEST;
+    end
+  end
+
+  assign cell_valid = cell_valid_q;
+  assign cell_card  = card_t'(cell_src_q);
+  assign cell_code  = cell_code_q;
 
   // ===========================================================================
   // Peer outputs
@@ -389,8 +482,8 @@ module fl_credit_peer #(
 `ifndef SYNTHESIS
   a_restart_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      restart_valid && !restart_ready |=> restart_valid && $stable(
-      restart
+      restart_slice_valid && !restart_slice_ready |=> restart_slice_valid && $stable(
+      restart_slice
   ))
   else $error("restart event dropped or changed before it was taken");
 

@@ -20,24 +20,25 @@ module fl_credit_pick #(
     input logic                        global_closed,
 
     // bit updates from the flow pipeline
-    input logic             update_valid,
-    input logic [FlowW-1:0] update_flow,
-    input logic             update_eligible,
-    input logic             update_cover,
-    input logic             update_sweep,
-    input logic             update_open,
-    input logic             update_yield,
-    input logic             update_close_need,
-    input logic             update_leave,
-    input logic             update_clear,
+    input logic             flow_update_valid,
+    input logic [FlowW-1:0] flow_update_flow,
+    input logic             flow_update_eligible,
+    input logic             flow_update_cover,
+    input logic             flow_update_sweep,
+    input logic             flow_update_open,
+    input logic             flow_update_yield,
+    input logic             flow_update_close_need,
+    input logic             flow_update_leave,
+    input logic             flow_update_clear,
 
     // grant commit from the flow pipeline
-    input logic                                  commit_valid,
-    input fl_pkg::port_t                         commit_port,
-    input fl_pkg::class_t                        commit_cls,
-    input logic           [            SrcW-1:0] commit_src,
-    input logic           [          GrantW-1:0] commit_cells,
-    input logic           [fl_pkg::NumPorts-1:0] release_port,
+    input logic                                  flow_commit_valid,
+    input fl_pkg::port_t                         flow_commit_port,
+    input fl_pkg::class_t                        flow_commit_cls,
+    input logic           [            SrcW-1:0] flow_commit_src,
+    input logic           [          GrantW-1:0] flow_commit_cells,
+    input logic                                  flow_commit_active,
+    input logic           [fl_pkg::NumPorts-1:0] flow_release_port,
 
     // coverage rows toward the refresh sweep
     input  logic [SrcW-1:0] row_src,
@@ -68,6 +69,71 @@ module fl_credit_pick #(
   localparam int DeficitW = 18;
 
   typedef logic [Cards-1:0] src_vec_t;
+
+  // ===========================================================================
+  // Updates and commits from the flow pipeline
+  // ===========================================================================
+
+  // Updates, commits and port releases are taken a cycle after D2 to keep
+  // the grant decision off the bitmaps and arbiters. Their order is kept,
+  // so the bitmaps and active counts stay exact, only a cycle later.
+  logic                          update_valid;
+  logic   [           FlowW-1:0] update_flow;
+  logic                          update_eligible;
+  logic                          update_cover;
+  logic                          update_sweep;
+  logic                          update_open;
+  logic                          update_yield;
+  logic                          update_close_need;
+  logic                          update_leave;
+  logic                          update_clear;
+  logic                          commit_valid;
+  port_t                         commit_port;
+  class_t                        commit_cls;
+  logic   [            SrcW-1:0] commit_src;
+  logic   [          GrantW-1:0] commit_cells;
+  logic                          commit_active;
+  logic   [fl_pkg::NumPorts-1:0] release_port;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid      <= 1'b0;
+      update_flow       <= '0;
+      update_eligible   <= 1'b0;
+      update_cover      <= 1'b0;
+      update_sweep      <= 1'b0;
+      update_open       <= 1'b0;
+      update_yield      <= 1'b0;
+      update_close_need <= 1'b0;
+      update_leave      <= 1'b0;
+      update_clear      <= 1'b0;
+      commit_valid      <= 1'b0;
+      commit_port       <= '0;
+      commit_cls        <= '0;
+      commit_src        <= '0;
+      commit_cells      <= '0;
+      commit_active     <= 1'b0;
+      release_port      <= '0;
+    end else begin
+      update_valid      <= flow_update_valid;
+      update_flow       <= flow_update_flow;
+      update_eligible   <= flow_update_eligible;
+      update_cover      <= flow_update_cover;
+      update_sweep      <= flow_update_sweep;
+      update_open       <= flow_update_open;
+      update_yield      <= flow_update_yield;
+      update_close_need <= flow_update_close_need;
+      update_leave      <= flow_update_leave;
+      update_clear      <= flow_update_clear;
+      commit_valid      <= flow_commit_valid;
+      commit_port       <= flow_commit_port;
+      commit_cls        <= flow_commit_cls;
+      commit_src        <= flow_commit_src;
+      commit_cells      <= flow_commit_cells;
+      commit_active     <= flow_commit_active;
+      release_port      <= flow_release_port;
+    end
+  end
 
   // ===========================================================================
   // Flow bitmaps
@@ -192,22 +258,24 @@ module fl_credit_pick #(
 
   for (genvar p = 0; p < Ports; p++) begin : g_port
     for (genvar c = 0; c < Classes; c++) begin : g_class
-      src_vec_t            request;
       src_vec_t            masked;
-      src_vec_t            grant;
-      logic     [SrcW-1:0] grant_index;
+      src_vec_t            active;
+      logic                active_any;
+      logic     [SrcW-1:0] active_index;
+      logic                entry_any;
+      logic     [SrcW-1:0] entry_index;
       logic                commit_here;
-
       logic                leave_here;
 
       assign commit_here = commit_valid && commit_port == PortW'(p) && commit_cls == ClassW'(c);
       assign leave_here  = update_valid && update_leave && update_port == PortW'(p)
                          && update_cls == ClassW'(c);
+      assign active = open_q[p][c] | cover_q[p][c];
 
       always_comb begin
         masked = eligible_q[p][c] & source_ok;
         if (limit_reached_q[p]) begin
-          masked &= open_q[p][c] | cover_q[p][c];
+          masked &= active;
         end
         if (give_way_q[p][c]) begin
           masked &= ~yield_q[p][c] | close_need_q[p][c];
@@ -217,27 +285,35 @@ module fl_credit_pick #(
         end
       end
 
-      // The pointer moves past a source on a committed grant, and past a
-      // flow that leaves after giving way, so the arbiter sees that source
-      // alone in the cycle.
-      always_comb begin
-        request = masked;
-        if (commit_here) begin
-          request = src_vec_t'(1) << commit_src;
-        end else if (leave_here) begin
-          request = src_vec_t'(1) << update_src;
-        end
-      end
-
-      fl_rr_arb #(
+      // Active flows share grants in turn, and inactive flows take free
+      // places in turn, each with its own pointer. A grant moves the pointer
+      // of the set its flow was in, so grants to active flows never move the
+      // order of entry back over flows that have already had their turn. A
+      // flow that leaves after giving way is behind the entry pointer since
+      // its own entry, so it cannot take its place back ahead of a waiting
+      // flow.
+      fl_credit_arb #(
           .N(Cards)
-      ) u_arb (
+      ) u_active_arb (
           .clk        (clk),
           .rst_n      (rst_n),
-          .req        (request),
-          .accept     (commit_here || leave_here),
-          .grant      (grant),
-          .grant_index(grant_index)
+          .req        (masked & active),
+          .move       (commit_here && commit_active),
+          .move_index (commit_src),
+          .any        (active_any),
+          .grant_index(active_index)
+      );
+
+      fl_credit_arb #(
+          .N(Cards)
+      ) u_entry_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (masked & ~active),
+          .move       (commit_here && !commit_active),
+          .move_index (commit_src),
+          .any        (entry_any),
+          .grant_index(entry_index)
       );
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -245,8 +321,8 @@ module fl_credit_pick #(
           class_any_q[p][c] <= 1'b0;
           class_src_q[p][c] <= '0;
         end else begin
-          class_any_q[p][c] <= !commit_here && !leave_here && (grant != '0);
-          class_src_q[p][c] <= grant_index;
+          class_any_q[p][c] <= !commit_here && !leave_here && (active_any || entry_any);
+          class_src_q[p][c] <= entry_any ? entry_index : active_index;
         end
       end
     end
@@ -256,20 +332,49 @@ module fl_credit_pick #(
   // Token buckets
   // ===========================================================================
 
-  logic [Ports-1:0][ FillW-1:0] margin_q;
-  logic [Ports-1:0][ FillW-1:0] fill_q;
-  logic [Ports-1:0][TokenW-1:0] tokens_q;
-  logic [Ports-1:0]             tokens_ready;
+  logic [ Ports-1:0][ProductW-1:0] margin_low_q;
+  logic [ Ports-1:0][ProductW-1:0] margin_mid_q;
+  logic [ Ports-1:0][ProductW-1:0] margin_high_q;
+  logic [ Ports-1:0][ProductW-1:0] margin_part_q;
+  logic [ Ports-1:0][ProductW-1:0] margin_sum_q;
+  logic [ Ports-1:0][   FillW-1:0] fill_q;
+  logic [ Ports-1:0][  TokenW-1:0] tokens_q;
+  logic [ Ports-1:0]               tokens_ready;
+  logic [TokenW-1:0]               charge_q;
+
+  // The rate and margin are static, so the product is summed from two bits
+  // of the margin at a time, one adder a cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      margin_low_q  <= '0;
+      margin_mid_q  <= '0;
+      margin_high_q <= '0;
+      margin_part_q <= '0;
+      margin_sum_q  <= '0;
+      fill_q        <= '0;
+    end else begin
+      for (int p = 0; p < Ports; p++) begin
+        logic [ProductW-1:0] rate;
+        rate = ProductW'(regs.port_rate[p]);
+        margin_low_q[p]  <= (regs.credit_margin[0] ? rate : '0)
+                          + (regs.credit_margin[1] ? rate << 1 : '0);
+        margin_mid_q[p]  <= (regs.credit_margin[2] ? rate << 2 : '0)
+                          + (regs.credit_margin[3] ? rate << 3 : '0);
+        margin_high_q[p] <= (regs.credit_margin[4] ? rate << 4 : '0)
+                          + (regs.credit_margin[5] ? rate << 5 : '0);
+        margin_part_q[p] <= margin_low_q[p] + margin_mid_q[p];
+        margin_sum_q[p] <= margin_part_q[p] + margin_high_q[p];
+        fill_q[p] <= FillW'(regs.port_rate[p]) + FillW'(margin_sum_q[p] >> 6);
+      end
+    end
+  end
+
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      margin_q <= '0;
-      fill_q   <= '0;
+      charge_q <= '0;
     end else begin
-      for (int p = 0; p < Ports; p++) begin
-        margin_q[p] <= FillW'((ProductW'(regs.port_rate[p]) * ProductW'(regs.credit_margin)) >> 6);
-        fill_q[p]   <= FillW'(regs.port_rate[p]) + margin_q[p];
-      end
+      charge_q <= (TokenW'(flow_commit_cells) * TokenW'(CellPayload)) << FracBits;
     end
   end
 
@@ -281,7 +386,7 @@ module fl_credit_pick #(
         logic [TokenW:0] next;
         next = {1'b0, tokens_q[p]} + (TokenW + 1)'(fill_q[p]);
         if (commit_valid && commit_port == PortW'(p)) begin
-          next = next - ((TokenW + 1)'(commit_cells) * (TokenW + 1)'(CellPayload) << FracBits);
+          next = next - (TokenW + 1)'(charge_q);
         end
         tokens_q[p] <= (next > (TokenW + 1)'(TokenCap)) ? TokenCap : next[TokenW-1:0];
       end

@@ -51,17 +51,41 @@ module fl_credit_totals #(
 
   // R_s counts granted less returned less what reassembly retired for the
   // source. Retire events name every slot of the window, lost ones included.
-  logic [ Cards-1:0][RsvW-1:0] reserve_q;
-  logic [TotalW-1:0]           total_q;
-  logic                        retire_hit;
-  logic [  SrcW-1:0]           retire_src;
-  logic [  RsvW-1:0]           retire_amount;
+  logic    [ Cards-1:0][RsvW-1:0] reserve_q;
+  logic    [TotalW-1:0]           total_q;
 
-  assign retire_src = SrcW'(retire.src);
-  assign retire_hit = retire_valid && (int'(retire.src) < Cards)
-                    && !(clear_done && clear_src == retire_src);
-  assign retire_amount = (RsvW'(retire.count) > reserve_q[retire_src]) ? reserve_q[retire_src]
-                       : RsvW'(retire.count);
+  // Retire events arrive from another unit late in the cycle, so they are
+  // registered, then clamped to the reservation, before they reach the 128
+  // reservations. One that meets the clear of its card on the way is
+  // dropped, as the clear zeroes the reservation.
+  logic                           retire_valid_q;
+  retire_t                        retire_q;
+  logic                           amount_valid_q;
+  logic    [  SrcW-1:0]           amount_src_q;
+  logic    [  RsvW-1:0]           retire_amount_q;
+  logic                           retire_hit;
+  logic    [  SrcW-1:0]           retire_src;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_valid_q  <= 1'b0;
+      retire_q        <= '0;
+      amount_valid_q  <= 1'b0;
+      amount_src_q    <= '0;
+      retire_amount_q <= '0;
+    end else begin
+      retire_valid_q  <= retire_valid && (int'(retire.src) < Cards)
+                       && !(clear_done && clear_src == SrcW'(retire.src));
+      retire_q <= retire;
+      amount_valid_q <= retire_valid_q && !(clear_done && clear_src == SrcW'(retire_q.src));
+      amount_src_q <= SrcW'(retire_q.src);
+      retire_amount_q <= (RsvW'(retire_q.count) > reserve_q[SrcW'(retire_q.src)])
+                       ? reserve_q[SrcW'(retire_q.src)] : RsvW'(retire_q.count);
+    end
+  end
+
+  assign retire_src = amount_src_q;
+  assign retire_hit = amount_valid_q && !(clear_done && clear_src == retire_src);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,7 +101,7 @@ module fl_credit_totals #(
           next = next + (RsvW + 2)'(w_reserve_delta);
         end
         if (retire_hit && retire_src == SrcW'(s)) begin
-          next = next - signed'({2'b0, retire_amount});
+          next = next - signed'({2'b0, retire_amount_q});
         end
         if (clear_done && clear_src == SrcW'(s)) begin
           next = '0;
@@ -85,7 +109,7 @@ module fl_credit_totals #(
         reserve_q[s] <= next[RsvW+1] ? '0 : RsvW'(next);
       end
       if (retire_hit) begin
-        total_next = total_next - signed'({2'b0, TotalW'(retire_amount)});
+        total_next = total_next - signed'({2'b0, TotalW'(retire_amount_q)});
       end
       if (clear_done) begin
         total_next = total_next - signed'({2'b0, TotalW'(reserve_q[clear_src])});
@@ -146,9 +170,9 @@ module fl_credit_totals #(
 `ifndef SYNTHESIS
   a_reserve_not_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retire_hit |-> int'(retire.count) <= int'(reserve_q[retire_src])
-                     + ((w_src == retire_src) ? int'(w_reserve_delta) : 0))
-  else $error("retire of more cells than reserved for source %0d", retire.src);
+      retire_valid_q |-> int'(retire_q.count) <= int'(reserve_q[SrcW'(retire_q.src)])
+                         + ((w_src == SrcW'(retire_q.src)) ? int'(w_reserve_delta) : 0))
+  else $error("retire of more cells than reserved for source %0d", retire_q.src);
 
   a_port_cover_not_negative :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -16,7 +16,9 @@ module tb_fl_credit;
   localparam int Window = int'(CFG.reseq_window);
   localparam int CellPayload = 240;
   localparam int OwnCard = Cards - 1;
-  localparam int StatusSettle = 4;
+  // Cycles from a status handshake until every later decision has seen it,
+  // the A, D0 and D1 stages included
+  localparam int StatusSettle = 6;
 
   // ===========================================================================
   // Test settings
