@@ -1428,8 +1428,8 @@ coverage). A seventh bitmap marks the flows whose record has been written
 since reset, and a record not yet written reads as zero, so reset needs no
 sweep of the RAM. An eighth does the same for the step RAM and is cleared
 with the card. The scheduler never searches a RAM.
-It picks from the bitmaps with a round-robin arbiter per (port, class) and
-reads the RAMs only for the flow it picked. The unit is split into seven
+It picks from the bitmaps with two round-robin arbiters per (port, class)
+and reads the RAMs only for the flow it picked. The unit is split into nine
 modules, listed below.
 
 ===================  ========================================================
@@ -1438,9 +1438,11 @@ Module               Contents
 fl_credit_pick       Bitmaps, active-flow counts, shut-out and giving-way
                      flags, source arbiters, class choice, token buckets,
                      the pick register.
+fl_credit_arb        Source round robin whose pointer a grant moves.
 fl_credit_issue      Step RAM, visit queue, choice of the operation.
 fl_credit_flow       Flow state RAM, read-modify-write pipeline, grant
-                     decision and gates, grant entry FIFO.
+                     entry FIFO.
+fl_credit_decide     Grant size, gates and new flow state (stage D2).
 fl_credit_totals     Source reservations, port coverage, the masks toward
                      the picks.
 fl_credit_sweep      Card clear sweep, refresh timer and sweep.
@@ -1451,7 +1453,7 @@ fl_credit_cells      Credit cell batching per source card.
 12.2 Pipeline
 -------------
 
-Every operation on a flow passes the same four stages, one a cycle, so the
+Every operation on a flow passes the same six stages, one a cycle, so the
 RAM sees at most one read and one write a cycle. The stages are listed below.
 
 =====  =====================================================================
@@ -1459,14 +1461,16 @@ Stage  Work
 =====  =====================================================================
 R      Choose one operation: card clear, visit, status or grant (a visit
        takes every other slot while a status or grant waits, and status
-       and grant alternate), refresh. Read both RAMs and the written bits.
-D1     Forward the record from D2, W and W1. Merge a status (each count
+       and grant alternate), refresh.
+A      Read both RAMs and the written bits of the chosen flow.
+D0     Register the read data.
+D1     Forward the record from D2, W, W1 and W2. Merge a status (each count
        kept if newer in serial arithmetic), take the newest reassembly
        step, and run expiry for a refresh. Compute outstanding credit, need
        and coverage.
 D2     Forward ``granted``, ``used`` and the close flag from W. Size the
-       grant, apply the gates, commit. Update the bitmaps, the token bucket
-       and the pointers.
+       grant, apply the gates, commit. The bitmaps, the token bucket and
+       the pointers take the result a cycle later.
 W      Write the flow record back. Add the deltas to the reservations and
        the port totals.
 =====  =====================================================================
@@ -1475,7 +1479,7 @@ The RAM is built from two one-port banks, so a read and a write in one
 cycle must go to different banks. The bank bit is the exclusive or of bit 0
 of the source, the port and the class, so a stream of one class spreads
 over both banks. An operation waits in R for a cycle when it would read the
-bank that W writes.
+bank that W writes in its A cycle.
 
 Reassembly steps (``open``) have no ready and come up to one a cycle while
 fl_reseq releases a window. Each step is written straight into the step RAM,
@@ -1496,18 +1500,27 @@ reports more cells sent and returned than were granted, or a demand more
 than a full VOQ (65,536 cells) ahead of its sent count, is dropped whole.
 Statuses and reassembly steps of a card that is not up are dropped.
 
-A port has one decision in flight from its pick to the cycle after W. Its
+A port has one decision in flight from its pick to two cycles after W. Its
 token bucket, deficit counters and arbiter pointers therefore need no
 forwarding, and the pick after it sees the updated bitmaps. A port can take
-one grant every five cycles, 384 bytes a cycle with full grants.
+one grant every eight cycles, 240 bytes a cycle with full grants.
+
+Restart events enter through a register slice, and retire events and
+reassembly steps through a register. A status is chosen in R as it arrives,
+and the RAMs are read from registers in A, so no input of the unit reaches a
+RAM address or the 128 reservations in its own cycle. The configuration
+registers and the card number are registered once for the whole unit.
 
 12.3 Grant decision
 -------------------
 
 A flow with outstanding credit ``out`` (``granted - sent - returned``) and
 need ``want`` (``demand - granted + returned``) is granted
-``min(8 - out, want)`` cells, never fewer to fit an open packet. The source
-pointer of the (port, class) advances on every grant. An assertion checks
+``min(8 - out, want)`` cells, never fewer to fit an open packet. Each
+(port, class) has one source pointer for grants to active flows and one for
+the entry of inactive flows. An inactive flow is picked ahead of the active
+ones, and a grant advances the pointer of the set its flow was in, so grants
+to active flows never move the entry order back. An assertion checks
 after each grant that the flow is at the 8-cell cap or has no need left.
 Coverage is ``granted - returned - received`` and a flow is active while it
 has an open packet or coverage above zero.
@@ -1534,9 +1547,9 @@ one. An active flow whose ``used`` has reached ``ACTIVE_QUANTUM`` in a
 class with the giving-way flag gives way. Its grants carry the close flag,
 and it is granted only while its open packet needs credit. ``used`` counts
 the cells granted since the flow became active, and a grant to an inactive
-flow sets it to the grant. When a flow that gave way leaves the active set,
-the pointer of its (port, class) arbiter moves past it, so the next flow in
-the scheduler's order takes the freed place.
+flow sets it to the grant. A flow that gave way and leaves the active set is
+already behind the entry pointer, which passed it at its own entry, so the
+next flow in the scheduler's order takes the freed place.
 
 A refused pick changes nothing and the port picks again. The picks are
 masked so that a refusal is rare: a source needs a reservation of at most
@@ -1572,8 +1585,8 @@ every slot of the window, lost ones included. The grant and status
 deltas of an operation are added in W, a cycle after its decision, to keep
 the decision off the adders of 128 sources. The gates in D2 therefore add
 the deltas of the operations in W and W1 that the registers do not hold
-yet. Retire events are applied as they arrive. A retire larger than the
-reservation clamps it at zero and fires an assertion.
+yet. Retire events are applied a cycle after they arrive. A retire larger
+than the reservation clamps it at zero and fires an assertion.
 
 Statuses, reassembly steps and restart events are taken from the first
 cycle after reset, because no sweep runs then. A card clear writes zero to
@@ -1634,7 +1647,7 @@ they would be stale once it comes back.
 12.7 Area notes
 ---------------
 
-The eight bitmaps take 65,536 flops in the full build and the 64 source
+The eight bitmaps take 65,536 flops in the full build and the 128 source
 arbiters 128 inputs each. Two bit selects of 8,192 to 1 read the open and
 covered bits of the flow that changes in a cycle, to keep the active-flow
 counts exact.
