@@ -43,8 +43,8 @@ The following table lists the findings of the first review.
        repeats for two lifetimes without clearing.
      - Protocol model (restart configurations); fl_credit unit test
        (restart, random); top-level reset test
-     - Model and unit test passed; the top-level reset test fails (known
-       issue)
+     - Model, unit test and the top-level reset tests of FIC 1 of four and
+       FIC 0 of two (``reset`` seeds 10 and 17) passed
    * - 2
      - A tail page is sealed in the cycle a packet is admitted into it. The
        page leaves without the packet and is reused, and the held delimiter
@@ -84,7 +84,8 @@ The following table lists the findings of the first review.
        egress retires it and removes the packets it touched.
      - fl_mem unit test (errors phase); fl_mem_spec; top-level mem_err
        test
-     - Unit tests passed; the top-level test fails (known issue)
+     - Unit tests passed; the top-level test fails with one packet never
+       delivered, held after the fabric receive (known issue)
    * - 6
      - The lost cell is the last of a grant and the VOQ goes idle, so no
        later cell names the hole's flow, and a trailing hole is never timed.
@@ -94,8 +95,7 @@ The following table lists the findings of the first review.
        field.
      - fl_reseq unit test dropping the last cell of a burst, exposed by a
        control cell; top-level skew run with cell drops
-     - Unit test passed; the top-level run fails on its discard counter
-       (known issue)
+     - Unit test and the top-level skew run passed
    * - 7
      - Two holes 100 sequence numbers apart: the second is timed only when
        the head reaches it and is declared far past its limit.
@@ -121,7 +121,7 @@ The following table lists the findings of the first review.
        links with their sequence numbers.
      - fl_spray unit test (link down with cells queued); top-level
        link_down run
-     - Unit test passed; the top-level run fails (known issue)
+     - Passed
    * - 10
      - At 64-byte packets commits, slot write-backs, grants and the sweep all
        write one VOQ array, more than one write a cycle.
@@ -243,8 +243,9 @@ its findings.
      - Serious
      - A hole that no cell names removes the open packet of every flow of
        its source.
-     - fl_reseq unit test; fl_reseq_spec double loss test
-     - Both pass. The rule can remove packets the loss did not touch
+     - fl_reseq unit test; fl_reseq_spec double loss test; top-level
+       hole pair test
+     - All pass. The rule can remove packets the loss did not touch
        (known issue)
    * - S6
      - 16-bit cumulative counters strand a VOQ holding more than 32,767
@@ -253,8 +254,8 @@ its findings.
      - Counters widened to 18 bits.
      - Protocol model with small counters; 18-bit counters in the formats;
        top-level deep VOQ test
-     - Model passed. The deep VOQ test passed once (33,681 pages queued) in
-       a one-FIC run of a bench not yet in the suite
+     - Model and the top-level deep VOQ test (``voq_deep`` seed 23, one
+       VOQ past 32,767 pages) passed
 
 4 Review of the open-packet redesign
 ====================================
@@ -299,9 +300,10 @@ the findings.
      - A hole that no cell names removes every open packet of its source at
        declaration, so no dead packet outlives the hole timeout. Expiry of
        ``received`` remains for the credit counts.
-     - fl_reseq and fl_reseq_spec double loss tests
-     - Both pass. The rule can remove packets the loss did not touch, and
-       the reference model does not apply it yet (known issue)
+     - fl_reseq and fl_reseq_spec double loss tests; top-level hole pair
+       and link_down tests, with the rule in the reference model
+     - All pass. The rule can remove packets the loss did not touch
+       (known issue)
    * - R3
      - A status owed at balance zero is built at the dequeue decision and
        control cells go ahead of data, so a status can report a cell that
