@@ -69,8 +69,9 @@ run side by side.
      - ``fl_credit_flow``
      - abc bmc3
      - 2 cards (128 flows), 16-cell window
-     - 11 cycles
-     - passes, bounded (120 s); cover passes (15 s)
+     - 14 cycles
+     - passes, bounded, in a run of this proof alone after the scheduler's
+       pipelining (section 5.3); cover passes (steps 8 and 10)
 
 2 Free list
 ===========
@@ -260,9 +261,12 @@ egress port limit.
 5.3 Result
 ----------
 
-The bounded check passes to a depth of 11 cycles with abc bmc3, in 101
-seconds of process time, and the cover task reaches both cover points with
-smtbmc. On the shared build machine under heavy load the run needed more
+The scheduler's pipelining added two stages between a pick and its
+update, so the depth was raised from 11 to 14 cycles. The bounded check
+passes to a depth of 14 cycles with abc bmc3 in a run of this proof alone,
+and the cover task reaches its cover points at steps 8 and 10 with smtbmc.
+Before the pipelining it passed to 11 cycles in 101 seconds of process
+time. On the shared build machine under heavy load the run needed more
 than its 280-second limit of wall time and passed with the limit raised.
 Depth 12 did not finish within the limit. An earlier harness failed at
 cycle 10 on ``a_grant_window``, because it let the resequencer retire cells
