@@ -51,6 +51,9 @@ module fl_egq #(
   fl_egq_job_t                    job;
   logic         [   NumPorts-1:0] port_busy;
   fl_tx_event_t [            1:0] tx_events;
+  logic         [            1:0] sent_valid;
+  port_t        [            1:0] sent_port;
+  logic         [       1:0][6:0] sent_bytes;
   logic         [      FlowW-1:0] ev_flow;
 
   // ==========================================================================
@@ -131,7 +134,10 @@ module fl_egq #(
       .job_ready    (job_ready),
       .job          (job),
       .tx_port_ready(tx_port_ready),
-      .port_busy    (port_busy)
+      .port_busy    (port_busy),
+      .sent_valid   (sent_valid),
+      .sent_port    (sent_port),
+      .sent_bytes   (sent_bytes)
   );
 
   // ==========================================================================
@@ -163,7 +169,10 @@ module fl_egq #(
       .tx_ready     (tx_ready),
       .tx           (tx),
       .tx_port_ready(tx_port_ready),
-      .tx_events    (tx_events)
+      .tx_events    (tx_events),
+      .sent_valid   (sent_valid),
+      .sent_port    (sent_port),
+      .sent_bytes   (sent_bytes)
   );
 
   assign stat.tx         = tx_events;

@@ -51,8 +51,10 @@ module fl_egq_free #(
 
   localparam int WalkDepth = 8;
   localparam int DropDepth = 4;
-  localparam int FreeDepth = 8;
-  localparam int FreePtrW = 3;
+  localparam int FreeDepth = 16;
+  localparam int FreePtrW = 4;
+  localparam int StartLevel = 4;
+  localparam int SpareLevel = 5;
 
   typedef struct packed {
     egq_page_t            page;
@@ -91,6 +93,27 @@ module fl_egq_free #(
   logic      [ EgqRefsW-1:0]               b_left;
   logic                                    b_free;
   logic                                    same_page;
+
+  logic                                    u_drop_q;
+  egq_page_t                               u_drop_page_q;
+  logic                                    u_a_valid_q;
+  egq_page_t                               u_a_page_q;
+  logic      [ EgqRefsW-1:0]               u_a_count_q;
+  logic      [ EgqRefsW-1:0]               u_a_read_q;
+  logic                                    u_b_valid_q;
+  egq_page_t                               u_b_page_q;
+  logic      [ EgqRefsW-1:0]               u_b_count_q;
+  logic      [ EgqRefsW-1:0]               u_b_read_q;
+  logic                                    u_same_q;
+  logic      [ EgqRefsW-1:0]               a_held;
+  logic      [ EgqRefsW-1:0]               b_held;
+  logic                                    a_write;
+  logic                                    last_a_q;
+  egq_page_t                               last_a_page_q;
+  logic      [ EgqRefsW-1:0]               last_a_left_q;
+  logic                                    last_b_q;
+  egq_page_t                               last_b_page_q;
+  logic      [ EgqRefsW-1:0]               last_b_left_q;
 
   egq_page_t                               free_slot_q [FreeDepth];
   logic      [ FreePtrW-1:0]               free_head_q;
@@ -158,7 +181,9 @@ module fl_egq_free #(
       .rdata(link_rdata)
   );
 
-  assign walker_page = walker_link_q ? link_rdata : walker_page_q;
+  // A linked page is registered before the walk uses it, which keeps the
+  // link read apart from the count update and walks a page every two cycles
+  assign walker_page = walker_page_q;
   assign walk_pop    = !walker_active_q && walk_out_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,24 +221,78 @@ module fl_egq_free #(
   // ==========================================================================
 
   // Drops and walks wait for room in the free queue, sent records never do
-  assign spare      = free_count_q <= (FreePtrW + 1)'(FreeDepth - 3);
+  assign spare      = free_count_q <= (FreePtrW + 1)'(SpareLevel);
   assign grant_drop = !rel_valid[0] && drop_out_valid && spare;
-  assign grant_walk = !rel_valid[0] && !drop_out_valid && walker_active_q && spare;
+  assign grant_walk = !rel_valid[0] && !drop_out_valid && walker_active_q && !walker_link_q &&
+                      spare;
   assign drop_pop   = grant_drop;
   assign rel_ready  = rel_ready_q;
 
   always_comb begin
-    a_update    = rel_valid[0] || grant_walk;
-    a_page      = rel_valid[0] ? rel_page[0] : walker_page;
-    a_count     = rel_valid[0] ? rel_count[0] : EgqRefsW'(1);
-    b_update    = rel_valid[1];
-    same_page   = a_update && b_update && a_page == rel_page[1];
-    a_left      = pending_q[PageIdxW'(a_page)] - a_count;
-    b_left      = pending_q[PageIdxW'(rel_page[1])] - rel_count[1] -
-                  (same_page ? a_count : EgqRefsW'(0));
-    a_free      = grant_drop || (a_update && !same_page && a_left == '0);
-    a_free_page = grant_drop ? drop_out_page : a_page;
-    b_free      = b_update && b_left == '0;
+    a_update  = rel_valid[0] || grant_walk;
+    a_page    = rel_valid[0] ? rel_page[0] : walker_page;
+    a_count   = rel_valid[0] ? rel_count[0] : EgqRefsW'(1);
+    b_update  = rel_valid[1];
+    same_page = a_update && b_update && a_page == rel_page[1];
+  end
+
+  // --------------------------------------------------------------------------
+  // Count update, read in one cycle and written in the next
+  // --------------------------------------------------------------------------
+
+  // The read of 4,096 counts and the write back do not fit one cycle. A page
+  // written in the cycle between its read and its update takes the value
+  // written, from the last-write registers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u_drop_q    <= 1'b0;
+      u_a_valid_q <= 1'b0;
+      u_b_valid_q <= 1'b0;
+      last_a_q    <= 1'b0;
+      last_b_q    <= 1'b0;
+    end else begin
+      u_drop_q    <= grant_drop;
+      u_a_valid_q <= a_update;
+      u_b_valid_q <= b_update;
+      last_a_q    <= a_write;
+      last_b_q    <= u_b_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    u_drop_page_q <= drop_out_page;
+    u_a_page_q    <= a_page;
+    u_a_count_q   <= a_count;
+    u_a_read_q    <= pending_q[PageIdxW'(a_page)];
+    u_b_page_q    <= rel_page[1];
+    u_b_count_q   <= rel_count[1];
+    u_b_read_q    <= pending_q[PageIdxW'(rel_page[1])];
+    u_same_q      <= same_page;
+    last_a_page_q <= u_a_page_q;
+    last_a_left_q <= a_left;
+    last_b_page_q <= u_b_page_q;
+    last_b_left_q <= b_left;
+  end
+
+  always_comb begin
+    a_held = u_a_read_q;
+    if (last_a_q && last_a_page_q == u_a_page_q) begin
+      a_held = last_a_left_q;
+    end else if (last_b_q && last_b_page_q == u_a_page_q) begin
+      a_held = last_b_left_q;
+    end
+    b_held = u_b_read_q;
+    if (last_a_q && last_a_page_q == u_b_page_q) begin
+      b_held = last_a_left_q;
+    end else if (last_b_q && last_b_page_q == u_b_page_q) begin
+      b_held = last_b_left_q;
+    end
+    a_write     = u_a_valid_q && !u_same_q;
+    a_left      = a_held - u_a_count_q;
+    b_left      = b_held - u_b_count_q - (u_same_q ? u_a_count_q : EgqRefsW'(0));
+    a_free      = u_drop_q || (a_write && a_left == '0);
+    a_free_page = u_drop_q ? u_drop_page_q : u_a_page_q;
+    b_free      = u_b_valid_q && b_left == '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,11 +304,11 @@ module fl_egq_free #(
       if (init_valid) begin
         pending_q[PageIdxW'(init_page)] <= init_refs;
       end
-      if (a_update && !same_page) begin
-        pending_q[PageIdxW'(a_page)] <= a_left;
+      if (a_write) begin
+        pending_q[PageIdxW'(u_a_page_q)] <= a_left;
       end
-      if (b_update) begin
-        pending_q[PageIdxW'(rel_page[1])] <= b_left;
+      if (u_b_valid_q) begin
+        pending_q[PageIdxW'(u_b_page_q)] <= b_left;
       end
     end
   end
@@ -243,8 +322,8 @@ module fl_egq_free #(
                            (FreePtrW + 1)'(free_pop);
 
   // A start may push two pages and a packet in progress one. Starts reach
-  // the queue a cycle after they see the ready, so they stop while fewer
-  // than four places are left and the queue never holds more than six.
+  // the queue two cycles after they see the ready, so they stop above four
+  // queued pages, and the queue has room for what is already on its way.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_head_q  <= '0;
@@ -255,7 +334,7 @@ module fl_egq_free #(
       free_head_q  <= free_head_q + FreePtrW'(free_pop);
       free_tail_q  <= free_tail_q + FreePtrW'(a_free) + FreePtrW'(b_free);
       free_count_q <= free_count_next;
-      rel_ready_q  <= free_count_next <= (FreePtrW + 1)'(FreeDepth - 4);
+      rel_ready_q  <= free_count_next <= (FreePtrW + 1)'(StartLevel);
     end
   end
 
@@ -264,7 +343,7 @@ module fl_egq_free #(
       free_slot_q[free_tail_q] <= a_free_page;
     end
     if (b_free) begin
-      free_slot_q[free_tail_q+FreePtrW'(a_free)] <= rel_page[1];
+      free_slot_q[free_tail_q+FreePtrW'(a_free)] <= u_b_page_q;
     end
   end
 
@@ -340,15 +419,19 @@ module fl_egq_free #(
   else $error("page %0d counted and released in one cycle", init_page);
 
   a_release_counted_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      a_update && !same_page |-> pending_q[PageIdxW'(a_page)] >= a_count)
-  else $error("page %0d released more often than referenced", a_page);
+  assert property (@(posedge clk) disable iff (!rst_n) a_write |-> a_held >= u_a_count_q)
+  else $error("page %0d released more often than referenced", u_a_page_q);
 
   a_release_counted_b :
   assert property (@(posedge clk) disable iff (!rst_n)
-      b_update |-> int'(pending_q[PageIdxW'(rel_page[1])]) >=
-      int'(rel_count[1]) + (same_page ? int'(a_count) : 0))
-  else $error("page %0d released more often than referenced", rel_page[1]);
+      u_b_valid_q |-> int'(b_held) >= int'(u_b_count_q) + (u_same_q ? int'(u_a_count_q) : 0))
+  else $error("page %0d released more often than referenced", u_b_page_q);
+
+  a_update_not_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_valid |-> !(a_write && init_page == u_a_page_q) &&
+      !(u_b_valid_q && init_page == u_b_page_q))
+  else $error("page %0d counted while its release is applied", init_page);
 
   a_free_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

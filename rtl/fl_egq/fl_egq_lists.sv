@@ -39,6 +39,8 @@ module fl_egq_lists #(
   logic [ListW-1:0]            pop_list;
   logic                        pop_last;
   logic [FlowW-1:0]            next_flow_rdata;
+  logic [NumPorts-1:0][FlowW-1:0] head_flow;
+  logic [NumPorts-1:0]            head_last;
 
   assign append_list = ListW'(append_flow);
 
@@ -88,10 +90,19 @@ module fl_egq_lists #(
       .grant_index(pop_port)
   );
 
+  // Each port looks up the head of its chosen list beside the arbiter, so
+  // only an eight-way choice follows the grant
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      head_flow[p] = list_head_q[{PortW'(p), class_pick[p]}];
+      head_last[p] = head_flow[p] == list_tail_q[{PortW'(p), class_pick[p]}];
+    end
+  end
+
   assign pop_valid = pop_req != '0;
   assign pop_list  = {pop_port, class_pick[pop_port]};
-  assign pop_flow  = list_head_q[pop_list];
-  assign pop_last  = list_head_q[pop_list] == list_tail_q[pop_list];
+  assign pop_flow  = head_flow[pop_port];
+  assign pop_last  = head_last[pop_port];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

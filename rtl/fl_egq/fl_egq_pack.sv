@@ -17,7 +17,11 @@ module fl_egq_pack #(
     input  logic                                       tx_ready,
     output tx_t                                        tx,
     input  logic                 [fl_pkg::NumPorts-1:0] tx_port_ready,
-    output fl_pkg::fl_tx_event_t [                1:0] tx_events
+    output fl_pkg::fl_tx_event_t [                1:0] tx_events,
+    // line bytes sent per segment lane, a cycle late
+    output logic                 [                1:0] sent_valid,
+    output fl_pkg::port_t        [                1:0] sent_port,
+    output logic                 [                1:0][6:0] sent_bytes
 );
 
   import fl_pkg::*;
@@ -26,6 +30,7 @@ module fl_egq_pack #(
   localparam int SegSlotW = 3;
   localparam int BankDepth = SegSlots / 2;
   localparam int BankAddrW = SegSlotW - 1;
+  localparam int WireOverhead = 20;
 
   typedef logic [SegBits-1:0] seg_data_t;
 
@@ -194,6 +199,7 @@ module fl_egq_pack #(
       hold_q       <= 1'b0;
       hold_count_q <= '0;
       tx_events    <= '0;
+      sent_valid   <= '0;
     end else begin
       hold_q       <= tx_valid && !tx_ready;
       hold_count_q <= offer;
@@ -202,7 +208,17 @@ module fl_egq_pack #(
         tx_events[k].port  <= pick_ctrl[k].port;
         tx_events[k].cls   <= pick_ctrl[k].cls;
         tx_events[k].bytes <= pick_ctrl[k].len;
+        sent_valid[k]      <= send > 2'(k);
       end
+    end
+  end
+
+  // A start also carries the 20 bytes of preamble and gap the port spends
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 2; k++) begin
+      sent_port[k]  <= pick_ctrl[k].port;
+      sent_bytes[k] <= 7'(pick_ctrl[k].eop ? SegBytes - int'(pick_ctrl[k].empty) : SegBytes) +
+          (pick_ctrl[k].sop ? 7'(WireOverhead) : 7'd0);
     end
   end
 

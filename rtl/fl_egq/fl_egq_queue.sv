@@ -28,7 +28,11 @@ module fl_egq_queue #(
     input  logic                                           job_ready,
     output job_t                                           job,
     input  logic                [    fl_pkg::NumPorts-1:0] tx_port_ready,
-    output logic                [    fl_pkg::NumPorts-1:0] port_busy
+    output logic                [    fl_pkg::NumPorts-1:0] port_busy,
+    // line bytes sent, per segment lane
+    input  logic                [                     1:0] sent_valid,
+    input  fl_pkg::port_t       [                     1:0] sent_port,
+    input  logic                [                     1:0][6:0] sent_bytes
 );
 
   import fl_pkg::*;
@@ -136,6 +140,7 @@ module fl_egq_queue #(
   egq_page_t                                   batch_addr;
   // verilator lint_on UNUSEDSIGNAL
   logic         [NumPorts-1:0]                 snoop;
+  logic         [NumPorts-1:0]                 snoop_serving;
 
   logic         [NumPorts-1:0]                 class_pick_valid;
   logic         [NumPorts-1:0][    ClassW-1:0] class_pick;
@@ -144,11 +149,15 @@ module fl_egq_queue #(
   logic         [NumPorts-1:0][    ClassW-1:0] visit_class;
   logic         [   PortW-1:0]                 pick_port;
   logic                                        pick;
-  logic                                        pick_class_spent;
+  logic         [NumPorts-1:0]                 class_spent;
+  fl_egq_pkt_t  [NumPorts-1:0]                 port_pkt;
+  len_t         [NumPorts-1:0]                 port_len;
   logic                                        leave_valid;
   logic         [NumPorts-1:0]                 port_open_q;
   logic         [        15:0]                 flow_quantum_q;
   logic         [   FlowW-1:0]                 leave_flow;
+  logic                                        leave_q;
+  logic         [   FlowW-1:0]                 leave_flow_q;
   fl_egq_pkt_t                                 pick_pkt;
 
   // ==========================================================================
@@ -185,6 +194,8 @@ module fl_egq_queue #(
       if (e1_append && e1_flow_q == enq_flow) begin
         e1_member_q <= 1'b1;
       end else if (leave_valid && leave_flow == enq_flow) begin
+        e1_member_q <= 1'b0;
+      end else if (leave_q && leave_flow_q == enq_flow) begin
         e1_member_q <= 1'b0;
       end else begin
         e1_member_q <= member_q[enq_flow];
@@ -302,18 +313,35 @@ module fl_egq_queue #(
     for (int p = 0; p < NumPorts; p++) begin
       if (pick_port == PortW'(p)) begin
         leave_valid = pick && state_q[p] == P_ACTIVE && index_q[p] + 1'b1 >= data_q[p].count &&
-            batch_q[p] == (snoop[p] ? e1_batch_q : tail_q[p]);
+            batch_q[p] == (snoop_serving[p] ? e1_batch_q : tail_q[p]);
       end
     end
     leave_flow = flow_q[pick_port];
+  end
+
+  // A leave reaches the membership bits a cycle late, as the picked port's
+  // flow would otherwise drive 8,192 write enables in the pick cycle. The
+  // intake read covers the cycle in between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leave_q <= 1'b0;
+    end else begin
+      leave_q <= leave_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (leave_valid) begin
+      leave_flow_q <= leave_flow;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       member_q <= '0;
     end else begin
-      if (leave_valid) begin
-        member_q[leave_flow] <= 1'b0;
+      if (leave_q) begin
+        member_q[leave_flow_q] <= 1'b0;
       end
       if (e1_append) begin
         member_q[e1_flow_q] <= 1'b1;
@@ -365,13 +393,25 @@ module fl_egq_queue #(
       .tx_port_ready   (port_open_q),
       .job_ready       (job_ready),
       .visit_class     (visit_class),
-      .pick_len        (pick_pkt.len),
+      .port_len        (port_len),
       .pick            (pick),
       .pick_port       (pick_port),
-      .pick_class_spent(pick_class_spent)
+      .class_spent     (class_spent),
+      .sent_valid      (sent_valid),
+      .sent_port       (sent_port),
+      .sent_bytes      (sent_bytes)
   );
 
-  assign pick_pkt = data_q[pick_port].pkts[index_q[pick_port][SlotW-1:0]];
+  // Each port's next packet comes straight from its registers, so the
+  // updates of a pick need no more than the pick's own port decode
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      port_pkt[p] = data_q[p].pkts[index_q[p][SlotW-1:0]];
+      port_len[p] = port_pkt[p].len;
+    end
+  end
+
+  assign pick_pkt = port_pkt[pick_port];
 
   assign job_valid = pick;
   assign job.src   = card_t'(flow_q[pick_port] >> (PortW + ClassW));
@@ -429,6 +469,10 @@ module fl_egq_queue #(
       serving = state_q[p] != P_IDLE && flow_q[p] == e1_flow_q;
       snoop[p] = e1_link && (serving || (pop_grant[p] && pop_flow == e1_flow_q));
 
+      // A port in a visit is never granted a pop, so the tail checks of a
+      // visit leave the pop out and stay off the class choice
+      snoop_serving[p] = e1_link && serving;
+
       // the batch runs out with this packet and the next one is at hand
       more_in_batch = index_q[p] + 1'b1 < data_q[p].count;
       swap[p] = fetch_q[p] == F_READY &&
@@ -464,9 +508,9 @@ module fl_egq_queue #(
               logic at_tail;
               logic quantum_done;
               more_in_batch = index_q[p] + 1'b1 < data_q[p].count;
-              at_tail = batch_q[p] == (snoop[p] ? e1_batch_q : tail_q[p]);
-              quantum_done  = bytes_q[p] + 17'(pick_pkt.len) >= 17'(flow_quantum_q) ||
-                  pick_class_spent;
+              at_tail = batch_q[p] == (snoop_serving[p] ? e1_batch_q : tail_q[p]);
+              quantum_done  = bytes_q[p] + 17'(port_len[p]) >= 17'(flow_quantum_q) ||
+                  class_spent[p];
               if (!more_in_batch && at_tail) begin
                 state_q[p] <= P_IDLE;
               end else if (quantum_done && (more_in_batch || swap[p])) begin
@@ -536,7 +580,7 @@ module fl_egq_queue #(
         P_ACTIVE: begin
           if (pick && pick_port == PortW'(p)) begin
             index_q[p] <= index_q[p] + 1'b1;
-            bytes_q[p] <= bytes_q[p] + 17'(pick_pkt.len);
+            bytes_q[p] <= bytes_q[p] + 17'(port_len[p]);
           end
         end
         default: ;
@@ -571,7 +615,7 @@ module fl_egq_queue #(
 
   a_member_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-      e1_valid_q |-> e1_member_q == member_q[e1_flow_q])
+      e1_valid_q |-> e1_member_q == (member_q[e1_flow_q] && !(leave_q && leave_flow_q == e1_flow_q)))
   else $error("membership of flow %0d read early is stale", e1_flow_q);
 
   a_pop_member :

@@ -28,10 +28,14 @@ module fl_egq_sched #(
     input  logic                 [    fl_pkg::NumPorts-1:0] tx_port_ready,
     input  logic                                            job_ready,
     input  logic                 [    fl_pkg::NumPorts-1:0][fl_pkg::ClassW-1:0] visit_class,
-    input  fl_pkg::len_t                                    pick_len,
+    input  fl_pkg::len_t         [    fl_pkg::NumPorts-1:0] port_len,
     output logic                                            pick,
     output fl_pkg::port_t                                   pick_port,
-    output logic                                            pick_class_spent
+    output logic                 [    fl_pkg::NumPorts-1:0] class_spent,
+    // line bytes sent, per segment lane
+    input  logic                 [                     1:0] sent_valid,
+    input  fl_pkg::port_t        [                     1:0] sent_port,
+    input  logic                 [                     1:0][6:0] sent_bytes
 );
 
   import fl_pkg::*;
@@ -39,6 +43,8 @@ module fl_egq_sched #(
   localparam int DrrClasses = 6;
   localparam int WireOverhead = 20;
   localparam int DeficitW = 26;
+  localparam int PendingW = 14;
+  localparam int InFlightLimit = 256;
 
   typedef logic signed [DeficitW-1:0] deficit_t;
 
@@ -47,6 +53,8 @@ module fl_egq_sched #(
   deficit_t [NumPorts-1:0][NumClasses-1:0] class_deficit_q;
   logic     [NumPorts-1:0][           2:0] class_pointer_q;
   logic     [NumPorts-1:0]                 class_round;
+  logic     [NumPorts-1:0]                 choice_valid;
+  logic     [NumPorts-1:0][    ClassW-1:0] choice;
 
   deficit_t [NumPorts-1:0]                 port_deficit_q;
   deficit_t [DrrClasses-1:0]               class_refill_q;
@@ -54,6 +62,8 @@ module fl_egq_sched #(
   deficit_t [NumPorts-1:0]                 port_bound_q;
   logic     [NumPorts-1:0]                 port_eligible;
   logic                                    port_round;
+  logic     [NumPorts-1:0][  PendingW-1:0] pending_q;
+  logic     [NumPorts-1:0]                 port_room;
 
   // ==========================================================================
   // Quanta from the registers, a cycle late
@@ -81,6 +91,11 @@ module fl_egq_sched #(
   // Class choice per port: 7, then 6, then DRR over 0 to 5
   // ==========================================================================
 
+  // The choice is registered before the pop uses it. Only the port itself
+  // pops its lists, and it is not idle in the cycle after a pop, so the list
+  // it names is still backlogged. A flow appended meanwhile is seen a cycle
+  // late, and a class whose deficit a last pick spent may get one more visit,
+  // which its deficit carries into the next round.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       logic [NumClasses-1:0] ready;
@@ -100,28 +115,38 @@ module fl_egq_sched #(
       for (int c = 0; c < DrrClasses; c++) begin
         positive[c] = list_nonempty[p*NumClasses+c] && (class_deficit_q[p][c] > 0);
       end
-      class_pick_valid[p] = 1'b0;
-      class_pick[p]       = '0;
-      class_round[p]      = 1'b0;
+      choice_valid[p] = 1'b0;
+      choice[p]       = '0;
+      class_round[p]  = 1'b0;
       if (ready[7]) begin
-        class_pick_valid[p] = 1'b1;
-        class_pick[p]       = 3'd7;
+        choice_valid[p] = 1'b1;
+        choice[p]       = 3'd7;
       end else if (ready[6]) begin
-        class_pick_valid[p] = 1'b1;
-        class_pick[p]       = 3'd6;
+        choice_valid[p] = 1'b1;
+        choice[p]       = 3'd6;
       end else if (positive != '0) begin
         for (int k = 0; k < DrrClasses; k++) begin
           sum  = {1'b0, class_pointer_q[p]} + 4'(k);
           turn = (sum >= 4'(DrrClasses)) ? 3'(sum - 4'(DrrClasses)) : 3'(sum);
           if (!found && positive[turn]) begin
-            found               = 1'b1;
-            class_pick_valid[p] = ready[turn];
-            class_pick[p]       = turn;
+            found           = 1'b1;
+            choice_valid[p] = ready[turn];
+            choice[p]       = turn;
           end
         end
       end else if (list_nonempty[p*NumClasses+:DrrClasses] != '0) begin
         class_round[p] = 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_pick_valid <= '0;
+      class_pick       <= '0;
+    end else begin
+      class_pick_valid <= choice_valid;
+      class_pick       <= choice;
     end
   end
 
@@ -144,7 +169,7 @@ module fl_egq_sched #(
         end
         if (pick && pick_port == PortW'(p) && visit_class[p] < 3'(DrrClasses)) begin
           class_deficit_q[p][visit_class[p]] <=
-              class_deficit_q[p][visit_class[p]] - deficit_t'(pick_len);
+              class_deficit_q[p][visit_class[p]] - deficit_t'(port_len[p]);
         end
         if (port_idle[p] && pop_grant[p] && class_pick[p] < 3'(DrrClasses)) begin
           class_pointer_q[p] <= class_pick[p];
@@ -153,9 +178,48 @@ module fl_egq_sched #(
     end
   end
 
-  // A visit also ends when its class has spent its deficit
-  assign pick_class_spent = visit_class[pick_port] < 3'(DrrClasses) &&
-      class_deficit_q[pick_port][visit_class[pick_port]] <= deficit_t'(pick_len);
+  // A visit also ends when its class has spent its deficit. Every port works
+  // this out for its own next packet, so the pick only selects.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      class_spent[p] = visit_class[p] < 3'(DrrClasses) &&
+          class_deficit_q[p][visit_class[p]] <= deficit_t'(port_len[p]);
+    end
+  end
+
+  // ==========================================================================
+  // Bytes picked and not yet on the line
+  // ==========================================================================
+
+  // A port's readiness is seen only at a packet start, and a packet that
+  // reaches the line while its port is not ready stops every port behind
+  // it. A port is therefore picked only while fewer than 256 of its bytes
+  // are picked and not yet sent, which keeps such a stop short.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        logic [PendingW-1:0] added;
+        logic [PendingW-1:0] sent;
+        added = (pick && pick_port == PortW'(p)) ?
+            PendingW'(port_len[p]) + PendingW'(WireOverhead) : '0;
+        sent  = '0;
+        for (int k = 0; k < 2; k++) begin
+          if (sent_valid[k] && sent_port[k] == PortW'(p)) begin
+            sent += PendingW'(sent_bytes[k]);
+          end
+        end
+        pending_q[p] <= pending_q[p] + added - sent;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      port_room[p] = pending_q[p] < PendingW'(InFlightLimit);
+    end
+  end
 
   // ==========================================================================
   // Port DRR weighted by rate, one packet a cycle
@@ -163,7 +227,7 @@ module fl_egq_sched #(
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      port_eligible[p] = port_ready[p] && port_deficit_q[p] > 0 && job_ready;
+      port_eligible[p] = port_ready[p] && port_deficit_q[p] > 0 && job_ready && port_room[p];
     end
   end
 
@@ -199,16 +263,16 @@ module fl_egq_sched #(
         deficit_t bound;
         quantum = port_quantum_q[p];
         bound   = port_bound_q[p];
+        // A port with nothing queued drops its deficit at once, so credit
+        // left from an earlier backlog does not carry into the next one
         if (pick && pick_port == PortW'(p)) begin
-          port_deficit_q[p] <= port_deficit_q[p] - deficit_t'(pick_len) - deficit_t'(WireOverhead);
-        end else if (port_round) begin
-          // backlogged ports get a quantum, idle ones start the next round even
-          if (port_busy[p] && tx_port_ready[p]) begin
-            port_deficit_q[p] <= (port_deficit_q[p] + quantum > bound) ? bound :
-                                                                         port_deficit_q[p] + quantum;
-          end else if (!port_busy[p]) begin
-            port_deficit_q[p] <= '0;
-          end
+          port_deficit_q[p] <= port_deficit_q[p] - deficit_t'(port_len[p]) -
+              deficit_t'(WireOverhead);
+        end else if (!port_busy[p]) begin
+          port_deficit_q[p] <= '0;
+        end else if (port_round && tx_port_ready[p]) begin
+          port_deficit_q[p] <= (port_deficit_q[p] + quantum > bound) ? bound :
+                                                                       port_deficit_q[p] + quantum;
         end
       end
     end
@@ -217,5 +281,18 @@ module fl_egq_sched #(
   function automatic int max_packet_bytes();
     return CFG.max_packet;
   endfunction
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NumPorts; p++) begin : g_pending_check
+    a_pending_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(pending_q[p]) < InFlightLimit + max_packet_bytes() + WireOverhead)
+    else $error("port %0d has %0d bytes in flight", p, pending_q[p]);
+  end
+`endif
 
 endmodule

@@ -32,7 +32,10 @@ module fl_egq_tx #(
     input  logic                                                  tx_ready,
     output tx_t                                                   tx,
     input  logic                 [          fl_pkg::NumPorts-1:0] tx_port_ready,
-    output fl_pkg::fl_tx_event_t [                           1:0] tx_events
+    output fl_pkg::fl_tx_event_t [                           1:0] tx_events,
+    output logic                 [                           1:0] sent_valid,
+    output fl_pkg::port_t        [                           1:0] sent_port,
+    output logic                 [                           1:0][6:0] sent_bytes
 );
 
   import fl_pkg::*;
@@ -492,7 +495,10 @@ module fl_egq_tx #(
       .tx_ready     (tx_ready),
       .tx           (tx),
       .tx_port_ready(tx_port_ready),
-      .tx_events    (tx_events)
+      .tx_events    (tx_events),
+      .sent_valid   (sent_valid),
+      .sent_port    (sent_port),
+      .sent_bytes   (sent_bytes)
   );
 
   // ==========================================================================

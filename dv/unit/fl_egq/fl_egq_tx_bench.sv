@@ -122,7 +122,10 @@ module fl_egq_tx_bench (
       .tx_ready     (1'b1),
       .tx           (tx),
       .tx_port_ready('1),
-      .tx_events    (tx_events)
+      .tx_events    (tx_events),
+      .sent_valid   (),
+      .sent_port    (),
+      .sent_bytes   ()
   );
 
   // ==========================================================================

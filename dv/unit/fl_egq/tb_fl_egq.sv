@@ -45,6 +45,19 @@ module tb_fl_egq;
   longint              last_start;
   int                  class_order        [         $];
 
+  // line side of the rate test
+  localparam real BucketCap = 9236.0;
+  localparam int WireOverhead = 20;
+
+  string               test_name;
+  bit                  rate_mode;
+  bit                  in_window;
+  real                 rate_bytes;
+  real                 bucket             [  NumPorts];
+  real                 window_sent        [  NumPorts];
+  real                 window_clipped     [  NumPorts];
+  longint              window_dry         [  NumPorts];
+
   // ==========================================================================
   // Unit under test
   // ==========================================================================
@@ -169,6 +182,17 @@ module tb_fl_egq;
               cur_bytes.push_back(s.data[b*8+:8]);
             end
           end
+          if (rate_mode) begin
+            real bytes;
+            bytes = real'(s.eop ? SegBytes - int'(s.empty) : SegBytes);
+            if (s.sop) begin
+              bytes += real'(WireOverhead);
+            end
+            bucket[cur_port] -= bytes;
+            if (in_window) begin
+              window_sent[cur_port] += bytes;
+            end
+          end
           if (s.eop) begin
             string why;
             in_packet = 0;
@@ -182,6 +206,24 @@ module tb_fl_egq;
         end
         if (starts == 2) begin
           two_start_beats++;
+        end
+      end
+
+      // Buckets fill at the port rate after this cycle's debits. A port is
+      // ready while its bucket is not negative, as on the card.
+      if (rate_mode) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          bucket[p] += rate_bytes;
+          if (bucket[p] > BucketCap) begin
+            if (in_window) begin
+              window_clipped[p] += bucket[p] - BucketCap;
+            end
+            bucket[p] = BucketCap;
+          end
+          if (in_window && occ.port_pages[p] == '0) begin
+            window_dry[p]++;
+          end
+          tx_port_ready[p] <= bucket[p] >= 0.0;
         end
       end
     end
@@ -416,12 +458,31 @@ module tb_fl_egq;
     end
   endtask
 
+  // Where the missing packets wait, for the log of a failed drain
+  function automatic void show_state();
+    foreach (board.expect_q[id]) begin
+      if (board.expect_q[id].size() != 0) begin
+        $display("flow %0d/%0d/%0d: %0d packets missing, next %0d bytes", id >> 6, (id >> 3) & 7,
+                 id & 7, board.expect_q[id].size(), board.expect_q[id][0].len);
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      $display("port %0d: visit state %0d, flow %0d, fetch %0d, in flight %0d, deficit %0d, ready %0b",
+               p, u_egq.u_queue.state_q[p], u_egq.u_queue.flow_q[p], u_egq.u_queue.fetch_q[p],
+               u_egq.u_queue.u_sched.pending_q[p], u_egq.u_queue.u_sched.port_deficit_q[p],
+               tx_port_ready[p]);
+    end
+    $display("lists not empty %h, pages in use %0d", u_egq.u_queue.list_nonempty_q,
+             occ.total_pages);
+  endfunction
+
   task automatic wait_drained(string what, longint limit);
     longint start;
     start = cycle;
     while (board.outstanding() != 0) begin
       @(cb);
       if (cycle - start > limit) begin
+        show_state();
         fail($sformatf("%s: %0d packets never arrived", what, board.outstanding()));
       end
     end
@@ -437,6 +498,167 @@ module tb_fl_egq;
     packets_out     = 0;
     two_start_beats = 0;
     class_order.delete();
+  endtask
+
+  // ==========================================================================
+  // Rate test: every port backlogged and drained at its configured rate
+  // ==========================================================================
+
+  int  rate_sources;
+  int  rate_classes;
+  int  rate_min_len;
+  int  rate_max_len;
+  int  rate_backlog;
+  bit  rate_stop;
+  int  flow_turn     [NumPorts];
+
+  // Packets are added to a flow as its cells are needed, so cells are full
+  // and a packet's cells follow each other, as the credit scheduler sends
+  // an open packet to its end
+  task automatic rate_cells(traffic_c t, int port);
+    int    src;
+    int    cls;
+    int    id;
+    int    words;
+    cell_c c;
+    src = flow_turn[port] % rate_sources;
+    cls = (flow_turn[port] / rate_sources) % rate_classes;
+    flow_turn[port]++;
+    id    = t.flow_id(src, port, cls);
+    words = 0;
+    if (t.flows.exists(id)) begin
+      foreach (t.flows[id].pending[k]) begin
+        words += t.flows[id].pending[k].record_words();
+      end
+    end
+    while (words < 2 * PayloadWords) begin
+      packet_c p;
+      p = t.add_packet(src, port, cls, $urandom_range(rate_min_len, rate_max_len), 0);
+      board.add(p);
+      words += p.record_words();
+    end
+    do begin
+      c = t.emit(src, port, cls);
+      cell_step(t, c);
+    end while (t.flows[id].word_in_record != 0);
+  endtask
+
+  // The port with the fewest pages below the backlog target gets the next
+  // cells, from its flows in turn
+  task automatic rate_feed(traffic_c t);
+    while (!rate_stop) begin
+      int port;
+      int least;
+      port  = -1;
+      least = rate_backlog;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (int'(occ.port_pages[p]) < least) begin
+          least = int'(occ.port_pages[p]);
+          port  = p;
+        end
+      end
+      if (port < 0) begin
+        @(cb);
+      end else begin
+        rate_cells(t, port);
+      end
+    end
+  endtask
+
+  task automatic rate_test();
+    traffic_c t;
+    string    sizes;
+    longint   warmup;
+    longint   window;
+    real      bucket_start[NumPorts];
+    real      bucket_end  [NumPorts];
+    real      worst;
+    int       low_ports;
+    rate_sources = 4;
+    rate_classes = 8;
+    rate_min_len = 64;
+    rate_max_len = 9216;
+    rate_backlog = 256;
+    warmup       = 20000;
+    window       = 60000;
+    void'($value$plusargs("sources=%d", rate_sources));
+    void'($value$plusargs("classes=%d", rate_classes));
+    void'($value$plusargs("backlog=%d", rate_backlog));
+    void'($value$plusargs("warmup=%d", warmup));
+    void'($value$plusargs("cycles=%d", window));
+    if ($value$plusargs("sizes=%s", sizes)) begin
+      rate_min_len = sizes.atoi();
+      rate_max_len = rate_min_len;
+      for (int i = 0; i < sizes.len(); i++) begin
+        if (sizes[i] == ":") begin
+          rate_max_len = sizes.substr(i + 1, sizes.len() - 1).atoi();
+        end
+      end
+    end
+    foreach (flow_turn[p]) flow_turn[p] = 0;
+    t = new(rate_sources);
+    t.seal_percent = 0;
+    rate_bytes = real'(regs.port_rate[0]) / 65536.0;
+    for (int p = 0; p < NumPorts; p++) begin
+      bucket[p]         = 0.0;
+      window_sent[p]    = 0.0;
+      window_clipped[p] = 0.0;
+      window_dry[p]     = 0;
+    end
+    in_window = 1'b0;
+    rate_stop = 1'b0;
+    rate_mode = 1'b1;
+    $display("rate test: %0d sources x %0d classes a port, %0d to %0d bytes, backlog %0d pages",
+             rate_sources, rate_classes, rate_min_len, rate_max_len, rate_backlog);
+
+    fork
+      rate_feed(t);
+      begin
+        repeat (warmup) @(cb);
+        bucket_start = bucket;
+        in_window    = 1'b1;
+        repeat (window) @(cb);
+        in_window  = 1'b0;
+        bucket_end = bucket;
+        rate_stop  = 1'b1;
+      end
+    join
+
+    // packets still waiting for a cell go in after the window
+    foreach (t.flows[id]) begin
+      cell_c c;
+      c = t.emit(t.flows[id].src, t.flows[id].port, t.flows[id].cls);
+      while (c != null) begin
+        cell_step(t, c);
+        c = t.emit(t.flows[id].src, t.flows[id].port, t.flows[id].cls);
+      end
+    end
+
+    // A packet in flight at either end of the window moves the bytes sent by
+    // up to a jumbo, so the share counts the buckets' change as well. What
+    // remains is the line time lost while a port was ready and not served.
+    worst     = 2.0;
+    low_ports = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      real raw;
+      real share;
+      raw   = window_sent[p] / (rate_bytes * real'(window));
+      share = (window_sent[p] + bucket_end[p] - bucket_start[p]) / (rate_bytes * real'(window));
+      $display("port %0d: %0.2f %% of its rate (%0.2f %% by bytes sent alone), %0.0f bytes lost at the cap, %0d cycles with no page",
+               p, 100.0 * share, 100.0 * raw, window_clipped[p], window_dry[p]);
+      if (share < worst) begin
+        worst = share;
+      end
+      if (share < 0.99) begin
+        low_ports++;
+      end
+    end
+    wait_drained("rate", 400000);
+    rate_mode = 1'b0;
+    if (low_ports != 0) begin
+      fail($sformatf("%0d ports below 99 %% of their rate, lowest %0.2f %%", low_ports,
+                     100.0 * worst));
+    end
   endtask
 
   // ==========================================================================
@@ -463,6 +685,8 @@ module tb_fl_egq;
     end
     cycle           = 0;
     checking        = 1'b1;
+    rate_mode       = 1'b0;
+    in_window       = 1'b0;
     random_ready    = 1'b0;
     alternate_ready = 1'b0;
     tx_ready        = 1'b1;
@@ -476,6 +700,12 @@ module tb_fl_egq;
     repeat (4) @(cb);
     rst_n <= 1'b1;
     @(cb);
+
+    if ($value$plusargs("test=%s", test_name) && test_name == "rate") begin
+      rate_test();
+      $display("PASS");
+      $finish;
+    end
 
     // ------------------------------------------------------------------------
     // 64-byte packets on all eight ports: packets a cycle at the output

@@ -397,6 +397,11 @@ package fl_egress_tb_pkg;
       expect_q.delete();
     endfunction
 
+    // One packet added while traffic runs
+    function void add(packet_c p);
+      expect_q[(p.src << 6) | (p.port << 3) | p.cls].push_back(p);
+    endfunction
+
     function int outstanding();
       int n;
       n = 0;
