@@ -1274,16 +1274,19 @@ discard walk. Port B takes a page that a packet leaves behind. The two ports
 and the count set by a step make two read-modify-writes and one write of the
 array in every cycle. No macro has that many ports, so the counts stay in
 flops (12,288 bits). When both ports name one page, its two counts are taken
-together.
+together. A count is read in one cycle and written back in the next, because
+the read of 4,096 counts and the write do not fit one cycle. A page written
+in the cycle between takes the value written, from two last-write registers.
 
-A page whose count reaches 0 enters an eight-entry free queue, which takes two
+A page whose count reaches 0 enters a sixteen-entry free queue, which takes two
 pages a cycle and gives back one. The page at its head has its port looked up
 for the occupancy count and returns to its bank one cycle later. Packet starts
-wait while fewer than four entries are free, and discarded pages and walks
-while fewer than three are. A packet in progress never waits, as it gives back
-at most one page a cycle. Because the releases of a start arrive a cycle
-after it, the queue holds at most six pages. A discard walk follows the page links from its first
-page, one page a cycle.
+wait while more than four pages are queued, and discarded pages and walks
+while more than five are. A packet in progress never waits, as it gives back
+at most one page a cycle. The releases of a start reach the queue two cycles
+after it, and the entries above these levels hold what is on its way. A discard walk follows the page links from its first
+page, one page every two cycles, as each link read is registered before the
+count update uses it.
 
 Occupancy counts a page for the port of its cell from the write until the page
 is freed, so pages of incomplete packets count. ``occ.total_pages`` is the sum.
@@ -1299,7 +1302,9 @@ read twice and written twice in a cycle, which no macro offers. A step whose flo
 appends the flow with its batch as head. A step whose flow is a member links
 its batch after the flow's tail, and a port serving that flow learns the new
 tail in the same cycle, so a visit that ends as a batch arrives re-appends the
-flow instead of dropping it.
+flow instead of dropping it. A flow that leaves at the end of a visit clears
+its membership bit a cycle later, and a step of that flow in between sees the
+leave from a register.
 
 The following table lists the queue arrays.
 
@@ -1321,15 +1326,28 @@ first, then class 6, then classes 0 to 5 by deficit round robin with
 ``CLASS_QUANTUM[c]`` x 240 bytes a round. A visit sends whole packets until
 ``FLOW_QUANTUM`` bytes or its class's deficit are spent, at least one packet,
 and the flow then goes to the tail of its list. Strict priority applies when a
-visit starts: a visit in progress is not cut short.
+visit starts: a visit in progress is not cut short. The class choice is
+registered before the pop, so a flow appended in the cycle before is not yet
+seen, and a class whose deficit the last packet spent can get one more visit
+that its deficit carries into the next round.
 
 One packet a cycle is picked among the ports that have a packet ready, whose
-``tx_port_ready`` was high in the cycle before and that have deficit left. A port's deficit grows by
+``tx_port_ready`` was high in the cycle before, that have deficit left and
+that have fewer than 256 bytes picked and not yet sent. Bytes count the
+packet length plus 20 when picked and leave the count as their segments go
+out. A port's readiness is seen only at a packet start, and a packet that
+finds its port not ready stops every port behind it on the stream. The limit
+keeps that stop to a few cycles, and it still lets each port keep enough
+64-byte packets in flight to cover the pipeline when the line takes a beat
+only every other cycle. A port's deficit grows by
 ``PORT_RATE`` / 64 bytes each round (the bytes of 1,024 cycles at its rate) and
-is charged the packet length plus 20 bytes. A round starts only when no
+is charged the packet length plus 20 bytes, and a port with nothing queued
+has its deficit cleared at once. A round starts only when no
 backlogged and ready port has deficit left. Each port reads the next batch of
 its flow while it sends the current one, so a port can send a packet every
-cycle. The quanta are taken from the registers a cycle late.
+cycle. The quanta are taken from the registers a cycle late. Each port
+computes the charges of its own next packet, so the pick only selects among
+results that are ready.
 
 11.4 Transmit
 -------------
@@ -1390,6 +1408,24 @@ Class quanta 1:2:3:4:5:6, shares of the bytes     0.045, 0.092, 0.140, 0.182,
                                                   0.269, 0.274
 Transmit side alone, 64-byte packets of eight     960 packets in 959 cycles
 flows taking turns on one port, two a visit
+================================================  ============================
+
+The rate test of the same testbench (``+test=rate``) drains every port
+through a token bucket at ``PORT_RATE`` with a 9,236-byte cap, as the
+top-level sink does, and keeps 256 pages queued per port. A port's share is
+its bytes sent plus 20 per packet over 60,000 cycles after a 20,000-cycle
+warm-up, corrected by the change of its bucket over the window, and it must
+be at least 99 %. The following table gives the lowest port share of each
+case, with seeds 4 to 8.
+
+================================================  ============================
+Case                                              Lowest port share
+================================================  ============================
+4 sources x 8 classes a port, 64 to 9,216 bytes   100.00 %
+4 sources x 8 classes a port, 64 bytes            99.86 %
+One flow a port, 64 bytes                         100.00 %
+Two flows a port taking turns, 64 bytes           100.00 %
+4 sources x 8 classes a port, 257 bytes           100.00 %
 ================================================  ============================
 
 The resequencer testbench (``dv/unit/fl_reseq``) measured packet removal
