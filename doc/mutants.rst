@@ -157,14 +157,14 @@ final outcome. Line numbers are those of the draw.
      - ``fl_adm 2``
      - left the table
    * - m005
-     - ``fl_adm/fl_adm_lane.sv:346``
+     - ``fl_adm/fl_adm_lane.sv:364``
      - data
      - ``lane_event.close = 1'b1;``
      - ``lane_event.close = 1'b0;``
      - ``fl_adm 2``
      - killed
    * - m006
-     - ``fl_adm/fl_adm_lane.sv:284``
+     - ``fl_adm/fl_adm_lane.sv:300``
      - data
      - ``w_tag = commit_tag_t'(int'(tag_next) + tags_used);``
      - ``w_tag = commit_tag_t'(int'(tag_next) - tags_used);``
@@ -192,21 +192,21 @@ final outcome. Line numbers are those of the draw.
      - ``fl_mem 2``
      - killed
    * - m010
-     - ``fl_deq/fl_deq_slot.sv:491``
+     - ``fl_deq/fl_deq_slot.sv:523``
      - control
      - ``if (cmatch) begin``
      - ``if (!(cmatch)) begin``
      - ``fl_deq 1``
      - killed
    * - m011
-     - ``fl_deq/fl_deq_flags.sv:184``
+     - ``fl_deq/fl_deq_flags.sv:232``
      - control
      - ``if (wb_valid && wb_set_owed) begin``
      - ``if (wb_valid || wb_set_owed) begin``
-     - ``fl_deq 1``
+     - ``fl_deq_spec 1``
      - killed
    * - m012
-     - ``fl_deq/fl_deq_flags.sv:170``
+     - ``fl_deq/fl_deq_flags.sv:218``
      - data
      - ``owed_q <= owed_q | data_q;``
      - ``owed_q <= owed_q & data_q;``
@@ -220,17 +220,17 @@ final outcome. Line numbers are those of the draw.
      - ``fl_deq 1``
      - killed
    * - m014
-     - ``fl_spray/fl_spray.sv:330``
+     - ``fl_spray/fl_spray.sv:335``
      - control
      - ``assign drop_peer_down = place_new_q && place_data && !place_peer_up_q;``
      - ``assign drop_peer_down = place_new_q && place_data && place_peer_up_q;``
      - ``fl_spray 3``
      - killed
    * - m015
-     - ``fl_spray/fl_spray.sv:395``
+     - ``fl_spray/fl_spray.sv:383``
      - data
-     - ``state_q[c].next_seq <= state_read.next_seq + seq_t'(1);``
-     - ``state_q[c].next_seq <= state_read.next_seq - seq_t'(1);``
+     - ``update_next.next_seq = update_q.next_seq + seq_t'(1);``
+     - ``update_next.next_seq = update_q.next_seq - seq_t'(1);``
      - ``fl_spray 3``
      - killed
    * - m016
@@ -262,49 +262,49 @@ final outcome. Line numbers are those of the draw.
      - ``fl_frx 2``
      - killed
    * - m020
-     - ``fl_reseq/fl_reseq_win.sv:211``
+     - ``fl_reseq/fl_reseq_win.sv:252``
      - control
      - ``if (last_valid_q && last_src_q == a1_src && last_word_q == MapWordW'(a1_seq >> MapBitW)) begin``
      - ``if (!(last_valid_q && last_src_q == a1_src && last_word_q == MapWordW'(a1_seq >> MapBitW))) begin``
      - ``fl_reseq 3``
      - killed
    * - m021
-     - ``fl_reseq/fl_reseq_flow.sv:188``
+     - ``fl_reseq/fl_reseq_flow.sv:216``
      - control
      - ``op_pop = clear_index_q == 6'(FlowsPerSource - 1);``
      - ``op_pop = clear_index_q == 6'(FlowsPerSource + 1);``
      - ``fl_reseq 3``
      - killed
    * - m022
-     - ``fl_reseq/fl_reseq_win.sv:473``
+     - ``fl_reseq/fl_reseq_win.sv:687``
      - data
      - ``target_q[src_t'(peer.clear_card)] <= head_q[src_t'(peer.clear_card)] + seq_t'(Window);``
      - ``target_q[src_t'(peer.clear_card)] <= head_q[src_t'(peer.clear_card)] - seq_t'(Window);``
      - ``fl_reseq 3``
      - survived, then waived
    * - m023
-     - ``fl_reseq/fl_reseq_flow.sv:366``
+     - ``fl_reseq/fl_reseq_flow.sv:426``
      - data
      - ``new_state.rem = old_state.rem - 11'(f1_q.meta.fill);``
      - ``new_state.rem = old_state.rem + 11'(f1_q.meta.fill);``
      - ``fl_reseq 3``
      - killed
    * - m024
-     - ``fl_egq/fl_egq_free.sv:290``
+     - ``fl_egq/fl_egq_free.sv:369``
      - control
      - ``stage_valid_q <= 1'b0;``
      - ``stage_valid_q <= 1'b1;``
      - ``fl_egq 3``
      - killed
    * - m025
-     - ``fl_egq/fl_egq_tx.sv:455``
+     - ``fl_egq/fl_egq_tx.sv:458``
      - data
      - ``words_left_q <= run_words - 11'(take);``
      - ``words_left_q <= run_words + 11'(take);``
      - ``fl_egq 3``
      - killed
    * - m026
-     - ``fl_egq/fl_egq_tx.sv:188``
+     - ``fl_egq/fl_egq_tx.sv:191``
      - data
      - ``page_tail_q <= page_tail_q + PageSlotW'(data_q);``
      - ``page_tail_q <= page_tail_q - PageSlotW'(data_q);``
@@ -318,7 +318,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 7 +test=random``
      - left the table
    * - m028
-     - ``fl_credit/fl_credit_pick.sv:352``
+     - ``fl_credit/fl_credit_pick.sv:457``
      - control
      - ``if (k_sum >= 4'(DrrClasses)) begin``
      - ``if (!(k_sum >= 4'(DrrClasses))) begin``
@@ -340,7 +340,7 @@ final outcome. Line numbers are those of the draw.
      - killed
 
    * - m031
-     - ``fl_adm/fl_adm_lane.sv:205``
+     - ``fl_adm/fl_adm_lane.sv:213``
      - control
      - ``tail_exists = 1'b1;``
      - ``tail_exists = 1'b0;``
@@ -354,7 +354,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 7 +test=random``
      - killed
    * - m033
-     - ``fl_credit/fl_credit_pick.sv:464``
+     - ``fl_credit/fl_credit_pick.sv:569``
      - data
      - ``+ DeficitW'(regs.class_quantum[k]) - DeficitW'(commit_cells);``
      - ``+ DeficitW'(regs.class_quantum[k]) + DeficitW'(commit_cells);``
@@ -381,6 +381,14 @@ following commands.
 m033 survived the random test and is caught by the priority test, which
 checks the class shares that the deficit counter sets, so the row names that
 test.
+
+The fabric transmit's per-card sequence state is now written a cycle after
+the place decision, which rewrote the line of m015. The same fault, the next
+sequence number counted down instead of up, now sits in the value that the
+delayed write takes, so m015 names that line with its new text and was run
+again there and killed. m011 is no longer caught by ``fl_deq 1`` since the
+dequeue write-back fields are registered, and names the specification bench
+seed that kills it.
 
 4 Survivors
 ===========
