@@ -643,7 +643,7 @@ eligible VOQ (ready, credit, not busy). Stage 1 reads that destination's
 64-bit eligibility row. Stage 2 picks a (port, class) round robin from the
 row, masks out the previous cycle's pick, and sets the VOQ busy, so no other
 pick can choose it. Stage 3 checks that the VOQ was still ready and credited
-in stage 2, the destination still usable and a slot free. It then allocates
+in stage 2, its destination usable in stage 2 and a slot free. It allocates
 the lowest free slot and moves the subscheduler's pointers past the pick.
 Otherwise the busy bit is cleared and the pointers stay. A pick starts only
 while the free slots outnumber the picks in flight, and none is taken while a
@@ -711,12 +711,12 @@ owed flag from the update.
 ============  ===============================================================
 Operation     Effect
 ============  ===============================================================
-Write-back    Stores a leaving slot's state. Flops updated in stage 0.
+Write-back    Stores a leaving slot's state. Flops updated a cycle later.
 Clear         One VOQ of a cleared card: ``recv``, ``sent``, ``spent`` zero.
 Seal          A seal answer for a VOQ not in a slot. If the page is still the
               tail, stores the sealed page and sets ``ready``.
 Load          Delivers the entry, the committed tail and the restart page to
-              a slot.
+              a slot from stage 2 registers.
 Grant         ``recv`` and the close flag take the grant when it is newer.
               A positive balance sets ``credit``, or is returned at once when
               the VOQ is empty. Marks a status entry owed.
@@ -732,12 +732,13 @@ grant waits in the queue (section 7.8).
 7.5 Commits
 -----------
 
-The commit pipeline reads the page count in the commit's cycle and adds
-``new_pages`` in the next, forwarding the previous commit's count when it
-is to the same VOQ. It writes the page count, the committed tail, and for a
-VOQ that was empty and is not in a slot the restart page, and sets ``data``,
-``ready`` and ``owed`` as needed. A commit to a VOQ in a slot is forwarded to
-the slot. A commit that adds a page or fills the tail clears a park.
+The commit pipeline registers the commit, reads the page count, registers it
+and adds ``new_pages`` in the fourth cycle, forwarding the counts of the two
+commits ahead when they are to the same VOQ. It writes the page count, the
+committed tail, and for a VOQ that was empty and is not in a slot the restart
+page, and sets ``data``, ``ready`` and ``owed`` as needed. A commit to a VOQ
+in a slot is forwarded to the slot. A commit that adds a page or fills the
+tail clears a park.
 
 fl_deq reads the metadata of a tail page with 30 words as soon as a commit
 reports it, so fl_adm must have written that page's metadata by that commit.
@@ -767,7 +768,8 @@ nothing. Every ``REFRESH_INTERVAL`` cycles the owed bits of
 all backlogged VOQs are set (a value of 0 turns the sweep off). A slot keeps its own owed flag and sends its
 entry through a table operation. The owed bits of VOQs not in a slot are
 scanned one destination row at a time. The next destination is chosen round
-robin a cycle before its row is read. Several triggers before an entry
+robin a cycle before its row is read, by a search that takes a cycle of its
+own, at most every two cycles. Several triggers before an entry
 leaves give one entry with the latest counts. An entry whose card is not up is
 dropped, and when the card comes up again every backlogged VOQ toward it owes
 an entry.

@@ -33,8 +33,8 @@ because the event it checks is unreachable within the depth.
 The table below lists each proof with its depth and the result of one whole
 ``make formal`` run on the shared build machine, made while the simulation
 suite ran beside it (load between 25 and 40 on 8 cores). The run took 600
-seconds of wall time and failed, because the cover task of ``deq_credit``
-did not reach its cover point within its time limit. The tasks of one proof
+seconds of wall time. Its ``deq_credit`` cover task timed out, and the row of
+that proof gives a later run of it alone (section 4.3). The tasks of one proof
 run side by side.
 
 .. list-table::
@@ -61,11 +61,10 @@ run side by side.
      - passes, bounded (84 s); cover passes (19 s)
    * - ``deq_credit``
      - ``fl_deq``
-     - smtbmc (yices)
+     - smtbmc (yices), cover smtbmc (bitwuzla)
      - 2 cards (128 VOQs)
-     - 19 cycles
-     - fails: the bounded check passes (230 s), but the cover task timed
-       out at 290 s with ``c_send`` unreached
+     - 21 cycles
+     - passes, bounded (627 s); cover passes (1,050 s)
    * - ``credit``
      - ``fl_credit_flow``
      - abc bmc3
@@ -196,16 +195,30 @@ The grant of the tracked VOQ counts up by at most 64 cells at a time, and a
 grant holds until taken. Peer restarts are left out, because they start both
 counts over. Metadata, seal answers and commits are free inputs.
 
+The cover task narrows the inputs to the traffic of the tracked VOQ, which is
+VOQ 0. Commits and grants are for it only, each commit adds one full page,
+grants are open and for 8 cells, every page ends a packet without error, no
+seal answer arrives, every stream is ready, every card is up and reachable and
+the registers are zero. The proof task keeps the free inputs.
+
 4.3 Depth and run time
 ----------------------
 
-The first cell of the tracked VOQ leaves 18 cycles after reset, since the
-card state is registered at the input, so the check runs to 19 cycles, in
-about four minutes under load. The cover point (a cell sent after a grant)
-lies at cycle 18. A run of the cover task alone with a 900-second limit
-spent eleven minutes on step 18 without a result, so the cover point has
-not been shown reachable within the depth and the proof fails. The bound
-covers the first cells of one VOQ only.
+The first cell of the tracked VOQ leaves 20 cycles after reset, because the
+commits, the grants and the loads of the head table pass registers added for
+the 600 MHz clock, so the check runs to 21 cycles. The cover point (a cell
+sent after a grant) lies at step 20. The cover task searches that step only,
+with bitwuzla, because proving the earlier steps empty took longer than the
+search of step 20 (about five minutes against two).
+
+The proof was run alone with ``sby`` on the shared build machine under a load
+of about 25 on 8 cores. The bounded check passed in 627 seconds. The cover
+task reached ``c_send`` at step 20 after 652 seconds and passed after 1,050
+seconds, most of the rest spent writing the trace. The time limit is 900
+seconds for the bounded check and 1,800 seconds for the cover task, because
+at 21 cycles the check takes longer than the 290 seconds of the other proofs,
+and the cover task spends minutes more writing the trace of the whole unit.
+The bound covers the first cells of one VOQ only.
 
 5 Credit scheduler
 ==================

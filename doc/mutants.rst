@@ -192,21 +192,21 @@ final outcome. Line numbers are those of the draw.
      - ``fl_mem 2``
      - killed
    * - m010
-     - ``fl_deq/fl_deq_slot.sv:491``
+     - ``fl_deq/fl_deq_slot.sv:523``
      - control
      - ``if (cmatch) begin``
      - ``if (!(cmatch)) begin``
      - ``fl_deq 1``
      - killed
    * - m011
-     - ``fl_deq/fl_deq_flags.sv:184``
+     - ``fl_deq/fl_deq_flags.sv:232``
      - control
      - ``if (wb_valid && wb_set_owed) begin``
      - ``if (wb_valid || wb_set_owed) begin``
-     - ``fl_deq 1``
+     - ``fl_deq_spec 1``
      - killed
    * - m012
-     - ``fl_deq/fl_deq_flags.sv:170``
+     - ``fl_deq/fl_deq_flags.sv:218``
      - data
      - ``owed_q <= owed_q | data_q;``
      - ``owed_q <= owed_q & data_q;``
@@ -386,7 +386,9 @@ The fabric transmit's per-card sequence state is now written a cycle after
 the place decision, which rewrote the line of m015. The same fault, the next
 sequence number counted down instead of up, now sits in the value that the
 delayed write takes, so m015 names that line with its new text and was run
-again there and killed.
+again there and killed. m011 is no longer caught by ``fl_deq 1`` since the
+dequeue write-back fields are registered, and names the specification bench
+seed that kills it.
 
 4 Survivors
 ===========

@@ -3,20 +3,26 @@ bmc
 cover
 
 [options]
+# The first cell of the tracked VOQ can leave at step 20, so the check runs
+# to 21 steps. The cover search starts at that step, because proving the
+# earlier steps empty took longer than the search itself. Its trace is kept
+# without a VCD, and the limit of the cover task is longer than the bounded
+# check's, because writing the trace of the whole unit took minutes more.
 bmc: mode bmc
 cover: mode cover
-depth 19
-timeout 290
+cover: skip 20
+cover: vcd off
+depth 21
+bmc: timeout 900
+cover: timeout 1800
 
 [engines]
-smtbmc yices
+bmc: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS --top fl_deq_credit_formal \
-    fl_pkg.sv fl_ram_1r1w.sv fl_ram_1p.sv fl_fifo.sv fl_skid.sv fl_rr_arb.sv \
-    fl_deq_pkg.sv fl_deq_first.sv fl_deq_commit.sv fl_deq_pick.sv fl_deq_slot_merge.sv fl_deq_slot.sv \
-    fl_deq_seal.sv fl_deq_status.sv fl_deq_scan.sv fl_deq_table.sv fl_deq_flags.sv \
-    fl_deq_arb.sv fl_deq_grants.sv fl_deq.sv fl_deq_credit_formal.sv
+bmc: read_slang -DSYNTHESIS --top fl_deq_credit_formal -f deq_credit.f
+cover: read_slang -DSYNTHESIS -DFL_COVER_PATH --top fl_deq_credit_formal -f deq_credit.f
 prep -top fl_deq_credit_formal
 
 [files]
@@ -38,6 +44,8 @@ prep -top fl_deq_credit_formal
 ../../rtl/fl_deq/fl_deq_table.sv
 ../../rtl/fl_deq/fl_deq_flags.sv
 ../../rtl/fl_deq/fl_deq_arb.sv
+../../rtl/fl_deq/fl_deq_slots.sv
 ../../rtl/fl_deq/fl_deq_grants.sv
 ../../rtl/fl_deq/fl_deq.sv
 fl_deq_credit_formal.sv
+deq_credit.f

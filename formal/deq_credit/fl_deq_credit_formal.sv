@@ -148,6 +148,30 @@ module fl_deq_credit_formal (
   // Peer restarts are left out, as they start both counts over
   assume property (@(posedge clk) !peer.clear_valid);
 
+`ifdef FL_COVER_PATH
+  // ==========================================================================
+  // Cover path: one VOQ, every stream ready
+  // ==========================================================================
+
+  // The cover task narrows the inputs to the traffic of one VOQ toward a card
+  // that stays up. Without this the search of the step of the first send ran
+  // past ten minutes. The proof task keeps the free inputs.
+  assume property (@(posedge clk) track_voq == '0);
+  assume property (@(posedge clk) !commit_valid || commit.voq == track_voq);
+  assume property (@(posedge clk)
+      !grant_valid || (grant.card == track_voq.dst && grant.port == track_voq.port
+                       && grant.cls == track_voq.cls));
+  assume property (@(posedge clk) !seal_rsp_valid);
+  assume property (@(posedge clk) rd_req_ready && status_cell_ready && seal_req_ready);
+  assume property (@(posedge clk) peer.up == '1 && dst_reachable == '1);
+  assume property (@(posedge clk) regs == '0 && card_id == '0);
+  assume property (@(posedge clk)
+      commit.new_pages == 6'd1 && commit.tail_words == word_idx_t'(PayloadWords)
+      && commit.first_page == commit.tail_page);
+  assume property (@(posedge clk) !meta_rd_data.err && meta_rd_data.ends_packet);
+  assume property (@(posedge clk) !grant.close && grant.granted == count_t'(8));
+`endif
+
   // ==========================================================================
   // Properties
   // ==========================================================================

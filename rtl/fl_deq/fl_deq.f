@@ -10,5 +10,6 @@ rtl/fl_deq/fl_deq_scan.sv
 rtl/fl_deq/fl_deq_table.sv
 rtl/fl_deq/fl_deq_flags.sv
 rtl/fl_deq/fl_deq_arb.sv
+rtl/fl_deq/fl_deq_slots.sv
 rtl/fl_deq/fl_deq_grants.sv
 rtl/fl_deq/fl_deq.sv

@@ -67,6 +67,28 @@ module fl_deq #(
   endfunction
 
   // ==========================================================================
+  // Register settings
+  // ==========================================================================
+
+  // The settings are static in operation. They are registered on entry, so
+  // the port delay does not add to the sweep and timer paths.
+  logic [15:0] seal_wait_q;
+  logic [15:0] ctrl_wait_q;
+  logic [19:0] refresh_interval_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seal_wait_q        <= '0;
+      ctrl_wait_q        <= '0;
+      refresh_interval_q <= '0;
+    end else begin
+      seal_wait_q        <= regs.seal_wait;
+      ctrl_wait_q        <= regs.ctrl_wait;
+      refresh_interval_q <= regs.refresh_interval;
+    end
+  end
+
+  // ==========================================================================
   // VOQ state in flops
   // ==========================================================================
 
@@ -76,6 +98,8 @@ module fl_deq #(
   logic            [ Voqs-1:0]              voq_busy;
   logic            [ Voqs-1:0]              voq_owed;
   logic            [ Voqs-1:0]              voq_written;
+  logic                                     written_valid;
+  vidx_t                                    written_index;
   logic                                     clearing;
   fl_pkg::card_t                            clearing_card;
   logic                                     clear_pending;
@@ -96,6 +120,11 @@ module fl_deq #(
   vidx_t                                    commit_index;
   logic                                     tail_rd_valid;
   vidx_t                                    tail_rd_index;
+  logic                                     tail_rd_init;
+  logic                                     wb_pend_valid;
+  vidx_t                                    wb_pend_index;
+  logic                                     wb_pend_data;
+  logic            [ Voqs-1:0]              voq_committed;
   deq_tail_t                                tail_rd_tail;
   fl_pkg::page_t                            tail_rd_restart;
 
@@ -108,6 +137,9 @@ module fl_deq #(
       .commit_valid(commit_valid),
       .commit      (commit),
       .has_data    (voq_data),
+      .pend_valid  (wb_pend_valid),
+      .pend_index  (wb_pend_index),
+      .pend_data   (wb_pend_data),
       .slot_owned  (slot_owned),
       .slot_voq    (slot_voq),
       .cfwd        (cfwd),
@@ -117,24 +149,28 @@ module fl_deq #(
       .set_index   (commit_index),
       .rd_valid    (tail_rd_valid),
       .rd_index    (tail_rd_index),
+      .rd_init     (tail_rd_init),
       .rd_tail     (tail_rd_tail),
-      .rd_restart  (tail_rd_restart)
+      .rd_restart  (tail_rd_restart),
+      .committed   (voq_committed)
   );
 
   // ==========================================================================
   // Picks
   // ==========================================================================
 
-  logic            [Slots-1:0] slot_busy;
-  logic            [      2:0] free_slots;
-  logic                        mark_valid;
-  vidx_t                       mark_index;
-  logic                        unmark_valid;
-  vidx_t                       unmark_index;
-  logic                        pick_valid;
-  vidx_t                       pick_index;
-  logic            [Slots-1:0] alloc;
-  fl_pkg::fl_voq_t             pick_voq;
+  logic            [   Slots-1:0] slot_busy;
+  logic            [         2:0] free_slots;
+  logic                           mark_valid;
+  vidx_t                          mark_index;
+  logic            [CardIdxW-1:0] mark_dest;
+  logic            [ PerCard-1:0] mark_onehot;
+  logic                           unmark_valid;
+  vidx_t                          unmark_index;
+  logic                           pick_valid;
+  vidx_t                          pick_index;
+  logic            [   Slots-1:0] alloc;
+  fl_pkg::fl_voq_t                pick_voq;
 
   always_comb begin
     free_slots = '0;
@@ -167,12 +203,15 @@ module fl_deq #(
       .rst_n       (rst_n),
       .dest_elig   (dest_elig),
       .dest_ok     (pick_dest_ok),
+      .hold        (clear_pending),
       .elig        (elig),
       .ready       (voq_ready),
       .credit      (voq_credit),
       .free_slots  (free_slots),
       .mark_valid  (mark_valid),
       .mark_index  (mark_index),
+      .mark_dest   (mark_dest),
+      .mark_onehot (mark_onehot),
       .unmark_valid(unmark_valid),
       .unmark_index(unmark_index),
       .pick_valid  (pick_valid),
@@ -194,7 +233,45 @@ module fl_deq #(
   end
 
   // ==========================================================================
-  // Slots
+  // First-write bits of the slots' VOQs
+  // ==========================================================================
+
+  // Each slot's head and tail entry bits are kept in a register, looked up a
+  // cycle ahead with the writes landing at that edge, and taken from the pick
+  // in the cycle of an allocation. The load's read enables then start there.
+  logic  [Slots-1:0] slot_written_q;
+  logic  [Slots-1:0] slot_committed_q;
+  vidx_t             pick_lookup;
+
+  assign pick_lookup = index_of(pick_voq);
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < Slots; s++) begin
+      if (alloc[s]) begin
+        slot_written_q[s] <= voq_written[pick_lookup] ||
+                             (written_valid && written_index == pick_lookup);
+        slot_committed_q[s] <= voq_committed[pick_lookup] || (cfwd.valid && index_of(
+            cfwd.voq
+        ) == pick_lookup);
+      end else begin
+        slot_written_q[s] <= voq_written[index_of(
+            slot_voq[s]
+        )] || (written_valid && written_index == index_of(
+            slot_voq[s]
+        ));
+        slot_committed_q[s] <= voq_committed[index_of(
+            slot_voq[s]
+        )] || (cfwd.valid && index_of(
+            cfwd.voq
+        ) == index_of(
+            slot_voq[s]
+        ));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Slots and their arbiters
   // ==========================================================================
 
   logic          [Slots-1:0] load_req;
@@ -208,14 +285,6 @@ module fl_deq #(
   logic                      load_owed;
   logic          [Slots-1:0] grant_fwd;
   logic          [Slots-1:0] seal_fwd;
-  logic          [Slots-1:0] slot_dest_ok;
-  logic          [Slots-1:0] meta_req;
-  fl_pkg::page_t [Slots-1:0] meta_page;
-  logic          [Slots-1:0] meta_grant;
-  logic          [Slots-1:0] meta_ret;
-  logic          [Slots-1:0] send_req;
-  rd_req_t       [Slots-1:0] send_cell;
-  logic          [Slots-1:0] send_grant;
   logic          [Slots-1:0] wb_req;
   deq_head_t     [Slots-1:0] wb_head;
   logic          [Slots-1:0] wb_data;
@@ -231,101 +300,60 @@ module fl_deq #(
   logic                      grant_out_valid;
   grant_t                    grant_out;
   seal_rsp_t                 seal_op_rsp;
+  logic                      decide_valid;
+  fl_pkg::card_t             decide_card;
 
-  // Each slot's destination state is registered, so the slot's send and read
-  // requests start from a flop. A slot spends at least two cycles loading
-  // after an allocation, so the flag is current by the time it is used.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_dest_ok <= '0;
-    end else begin
-      for (int s = 0; s < Slots; s++) begin
-        slot_dest_ok[s] <= dest_ok[slot_voq[s].dst[CardIdxW-1:0]];
-      end
-    end
-  end
-
-  for (genvar s = 0; s < Slots; s++) begin : g_slot
-    fl_deq_slot #(
-        .CFG     (CFG),
-        .meta_t  (meta_t),
-        .rd_req_t(rd_req_t)
-    ) u_slot (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .alloc        (alloc[s]),
-        .alloc_voq    (pick_voq),
-        .busy         (slot_busy[s]),
-        .owned        (slot_owned[s]),
-        .voq          (slot_voq[s]),
-        .load_req     (load_req[s]),
-        .load_grant   (load_grant[s]),
-        .load_valid   (load_valid[s]),
-        .load_head    (load_head),
-        .load_tail    (load_tail),
-        .load_restart (load_restart),
-        .load_owed    (load_owed),
-        .cfwd         (cfwd),
-        .grant_fwd    (grant_fwd[s]),
-        .grant_granted(grant_out.granted),
-        .grant_close  (grant_out.close),
-        .seal_fwd     (seal_fwd[s]),
-        .seal_ok      (seal_op_rsp.ok),
-        .seal_page    (seal_op_rsp.page),
-        .clear_valid  (peer.clear_valid),
-        .clear_card   (peer.clear_card),
-        .dest_ok      (slot_dest_ok[s]),
-        .waiting      (waiting_q),
-        .meta_req     (meta_req[s]),
-        .meta_page    (meta_page[s]),
-        .meta_grant   (meta_grant[s]),
-        .meta_ret     (meta_ret[s]),
-        .meta_data    (meta_rd_data),
-        .send_req     (send_req[s]),
-        .send_cell    (send_cell[s]),
-        .send_grant   (send_grant[s]),
-        .wb_req       (wb_req[s]),
-        .wb_head      (wb_head[s]),
-        .wb_data      (wb_data[s]),
-        .wb_ready     (wb_ready[s]),
-        .wb_credit    (wb_credit[s]),
-        .wb_owed      (wb_owed[s]),
-        .wb_park      (wb_park[s]),
-        .wb_park_page (wb_park_page[s]),
-        .wb_grant     (wb_grant[s]),
-        .stat_req     (stat_req[s]),
-        .stat_raw     (stat_raw[s]),
-        .stat_grant   (stat_grant[s])
-    );
-  end
-
-  // ==========================================================================
-  // Cell decisions and metadata reads, one each a cycle over the slots
-  // ==========================================================================
-
-  logic          decide_valid;
-  fl_pkg::card_t decide_card;
-
-  fl_deq_arb #(
+  fl_deq_slots #(
+      .CFG        (CFG),
+      .meta_t     (meta_t),
       .rd_req_t   (rd_req_t),
       .MetaLatency(MetaLatency)
-  ) u_arb (
+  ) u_slots (
       .clk          (clk),
       .rst_n        (rst_n),
-      .send_req     (send_req),
-      .send_cell    (send_cell),
-      .send_grant   (send_grant),
+      .alloc        (alloc),
+      .alloc_voq    (pick_voq),
+      .slot_busy    (slot_busy),
+      .slot_owned   (slot_owned),
+      .slot_voq     (slot_voq),
+      .dest_ok      (dest_ok),
+      .waiting      (waiting_q),
+      .load_req     (load_req),
+      .load_grant   (load_grant),
+      .load_valid   (load_valid),
+      .load_head    (load_head),
+      .load_tail    (load_tail),
+      .load_restart (load_restart),
+      .load_owed    (load_owed),
+      .cfwd         (cfwd),
+      .grant_fwd    (grant_fwd),
+      .grant_granted(grant_out.granted),
+      .grant_close  (grant_out.close),
+      .seal_fwd     (seal_fwd),
+      .seal_ok      (seal_op_rsp.ok),
+      .seal_page    (seal_op_rsp.page),
+      .clear_valid  (peer.clear_valid),
+      .clear_card   (peer.clear_card),
+      .meta_rd_valid(meta_rd_valid),
+      .meta_rd_page (meta_rd_page),
+      .meta_rd_data (meta_rd_data),
       .decide_valid (decide_valid),
       .decide_card  (decide_card),
       .rd_req_valid (rd_req_valid),
       .rd_req_ready (rd_req_ready),
       .rd_req       (rd_req),
-      .meta_req     (meta_req),
-      .meta_page    (meta_page),
-      .meta_grant   (meta_grant),
-      .meta_ret     (meta_ret),
-      .meta_rd_valid(meta_rd_valid),
-      .meta_rd_page (meta_rd_page)
+      .wb_req       (wb_req),
+      .wb_head      (wb_head),
+      .wb_data      (wb_data),
+      .wb_ready     (wb_ready),
+      .wb_credit    (wb_credit),
+      .wb_owed      (wb_owed),
+      .wb_park      (wb_park),
+      .wb_park_page (wb_park_page),
+      .wb_grant     (wb_grant),
+      .stat_req     (stat_req),
+      .stat_raw     (stat_raw),
+      .stat_grant   (stat_grant)
   );
 
   // ==========================================================================
@@ -333,8 +361,10 @@ module fl_deq #(
   // ==========================================================================
 
   logic           grant_take;
+  logic           grant_out_written;
   logic           clear_take;
   logic [PcW-1:0] clear_pc;
+  logic           clear_written;
 
   fl_deq_grants #(
       .CFG    (CFG),
@@ -348,10 +378,15 @@ module fl_deq #(
       .grant        (grant),
       .apply_valid  (grant_out_valid),
       .apply_grant  (grant_out),
+      .apply_written(grant_out_written),
       .apply_take   (grant_take),
+      .written      (voq_written),
+      .written_valid(written_valid),
+      .written_index(written_index),
       .clearing     (clearing),
       .clearing_card(clearing_card),
       .clear_pc     (clear_pc),
+      .clear_written(clear_written),
       .clear_take   (clear_take),
       .clear_pending(clear_pending)
   );
@@ -375,7 +410,7 @@ module fl_deq #(
   ) u_seal (
       .clk           (clk),
       .rst_n         (rst_n),
-      .seal_wait     (regs.seal_wait),
+      .seal_wait     (seal_wait_q),
       .park_valid    (park_valid),
       .park_room     (park_room),
       .park_voq      (park_voq),
@@ -408,7 +443,7 @@ module fl_deq #(
   ) u_scan (
       .clk             (clk),
       .rst_n           (rst_n),
-      .refresh_interval(regs.refresh_interval),
+      .refresh_interval(refresh_interval_q),
       .owed            (voq_owed),
       .busy            (voq_busy),
       .scan_valid      (scan_valid),
@@ -434,8 +469,6 @@ module fl_deq #(
   logic                    upd_credit;
   logic                    upd_ready;
   logic                    upd_owed;
-  logic                    written_valid;
-  vidx_t                   written_index;
   logic                    entry_valid;
   logic                    entry_ready;
   fl_deq_pkg::deq_status_t entry;
@@ -473,12 +506,14 @@ module fl_deq #(
       .seal_fwd        (seal_fwd),
       .clear_valid     (clearing),
       .clear_index     ({clearing_card[CardIdxW-1:0], clear_pc}),
+      .clear_written   (clear_written),
       .clear_take      (clear_take),
       .seal_valid      (seal_op_valid),
       .seal_rsp        (seal_op_rsp),
       .seal_take       (seal_take),
       .grant_valid     (grant_out_valid),
       .grant           (grant_out),
+      .grant_written   (grant_out_written),
       .grant_take      (grant_take),
       .scan_valid      (scan_valid),
       .scan_index      (scan_index),
@@ -489,6 +524,10 @@ module fl_deq #(
       .park_room       (park_room),
       .tail_rd_valid   (tail_rd_valid),
       .tail_rd_index   (tail_rd_index),
+      .tail_rd_init    (tail_rd_init),
+      .committed       (voq_committed),
+      .slot_written    (slot_written_q),
+      .slot_committed  (slot_committed_q),
       .tail_rd_tail    (tail_rd_tail),
       .tail_rd_restart (tail_rd_restart),
       .wb_valid        (wb_valid),
@@ -531,14 +570,15 @@ module fl_deq #(
       .dst_reachable   (dst_reachable),
       .clearing        (clearing),
       .clearing_card   (clearing_card),
-      .wb_valid        (wb_valid),
-      .wb_index        (wb_index),
-      .wb_set_data     (wb_set_data),
-      .wb_set_ready    (wb_set_ready),
-      .wb_set_credit   (wb_set_credit),
-      .wb_set_owed     (wb_set_owed),
+      .wb_op_valid     (wb_valid),
+      .wb_op_index     (wb_index),
+      .wb_op_data      (wb_set_data),
+      .wb_op_ready     (wb_set_ready),
+      .wb_op_credit    (wb_set_credit),
+      .wb_op_owed      (wb_set_owed),
       .mark_valid      (mark_valid),
-      .mark_index      (mark_index),
+      .mark_dest       (mark_dest),
+      .mark_onehot     (mark_onehot),
       .unmark_valid    (unmark_valid),
       .unmark_index    (unmark_index),
       .commit_set_data (commit_set_data),
@@ -558,6 +598,9 @@ module fl_deq #(
       .load_index      (load_index),
       .written_valid   (written_valid),
       .written_index   (written_index),
+      .pend_valid      (wb_pend_valid),
+      .pend_index      (wb_pend_index),
+      .pend_data       (wb_pend_data),
       .data            (voq_data),
       .ready           (voq_ready),
       .credit          (voq_credit),
@@ -579,7 +622,7 @@ module fl_deq #(
   ) u_status (
       .clk      (clk),
       .rst_n    (rst_n),
-      .ctrl_wait(regs.ctrl_wait),
+      .ctrl_wait(ctrl_wait_q),
       .peer_up  (peer.up),
       .in_valid (entry_valid),
       .in_ready (entry_ready),

@@ -17,6 +17,9 @@ module fl_deq_commit #(
     input  commit_t                                           commit,
     // VOQ state in flops
     input  logic                  [                 Voqs-1:0] has_data,
+    input  logic                                              pend_valid,
+    input  logic                  [              VoqIdxW-1:0] pend_index,
+    input  logic                                              pend_data,
     input  logic                  [fl_deq_pkg::SlotCount-1:0] slot_owned,
     input  fl_pkg::fl_voq_t       [fl_deq_pkg::SlotCount-1:0] slot_voq,
     // applied commit
@@ -28,8 +31,10 @@ module fl_deq_commit #(
     // read port for the head table, data a cycle later
     input  logic                                              rd_valid,
     input  logic                  [              VoqIdxW-1:0] rd_index,
+    input  logic                                              rd_init,
     output fl_deq_pkg::deq_tail_t                             rd_tail,
-    output fl_pkg::page_t                                     rd_restart
+    output fl_pkg::page_t                                     rd_restart,
+    output logic                  [                 Voqs-1:0] committed
 );
 
   import fl_deq_pkg::deq_tail_t;
@@ -47,16 +52,38 @@ module fl_deq_commit #(
   deq_tail_t                 rd_tail_raw;
 
   // ==========================================================================
+  // Stage 0: commit registered at the port
+  // ==========================================================================
+
+  logic                      in_valid_q;
+  commit_t                   in_commit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= commit_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_valid) begin
+      in_commit_q <= commit;
+    end
+  end
+
+  // ==========================================================================
   // Stage 1: read the page count
   // ==========================================================================
 
-  vidx_t                     in_index;
-  logic                      m_valid_q;
-  commit_t                   m_commit_q;
-  logic                      m_init_q;
-  fl_pkg::count_t            count_rdata;
+  vidx_t          in_index;
+  logic           m_valid_q;
+  vidx_t          m_index;
+  commit_t        m_commit_q;
+  logic           m_init_q;
+  fl_pkg::count_t count_rdata;
 
-  assign in_index = index_of(commit.voq);
+  assign in_index = index_of(in_commit_q.voq);
 
   fl_ram_1r1w #(
       .Depth(Voqs),
@@ -64,9 +91,9 @@ module fl_deq_commit #(
   ) u_count (
       .clk  (clk),
       .we   (m_valid_q),
-      .waddr(index_of(m_commit_q.voq)),
+      .waddr(m_index),
       .wdata(cp_new),
-      .re   (commit_valid && init_q[in_index]),
+      .re   (in_valid_q && init_q[in_index]),
       .raddr(in_index),
       .rdata(count_rdata)
   );
@@ -75,14 +102,26 @@ module fl_deq_commit #(
     if (!rst_n) begin
       m_valid_q <= 1'b0;
     end else begin
-      m_valid_q <= commit_valid;
+      m_valid_q <= in_valid_q;
     end
   end
 
+  // The data flag is looked up here, a stage early, as it will be at the
+  // next edge: the set of the commit now in stage 2 and a write-back landing
+  // at that edge are applied to it
+  logic m_data_q;
+
   always_ff @(posedge clk) begin
-    if (commit_valid) begin
-      m_commit_q <= commit;
+    if (in_valid_q) begin
+      m_commit_q <= in_commit_q;
       m_init_q   <= init_q[in_index];
+      if (set_data && m_index == in_index) begin
+        m_data_q <= 1'b1;
+      end else if (pend_valid && pend_index == in_index) begin
+        m_data_q <= pend_data;
+      end else begin
+        m_data_q <= has_data[in_index];
+      end
     end
   end
 
@@ -90,7 +129,6 @@ module fl_deq_commit #(
   // Stage 2: add the new pages and write the tables
   // ==========================================================================
 
-  vidx_t          m_index;
   logic           last_valid_q;
   vidx_t          last_index_q;
   fl_pkg::count_t last_count_q;
@@ -147,12 +185,14 @@ module fl_deq_commit #(
       .we   (m_valid_q),
       .waddr(m_index),
       .wdata(tail_new),
-      .re   (rd_valid && init_q[rd_index]),
+      .re   (rd_valid && rd_init),
       .raddr(rd_index),
       .rdata(rd_tail_raw)
   );
 
   // The head of a VOQ that commits while empty and not held in a slot
+  fl_pkg::page_t rd_restart_raw;
+
   fl_ram_1r1w #(
       .Depth(Voqs),
       .Width(fl_pkg::PageW)
@@ -161,18 +201,21 @@ module fl_deq_commit #(
       .we   (set_data),
       .waddr(m_index),
       .wdata(m_commit_q.first_page),
-      .re   (rd_valid && init_q[rd_index]),
+      .re   (rd_valid && rd_init),
       .raddr(rd_index),
-      .rdata(rd_restart)
+      .rdata(rd_restart_raw)
   );
 
   logic rd_init_q;
 
   always_ff @(posedge clk) begin
-    rd_init_q <= init_q[rd_index];
+    rd_init_q <= rd_init;
   end
 
-  assign rd_tail = rd_init_q ? rd_tail_raw : '0;
+  assign committed = init_q;
+
+  assign rd_tail    = rd_init_q ? rd_tail_raw : '0;
+  assign rd_restart = rd_init_q ? rd_restart_raw : '0;
 
   // ==========================================================================
   // Events
@@ -186,9 +229,14 @@ module fl_deq_commit #(
   assign cfwd.new_page = m_commit_q.new_pages != '0;
 
   assign set_index = m_index;
-  assign set_data = m_valid_q && !owned && !has_data[m_index];
+  // A write-back still on its way to the flags gives the data flag
+  logic data_now;
+
+  assign data_now = (pend_valid && pend_index == m_index) ? pend_data : m_data_q;
+
+  assign set_data = m_valid_q && !owned && !data_now;
   assign set_ready = m_valid_q && !owned &&
-                     (!has_data[m_index] || cfwd.new_page || m_commit_q.tail_words == FullWords);
+                     (!data_now || cfwd.new_page || m_commit_q.tail_words == FullWords);
   assign set_owed = set_data;
 
   // ==========================================================================

@@ -18,15 +18,16 @@ module fl_deq_flags #(
     input  logic                                                 clearing,
     input  fl_pkg::card_t                                        clearing_card,
     // write-back
-    input  logic                                                 wb_valid,
-    input  logic             [         VoqIdxW-1:0]              wb_index,
-    input  logic                                                 wb_set_data,
-    input  logic                                                 wb_set_ready,
-    input  logic                                                 wb_set_credit,
-    input  logic                                                 wb_set_owed,
+    input  logic                                                 wb_op_valid,
+    input  logic             [         VoqIdxW-1:0]              wb_op_index,
+    input  logic                                                 wb_op_data,
+    input  logic                                                 wb_op_ready,
+    input  logic                                                 wb_op_credit,
+    input  logic                                                 wb_op_owed,
     // picks
     input  logic                                                 mark_valid,
-    input  logic             [         VoqIdxW-1:0]              mark_index,
+    input  logic             [        CardIdxW-1:0]              mark_dest,
+    input  logic             [         PerCard-1:0]              mark_onehot,
     input  logic                                                 unmark_valid,
     input  logic             [         VoqIdxW-1:0]              unmark_index,
     // commits
@@ -49,6 +50,10 @@ module fl_deq_flags #(
     input  logic             [         VoqIdxW-1:0]              load_index,
     input  logic                                                 written_valid,
     input  logic             [         VoqIdxW-1:0]              written_index,
+    // write-back not yet in the flops
+    output logic                                                 pend_valid,
+    output logic             [         VoqIdxW-1:0]              pend_index,
+    output logic                                                 pend_data,
     // flags
     output logic             [            Voqs-1:0]              data,
     output logic             [            Voqs-1:0]              ready,
@@ -118,6 +123,46 @@ module fl_deq_flags #(
   end
 
   // ==========================================================================
+  // Write-backs, a cycle late
+  // ==========================================================================
+
+  // A write-back is registered before it reaches the flags, so the slot and
+  // the table select run into a flop and not into 8,192 enables. The VOQ
+  // stays busy meanwhile, so no pick, scan or load sees the old flags. A
+  // commit in that cycle reads the data flag through pend_data, and a peer
+  // clear in the write-back's own cycle removes its credit.
+  logic               wb_valid;
+  logic [VoqIdxW-1:0] wb_index;
+  logic               wb_set_data;
+  logic               wb_set_ready;
+  logic               wb_set_credit;
+  logic               wb_set_owed;
+  logic               wb_cleared;
+
+  assign wb_cleared = peer.clear_valid && int'(peer.clear_card) < Cards &&
+                      wb_op_index[VoqIdxW-1:PcW] == peer.clear_card[CardIdxW-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid <= 1'b0;
+    end else begin
+      wb_valid <= wb_op_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wb_index      <= wb_op_index;
+    wb_set_data   <= wb_op_data;
+    wb_set_ready  <= wb_op_ready;
+    wb_set_credit <= wb_op_credit && !wb_cleared;
+    wb_set_owed   <= wb_op_owed;
+  end
+
+  assign pend_valid = wb_valid;
+  assign pend_index = wb_index;
+  assign pend_data  = wb_set_data;
+
+  // ==========================================================================
   // Flop updates
   // ==========================================================================
 
@@ -139,8 +184,11 @@ module fl_deq_flags #(
       end
 
       // picks
-      if (mark_valid) begin
-        busy_q[mark_index] <= 1'b1;
+      // the pick's one-hot is used as it is, with no encode and decode
+      for (int j = 0; j < PerCard; j++) begin
+        if (mark_valid && mark_onehot[j]) begin
+          busy_q[int'(mark_dest)*PerCard+j] <= 1'b1;
+        end
       end
       if (unmark_valid) begin
         busy_q[unmark_index] <= 1'b0;

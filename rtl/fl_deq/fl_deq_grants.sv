@@ -6,37 +6,48 @@ module fl_deq_grants #(
     parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
     parameter type grant_t = fl_pkg::fl_grant_t,
     localparam int Cards = CFG.cards,
-    localparam int PcW = fl_pkg::PortW + fl_pkg::ClassW
+    localparam int CardIdxW = $clog2(Cards),
+    localparam int PcW = fl_pkg::PortW + fl_pkg::ClassW,
+    localparam int Voqs = Cards << PcW,
+    localparam int VoqIdxW = CardIdxW + PcW
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  fl_pkg::fl_peer_t           peer,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  fl_pkg::fl_peer_t               peer,
     // grants from the fabric
-    input  logic                       grant_valid,
-    output logic                       grant_ready,
-    input  grant_t                     grant,
+    input  logic                           grant_valid,
+    output logic                           grant_ready,
+    input  grant_t                         grant,
     // grant for a table operation
-    output logic                       apply_valid,
-    output grant_t                     apply_grant,
-    input  logic                       apply_take,
+    output logic                           apply_valid,
+    output grant_t                         apply_grant,
+    output logic                           apply_written,
+    input  logic                           apply_take,
+    // head table entries written so far, and the one written now
+    input  logic             [   Voqs-1:0] written,
+    input  logic                           written_valid,
+    input  logic             [VoqIdxW-1:0] written_index,
     // table walk of a peer clear
-    output logic                       clearing,
-    output fl_pkg::card_t              clearing_card,
-    output logic             [PcW-1:0] clear_pc,
-    input  logic                       clear_take,
-    output logic                       clear_pending
+    output logic                           clearing,
+    output fl_pkg::card_t                  clearing_card,
+    output logic             [    PcW-1:0] clear_pc,
+    output logic                           clear_written,
+    input  logic                           clear_take,
+    output logic                           clear_pending
 );
 
   // ==========================================================================
   // Grants, dropped here when the card is not up
   // ==========================================================================
 
-  logic             out_valid;
-  logic             card_up;
-  logic             hold;
-  logic             clear_queue_valid;
-  logic             clearing_q;
-  logic [Cards-1:0] up_q;
+  logic               out_valid;
+  logic               out_ready;
+  grant_t             out_grant;
+  logic               card_up;
+  logic               hold;
+  logic               clear_queue_valid;
+  logic               clearing_q;
+  logic   [Cards-1:0] up_q;
 
   fl_fifo #(
       .T    (grant_t),
@@ -48,10 +59,49 @@ module fl_deq_grants #(
       .in_ready (grant_ready),
       .in_data  (grant),
       .out_valid(out_valid),
-      .out_ready(apply_take || !card_up),
-      .out_data (apply_grant),
+      .out_ready(out_ready),
+      .out_data (out_grant),
       .count    ()
   );
+
+  // ==========================================================================
+  // Grant stage, with the entry's written bit looked up ahead
+  // ==========================================================================
+
+  // The head grant waits in a register, and the written bit of its VOQ is
+  // kept current beside it. The table read then does not start from an
+  // 8,192-way lookup on the grant.
+  logic                 stage_valid_q;
+  grant_t               stage_q;
+  logic                 stage_written_q;
+  logic                 stage_leave;
+  logic   [VoqIdxW-1:0] out_index;
+  logic   [VoqIdxW-1:0] stage_index;
+
+  assign out_index   = {out_grant.card[CardIdxW-1:0], out_grant.port, out_grant.cls};
+  assign stage_index = {stage_q.card[CardIdxW-1:0], stage_q.port, stage_q.cls};
+  assign stage_leave = apply_take || !card_up;
+  assign out_ready   = !stage_valid_q || stage_leave;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else if (out_ready) begin
+      stage_valid_q <= out_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_ready) begin
+      stage_q         <= out_grant;
+      stage_written_q <= written[out_index] || (written_valid && written_index == out_index);
+    end else begin
+      stage_written_q <= stage_written_q || (written_valid && written_index == stage_index);
+    end
+  end
+
+  assign apply_grant   = stage_q;
+  assign apply_written = stage_written_q;
 
   // The card state is taken from a flop to keep the port off the table
   // operation select. A grant can then be applied a cycle after its card went
@@ -71,7 +121,7 @@ module fl_deq_grants #(
   // walk would zero a grant applied ahead of it.
   assign hold = clearing_q || clear_queue_valid;
 
-  assign apply_valid = out_valid && card_up && !hold;
+  assign apply_valid = stage_valid_q && card_up && !hold;
 
   // ==========================================================================
   // Peer clear: the slots apply it at once, the table one VOQ a cycle
@@ -117,6 +167,26 @@ module fl_deq_grants #(
     end
   end
 
+  // The written bit of the VOQ the walk reaches next is looked up a cycle
+  // ahead, with the table write landing at that edge, for the same reason as
+  // the grant's
+  logic [VoqIdxW-1:0] walk_next;
+  logic               walk_written_q;
+
+  always_comb begin
+    walk_next = {clearing_card_q[CardIdxW-1:0], clear_pc_q};
+    if (!clearing_q) begin
+      walk_next = {clear_queue_card[CardIdxW-1:0], PcW'(0)};
+    end else if (clear_take) begin
+      walk_next = {clearing_card_q[CardIdxW-1:0], clear_pc_q + 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    walk_written_q <= written[walk_next] || (written_valid && written_index == walk_next);
+  end
+
+  assign clear_written = walk_written_q;
   assign clearing      = clearing_q;
   assign clearing_card = clearing_card_q;
   assign clear_pc      = clear_pc_q;

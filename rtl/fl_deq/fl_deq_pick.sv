@@ -11,22 +11,25 @@ module fl_deq_pick #(
     localparam int Voqs = Cards * PerCard,
     localparam int VoqIdxW = CardIdxW + PcW
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic [  Cards-1:0]              dest_elig,
-    input  logic [  Cards-1:0]              dest_ok,
-    input  logic [  Cards-1:0][PerCard-1:0] elig,
-    input  logic [   Voqs-1:0]              ready,
-    input  logic [   Voqs-1:0]              credit,
-    input  logic [        2:0]              free_slots,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic [   Cards-1:0]              dest_elig,
+    input  logic [   Cards-1:0]              dest_ok,
+    input  logic                             hold,
+    input  logic [   Cards-1:0][PerCard-1:0] elig,
+    input  logic [    Voqs-1:0]              ready,
+    input  logic [    Voqs-1:0]              credit,
+    input  logic [         2:0]              free_slots,
     // pick in flight, masked from later picks
-    output logic                            mark_valid,
-    output logic [VoqIdxW-1:0]              mark_index,
-    output logic                            unmark_valid,
-    output logic [VoqIdxW-1:0]              unmark_index,
+    output logic                             mark_valid,
+    output logic [ VoqIdxW-1:0]              mark_index,
+    output logic [CardIdxW-1:0]              mark_dest,
+    output logic [ PerCard-1:0]              mark_onehot,
+    output logic                             unmark_valid,
+    output logic [ VoqIdxW-1:0]              unmark_index,
     // accepted pick
-    output logic                            pick_valid,
-    output logic [VoqIdxW-1:0]              pick_index
+    output logic                             pick_valid,
+    output logic [ VoqIdxW-1:0]              pick_index
 );
 
   localparam int Subs = 4;
@@ -155,14 +158,20 @@ module fl_deq_pick #(
   // Stage 3: check the pick against the current state
   // ==========================================================================
 
+  // The destination check is the one of stage 2, registered, to keep the
+  // 128-way lookup off the busy-bit path. A card that goes down in between is
+  // caught by the slot's own destination flag before a cell is decided.
   logic [VoqIdxW-1:0] s3_index;
   logic               s3_ok_q;
+  logic               s3_dest_ok_q;
 
   assign s3_index = {s3_dest_q, s3_pc_q};
-  assign s3_accept = s3_valid_q && s3_ok_q && dest_ok[s3_dest_q] && (free_slots != '0);
+  assign s3_accept = s3_valid_q && s3_ok_q && s3_dest_ok_q && !hold && (free_slots != '0);
 
   assign mark_valid = s2_valid_q && pc_found;
   assign mark_index = {s2_dest_q, pc_pick};
+  assign mark_dest = s2_dest_q;
+  assign mark_onehot = pc_onehot;
   assign unmark_valid = s3_valid_q && !s3_accept;
   assign unmark_index = s3_index;
   assign pick_valid = s3_accept;
@@ -211,6 +220,7 @@ module fl_deq_pick #(
     s3_dest_q <= s2_dest_q;
     s3_pc_q <= pc_pick;
     s3_ok_q <= pc_ok;
+    s3_dest_ok_q <= dest_ok[s2_dest_q];
   end
 
   // ==========================================================================

@@ -42,10 +42,9 @@ module fl_deq_scan #(
   // Next destination, round robin over the owed summary
   // ---------------------------------------------------------------------------
 
-  logic                dest_found;
-  logic [   Cards-1:0] dest_onehot;
-  logic [CardIdxW-1:0] dest_pick;
-  logic [   Cards-1:0] dest_above;
+  logic             dest_found;
+  logic [Cards-1:0] dest_onehot;
+  logic [Cards-1:0] dest_above;
 
   fl_deq_first #(
       .N(Cards)
@@ -54,13 +53,44 @@ module fl_deq_scan #(
       .upper (next_upper_q),
       .found (dest_found),
       .onehot(dest_onehot),
-      .index (dest_pick)
+      .index ()
   );
 
-  always_comb begin
-    dest_above = dest_onehot << 1;
+  // The positions above the pick are formed from the summary in parallel with
+  // the search, not from its result
+  function automatic logic [Cards-1:0] above_first(logic [Cards-1:0] value);
+    logic [Cards-1:0] above;
+    above = value << 1;
     for (int step = 1; step < Cards; step = step * 2) begin
-      dest_above = dest_above | (dest_above << step);
+      above = above | (above << step);
+    end
+    return above;
+  endfunction
+
+  logic [Cards-1:0] dest_upper_bits;
+
+  assign dest_upper_bits = owed_dest_q & next_upper_q;
+  assign dest_above = (dest_upper_bits != '0) ? above_first(
+      dest_upper_bits
+  ) : above_first(
+      owed_dest_q
+  );
+
+  // The search over 128 destinations takes a cycle of its own. Its result is
+  // registered as a candidate and used a cycle later, unless the pointer
+  // moved in between, which limits the picks to one every two cycles.
+  logic                cand_found_q;
+  logic [   Cards-1:0] cand_onehot_q;
+  logic [CardIdxW-1:0] cand_dest;
+  logic [   Cards-1:0] cand_above_q;
+  logic                moved_q;
+  logic                next_take;
+
+  // The candidate is kept one-hot and encoded when it is taken
+  always_comb begin
+    cand_dest = '0;
+    for (int d = 0; d < Cards; d++) begin
+      cand_dest |= cand_onehot_q[d] ? CardIdxW'(d) : '0;
     end
   end
 
@@ -90,20 +120,31 @@ module fl_deq_scan #(
   assign scan_index = {row_dest_q, row_pick};
 
   // A VOQ picked since its row was read is now held by a slot, which sends
-  // its status itself. The row's busy bits give that without a full lookup.
-  assign scan_busy  = (busy[row_dest_q*PerCard+:PerCard] & row_first) != '0;
-  assign row_done   = !scan_valid || (scan_take && row_last);
+  // its status itself. The row's busy bits are registered, so they are a
+  // cycle old. That is safe because a VOQ marked in the previous cycle cannot
+  // be loaded before the scan's table operation, and a freshly read row holds
+  // no busy VOQ.
+  logic [PerCard-1:0] busy_row_q;
+
+  assign scan_busy = (busy_row_q & row_first) != '0;
+  assign row_done  = !scan_valid || (scan_take && row_last);
+
+  assign next_take = (row_done || !next_valid_q) && !moved_q;
 
   // The VOQ scanned in this cycle still shows owed until the edge
-  assign row_taken  = (scan_take && next_dest_q == row_dest_q) ? row_first : '0;
+  assign row_taken = (scan_take && next_dest_q == row_dest_q) ? row_first : '0;
 
   // ---------------------------------------------------------------------------
   // Refresh sweep
   // ---------------------------------------------------------------------------
 
-  logic [19:0] sweep_q;
+  // The sweep leaves a register because it fans out to every owed bit
+  logic [19:0] sweep_count_q;
+  logic        sweep_due;
+  logic        sweep_q;
 
-  assign sweep = (refresh_interval != '0) && (sweep_q >= refresh_interval);
+  assign sweep_due = (refresh_interval != '0) && (sweep_count_q >= refresh_interval);
+  assign sweep     = sweep_q;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -111,19 +152,26 @@ module fl_deq_scan #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed_dest_q  <= '0;
-      next_valid_q <= 1'b0;
-      next_dest_q  <= '0;
-      next_upper_q <= '0;
-      row_valid_q  <= 1'b0;
-      row_q        <= '0;
-      row_dest_q   <= '0;
-      sweep_q      <= '0;
+      owed_dest_q   <= '0;
+      next_valid_q  <= 1'b0;
+      next_dest_q   <= '0;
+      next_upper_q  <= '0;
+      cand_found_q  <= 1'b0;
+      moved_q       <= 1'b0;
+      row_valid_q   <= 1'b0;
+      row_q         <= '0;
+      row_dest_q    <= '0;
+      busy_row_q    <= '0;
+      sweep_count_q <= '0;
+      sweep_q       <= 1'b0;
     end else begin
       for (int d = 0; d < Cards; d++) begin
         owed_dest_q[d] <= owed_free[d*PerCard+:PerCard] != '0;
       end
-      sweep_q <= sweep ? '0 : sweep_q + 1'b1;
+      sweep_count_q <= sweep_due ? '0 : sweep_count_q + 1'b1;
+      sweep_q       <= sweep_due;
+
+      busy_row_q    <= row_done ? '0 : busy[row_dest_q*PerCard+:PerCard];
 
       if (row_done) begin
         row_valid_q <= next_valid_q;
@@ -133,14 +181,24 @@ module fl_deq_scan #(
         row_q <= row_q & ~row_first;
       end
 
-      if (row_done || !next_valid_q) begin
-        next_valid_q <= dest_found;
-        next_dest_q  <= dest_pick;
-        if (dest_found) begin
-          next_upper_q <= dest_above;
+      cand_found_q <= dest_found;
+      moved_q      <= next_take && cand_found_q;
+
+      if (next_take) begin
+        next_valid_q <= cand_found_q;
+        next_dest_q  <= cand_dest;
+        if (cand_found_q) begin
+          next_upper_q <= cand_above_q;
         end
+      end else if (row_done) begin
+        next_valid_q <= 1'b0;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    cand_onehot_q <= dest_onehot;
+    cand_above_q  <= dest_above;
   end
 
   // ==========================================================================

@@ -88,10 +88,31 @@ module fl_deq_seal #(
       .count    ()
   );
 
-  // Due once now has reached the stamp in serial-number order
-  assign wait_left = timer_head.due - now_q;
-  assign due = (wait_left == '0) || wait_left[15];
-  assign check_voq = timer_head.voq;
+  // Due once now has reached the stamp in serial-number order. The due check
+  // is formed a cycle ahead and the parked flag two cycles ahead, from a
+  // registered copy of the head, so a new head waits two cycles before it
+  // can issue. The flag lookup then stays off the request path.
+  logic            due_q;
+  logic            parked_q;
+  fl_pkg::fl_voq_t check_voq_q;
+
+  assign wait_left = timer_head.due - now_q - 16'd1;
+  assign due       = due_q;
+  assign check_voq = check_voq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_q    <= 1'b0;
+      parked_q <= 1'b0;
+    end else begin
+      due_q    <= (wait_left == '0) || wait_left[15];
+      parked_q <= check_parked;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check_voq_q <= timer_head.voq;
+  end
 
   // ==========================================================================
   // Page each VOQ was last parked on
@@ -121,16 +142,20 @@ module fl_deq_seal #(
       .rdata(parked_page)
   );
 
-  // The lookup is a cycle behind, so a new head waits one cycle for it
+  // The page lookup is a cycle behind and the parked flag two
+  logic head_seen_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      head_seen_q <= 1'b0;
       head_read_q <= 1'b0;
     end else begin
-      head_read_q <= timer_valid && !timer_pop;
+      head_seen_q <= timer_valid && !timer_pop;
+      head_read_q <= head_seen_q && timer_valid && !timer_pop;
     end
   end
 
-  assign current = check_parked && parked_page == timer_head.page;
+  assign current = parked_q && parked_page == timer_head.page;
   assign issue     = timer_valid && head_read_q && due && current && req_in_ready &&
                      (outstanding_q < OutW'(Outstanding));
   assign timer_pop = timer_valid && head_read_q && due && (!current || issue);

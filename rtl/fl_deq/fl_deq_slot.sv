@@ -178,6 +178,10 @@ module fl_deq_slot #(
   assign fetch_page_now = chase ? meta_data.next : fetch_page_q;
   assign fetchable = (fetch_known_q || chase) && (!fetch_tail || tail_complete);
   assign credit = (bal_q != '0) || delta_valid_q;
+
+  fl_pkg::count_t bal_base;
+
+  assign bal_base = bal_q + (delta_valid_q ? delta_q : '0);
   assign head_entry = queue_q[head_ptr_q];
   assign dpages_next_send = dpages_q + 1'b1;
 
@@ -196,7 +200,30 @@ module fl_deq_slot #(
 
   // Closing grant: the page that ends a packet is the last one sent, and the
   // rest of the balance goes back
-  assign grant_newer = grant_fwd && fl_pkg::count_after(grant_granted, recv_q);
+  // A grant that came with the load is applied here, in the first active
+  // cycle. A grant forwarded in that cycle is the newer of the two.
+  logic           late_grant_q;
+  fl_pkg::count_t late_granted_q;
+  logic           late_close_q;
+  fl_pkg::count_t take_granted;
+  logic           take_close;
+
+  // Both compares and differences are formed before the forward selects one
+  logic           newer_now;
+  logic           newer_late;
+  fl_pkg::count_t delta_now;
+  fl_pkg::count_t delta_late;
+  fl_pkg::count_t take_delta;
+
+  assign newer_now = fl_pkg::count_after(grant_granted, recv_q);
+  assign newer_late = fl_pkg::count_after(late_granted_q, recv_q);
+  assign delta_now = grant_granted - recv_q;
+  assign delta_late = late_granted_q - recv_q;
+
+  assign take_granted = grant_fwd ? grant_granted : late_granted_q;
+  assign take_close = grant_fwd ? grant_close : late_close_q;
+  assign take_delta = grant_fwd ? delta_now : delta_late;
+  assign grant_newer = grant_fwd ? newer_now : (late_grant_q && newer_late);
   assign closing = send && close_q && (head_entry.ends || head_entry.sealed);
 
   assign send_cell.page = head_entry.page;
@@ -336,7 +363,9 @@ module fl_deq_slot #(
       idle_leave_q  <= 1'b0;
       unpark_q      <= 1'b0;
       sealed_q      <= 1'b0;
+      late_grant_q  <= 1'b0;
     end else begin
+      late_grant_q <= (state_q == SLOT_LOAD) && load_valid && grant_fwd && !clear_hit;
       case (state_q)
         SLOT_FREE: begin
           if (alloc) begin
@@ -423,7 +452,7 @@ module fl_deq_slot #(
           delta_valid_q <= 1'b0;
           if (grant_newer) begin
             delta_valid_q <= 1'b1;
-            close_q       <= grant_close;
+            close_q       <= take_close;
           end
           if (clear_hit) begin
             delta_valid_q <= 1'b0;
@@ -466,6 +495,9 @@ module fl_deq_slot #(
 
   // Datapath registers, no reset
   always_ff @(posedge clk) begin
+    late_granted_q <= grant_granted;
+    late_close_q   <= grant_close;
+
     case (state_q)
       SLOT_FREE: begin
         if (alloc) begin
@@ -514,11 +546,12 @@ module fl_deq_slot #(
           fcc_q    <= fcc_q + 1'b1;
         end
         if (grant_newer) begin
-          recv_q  <= grant_granted;
-          delta_q <= grant_granted - recv_q;
+          recv_q  <= take_granted;
+          delta_q <= take_delta;
         end
-        spent_q <= spent_q + fl_pkg::count_t'(send);
-        bal_q   <= bal_q + (delta_valid_q ? delta_q : '0) - fl_pkg::count_t'(send);
+        // both sums are formed before the send decision selects one
+        spent_q <= send ? spent_q + 1'b1 : spent_q;
+        bal_q   <= send ? bal_base - 1'b1 : bal_base;
         if (closing) begin
           spent_q <= recv_q;
           bal_q   <= '0;

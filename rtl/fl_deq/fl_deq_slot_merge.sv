@@ -97,14 +97,16 @@ module fl_deq_slot_merge (
 
   logic merge_newer;
 
+  // A grant in the cycle the entry arrives is not merged here but applied by
+  // the slot a cycle later, to keep the grant queue off the balance subtract
   always_comb begin
-    merge_tail  = fwd_tail_valid_n ? fwd_tail_n : load_tail;
-    merge_newer = fwd_recv_valid_n && fl_pkg::count_after(fwd_recv_n, load_head.recv);
-    merge_recv  = merge_newer ? fwd_recv_n : load_head.recv;
-    merge_close = merge_newer ? fwd_close_n : load_head.close;
-    merge_bal   = merge_newer ? (fwd_recv_n - load_head.spent) : (load_head.recv - load_head.spent);
+    merge_tail = fwd_tail_valid_n ? fwd_tail_n : load_tail;
+    merge_newer = fwd_recv_valid_q && !clear_hit && fl_pkg::count_after(fwd_recv_q, load_head.recv);
+    merge_recv = merge_newer ? fwd_recv_q : load_head.recv;
+    merge_close = merge_newer ? fwd_close_q : load_head.close;
+    merge_bal = merge_newer ? (fwd_recv_q - load_head.spent) : (load_head.recv - load_head.spent);
     merge_known = 1'b1;
-    merge_head  = load_head.head_page;
+    merge_head = load_head.head_page;
     if (!load_head.head_valid) begin
       if (fwd_first_valid_n) begin
         merge_head = (fwd_first_cp_old_n == load_head.dpages) ? fwd_first_page_n : load_restart;

@@ -33,31 +33,32 @@ module fl_deq_status #(
     BUF_OUT    = 2'd3
   } buf_state_e;
 
-  buf_state_e                      state_q     [Buffers];
-  fl_pkg::card_t                   dst_q       [Buffers];
-  logic              [ CountW-1:0] count_q     [Buffers];
-  logic              [       15:0] age_q       [Buffers];
-  fl_pkg::fl_entry_t [Entries-1:0] entry_q     [Buffers];
-  logic              [   BufW-1:0] out_sel_q;
+  buf_state_e                               state_q     [Buffers];
+  logic              [          CountW-1:0] count_q     [Buffers];
+  logic              [                15:0] age_q       [Buffers];
+  fl_pkg::fl_entry_t [         Entries-1:0] entry_q     [Buffers];
+  logic              [            BufW-1:0] out_sel_q;
+  fl_pkg::card_t     [         Buffers-1:0] dst_q;
+  logic              [fl_pkg::MaxCards-1:0] up_q;
 
   // ==========================================================================
   // Intake: append to the open buffer of the destination, else open one
   // ==========================================================================
 
-  logic              [Buffers-1:0] hit;
-  logic              [Buffers-1:0] free;
-  logic              [Buffers-1:0] queued;
-  logic                            hit_any;
-  logic                            free_any;
-  logic              [   BufW-1:0] hit_index;
-  logic              [   BufW-1:0] free_index;
-  logic              [   BufW-1:0] force_index;
-  logic                            force_any;
-  logic                            take;
-  logic                            room;
-  logic                            store;
-  logic              [   BufW-1:0] take_index;
-  logic                            drop;
+  logic              [         Buffers-1:0] hit;
+  logic              [         Buffers-1:0] free;
+  logic              [         Buffers-1:0] queued;
+  logic                                     hit_any;
+  logic                                     free_any;
+  logic              [            BufW-1:0] hit_index;
+  logic              [            BufW-1:0] free_index;
+  logic              [            BufW-1:0] force_index;
+  logic                                     force_any;
+  logic                                     take;
+  logic                                     room;
+  logic                                     store;
+  logic              [            BufW-1:0] take_index;
+  logic                                     drop;
 
   always_comb begin
     hit_any     = 1'b0;
@@ -87,9 +88,12 @@ module fl_deq_status #(
 
   // Entries toward a card that is not up are dropped here. A card has one
   // buffer at a time, so its cells leave in the order their entries came.
+  // The drop uses the card state of the previous cycle, to keep the port off
+  // the queue handshake. An entry taken for a card that has just gone down
+  // lands in a buffer that the live state frees at once.
   assign room       = (hit_any || free_any) && queued == '0;
-  assign drop       = in_valid && !peer_up[in_entry.dst];
-  assign in_ready   = room || !peer_up[in_entry.dst];
+  assign drop       = in_valid && !up_q[in_entry.dst];
+  assign in_ready   = room || !up_q[in_entry.dst];
   assign take       = in_valid && room && !drop;
 
   // The entry words are written whether or not the entry is dropped, which
@@ -98,16 +102,23 @@ module fl_deq_status #(
   assign store      = in_valid && room;
   assign take_index = hit_any ? hit_index : free_index;
 
+  // The entry words are written a cycle after the take, from a register, so
+  // the wide write enables start from flops. A buffer with a write still
+  // pending is not offered.
+  logic                           pend_valid_q;
+  logic                           pend_first_q;
+  logic              [  BufW-1:0] pend_buf_q;
+  logic              [CountW-1:0] pend_pos_q;
+  fl_pkg::fl_entry_t              pend_entry_q;
+
   // ==========================================================================
   // Output: one closed buffer at a time, held until taken
   // ==========================================================================
 
-  logic [fl_pkg::MaxCards-1:0] up_q;
-  logic                        closed_any;
-  logic [            BufW-1:0] closed_index;
-  logic                        offer;
-  logic [         Buffers-1:0] dest_up;
-  logic                        out_busy;
+  logic                           closed_any;
+  logic              [  BufW-1:0] closed_index;
+  logic                           offer;
+  logic                           out_busy;
 
   // The closed buffer to offer is chosen by the card state of the previous
   // cycle, so the port only gates the valid and not the cell's wide select
@@ -116,8 +127,8 @@ module fl_deq_status #(
     closed_index = '0;
     out_busy     = 1'b0;
     for (int b = Buffers - 1; b >= 0; b--) begin
-      dest_up[b] = peer_up[dst_q[b]];
-      if (state_q[b] == BUF_CLOSED && up_q[dst_q[b]]) begin
+      if (state_q[b] == BUF_CLOSED && up_q[dst_q[b]] &&
+          !(pend_valid_q && pend_buf_q == BufW'(b))) begin
         closed_any   = 1'b1;
         closed_index = BufW'(b);
       end
@@ -131,7 +142,11 @@ module fl_deq_status #(
   // cell that was not taken at once is held, whatever the card does next
   logic [BufW-1:0] out_index;
 
-  assign offer            = closed_any && dest_up[closed_index];
+  // The card is chosen from flops first, so the port passes one lookup
+  fl_pkg::card_t closed_dst;
+
+  assign closed_dst       = dst_q[closed_index];
+  assign offer            = closed_any && peer_up[closed_dst];
   assign out_index        = out_busy ? out_sel_q : closed_index;
   assign out_valid        = out_busy || offer;
   assign out_cell.dst     = dst_q[out_index];
@@ -174,7 +189,7 @@ module fl_deq_status #(
             end else if ((take && take_index == BufW'(b) &&
                           count_q[b] == CountW'(Entries - 1)) ||
                          (age_q[b] >= ctrl_wait) ||
-                         (in_valid && peer_up[in_entry.dst] && !hit_any && !free_any && queued == '0 &&
+                         (in_valid && up_q[in_entry.dst] && !hit_any && !free_any && queued == '0 &&
                           force_any && force_index == BufW'(b))) begin
               state_q[b] <= BUF_CLOSED;
             end
@@ -199,15 +214,30 @@ module fl_deq_status #(
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q <= 1'b0;
+    end else begin
+      pend_valid_q <= store;
+    end
+  end
+
   always_ff @(posedge clk) begin
+    pend_first_q <= !hit_any;
+    pend_buf_q   <= take_index;
+    pend_pos_q   <= count_q[take_index];
+    pend_entry_q <= in_entry.entry;
+
     for (int b = 0; b < Buffers; b++) begin
-      if (store && take_index == BufW'(b)) begin
-        if (state_q[b] == BUF_FREE) begin
-          dst_q[b] <= in_entry.dst;
-          entry_q[b] <= '0;
-          entry_q[b][0] <= in_entry.entry;
+      if (store && take_index == BufW'(b) && state_q[b] == BUF_FREE) begin
+        dst_q[b] <= in_entry.dst;
+      end
+      if (pend_valid_q && pend_buf_q == BufW'(b)) begin
+        if (pend_first_q) begin
+          entry_q[b]    <= '0;
+          entry_q[b][0] <= pend_entry_q;
         end else begin
-          entry_q[b][count_q[b]] <= in_entry.entry;
+          entry_q[b][pend_pos_q] <= pend_entry_q;
         end
       end
     end

@@ -43,12 +43,14 @@ module fl_deq_table #(
     // other requesters
     input  logic                                    clear_valid,
     input  logic                      [VoqIdxW-1:0] clear_index,
+    input  logic                                    clear_written,
     output logic                                    clear_take,
     input  logic                                    seal_valid,
     input  seal_rsp_t                               seal_rsp,
     output logic                                    seal_take,
     input  logic                                    grant_valid,
     input  grant_t                                  grant,
+    input  logic                                    grant_written,
     output logic                                    grant_take,
     input  logic                                    scan_valid,
     input  logic                      [VoqIdxW-1:0] scan_index,
@@ -61,6 +63,10 @@ module fl_deq_table #(
     // committed tail read port
     output logic                                    tail_rd_valid,
     output logic                      [VoqIdxW-1:0] tail_rd_index,
+    output logic                                    tail_rd_init,
+    input  logic                      [   Voqs-1:0] committed,
+    input  logic                      [  Slots-1:0] slot_written,
+    input  logic                      [  Slots-1:0] slot_committed,
     input  fl_deq_pkg::deq_tail_t                   tail_rd_tail,
     input  fl_pkg::page_t                           tail_rd_restart,
     // flop updates
@@ -150,8 +156,6 @@ module fl_deq_table #(
   logic            [            Slots-1:0] grant_owner;
   logic            [            Slots-1:0] seal_owner;
   op_t                                     op;
-  logic                                    op_read;
-  logic                                    op_tail;
   logic                                    s1_valid_q;
   op_t                                     s1_q;
   logic                                    s2_stat_q;
@@ -252,28 +256,72 @@ module fl_deq_table #(
       end
     end
     op.index = index_of(op.voq);
-    op.init  = written[op.index];
   end
 
-  assign scan_done     = scan_take && op.kind == OP_SCAN;
+  // ==========================================================================
+  // First-write lookups, one per requester
+  // ==========================================================================
 
-  assign op_read       = op.kind inside {OP_CLEAR, OP_SEAL, OP_LOAD, OP_GRANT, OP_SCAN};
-  assign op_tail       = op.kind inside {OP_SEAL, OP_LOAD, OP_SCAN};
-  assign tail_rd_valid = op_tail;
+  // The two tables may only be read once a VOQ has an entry. Each requester
+  // looks its bit up from its own index in parallel with the choice, so the
+  // 8,192-way lookups do not follow the priority chain into the read enables.
+  logic op_written;
+  logic op_committed;
+
+  always_comb begin
+    if (wb_any) begin
+      op_written   = 1'b0;
+      op_committed = 1'b0;
+    end else if (clear_valid) begin
+      op_written   = clear_written;
+      op_committed = 1'b0;
+    end else if (seal_valid) begin
+      op_written   = written[index_of(seal_rsp.voq)];
+      op_committed = committed[index_of(seal_rsp.voq)];
+    end else if (load_any) begin
+      op_written   = slot_written[load_slot];
+      op_committed = slot_committed[load_slot];
+    end else if (grant_valid) begin
+      op_written   = grant_written;
+      op_committed = 1'b0;
+    end else if (stat_any && entry_room) begin
+      op_written   = 1'b0;
+      op_committed = 1'b0;
+    end else begin
+      op_written   = scan_valid && entry_room && written[scan_index];
+      op_committed = scan_valid && entry_room && committed[scan_index];
+    end
+  end
+
+  // The reads follow the requester chosen, not the operation, so a grant or
+  // seal answer handed to a slot still reads its entry. The word read is
+  // then unused. This keeps the slot owner compares off the read enables.
+  logic src_read;
+  logic src_tail;
+
+  assign src_read = !wb_any && (clear_valid || seal_valid || load_any || grant_valid ||
+                                (!stat_any && scan_valid));
+  assign src_tail = !wb_any && !clear_valid && (seal_valid || load_any ||
+                                                (!grant_valid && !stat_any && scan_valid));
+
+  assign scan_done = scan_take && op.kind == OP_SCAN;
+
+  assign tail_rd_valid = src_tail;
   assign tail_rd_index = op.index;
+  assign tail_rd_init = op_committed;
 
   // Write-back effects on the flops land with the operation
-  assign wb_valid      = wb_any;
-  assign wb_index      = op.index;
-  assign wb_set_data   = wb_data[wb_slot];
+  assign wb_valid = wb_any;
+  assign wb_index = index_of(slot_voq[wb_slot]);
+  assign wb_set_data = wb_data[wb_slot];
   assign wb_set_credit = wb_credit[wb_slot];
-  assign wb_set_owed   = wb_owed[wb_slot];
-  assign park_valid    = wb_any && wb_park[wb_slot] && park_room;
-  assign park_voq      = slot_voq[wb_slot];
-  assign park_page     = wb_park_page[wb_slot];
+  assign wb_set_owed = wb_owed[wb_slot];
+  assign park_valid = wb_any && wb_park[wb_slot] && park_room;
+  assign park_voq = slot_voq[wb_slot];
+  assign park_page = wb_park_page[wb_slot];
 
   // A park with no timer room leaves the VOQ ready, so it is picked again
-  assign wb_set_ready  = wb_ready[wb_slot] || (wb_park[wb_slot] && !park_room);
+  assign wb_set_ready = wb_ready[wb_slot] || (wb_park[wb_slot] && !park_room);
 
   // ==========================================================================
   // Table
@@ -294,7 +342,7 @@ module fl_deq_table #(
       .we   (s2_write_q),
       .waddr(s2_index_q),
       .wdata(s2_head_q),
-      .re   (op_read && op.init),
+      .re   (src_read && op_written),
       .raddr(op.index),
       .rdata(rdata)
   );
@@ -312,9 +360,10 @@ module fl_deq_table #(
   logic fwd_s3_q;
 
   always_ff @(posedge clk) begin
-    s1_q     <= op;
-    fwd_s2_q <= op.index == s1_q.index;
-    fwd_s3_q <= op.index == s2_index_q;
+    s1_q      <= op;
+    s1_q.init <= op_written;
+    fwd_s2_q  <= op.index == s1_q.index;
+    fwd_s3_q  <= op.index == s2_index_q;
   end
 
   // ==========================================================================
@@ -422,17 +471,25 @@ module fl_deq_table #(
     upd_owed         <= flag_owed;
   end
 
-  assign load_head    = cur;
-  assign load_tail    = tail_rd_tail;
-  assign load_restart = tail_rd_restart;
+  // A load is handed to its slot from stage 2 registers, so the table read
+  // and the forwarding do not run into the slot's balance arithmetic. The
+  // slot merges the events of that extra cycle like any other while loading.
+  logic                                  s2_load_q;
+  logic          [fl_deq_pkg::SlotW-1:0] s2_slot_q;
+  deq_tail_t                             s2_tail_q;
+  fl_pkg::page_t                         s2_restart_q;
 
-  assign load_taken = s1_valid_q && s1_q.kind == OP_LOAD;
-  assign load_index = s1_q.index;
+  assign load_head    = s2_head_q;
+  assign load_tail    = s2_tail_q;
+  assign load_restart = s2_restart_q;
+
+  assign load_taken = s2_load_q;
+  assign load_index = s2_index_q;
 
   always_comb begin
     load_valid = '0;
-    if (s1_valid_q && s1_q.kind == OP_LOAD) begin
-      load_valid[s1_q.slot] = 1'b1;
+    if (s2_load_q) begin
+      load_valid[s2_slot_q] = 1'b1;
     end
   end
 
@@ -441,7 +498,9 @@ module fl_deq_table #(
       s2_write_q <= 1'b0;
       s3_write_q <= 1'b0;
       s2_stat_q  <= 1'b0;
+      s2_load_q  <= 1'b0;
     end else begin
+      s2_load_q  <= s1_valid_q && s1_q.kind == OP_LOAD;
       s2_write_q <= s1_valid_q && write;
       s3_write_q <= s2_write_q;
       s2_stat_q  <= s1_valid_q && (s1_q.kind inside {OP_STAT, OP_SCAN});
@@ -455,6 +514,9 @@ module fl_deq_table #(
     s2_head_q  <= next;
     s3_head_q  <= s2_head_q;
     s2_raw_q   <= raw;
+    s2_slot_q    <= s1_q.slot;
+    s2_tail_q    <= tail_rd_tail;
+    s2_restart_q <= tail_rd_restart;
   end
 
   assign written_valid = s2_write_q;
