@@ -84,8 +84,9 @@ The following table lists the findings of the first review.
        egress retires it and removes the packets it touched.
      - fl_mem unit test (errors phase); fl_mem_spec; top-level mem_err
        test
-     - Unit tests passed; the top-level test fails with one packet never
-       delivered, held after the fabric receive (known issue)
+     - Unit tests and the top-level test passed. On the RTL of the previous
+       revision the top-level test left one packet undelivered and
+       uncounted, cause not found (known issue)
    * - 6
      - The lost cell is the last of a grant and the VOQ goes idle, so no
        later cell names the hole's flow, and a trailing hole is never timed.
@@ -121,7 +122,8 @@ The following table lists the findings of the first review.
        links with their sequence numbers.
      - fl_spray unit test (link down with cells queued); top-level
        link_down run
-     - Passed
+     - Unit test passed; the top-level run removes one packet more than
+       the model (known issue)
    * - 10
      - At 64-byte packets commits, slot write-backs, grants and the sweep all
        write one VOQ array, more than one write a cycle.
@@ -301,7 +303,7 @@ the findings.
        declaration, so no dead packet outlives the hole timeout. Expiry of
        ``received`` remains for the credit counts.
      - fl_reseq and fl_reseq_spec double loss tests; top-level hole pair
-       and link_down tests, with the rule in the reference model
+       test, with the rule in the reference model
      - All pass. The rule can remove packets the loss did not touch
        (known issue)
    * - R3
