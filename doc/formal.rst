@@ -31,11 +31,10 @@ proof has a cover task besides its proof task, so that a property cannot pass
 because the event it checks is unreachable within the depth.
 
 The table below lists each proof with its depth and the result of one whole
-``make formal`` run on the shared build machine, made while the simulation
-suite ran beside it (load between 25 and 40 on 8 cores). The run took 600
-seconds of wall time. Its ``deq_credit`` cover task timed out, and the row of
-that proof gives a later run of it alone (section 4.3). The tasks of one proof
-run side by side.
+``make formal`` run on the shared build machine, made while other builds ran
+beside it (load between 9 and 23 on 8 cores). The run took 788 seconds of
+wall time and every task passed. The tasks of one proof run side by side, and
+the times are the wall time of each task.
 
 .. list-table::
    :header-rows: 1
@@ -52,26 +51,25 @@ run side by side.
      - abc pdr
      - 4 pages, 2 VOQs
      - unbounded
-     - passes (100 s); cover passes (4 s)
+     - passes (24 s); cover passes (1 s)
    * - ``reseq``
      - ``fl_reseq_win``
      - smtbmc (yices)
      - 4 sources, 16-cell window, 16 buffer pages
      - 10 cycles
-     - passes, bounded (84 s); cover passes (19 s)
+     - passes, bounded (23 s); cover passes (8 s)
    * - ``deq_credit``
      - ``fl_deq``
      - smtbmc (yices), cover smtbmc (bitwuzla)
      - 2 cards (128 VOQs)
      - 21 cycles
-     - passes, bounded (627 s); cover passes (1,050 s)
+     - passes, bounded (287 s); cover passes (677 s)
    * - ``credit``
      - ``fl_credit_flow``
      - abc bmc3
      - 2 cards (128 flows), 16-cell window
      - 14 cycles
-     - passes, bounded, in a run of this proof alone after the scheduler's
-       pipelining (section 5.3); cover passes (steps 8 and 10)
+     - passes, bounded (61 s); cover passes (16 s)
 
 2 Free list
 ===========
