@@ -667,7 +667,7 @@ module tb_fl_credit_spec;
 
   function automatic void check_repairs();
     foreach (repair_due[key])
-      if (cycle - repair_due[key] > 2 * Refresh + GrantLag + 200) begin
+      if (cycle - repair_due[key] > 2 * int'(regs.refresh_interval) + GrantLag + 200) begin
         violation($sformatf(
                   "closing grant %0d to flow %0h lost and not resent within %0d cycles",
                   repair_count[key],
@@ -944,7 +944,8 @@ module tb_fl_credit_spec;
       end
 
       // source refresh sweep over backlogged VOQs
-      if (cycle % Refresh == 0) foreach (flows[i]) if (flows[i].backlog > 0) owe_status(flows[i]);
+      if (regs.refresh_interval != 0 && cycle % regs.refresh_interval == 0)
+        foreach (flows[i]) if (flows[i].backlog > 0) owe_status(flows[i]);
 
       for (int p = 0; p < NumPorts; p++) occ_port_hist[p][cycle%GateHistory] = port_pages[p];
       occ_total_hist[cycle%GateHistory] = total_pages;
@@ -1663,10 +1664,15 @@ module tb_fl_credit_spec;
     int     port = 5;
     longint start;
     longint last_first = 0;
-    regs.active_quantum  = 16'd16;
-    regs.port_rate[port] = 24'(200 << 16);
-    drop_closing         = 3;
-    restart_on_close     = 40;
+    // REFRESH_INTERVAL stays at its reset value here. Swept every 256
+    // cycles, 1,016 backlogged VOQs offer four statuses a cycle against at
+    // most one taken, and the queued statuses stretch the credit loop past
+    // a thousand cycles.
+    regs.active_quantum   = 16'd16;
+    regs.port_rate[port]  = 24'(200 << 16);
+    regs.refresh_interval = 20'd4096;
+    drop_closing          = 3;
+    restart_on_close      = 40;
     foreach (peers[i])
       for (int c = 0; c < NumClasses; c++) begin
         automatic Flow f = add_flow(peers[i], port, c);
