@@ -53,6 +53,16 @@ units=$(printf '%s\n' "${tests[@]}" | awk '$1 == "unit" { print $2 }' | sort -u)
 if [ -n "$units" ]; then
     printf '%s\n' $units | xargs -n 1 -P "${BUILD_JOBS:-4}" bash -c 'build_unit $1' _
 fi
+# A bench that fails to build beside the others is built once more alone.
+# Precompiled header compiles were seen to exit with no message while several
+# benches and the top-level binary built at once. The first log is kept.
+for unit in $units; do
+    if [ "$(cat "$out/logs/build_$unit.status" 2>/dev/null)" != ok ]; then
+        echo "BUILD RETRY unit $unit (first attempt in $out/logs/build_${unit}_first.log)"
+        mv "$out/logs/build_$unit.log" "$out/logs/build_${unit}_first.log"
+        build_unit "$unit"
+    fi
+done
 for unit in $units; do
     if [ "$(cat "$out/logs/build_$unit.status" 2>/dev/null)" != ok ]; then
         echo "BUILD FAIL unit $unit (see $out/logs/build_$unit.log)"
