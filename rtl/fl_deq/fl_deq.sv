@@ -665,6 +665,34 @@ module fl_deq #(
   ))
   else $error("seal request changed before it was taken");
 
+  // Flow cell count order per VOQ
+  logic                rd_taken;
+  vidx_t               rd_index;
+  logic [ Voqs-1:0]    fcc_seen_q;
+  fl_pkg::fcc_t        fcc_last_q[Voqs];
+
+  assign rd_taken = rd_req_valid && rd_req_ready;
+  assign rd_index = index_of(rd_req.voq);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fcc_seen_q <= '0;
+    end else if (rd_taken) begin
+      fcc_seen_q[rd_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_taken) begin
+      fcc_last_q[rd_index] <= rd_req.fcc;
+    end
+  end
+
+  a_fcc_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_taken && fcc_seen_q[rd_index] |-> rd_req.fcc == fl_pkg::fcc_t'(fcc_last_q[rd_index] + 1'b1))
+  else $error("VOQ %0h sent flow cell count %0d after %0d", rd_req.voq, rd_req.fcc, fcc_last_q[rd_index]);
+
   a_mark_free :
   assert property (@(posedge clk) disable iff (!rst_n) mark_valid |-> !voq_busy[mark_index])
   else $error("pick of a VOQ already held or in flight");

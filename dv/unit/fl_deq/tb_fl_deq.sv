@@ -188,7 +188,7 @@ module tb_fl_deq;
   function automatic int new_page();
     int p;
     p            = pool.pop_front();
-    meta[p]      = '{next: NoPage, first_off: NoRecord, fill: '0, err: 1'b0, ends_packet: 1'b0};
+    meta[p]      = '{next: NoPage, first_off: NoRecord, default: '0};
     published[p] = 0;
     page_born[p] = cycle;
     return p;
@@ -371,7 +371,7 @@ module tb_fl_deq;
       int p;
       p = int'(meta_rd_page);
       if (meta.exists(p) && published[p]) meta_pipe[0] <= meta[p];
-      else meta_pipe[0] <= '{next: 16'hDEAD, first_off: 5'd29, fill: 5'd0, err: 1'b0, ends_packet: 1'b1};
+      else meta_pipe[0] <= '{next: 16'hDEAD, first_off: 5'd29, ends_packet: 1'b1, default: '0};
     end
   end
 
@@ -1012,6 +1012,56 @@ module tb_fl_deq;
   endtask
 
   // ==========================================================================
+  // Small grants around the end of a visit
+  // ==========================================================================
+
+  // One backlogged VOQ gets a few cells of credit at a time. Each grant
+  // lands a set number of cycles after the last cell of the one before, so
+  // the sweep puts grants on every step of the leave, write-back and reload.
+  task automatic regrant_phase();
+    voq_c   q;
+    longint start;
+    make_voqs(1, 1);
+    knobs(0, 90, 0, 0, 0, 100, 100, 0);
+    egress_on  = 0;
+    commits_on = 0;
+    q          = voqs[0];
+    q.eg_seen  = 1;
+    for (int offset = 0; offset < 40; offset++) begin
+      for (int shape = 0; shape < 4; shape++) begin
+        if (q.pages.size() - q.sent_index < 16) begin
+          for (int r = 0; r < 8; r++) begin
+            direct_q.push_back(0);
+            direct_q.push_back(4 * PayloadWords);
+          end
+          while (direct_q.size() > 0) @(posedge clk);
+        end
+        q.eg_granted = q.recv + count_t'(1 + shape % 2);
+        queue_grant_always(q);
+        // shapes 2 and 3 follow with a second, newer grant straight behind
+        if (shape >= 2) begin
+          q.eg_granted = q.eg_granted + 1'b1;
+          queue_grant_always(q);
+        end
+        start = cycle;
+        while (q.sent != q.eg_granted) begin
+          @(posedge clk);
+          if (cycle - start > 2000)
+            fail($sformatf("regrant: offset %0d shape %0d sent %0d of %0d", offset, shape,
+                           q.sent, q.eg_granted));
+        end
+        repeat (offset) @(posedge clk);
+      end
+    end
+    settle();
+    check_settled("regrant", q, 0);
+    $display("phase regrant   %0d cells on small grants, fcc %0d", q.served, q.fcc);
+    grant_pct = 60;
+    egress_on = 1;
+    drain("regrant");
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -1043,6 +1093,12 @@ module tb_fl_deq;
     close_check   = 1;
     knobs(0, 20, 0, 0, 0, 100, 100, 0);
     do_reset();
+
+    if ($test$plusargs("regrant")) begin
+      regrant_phase();
+      $display("PASS");
+      $finish;
+    end
 
     // one VOQ alone: each page link costs a two-cycle metadata read
     rate_phase("single", 1, 1, 300, 0.45);
