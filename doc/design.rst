@@ -1465,7 +1465,7 @@ since reset, and a record not yet written reads as zero, so reset needs no
 sweep of the RAM. An eighth does the same for the step RAM and is cleared
 with the card. The scheduler never searches a RAM.
 It picks from the bitmaps with two round-robin arbiters per (port, class)
-and reads the RAMs only for the flow it picked. The unit is split into nine
+and reads the RAMs only for the flow it picked. The unit is split into ten
 modules, listed below.
 
 ===================  ========================================================
@@ -1478,6 +1478,8 @@ fl_credit_arb        Source round robin whose pointer a grant moves.
 fl_credit_issue      Step RAM, visit queue, choice of the operation.
 fl_credit_flow       Flow state RAM, read-modify-write pipeline, grant
                      entry FIFO.
+fl_credit_merge      Status, step and expiry merge with the forwarding from
+                     D2 (stage D1).
 fl_credit_decide     Grant size, gates and new flow state (stage D2).
 fl_credit_totals     Source reservations, port coverage, the masks toward
                      the picks.

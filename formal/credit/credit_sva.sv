@@ -63,7 +63,7 @@ bind fl_credit_decide fl_credit_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .regs(regs),
-    .d2_valid_q(d2_valid_q),
+    .d2_valid_q(d2_q.valid),
     .out_new(out_new),
     .grant_commit(grant_commit),
     .reserve_now(reserve_now),

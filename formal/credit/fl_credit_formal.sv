@@ -308,7 +308,7 @@ module fl_credit_formal
   // outstanding credit of a flow after every update
   a_outstanding_cap :
   assert property (@(posedge clk)
-      !rst_n || !u_flow.d2_valid_q || int'(u_flow.u_decide.out_new) <= Cap);
+      !rst_n || !u_flow.d2_q.valid || int'(u_flow.u_decide.out_new) <= Cap);
 
   // a grant stays inside the window of its source
   a_grant_window :

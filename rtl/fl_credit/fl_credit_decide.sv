@@ -8,7 +8,6 @@ module fl_credit_decide
     parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
     localparam int Cards = int'(CFG.cards),
     localparam int SrcW = $clog2(Cards),
-    localparam int FlowW = SrcW + fl_pkg::PortW + fl_pkg::ClassW,
     localparam int GrantW = 4,
     localparam int ActiveW = 11,
     localparam int RsvW = $clog2(int'(CFG.reseq_window)) + 2,
@@ -26,9 +25,7 @@ module fl_credit_decide
     input logic                [Cards-1:0] up,
 
     // D2 stage registers
-    input logic                        d2_valid_q,
-    input op_e                         d2_op_q,
-    input logic           [ FlowW-1:0] d2_flow_q,
+    input stage_t                      d2_q,
     input logic                        d2_open_q,
     input logic                        d2_open_old_q,
     input flow_record_t                d2_record_q,
@@ -90,9 +87,9 @@ module fl_credit_decide
   port_t             d2_port;
   class_t            d2_cls;
 
-  assign d2_src  = d2_flow_q[FlowW-1-:SrcW];
-  assign d2_port = d2_flow_q[ClassW+:PortW];
-  assign d2_cls  = d2_flow_q[ClassW-1:0];
+  assign d2_src  = d2_q.src[SrcW-1:0];
+  assign d2_port = d2_q.port;
+  assign d2_cls  = d2_q.cls;
 
   // ===========================================================================
   // Forwarding from W
@@ -187,7 +184,7 @@ module fl_credit_decide
     gate_active = d2_active || (active_count[d2_port] < regs.active_flow_limit);
     gate_give_way = !giving_way || open_packet;
     gate_open = !d2_open_q || open_packet;
-    grant_commit = d2_valid_q && d2_op_q == OP_GRANT && up[d2_src] && grant_cells != '0
+    grant_commit = d2_q.valid && d2_q.op == OP_GRANT && up[d2_src] && grant_cells != '0
                  && gate_window && gate_port && gate_global && gate_active && gate_give_way
                  && gate_open;
   end
@@ -238,7 +235,7 @@ module fl_credit_decide
       if (!result.active) begin
         result.used = '0;
       end
-      if (d2_op_q == OP_CLEAR) begin
+      if (d2_q.op == OP_CLEAR) begin
         result.out    = '0;
         result.want   = '0;
         result.coverage  = '0;
@@ -246,16 +243,16 @@ module fl_credit_decide
         result.used   = '0;
         result.close  = 1'b0;
       end
-      result.leave = d2_op_q != OP_CLEAR && d2_active_old && !result.active
+      result.leave = d2_q.op != OP_CLEAR && d2_active_old && !result.active
                    && (d2_close || (quantum_spent(d2_used, regs.active_quantum) &&
           give_way[d2_port][d2_cls]));
       result.reserve_delta = '0;
-      if (d2_valid_q && (d2_op_q == OP_GRANT || d2_op_q == OP_STATUS)) begin
+      if (d2_q.valid && (d2_q.op == OP_GRANT || d2_q.op == OP_STATUS)) begin
         result.reserve_delta = signed'({1'b0, DeltaW'(cells)})
                              - signed'({1'b0, d2_returned_delta_q});
       end
       result.port_delta = '0;
-      if (d2_valid_q) begin
+      if (d2_q.valid) begin
         result.port_delta = signed'({1'b0, result.coverage}) - signed'({1'b0, d2_cover_old});
       end
       outcomes[take] = result;
@@ -273,7 +270,7 @@ module fl_credit_decide
     d2_final.granted = d2_granted + count_t'(added);
     d2_final.used = chosen.used;
     d2_final.close = chosen.close;
-    if (d2_op_q == OP_CLEAR) begin
+    if (d2_q.op == OP_CLEAR) begin
       d2_final = '0;
     end
   end
@@ -281,7 +278,7 @@ module fl_credit_decide
   assign active_before = d2_active;
   assign cover_left = chosen.coverage != '0;
   assign out_left = chosen.out != '0;
-  assign entry_due = d2_valid_q && d2_op_q == OP_REFRESH && up[d2_src] && d2_out_base != '0;
+  assign entry_due = d2_q.valid && d2_q.op == OP_REFRESH && up[d2_src] && d2_out_base != '0;
 
   assign update_eligible = chosen.want != '0 && chosen.out < (OutW + 1)'(FlowCap);
   assign update_yield = chosen.active && quantum_spent(chosen.used, regs.active_quantum);
@@ -299,13 +296,13 @@ module fl_credit_decide
 `ifndef SYNTHESIS
   a_outstanding_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      d2_valid_q |-> out_new <= (OutW + 1)'(FlowCap))
+      d2_q.valid |-> out_new <= (OutW + 1)'(FlowCap))
   else $error("outstanding credit of a flow above the cap");
 
   a_full_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_commit |-> out_new == (OutW + 1)'(FlowCap) || chosen.want == '0)
-  else $error("grant of flow %0h left both room and need", d2_flow_q);
+  else $error("grant of flow %0h left both room and need", {d2_src, d2_port, d2_cls});
 
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -314,7 +311,10 @@ module fl_credit_decide
 
   a_close_only_giving_way :
   assert property (@(posedge clk) disable iff (!rst_n) grant_commit && giving_way |-> open_packet)
-  else $error("closing grant to flow %0h with no open packet short of credit", d2_flow_q);
+  else
+    $error(
+        "closing grant to flow %0h with no open packet short of credit", {d2_src, d2_port, d2_cls}
+    );
 
   a_active_limit :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -95,15 +95,24 @@ module fl_credit_flow
   localparam int WantW = 8;
   localparam int EntryDepth = 8;
   localparam int EntryCountW = $clog2(EntryDepth + 1);
-  localparam count_t FullVoq = count_t'(1 << PageW);
 
   typedef struct packed {
     card_t dst;
     fl_entry_t entry;
   } entry_item_t;
 
-  function automatic logic [FlowW-1:0] flow_of(logic [SrcW-1:0] src, port_t port, class_t cls);
-    return {src, port, cls};
+  function automatic stage_t stage_of(logic valid, op_e op, logic [FlowW-1:0] flow);
+    stage_t stage;
+    stage.valid = valid;
+    stage.op    = op;
+    stage.src   = card_t'(flow[FlowW-1-:SrcW]);
+    stage.port  = flow[ClassW+:PortW];
+    stage.cls   = flow[ClassW-1:0];
+    return stage;
+  endfunction
+
+  function automatic logic needs_entry(logic valid, op_e op);
+    return valid && (op == OP_GRANT || op == OP_REFRESH);
   endfunction
 
   function automatic logic [FlowW-1:0] address_of(logic [FlowW-1:0] flow);
@@ -130,54 +139,57 @@ module fl_credit_flow
   end
 
   // ===========================================================================
+  // Stage registers
+  // ===========================================================================
+
+  stage_t                   a_q;
+  stage_t                   d0_q;
+  stage_t                   d1_q;
+  stage_t                   d2_q;
+  stage_t                   w_q;
+
+  logic         [FlowW-1:0] a_flow;
+  logic         [FlowW-1:0] d0_flow;
+  logic         [FlowW-1:0] d1_flow;
+  logic         [FlowW-1:0] d2_flow;
+  logic         [FlowW-1:0] w_flow;
+
+  flow_record_t             w_record_q;
+  flow_record_t             w1_record_q;
+  flow_record_t             d2_final;
+
+  assign a_flow  = {a_q.src[SrcW-1:0], a_q.port, a_q.cls};
+  assign d0_flow = {d0_q.src[SrcW-1:0], d0_q.port, d0_q.cls};
+  assign d1_flow = {d1_q.src[SrcW-1:0], d1_q.port, d1_q.cls};
+  assign d2_flow = {d2_q.src[SrcW-1:0], d2_q.port, d2_q.cls};
+  assign w_flow  = {w_q.src[SrcW-1:0], w_q.port, w_q.cls};
+
+  // ===========================================================================
   // Issue: one read of the flow state a cycle
   // ===========================================================================
 
-  logic                           issue_valid;
-  op_e                            issue_op;
-  logic         [      FlowW-1:0] issue_flow;
-  logic                           step_known;
-  step_t                          step_rdata;
-  logic                           entry_room;
-  logic         [EntryCountW-1:0] entry_count;
-
-  // Later stage registers, declared here for the issue rules
-  logic                           a_valid_q;
-  op_e                            a_op_q;
-  logic         [      FlowW-1:0] a_flow_q;
-  logic                           d0_valid_q;
-  op_e                            d0_op_q;
-  logic         [      FlowW-1:0] d0_flow_q;
-  logic                           d1_valid_q;
-  op_e                            d1_op_q;
-  logic         [      FlowW-1:0] d1_flow_q;
-  logic                           d2_valid_q;
-  op_e                            d2_op_q;
-  logic         [      FlowW-1:0] d2_flow_q;
-  logic                           w_valid_q;
-  op_e                            w_op_q;
-  logic         [      FlowW-1:0] w_flow_q;
-  flow_record_t                   w_record_q;
-  flow_record_t                   w1_record_q;
-  flow_record_t                   d2_final;
-  logic                           w_writes;
-
-  assign w_writes = w_valid_q;
+  logic                    issue_valid;
+  op_e                     issue_op;
+  logic  [      FlowW-1:0] issue_flow;
+  logic                    step_known;
+  step_t                   step_rdata;
+  logic                    entry_room;
+  logic  [EntryCountW-1:0] entry_count;
 
   // An entry slot is reserved for every grant or refresh in flight
   always_comb begin
     int reserved;
     reserved = int'(entry_count);
-    if (a_valid_q && (a_op_q == OP_GRANT || a_op_q == OP_REFRESH)) begin
+    if (needs_entry(a_q.valid, a_q.op)) begin
       reserved++;
     end
-    if (d0_valid_q && (d0_op_q == OP_GRANT || d0_op_q == OP_REFRESH)) begin
+    if (needs_entry(d0_q.valid, d0_q.op)) begin
       reserved++;
     end
-    if (d1_valid_q && (d1_op_q == OP_GRANT || d1_op_q == OP_REFRESH)) begin
+    if (needs_entry(d1_q.valid, d1_q.op)) begin
       reserved++;
     end
-    if (d2_valid_q && (d2_op_q == OP_GRANT || d2_op_q == OP_REFRESH)) begin
+    if (needs_entry(d2_q.valid, d2_q.op)) begin
       reserved++;
     end
     entry_room = reserved < EntryDepth;
@@ -206,11 +218,11 @@ module fl_credit_flow
       .refresh_flow (refresh_flow),
       .refresh_take (refresh_take),
       .entry_room   (entry_room),
-      .w_writes     (d2_valid_q),
-      .w_bank       (bank_of(d2_flow_q[ClassW+PortW:0])),
-      .read_valid   (a_valid_q),
-      .read_op      (a_op_q),
-      .read_flow    (a_flow_q),
+      .w_writes     (d2_q.valid),
+      .w_bank       (bank_of(d2_flow[ClassW+PortW:0])),
+      .read_valid   (a_q.valid),
+      .read_op      (a_q.op),
+      .read_flow    (a_flow),
       .issue_valid  (issue_valid),
       .issue_op     (issue_op),
       .issue_flow   (issue_flow),
@@ -235,18 +247,14 @@ module fl_credit_flow
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a_valid_q    <= 1'b0;
-      a_op_q       <= OP_REFRESH;
-      a_flow_q     <= '0;
+      a_q          <= StageIdle;
       a_open_q     <= 1'b0;
       a_demand_q   <= '0;
       a_sent_q     <= '0;
       a_returned_q <= '0;
       a_last_q     <= 1'b0;
     end else begin
-      a_valid_q    <= issue_valid;
-      a_op_q       <= issue_op;
-      a_flow_q     <= issue_flow;
+      a_q          <= stage_of(issue_valid, issue_op, issue_flow);
       a_open_q     <= pick_open;
       a_demand_q   <= status.demand;
       a_sent_q     <= status.sent;
@@ -265,10 +273,10 @@ module fl_credit_flow
       known_q    <= '0;
       d0_known_q <= 1'b0;
     end else begin
-      if (w_writes) begin
-        known_q[w_flow_q] <= 1'b1;
+      if (w_q.valid) begin
+        known_q[w_flow] <= 1'b1;
       end
-      d0_known_q <= known_q[a_flow_q];
+      d0_known_q <= known_q[a_flow];
     end
   end
 
@@ -280,11 +288,11 @@ module fl_credit_flow
       .EvenOddBanks(1'b1)
   ) u_state_ram (
       .clk  (clk),
-      .we   (w_writes),
-      .waddr(address_of(w_flow_q)),
+      .we   (w_q.valid),
+      .waddr(address_of(w_flow)),
       .wdata(w_record_q),
-      .re   (a_valid_q && known_q[a_flow_q]),
-      .raddr(address_of(a_flow_q)),
+      .re   (a_q.valid && known_q[a_flow]),
+      .raddr(address_of(a_flow)),
       .rdata(ram_rdata)
   );
 
@@ -304,9 +312,7 @@ module fl_credit_flow
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d0_valid_q    <= 1'b0;
-      d0_op_q       <= OP_REFRESH;
-      d0_flow_q     <= '0;
+      d0_q          <= StageIdle;
       d0_open_q     <= 1'b0;
       d0_demand_q   <= '0;
       d0_sent_q     <= '0;
@@ -317,18 +323,16 @@ module fl_credit_flow
       d0_hit_w1_q   <= 1'b0;
       d0_hit_w2_q   <= 1'b0;
     end else begin
-      d0_valid_q    <= a_valid_q;
-      d0_op_q       <= a_op_q;
-      d0_flow_q     <= a_flow_q;
+      d0_q          <= a_q;
       d0_open_q     <= a_open_q;
       d0_demand_q   <= a_demand_q;
       d0_sent_q     <= a_sent_q;
       d0_returned_q <= a_returned_q;
       d0_last_q     <= a_last_q;
-      d0_hit_d2_q   <= d0_valid_q && d0_flow_q == a_flow_q;
-      d0_hit_w_q    <= d1_valid_q && d1_flow_q == a_flow_q;
-      d0_hit_w1_q   <= d2_valid_q && d2_flow_q == a_flow_q;
-      d0_hit_w2_q   <= w_valid_q && w_flow_q == a_flow_q;
+      d0_hit_d2_q   <= d0_q.valid && d0_flow == a_flow;
+      d0_hit_w_q    <= d1_q.valid && d1_flow == a_flow;
+      d0_hit_w1_q   <= d2_q.valid && d2_flow == a_flow;
+      d0_hit_w2_q   <= w_q.valid && w_flow == a_flow;
     end
   end
 
@@ -347,11 +351,27 @@ module fl_credit_flow
   logic         d1_hit_d2_q;
   logic         d2_hit_w_q;
 
+  // The youngest older writer wins. W, W1 and W2 are taken here, and D2 is
+  // taken by the merge a cycle later.
+  flow_record_t d0_record;
+
+  always_comb begin
+    if (d0_hit_w_q) begin
+      d0_record = d2_final;
+    end else if (d0_hit_w1_q) begin
+      d0_record = w_record_q;
+    end else if (d0_hit_w2_q) begin
+      d0_record = w1_record_q;
+    end else if (d0_known_q) begin
+      d0_record = ram_rdata;
+    end else begin
+      d0_record = '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d1_valid_q      <= 1'b0;
-      d1_op_q         <= OP_REFRESH;
-      d1_flow_q       <= '0;
+      d1_q            <= StageIdle;
       d1_open_q       <= 1'b0;
       d1_demand_q     <= '0;
       d1_sent_q       <= '0;
@@ -363,154 +383,55 @@ module fl_credit_flow
       d1_hit_d2_q     <= 1'b0;
       d2_hit_w_q      <= 1'b0;
     end else begin
-      d1_valid_q <= d0_valid_q;
-      d1_op_q <= d0_op_q;
-      d1_flow_q <= d0_flow_q;
-      d1_open_q <= d0_open_q;
-      d1_demand_q <= d0_demand_q;
-      d1_sent_q <= d0_sent_q;
-      d1_returned_q <= d0_returned_q;
-      d1_last_q <= d0_last_q;
-      d1_rdata_q      <= d0_hit_w_q ? d2_final : d0_hit_w1_q ? w_record_q
-                       : d0_hit_w2_q ? w1_record_q : d0_known_q ? ram_rdata : '0;
+      d1_q            <= d0_q;
+      d1_open_q       <= d0_open_q;
+      d1_demand_q     <= d0_demand_q;
+      d1_sent_q       <= d0_sent_q;
+      d1_returned_q   <= d0_returned_q;
+      d1_last_q       <= d0_last_q;
+      d1_rdata_q      <= d0_record;
       d1_step_known_q <= step_known;
-      d1_step_q <= step_rdata;
-      d1_hit_d2_q <= d0_hit_d2_q;
-      d2_hit_w_q <= d1_hit_d2_q;
+      d1_step_q       <= step_rdata;
+      d1_hit_d2_q     <= d0_hit_d2_q;
+      d2_hit_w_q      <= d1_hit_d2_q;
     end
   end
 
-  logic         d2_clear_last_q;
-  flow_record_t d2_record_q;
+  flow_record_t              d2_record_q;
+  logic                      merge_open_old;
+  flow_record_t              merge_record;
+  logic         [  OutW-1:0] merge_out_base;
+  logic         [ WantW-1:0] merge_want;
+  count_t                    merge_cover_old;
+  count_t                    merge_cover_base;
+  logic         [DeltaW-1:0] merge_returned_delta;
 
-  flow_record_t d1_current;
-  flow_record_t d1_merged;
-  logic         d1_bogus;
-  logic         d1_expired;
-  time_t        d1_age;
-  count_t       d1_ahead;
-  count_t       d1_out_old;
-  count_t       d1_out_base;
-  count_t       d1_want_base;
-  count_t       d1_cover_old;
-  count_t       d1_cover_base;
-  count_t       d1_want_old;
-  count_t       d1_cover_stepped;
-
-  // Youngest older writer first. W, W1 and W2 were merged into the read
-  // data in D0, W from the record D2 was finishing then. The D2 fields of
-  // the operation one stage ahead are not final yet: D2 takes them from W,
-  // except after a clear.
-  always_comb begin
-    d1_current = d1_rdata_q;
-    if (d1_hit_d2_q) begin
-      d1_current.demand    = d2_record_q.demand;
-      d1_current.sent      = d2_record_q.sent;
-      d1_current.returned  = d2_record_q.returned;
-      d1_current.received  = d2_record_q.received;
-      d1_current.mark      = d2_record_q.mark;
-      d1_current.mark_time = d2_record_q.mark_time;
-      d1_current.marked    = d2_record_q.marked;
-      d1_current.open      = d2_record_q.open;
-      d1_current.remaining = d2_record_q.remaining;
-      if (d2_op_q == OP_CLEAR) begin
-        d1_current.granted = '0;
-        d1_current.used    = '0;
-        d1_current.close   = 1'b0;
-      end
-    end
-  end
-
-  // Expiry: a marked sent count held for 3 x CELL_LIFETIME is taken as
-  // received, and the pass that clears a mark takes the next one at once
-  always_comb begin
-    d1_age     = now_q - d1_current.mark_time;
-    d1_expired = d1_current.marked && !(d1_age < expiry_q);
-  end
-
-  // Every operation but a clear takes the newest reassembly step. A step
-  // behind a count that expiry raised is ignored whole.
-  flow_record_t d1_stepped;
-  logic         d1_step_behind;
-
-  logic         d1_newer_demand;
-  logic         d1_newer_sent;
-  logic         d1_newer_returned;
-
-  // The step and the status are compared against each source of the record
-  // at once, and the forwarding then selects the result
-  always_comb begin
-    d1_step_behind    = count_after(d1_rdata_q.received, d1_step_q.received);
-    d1_newer_demand   = count_after(d1_demand_q, d1_rdata_q.demand);
-    d1_newer_sent     = count_after(d1_sent_q, d1_rdata_q.sent);
-    d1_newer_returned = count_after(d1_returned_q, d1_rdata_q.returned);
-    if (d1_hit_d2_q) begin
-      d1_step_behind    = count_after(d2_record_q.received, d1_step_q.received);
-      d1_newer_demand   = count_after(d1_demand_q, d2_record_q.demand);
-      d1_newer_sent     = count_after(d1_sent_q, d2_record_q.sent);
-      d1_newer_returned = count_after(d1_returned_q, d2_record_q.returned);
-    end
-  end
-
-  always_comb begin
-    d1_stepped = d1_current;
-    if (d1_step_known_q && !d1_step_behind) begin
-      d1_stepped.received  = d1_step_q.received;
-      d1_stepped.open      = d1_step_q.open;
-      d1_stepped.remaining = d1_step_q.remaining;
-    end
-  end
-
-  always_comb begin
-    d1_merged = d1_stepped;
-    d1_bogus  = 1'b0;
-    case (d1_op_q)
-      OP_STATUS: begin
-        d1_merged.demand   = d1_newer_demand ? d1_demand_q : d1_current.demand;
-        d1_merged.sent     = d1_newer_sent ? d1_sent_q : d1_current.sent;
-        d1_merged.returned = d1_newer_returned ? d1_returned_q : d1_current.returned;
-      end
-      OP_REFRESH: begin
-        if (d1_expired) begin
-          if (count_after(d1_current.mark, d1_stepped.received)) begin
-            d1_merged.received  = d1_current.mark;
-            d1_merged.open      = 1'b0;
-            d1_merged.remaining = '0;
-          end
-          d1_merged.marked    = count_after(d1_current.sent, d1_merged.received);
-          d1_merged.mark      = d1_current.sent;
-          d1_merged.mark_time = now_q;
-        end else if (!d1_current.marked && count_after(d1_current.sent, d1_stepped.received)) begin
-          d1_merged.marked    = 1'b1;
-          d1_merged.mark      = d1_current.sent;
-          d1_merged.mark_time = now_q;
-        end
-      end
-      OP_CLEAR: begin
-        d1_merged = '0;
-      end
-      default: begin
-      end
-    endcase
-    d1_out_old = d1_current.granted - d1_current.sent - d1_current.returned;
-    d1_out_base = d1_merged.granted - d1_merged.sent - d1_merged.returned;
-    d1_want_base = d1_merged.demand - d1_merged.granted + d1_merged.returned;
-    d1_cover_old = d1_current.granted - d1_current.returned - d1_current.received;
-    d1_cover_base = d1_merged.granted - d1_merged.returned - d1_merged.received;
-    // A status claiming more than was granted, or a demand more than a full
-    // VOQ ahead of sent, is dropped whole. The check runs beside the merge
-    // and the D2 registers pick the old values after the clamps.
-    d1_ahead = d1_merged.demand - d1_merged.sent;
-    d1_bogus     = d1_op_q == OP_STATUS
-                 && (d1_out_base[CountW-1] || (!d1_ahead[CountW-1] && d1_ahead > FullVoq));
-    d1_want_old = d1_current.demand - d1_current.granted + d1_current.returned;
-    d1_cover_stepped = d1_stepped.granted - d1_stepped.returned - d1_stepped.received;
-  end
+  fl_credit_merge u_merge (
+      .now           (now_q),
+      .expiry        (expiry_q),
+      .op            (d1_q.op),
+      .demand        (d1_demand_q),
+      .sent          (d1_sent_q),
+      .returned      (d1_returned_q),
+      .rdata         (d1_rdata_q),
+      .step_known    (d1_step_known_q),
+      .step          (d1_step_q),
+      .hit_d2        (d1_hit_d2_q),
+      .d2_op         (d2_q.op),
+      .d2_record     (d2_record_q),
+      .open_old      (merge_open_old),
+      .record        (merge_record),
+      .out_base      (merge_out_base),
+      .want          (merge_want),
+      .cover_old     (merge_cover_old),
+      .cover_base    (merge_cover_base),
+      .returned_delta(merge_returned_delta)
+  );
 
   // reservation of the source, corrected in D2
   logic [RsvW-1:0] d1_reserve;
 
-  assign d1_reserve = reserve[d1_flow_q[FlowW-1-:SrcW]];
+  assign d1_reserve = reserve[d1_q.src[SrcW-1:0]];
 
   // ===========================================================================
   // D2: grant decision and gates
@@ -524,12 +445,11 @@ module fl_credit_flow
   count_t              d2_cover_base_q;
   logic   [DeltaW-1:0] d2_returned_delta_q;
   logic   [  RsvW-1:0] d2_reserve_q;
+  logic                d2_clear_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d2_valid_q          <= 1'b0;
-      d2_op_q             <= OP_REFRESH;
-      d2_flow_q           <= '0;
+      d2_q                <= StageIdle;
       d2_open_q           <= 1'b0;
       d2_open_old_q       <= 1'b0;
       d2_record_q         <= '0;
@@ -541,27 +461,17 @@ module fl_credit_flow
       d2_reserve_q        <= '0;
       d2_clear_last_q     <= 1'b0;
     end else begin
-      d2_valid_q <= d1_valid_q;
-      d2_op_q <= d1_op_q;
-      d2_flow_q <= d1_flow_q;
-      d2_open_q <= d1_open_q;
-      d2_open_old_q <= d1_current.open;
-      d2_record_q <= d1_bogus ? d1_stepped : d1_merged;
-      d2_out_base_q <= d1_bogus ? OutW'(clamp_count(
-          d1_out_old, OutW
-      )) : OutW'(clamp_count(
-          d1_out_base, OutW
-      ));
-      d2_want_q <= d1_bogus ? WantW'(clamp_count(
-          d1_want_old, WantW
-      )) : WantW'(clamp_count(
-          d1_want_base, WantW
-      ));
-      d2_cover_old_q <= d1_cover_old;
-      d2_cover_base_q <= d1_bogus ? d1_cover_stepped : d1_cover_base;
-      d2_returned_delta_q <= d1_bogus ? '0 : DeltaW'(d1_merged.returned - d1_current.returned);
-      d2_reserve_q <= d1_reserve;
-      d2_clear_last_q <= d1_op_q == OP_CLEAR && d1_last_q;
+      d2_q                <= d1_q;
+      d2_open_q           <= d1_open_q;
+      d2_open_old_q       <= merge_open_old;
+      d2_record_q         <= merge_record;
+      d2_out_base_q       <= merge_out_base;
+      d2_want_q           <= merge_want;
+      d2_cover_old_q      <= merge_cover_old;
+      d2_cover_base_q     <= merge_cover_base;
+      d2_returned_delta_q <= merge_returned_delta;
+      d2_reserve_q        <= d1_reserve;
+      d2_clear_last_q     <= d1_q.op == OP_CLEAR && d1_last_q;
     end
   end
 
@@ -569,9 +479,7 @@ module fl_credit_flow
   port_t                    d2_port;
   class_t                   d2_cls;
   logic        [GrantW-1:0] w_cells_q;
-  logic        [  SrcW-1:0] w_src_q;
   logic signed [  DeltaW:0] w_reserve_delta_q;
-  port_t                    w_port_q;
   logic signed [  CoverW:0] w_port_delta_q;
   logic        [  SrcW-1:0] w1_src_q;
   logic signed [  DeltaW:0] w1_reserve_delta_q;
@@ -588,9 +496,9 @@ module fl_credit_flow
   logic signed [  DeltaW:0] reserve_delta;
   logic signed [  CoverW:0] port_delta;
 
-  assign d2_src  = d2_flow_q[FlowW-1-:SrcW];
-  assign d2_port = d2_flow_q[ClassW+:PortW];
-  assign d2_cls  = d2_flow_q[ClassW-1:0];
+  assign d2_src  = d2_q.src[SrcW-1:0];
+  assign d2_port = d2_q.port;
+  assign d2_cls  = d2_q.cls;
 
   fl_credit_decide #(
       .CFG(CFG)
@@ -600,9 +508,7 @@ module fl_credit_flow
       .regs               (regs),
       .occ_q              (occ_q),
       .up                 (up),
-      .d2_valid_q         (d2_valid_q),
-      .d2_op_q            (d2_op_q),
-      .d2_flow_q          (d2_flow_q),
+      .d2_q               (d2_q),
       .d2_open_q          (d2_open_q),
       .d2_open_old_q      (d2_open_old_q),
       .d2_record_q        (d2_record_q),
@@ -616,9 +522,9 @@ module fl_credit_flow
       .w_used_q           (w_record_q.used),
       .w_close_q          (w_record_q.close),
       .w_cells_q          (w_cells_q),
-      .w_src_q            (w_src_q),
+      .w_src_q            (w_q.src[SrcW-1:0]),
       .w_reserve_delta_q  (w_reserve_delta_q),
-      .w_port_q           (w_port_q),
+      .w_port_q           (w_q.port),
       .w_port_delta_q     (w_port_delta_q),
       .w1_src_q           (w1_src_q),
       .w1_reserve_delta_q (w1_reserve_delta_q),
@@ -651,16 +557,16 @@ module fl_credit_flow
   assign commit_cells  = grant_cells;
   assign commit_close  = giving_way;
   assign commit_active = active_before;
-  assign refused       = d2_valid_q && d2_op_q == OP_GRANT && !grant_commit;
+  assign refused       = d2_q.valid && d2_q.op == OP_GRANT && !grant_commit;
 
-  assign update_valid  = d2_valid_q;
-  assign update_flow   = d2_flow_q;
+  assign update_valid  = d2_q.valid;
+  assign update_flow   = d2_flow;
   assign update_cover  = cover_left;
   assign update_sweep  = out_left || cover_left;
   assign update_open   = d2_final.open;
-  assign update_clear  = d2_op_q == OP_CLEAR;
+  assign update_clear  = d2_q.op == OP_CLEAR;
 
-  assign clear_done    = d2_valid_q && d2_clear_last_q;
+  assign clear_done    = d2_q.valid && d2_clear_last_q;
 
   // ===========================================================================
   // Grant entries
@@ -707,43 +613,35 @@ module fl_credit_flow
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_valid_q          <= 1'b0;
-      w_op_q             <= OP_REFRESH;
-      w_flow_q           <= '0;
+      w_q                <= StageIdle;
       w_record_q         <= '0;
       w_cells_q          <= '0;
-      w_src_q            <= '0;
-      w_port_q           <= '0;
       w_reserve_delta_q  <= '0;
       w_port_delta_q     <= '0;
       w1_src_q           <= '0;
       w1_reserve_delta_q <= '0;
       w1_record_q        <= '0;
     end else begin
-      w_valid_q          <= d2_valid_q;
-      w_op_q             <= d2_op_q;
-      w_flow_q           <= d2_flow_q;
+      w_q                <= d2_q;
       w_record_q         <= d2_final;
       w_cells_q          <= added;
-      w_src_q            <= d2_src;
-      w_port_q           <= d2_port;
       w_reserve_delta_q  <= reserve_delta;
       w_port_delta_q     <= port_delta;
-      w1_src_q           <= w_src_q;
+      w1_src_q           <= w_q.src[SrcW-1:0];
       w1_reserve_delta_q <= w_reserve_delta_q;
       w1_record_q        <= w_record_q;
     end
   end
 
-  assign w_src           = w_src_q;
+  assign w_src           = w_q.src[SrcW-1:0];
   assign w_reserve_delta = w_reserve_delta_q;
-  assign w_port          = w_port_q;
+  assign w_port          = w_q.port;
   assign w_port_delta    = w_port_delta_q;
 
   always_comb begin
     release_port = '0;
-    if (w_valid_q && w_op_q == OP_GRANT) begin
-      release_port[w_port_q] = 1'b1;
+    if (w_q.valid && w_q.op == OP_GRANT) begin
+      release_port[w_q.port] = 1'b1;
     end
   end
 

@@ -16,6 +16,19 @@ package fl_credit_pkg;
     OP_VISIT   = 3'd4
   } op_e;
 
+  // Operation held by one stage of the flow pipeline. The source field is
+  // as wide as the largest build, and a smaller build leaves its top bits
+  // at zero.
+  typedef struct packed {
+    logic   valid;
+    op_e    op;
+    card_t  src;
+    port_t  port;
+    class_t cls;
+  } stage_t;
+
+  localparam stage_t StageIdle = '{valid: 1'b0, op: OP_REFRESH, src: '0, port: '0, cls: '0};
+
   localparam int TimeW = 24;
   localparam int UsedW = 16;
 
