@@ -967,7 +967,9 @@ sixth cell is the first one accepted, so after a clean start the seventh cell
 of a link is the first delivered. In SYNC a cell whose header fails is dropped
 and counted in ``CRC_DROP``, and the seventh such cell in a row returns the
 link to HUNT (it is counted too). A link that is down is held in HUNT and its
-flow-control bit is cleared.
+flow-control bit is cleared. The link state is registered with the input beat,
+so a cell whose last beat was taken before ``link_up`` fell is still checked
+and queued.
 
 An accepted cell is assembled over its eight beats while the CRC-32 is
 computed, and is dropped and counted if the CRC-32 fails. A good cell sets the

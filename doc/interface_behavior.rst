@@ -110,7 +110,10 @@ beat whose header check is correct moves the link to PRESYNC, where the header
 is expected every eight beats; six consecutive correct headers move it to
 SYNC, one incorrect header back to HUNT. In SYNC, seven consecutive incorrect
 headers return it to HUNT. Cells are accepted only in SYNC, and a link that
-goes down returns to HUNT.
+goes down returns to HUNT. A beat is taken only while ``link_up`` is high. A
+cell whose eight beats were all taken is received even if ``link_up`` falls
+before the cell has been checked, and a cell cut off by ``link_up`` falling is
+lost.
 
 A cell whose CRC-32 or header check fails is dropped and counted in
 ``CRC_DROP[l]``. Every good cell updates the link's flow-control bit. A

@@ -44,6 +44,7 @@ module fl_frx_link #(
 
   logic                                beat_valid_q;
   logic   [LinkBits-1:0]               beat_q;
+  logic                                up_q;
 
   delin_e                              state_q;
   beat_t                               index_q;
@@ -75,11 +76,15 @@ module fl_frx_link #(
   // Input register
   // ---------------------------------------------------------------------------
 
+  // The link state is registered with the beat, so a cell whose last beat
+  // was taken before link_up fell is still checked and queued.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
+      up_q         <= 1'b0;
     end else begin
       beat_valid_q <= rx_valid && link_up;
+      up_q         <= link_up;
     end
   end
 
@@ -135,7 +140,7 @@ module fl_frx_link #(
       sync_lost_q <= 1'b0;
     end else begin
       sync_lost_q <= 1'b0;
-      if (!link_up) begin
+      if (!up_q) begin
         state_q     <= HUNT;
         index_q     <= '0;
         tally_q     <= '0;
@@ -214,7 +219,7 @@ module fl_frx_link #(
     if (!rst_n) begin
       check_q <= 1'b0;
     end else begin
-      check_q <= link_up && beat_valid_q && last_beat && accept_q;
+      check_q <= beat_valid_q && last_beat && accept_q;
     end
   end
 
@@ -227,7 +232,7 @@ module fl_frx_link #(
 
   assign assembled = cell_t'({tail_q, assembly_q});
 
-  assign good_cell = link_up && check_q && crc_ok_q;
+  assign good_cell = check_q && crc_ok_q;
 
   // Idle cells only carry flow control. Cells for another card, or from a
   // card outside the build, are not ours to take.
@@ -266,7 +271,7 @@ module fl_frx_link #(
       fc_q       <= 1'b0;
       crc_drop_q <= 1'b0;
     end else begin
-      crc_drop_q <= link_up && beat_valid_q && (state_q == SYNC) &&
+      crc_drop_q <= beat_valid_q && (state_q == SYNC) &&
           ((header_slot && !hcs_ok) || (last_beat && accept_q && !crc_ok));
       if (!link_up) begin
         fc_q <= 1'b0;
@@ -294,8 +299,12 @@ module fl_frx_link #(
   else $error("cell accepted outside SYNC");
 
   a_down_hunts :
-  assert property (@(posedge clk) disable iff (!rst_n) !link_up |=> state_q == HUNT && !link_fc)
+  assert property (@(posedge clk) disable iff (!rst_n) !link_up |=> !link_fc ##1 state_q == HUNT)
   else $error("link down did not return to HUNT");
+
+  a_beat_while_up :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_q |-> up_q)
+  else $error("beat registered while the link was down");
 
   a_index_hunt :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == HUNT |-> index_q == '0)

@@ -994,6 +994,30 @@ module tb_fl_frx;
     account("link down");
 
     // ---------------------------------------------------------------------
+    // Link down 0 to 3 cycles after a cell's last beat was taken: a cell
+    // whose every beat was taken while the link was up is received
+    // ---------------------------------------------------------------------
+    valid_percent = 100;
+    for (int delay = 0; delay < 4; delay++) begin
+      int l;
+      l = 1 + delay;
+      queue_traffic(l, 3, 2);
+      while (tx_queue[l].size() > 0) begin
+        @(negedge clk);
+      end
+      wait_cycles(delay);
+      link_up[l] = 1'b0;
+      wait_cycles(6);
+      link_up[l] = 1'b1;
+      queue_traffic(l, 10, 1);
+    end
+    valid_percent = 80;
+    for (int l = 0; l < NumLinks; l++) begin
+      queue_traffic(l, 10, 0);
+    end
+    account("link cut after a cell");
+
+    // ---------------------------------------------------------------------
     // Control overload with slow outputs: entries dropped and counted
     // ---------------------------------------------------------------------
     out_ready_percent = 5;
