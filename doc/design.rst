@@ -1003,7 +1003,8 @@ as follows.
 * A delimiter whose check field or reserved bits are wrong is reported with
   ``err`` set and its stored length, and the walk ends at it, because its
   length cannot be trusted.
-* A void cell carries no record starts.
+* A void cell carries no record starts, because after a memory error its
+  payload can hold stale or corrupted delimiters.
 
 9.4 Control cells
 -----------------
@@ -1197,13 +1198,14 @@ Record starts and ends in the      Delivered, or discarded if ``err``.
 cell
 Record starts and continues        Opened, or skipped to the next cell's
                                    ``first_off`` if ``err``.
-Void cell                          Every record start in it is discarded.
+Void cell                          Its records are not parsed (9.3). Those
+                                   that start in it are removed unseen.
 =================================  ==========================================
 
 Every removed packet is counted in ``packet_discard`` (up to 5 in a cycle, so
-the field is 3 bits). For a void cell the packets counted are those whose
-delimiters the parsed record starts show. Packets that start in a lost cell
-are invisible to the egress and are not counted.
+the field is 3 bits). Packets that start in a lost or void cell are
+invisible to the egress and are not counted, so a void cell counts only the
+open packet of its flow.
 
 The received count of a flow goes up by one for each cell and each named
 loss, plus the cells skipped in the flow cell count since the flow's last

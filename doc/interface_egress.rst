@@ -45,9 +45,10 @@ loss became visible (section 9.1). Where the open packets of a whole source
 are removed, one more cycle is allowed for each of them.
 
 ``RESEQ_DISCARD_PACKETS`` counts every removed packet whose delimiter reached
-the egress in a data cell or a void cell. A packet that starts in a lost cell
-is removed but not counted, since the egress cannot tell how many records a
-lost cell held.
+the egress in a data cell that is not void. A packet that starts in a lost
+cell or a void cell is removed but not counted. The egress cannot tell how
+many records a lost cell held, and the payload of a void cell is not parsed,
+because after a memory error it can hold stale or corrupted delimiters.
 
 9.3 Egress scheduling
 ---------------------

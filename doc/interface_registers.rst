@@ -146,6 +146,6 @@ exactly one of these reasons: admission (``ADM_DROP``), malformed
 (``RX_MALFORMED``), truncated and discarded (``RX_TRUNCATED`` at the ingress,
 then ``RESEQ_DISCARD_PACKETS`` at the egress), or removed at the egress after a
 lost, corrupted, unreachable or void cell (``RESEQ_DISCARD_PACKETS``). A packet
-that starts in a lost cell is the exception: it is removed without being
-counted (section 9.2). The egress buffer never overflows, so there is no
+that starts in a lost or void cell is the exception: it is removed without
+being counted (section 9.2). The egress buffer never overflows, so there is no
 egress drop reason.

@@ -432,11 +432,9 @@ module fl_reseq_flow #(
           end
         end
 
-        // records that start here
+        // Records of a void cell are not trusted, so none is counted and
+        // the flow resumes at its next cell's first record.
         if (f1_q.meta.void_cell) begin
-          for (int i = 0; i < MaxRecStarts; i++) begin
-            discards = discards + 3'(f1_q.meta.recs[i].valid);
-          end
           new_state.skip = 1'b1;
         end else if (!still_open) begin
           for (int i = 0; i < MaxRecStarts; i++) begin

@@ -419,14 +419,10 @@ module tb_fl_reseq;
         end while (!cb.seqinfo_ready);
         cb.seqinfo_valid <= 1'b0;
       end else begin
-        fl_rcell_t r;
-        r = items[i].c.to_rcell();
-        // the link receiver parses no record starts in a void cell
-        if (items[i].c.void_cell) begin
-          r.recs = '0;
-        end
+        // A void cell keeps the record starts of its payload here, which
+        // the link receiver never gives, to check they are not counted.
         cb.rcell_valid <= 1'b1;
-        cb.rcell       <= r;
+        cb.rcell       <= items[i].c.to_rcell();
         do begin
           @(cb);
         end while (!cb.rcell_ready);
