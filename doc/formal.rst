@@ -129,9 +129,10 @@ The proof runs at 4 sources and a 16-cell window, with 16 buffer pages.
 ``fl_reseq_win`` keeps its arrival map in words of 64 bits for windows of 128
 cells and more, and in two words of half a window below that, so the 16-cell
 window has two map words of 8 bits. The proof covers ``fl_reseq_win`` with
-the frontier and hole records of ``fl_reseq_front`` and the release pipeline
-``fl_reseq_rel`` beneath it. It is bounded at a depth of 10
-cycles, which the proof task reaches within its 280-second limit.
+the arrival decision of ``fl_reseq_arrive``, the frontier and hole records of
+``fl_reseq_front`` and the release pipeline ``fl_reseq_rel`` beneath it. It
+is bounded at a depth of 10 cycles, which the proof task reaches within its
+280-second limit.
 
 3.2 Properties
 --------------

@@ -262,7 +262,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_frx 2``
      - killed
    * - m020
-     - ``fl_reseq/fl_reseq_win.sv:252``
+     - ``fl_reseq/fl_reseq_arrive.sv:169``
      - control
      - ``if (last_valid_q && last_src_q == a1_src && last_word_q == MapWordW'(a1_seq >> MapBitW)) begin``
      - ``if (!(last_valid_q && last_src_q == a1_src && last_word_q == MapWordW'(a1_seq >> MapBitW))) begin``
@@ -276,7 +276,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_reseq 3``
      - killed
    * - m022
-     - ``fl_reseq/fl_reseq_win.sv:687``
+     - ``fl_reseq/fl_reseq_win.sv:506``
      - data
      - ``target_q[src_t'(peer.clear_card)] <= head_q[src_t'(peer.clear_card)] + seq_t'(Window);``
      - ``target_q[src_t'(peer.clear_card)] <= head_q[src_t'(peer.clear_card)] - seq_t'(Window);``

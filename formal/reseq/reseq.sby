@@ -14,7 +14,8 @@ smtbmc yices
 [script]
 read_slang -DSYNTHESIS --top fl_reseq_formal \
     fl_pkg.sv fl_ram_1r1w.sv fl_ram_1p.sv fl_fifo.sv fl_skid.sv fl_rr_arb.sv \
-    fl_reseq_expo.sv fl_reseq_front.sv fl_reseq_rel.sv fl_reseq_win.sv fl_reseq_formal.sv
+    fl_reseq_expo.sv fl_reseq_front.sv fl_reseq_rel.sv fl_reseq_arrive.sv fl_reseq_win.sv \
+    fl_reseq_formal.sv
 prep -top fl_reseq_formal
 
 [files]
@@ -27,5 +28,6 @@ prep -top fl_reseq_formal
 ../../rtl/fl_reseq/fl_reseq_expo.sv
 ../../rtl/fl_reseq/fl_reseq_front.sv
 ../../rtl/fl_reseq/fl_reseq_rel.sv
+../../rtl/fl_reseq/fl_reseq_arrive.sv
 ../../rtl/fl_reseq/fl_reseq_win.sv
 fl_reseq_formal.sv

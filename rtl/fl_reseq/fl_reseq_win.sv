@@ -78,34 +78,14 @@ module fl_reseq_win #(
 
   logic                          live_q;
   logic           [        15:0] timeout_q;
-  logic                          a1_valid_q;
-  rcell_t                        a1_cell_q;
-  logic                          a1_first_q;
-  logic                          a1_read_q;
-  map_t                          a1_hold_q;
-  map_t                          map_a_rdata;
-  map_t                          a1_map;
+  logic                          a1_commit;
   src_t                          a1_src;
   seq_t                          a1_seq;
-  seq_t                          a1_dist;
-  logic                          a1_up;
-  logic                          a1_behind;
-  logic                          a1_inwin;
-  logic                          a1_beyond;
   logic                          a1_head_word;
-  logic                          a1_present;
-  logic                          a1_wait;
-  logic                          a1_commit;
-  logic                          a1_drop;
-  logic                          a1_advance;
-  logic                          take_cell;
-  src_t                          in_src;
-  logic           [MapWordW-1:0] in_word;
-
-  logic                          last_valid_q;
-  src_t                          last_src_q;
-  logic           [MapWordW-1:0] last_word_q;
-  map_t                          last_map_q;
+  map_t                          a1_word;
+  fl_reseq_meta_t                a1_meta;
+  logic                          a1_beyond;
+  logic                          a1_at_head;
 
   logic           [ Sources-1:0] expo_busy;
   logic           [ Sources-1:0] moving;
@@ -156,53 +136,13 @@ module fl_reseq_win #(
   logic                          load_map_q;
   map_t                          map_b_rdata;
 
-  fl_reseq_meta_t                a1_meta;
-
-  logic                          a1_masks;
   logic           [ Sources-1:0] cur_bit_q;
   logic           [ Sources-1:0] bit_here;
   logic           [ Sources-1:0] bit_after;
 
-  seq_t                          a1_head;
-  logic                          a1_loading;
-  seq_t                          a1_base_q;
-  seq_t                          a1_plus_q;
-  logic                          a1_stepped;
-  logic                          a1_end_q;
-  map_t                          a1_bits_q;
-  logic                          a1_loading_q;
-  logic                          a1_flush_q;
-  seq_t                          in_base;
-  logic                          in_end;
-  map_t                          in_bits;
-  logic                          in_loading;
-  logic                          in_flush;
-  seq_t                          hold_base;
-  logic                          hold_end;
-  map_t                          hold_bits;
-  logic                          hold_loading;
-  logic                          hold_flush;
-
   // ==========================================================================
-  // Arrival: bitmap word read on entry, decision one cycle later
+  // Arrival
   // ==========================================================================
-
-  assign take_cell = rcell_valid && rcell_ready;
-  assign in_src    = src_t'(rcell.hdr.src);
-  assign in_word   = MapWordW'(rcell.hdr.seq >> MapBitW);
-
-  fl_ram_1r1w #(
-      .Depth(Sources * MapWords),
-      .Width(MapBits)
-  ) u_map_a (
-      .clk  (clk),
-      .we   (a1_commit && !a1_head_word),
-      .waddr({a1_src, MapWordW'(a1_seq >> MapBitW)}),
-      .wdata(a1_map | (map_t'(1) << a1_seq[MapBitW-1:0])),
-      .re   (take_cell && wvalid_q[in_src][in_word]),
-      .raddr({in_src, in_word}),
-      .rdata(map_a_rdata)
-  );
 
   // Nothing is taken while in reset. The timeout register is copied into a
   // flop, because every source compares against it in the release choice.
@@ -216,151 +156,44 @@ module fl_reseq_win #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a1_valid_q   <= 1'b0;
-      a1_first_q   <= 1'b0;
-      last_valid_q <= 1'b0;
-    end else begin
-      if (rcell_ready) begin
-        a1_valid_q <= rcell_valid;
-      end
-      a1_first_q   <= take_cell;
-      last_valid_q <= a1_commit && !a1_head_word;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_cell) begin
-      a1_cell_q <= rcell;
-      a1_read_q <= wvalid_q[in_src][in_word];
-    end
-    if (a1_first_q) begin
-      a1_hold_q <= a1_map;
-    end
-    if (a1_commit && !a1_head_word) begin
-      last_src_q  <= a1_src;
-      last_word_q <= MapWordW'(a1_seq >> MapBitW);
-      last_map_q  <= a1_map | (map_t'(1) << a1_seq[MapBitW-1:0]);
-    end
-  end
-
-  // The read issued with the previous commit's write missed it
-  always_comb begin
-    a1_map = a1_hold_q;
-    if (a1_first_q) begin
-      if (last_valid_q && last_src_q == a1_src && last_word_q == MapWordW'(a1_seq >> MapBitW)) begin
-        a1_map = last_map_q;
-      end else begin
-        a1_map = a1_read_q ? map_a_rdata : '0;
-      end
-    end
-  end
-
-  assign a1_src = src_t'(a1_cell_q.hdr.src);
-  assign a1_seq = a1_cell_q.hdr.seq;
-  assign a1_dist = a1_seq - a1_head;
-  assign a1_up = peer.up[a1_cell_q.hdr.src] && !a1_flush_q;
-  assign a1_behind = a1_dist[SeqW-1];
-  assign a1_inwin = !a1_behind && (a1_dist < seq_t'(Window));
-  assign a1_beyond = !a1_behind && !a1_inwin;
-  assign a1_head_word = (a1_seq >> MapBitW) == (a1_head >> MapBitW);
-  assign a1_present   = a1_head_word ? a1_bits_q[a1_seq[MapBitW-1:0]] :
-                                       a1_map[a1_seq[MapBitW-1:0]];
-
-  assign cw_valid = a1_valid_q && a1_up && a1_inwin && !a1_present && !a1_wait;
-  // A cell for the head word waits while that word is being loaded
-  assign a1_wait = a1_head_word && a1_loading;
-  assign a1_commit = cw_valid && cw_ready;
-  assign a1_drop = a1_valid_q && (!a1_up || a1_behind || (a1_inwin && a1_present && !a1_wait));
-  assign a1_advance = a1_commit || a1_drop;
-  assign rcell_ready = live_q && (!a1_valid_q || a1_advance);
-  assign window_drop = a1_valid_q && a1_up && (a1_behind || (a1_inwin && a1_present && !a1_wait));
-
-  // The arrival compares against copies of its source's head, head word,
-  // load and flush flags, kept in step with the per-source state, so the
-  // decision does not wait for a lookup by the source. A new cell takes the
-  // next state of its source, a waiting one the next state of its copies.
-  // The head is kept as the value before the last release choice and one
-  // past it, and the choice itself is read back from its registered vector.
-  assign a1_stepped = step_hot_q[a1_src];
-  assign a1_head    = a1_stepped ? a1_plus_q : a1_base_q;
-  assign a1_loading = a1_loading_q || (a1_stepped && a1_end_q);
-
-  always_comb begin
-    src_t in_at;
-    logic in_finish;
-    logic in_load;
-    logic a1_finish;
-    logic a1_load;
-    map_t set_bit;
-    in_at     = in_src;
-    in_finish = finish_any && finish_src == in_at;
-    in_load   = load_q && load_src_q == in_at;
-    a1_finish = finish_any && finish_src == a1_src;
-    a1_load   = load_q && load_src_q == a1_src;
-    set_bit   = (a1_commit && a1_head_word) ? map_t'(1) << a1_seq[MapBitW-1:0] : '0;
-
-    in_base    = in_finish ? '0 : head_q[in_at];
-    in_end     = head_q[in_at][MapBitW-1:0] == '1;
-    in_flush   = !in_finish && (flush_q[in_at] || (peer.clear_valid && src_t'(peer.clear_card) == in_at));
-    in_loading = loading_q[in_at] && !in_load;
-    if (in_finish) begin
-      in_bits = '0;
-    end else if (in_load) begin
-      in_bits = load_map_q ? map_b_rdata : '0;
-    end else begin
-      in_bits = hbits_q[in_at] | (a1_src == in_at ? set_bit : '0);
-    end
-
-    hold_base    = a1_finish ? '0 : a1_head;
-    hold_end     = a1_head[MapBitW-1:0] == '1;
-    hold_flush   = !a1_finish && (a1_flush_q || (peer.clear_valid && src_t'(peer.clear_card) == a1_src));
-    hold_loading = a1_loading && !a1_load;
-    if (a1_finish) begin
-      hold_bits = '0;
-    end else if (a1_load) begin
-      hold_bits = load_map_q ? map_b_rdata : '0;
-    end else begin
-      hold_bits = a1_bits_q | set_bit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_cell) begin
-      a1_base_q    <= in_base;
-      a1_plus_q    <= in_base + 1'b1;
-      a1_end_q     <= in_end;
-      a1_bits_q    <= in_bits;
-      a1_loading_q <= in_loading;
-      a1_flush_q   <= in_flush;
-    end else begin
-      a1_base_q    <= hold_base;
-      a1_plus_q    <= hold_base + 1'b1;
-      a1_end_q     <= hold_end;
-      a1_bits_q    <= hold_bits;
-      a1_loading_q <= hold_loading;
-      a1_flush_q   <= hold_flush;
-    end
-  end
-
-  assign cw.payload = a1_cell_q.payload;
-  assign cw.port = a1_cell_q.hdr.port;
-
-  always_comb begin
-    a1_meta.port       = a1_cell_q.hdr.port;
-    a1_meta.cls        = a1_cell_q.hdr.cls;
-    a1_meta.fcc        = a1_cell_q.hdr.fcc;
-    a1_meta.first_off  = a1_cell_q.hdr.first_off;
-    a1_meta.fill       = a1_cell_q.hdr.fill;
-    a1_meta.prev_valid = a1_cell_q.hdr.prev_valid;
-    a1_meta.prev_port  = a1_cell_q.hdr.prev_port;
-    a1_meta.prev_cls   = a1_cell_q.hdr.prev_cls;
-    a1_meta.prev_fcc   = a1_cell_q.hdr.prev_fcc;
-    a1_meta.void_cell  = a1_cell_q.hdr.void_cell;
-    a1_meta.recs       = a1_cell_q.recs;
-  end
-
+  fl_reseq_arrive #(
+      .CFG    (CFG),
+      .rcell_t(rcell_t),
+      .wr_t   (wr_t),
+      .MapBits(MapBits)
+  ) u_arrive (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .live            (live_q),
+      .peer            (peer),
+      .rcell_valid     (rcell_valid),
+      .rcell_ready     (rcell_ready),
+      .rcell           (rcell),
+      .cw_valid        (cw_valid),
+      .cw_ready        (cw_ready),
+      .cw              (cw),
+      .head            (head_q),
+      .head_bits       (hbits_q),
+      .word_valid      (wvalid_q),
+      .loading         (loading_q),
+      .flush           (flush_q),
+      .step_hot        (step_hot_q),
+      .finish_valid    (finish_any),
+      .finish_src      (finish_src),
+      .load_valid      (load_q),
+      .load_src        (load_src_q),
+      .load_map        (load_map_q),
+      .load_data       (map_b_rdata),
+      .commit          (a1_commit),
+      .commit_src      (a1_src),
+      .commit_seq      (a1_seq),
+      .commit_head_word(a1_head_word),
+      .commit_word     (a1_word),
+      .commit_meta     (a1_meta),
+      .beyond          (a1_beyond),
+      .at_head         (a1_at_head),
+      .window_drop     (window_drop)
+  );
   // ==========================================================================
   // Frontier and hole exposure times
   // ==========================================================================
@@ -419,29 +252,15 @@ module fl_reseq_win #(
   // Release choice: the locked source, then expired holes, then cells
   // ==========================================================================
 
-  // A cell in arrival at the head number, or in the next map word while the
-  // head is about to enter it, keeps its source from release. Only that word
-  // is loaded by the move, so no other cell of the window can race it.
-  // Tested against both head copies, so the last choice only selects
-  always_comb begin
-    logic at_base;
-    logic at_plus;
-    at_base  = a1_seq == a1_base_q ||
-        (a1_base_q[MapBitW-1:0] == '1 && (a1_seq >> MapBitW) == (a1_base_q >> MapBitW) + 1'b1);
-    at_plus  = a1_seq == a1_plus_q ||
-        (a1_plus_q[MapBitW-1:0] == '1 && (a1_seq >> MapBitW) == (a1_plus_q >> MapBitW) + 1'b1);
-    a1_masks = a1_valid_q && (a1_stepped ? at_plus : at_base);
-  end
-
   // The head bit of every source is kept in a flop. Its next value is taken
   // at the head and one past it, and the choice selects between the two.
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
-      logic                fin;
-      logic                load;
+      logic               fin;
+      logic               load;
       logic [MapBitW-1:0] here;
       logic [MapBitW-1:0] after;
-      logic                commit;
+      logic               commit;
       fin    = finish_any && finish_src == src_t'(s);
       load   = load_q && load_src_q == src_t'(s);
       here   = head_q[s][MapBitW-1:0];
@@ -473,7 +292,7 @@ module fl_reseq_win #(
     for (int s = 0; s < Sources; s++) begin
       logic forcing;
       cur_bit[s] = cur_bit_q[s];
-      masked[s]  = a1_masks && a1_src == src_t'(s);
+      masked[s] = a1_at_head && a1_src == src_t'(s);
       forcing = force_q[s] && head_q[s] != target_q[s];
       word_end[s] = head_q[s][MapBitW-1:0] == '1;
       next_valid[s] = wvalid_q[s][MapWordW'((head_q[s]>>MapBitW)+1'b1)];
@@ -643,7 +462,7 @@ module fl_reseq_win #(
           wvalid_q[a1_src][MapWordW'(a1_seq>>MapBitW)] <= 1'b1;
         end
       end
-      if (a1_valid_q && a1_up && a1_beyond) begin
+      if (a1_beyond) begin
         force_q[a1_src]  <= 1'b1;
         target_q[a1_src] <= a1_seq - seq_t'(Window - 1);
       end
@@ -707,7 +526,7 @@ module fl_reseq_win #(
       .clk  (clk),
       .we   (a1_commit && !a1_head_word),
       .waddr({a1_src, MapWordW'(a1_seq >> MapBitW)}),
-      .wdata(a1_map | (map_t'(1) << a1_seq[MapBitW-1:0])),
+      .wdata(a1_word),
       .re   (step_q && step_cross_q && step_map_q),
       .raddr({step_src_q, step_word}),
       .rdata(map_b_rdata)
@@ -763,20 +582,6 @@ module fl_reseq_win #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_rcell_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rcell_valid && !rcell_ready |=> rcell_valid && $stable(
-      rcell
-  ))
-  else $error("cell withdrawn or changed while waiting");
-
-  a_cw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cw_valid && !cw_ready |=> cw_valid && $stable(
-      cw
-  ))
-  else $error("cell write changed while waiting");
-
   a_held_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       a1_commit |-> held_q[a1_src] - 11'(step_hot_q[a1_src] && step_cell_q) < 11'(Window))
@@ -798,16 +603,6 @@ module fl_reseq_win #(
   assert property (@(posedge clk) disable iff (!rst_n)
       load_q |-> head_q[load_src_q][MapBitW-1:0] == '0)
   else $error("head word loaded away from its first number");
-
-  a_arrival_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      a1_valid_q |-> a1_head == head_q[a1_src] && a1_bits_q == hbits_q[a1_src] &&
-          a1_loading == loading_q[a1_src] && a1_flush_q == flush_q[a1_src])
-  else $error("arrival copies of source %0d out of step", a1_src);
-
-  a_data_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) rcell_valid |-> rcell.hdr.ctype == CELL_DATA)
-  else $error("non-data cell on the cell stream");
 `endif
 
 endmodule
