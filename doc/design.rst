@@ -91,6 +91,10 @@ fl_deq owns the VOQ heads. They agree as follows.
   seal response. ``next`` is meaningful only for a page that is not its VOQ's
   committed tail. fl_deq reads metadata through ``meta_rd`` with a fixed
   latency of two cycles.
+* The metadata also names the page after ``next`` (``next2``). It is complete
+  once the page ``next`` is complete in the sense above. From then on
+  ``next2_ok`` is clear only when the entry was left by an earlier use of the
+  page, and ``next2`` is meaningful only while ``next2_ok`` is set.
 * A page is sendable when it is full (30 words and not the tail, or the tail
   with ``tail_words`` 30) or when its seal was granted. fl_deq asks to seal the
   committed tail page of a VOQ with ``seal_req``. fl_adm answers in order with
@@ -184,7 +188,8 @@ fl_adm error bits              1      65536x1       512           \-           \
 fl_adm free page FIFO          1      65536x16      512           4096x16      regfile 128x64, 32
 fl_adm page links              1      65536x27      512           4096x27      regfile 128x64, 32
 fl_adm page owners             1      65536x13      512           4096x13      regfile 128x64, 32
-fl_adm VOQ tails               4      4096x55       32            512x55       regfile 128x64, 4
+fl_adm page skips              1      65536x32      512           4096x32      regfile 128x64, 32
+fl_adm VOQ tails               4      4096x71       64            512x71       regfile 128x64, 8
 fl_credit reassembly steps     1      8192x25       64            1024x25      regfile 128x64, 8
 fl_credit flow state           1      8192x157      2 x 80        1024x157     2 banks of fakeram 256x32, 2 x 10
 fl_deq commit counts           1      8192x18       64            1024x18      regfile 128x64, 8
@@ -217,7 +222,7 @@ In the full build every array above uses fakeregfile 128x64 but four: the
 fl_frx status queue and the fl_egq held pages use fakeregfile 32x46, the egress cell buffer uses
 fakeram 128x64, and the fl_credit flow state uses two one-port banks of
 fakeram 256x32.
-The full build holds 5,850 macros and the reduced build 816. Deep and narrow arrays (the fl_adm error bits, page tables and free page
+The full build holds 6,490 macros and the reduced build 864. Deep and narrow arrays (the fl_adm error bits, page tables and free page
 FIFO, and the fl_reseq window slots) use a small part of each register file,
 and they account for most of the macro count.
 
@@ -401,7 +406,7 @@ build.
 ====================  ================  ===================  ==========================
 Array                 Size              Access a cycle       Written by
 ====================  ================  ===================  ==========================
-Tail table            4 x 4,096 x 55    1 read, 1 write      Stage 2, two banks by VOQ
+Tail table            4 x 4,096 x 71    1 read, 1 write      Stage 2, two banks by VOQ
                                         each                 parity, one copy per lane
 Freed page counts     3 x 8,192 x 17    1 read, 1 write      Page returns, one copy per
                                         each                 reader
@@ -409,6 +414,8 @@ Page links            65,536 x 27       1 read, 1 write      Page events
 Page error bits       65,536 x 1        1 read, 1 write      Write errors, pages handed
                                                              out
 Page owners           65,536 x 13       1 read, 1 write      Page events
+Page skips            65,536 x 32       1 read, 1 write      Page events, sweep after
+                                                             reset
 Free page FIFO        65,536 x 16       1 push, 1 pop        Page returns
 ====================  ================  ===================  ==========================
 
@@ -434,6 +441,27 @@ the page leaves the free list and set by a write response with ``err``. The
 error marks wait in a queue of four and take the error table's write port
 ahead of the free list. The write responses are held off while that queue
 cannot take two more.
+
+``meta_rd`` also returns the page after next (``next2``) from the skip
+table. Each tail entry keeps the page closed before its tail page
+(``prev``), which is the tail page itself while the VOQ has closed none. An
+event that closes a page writes, beside its link, the skip entry of ``prev``:
+the new link as ``next2``, and the closed page it was written behind. The
+entry is therefore in place by the same commit or seal response as the link
+of the page between. A read sets ``next2_ok`` only when the closed page
+named in the entry is the page's own link. The check is needed because a
+page can be read and freed while the page after it is still the open tail of
+its VOQ. The entry written when that tail closes then reaches the page's
+next use, possibly after the correct entry.
+
+After reset a sweep writes every skip entry once, naming its own page so
+that ``next2_ok`` reads clear, because a page's metadata can be read before
+its successor closes and no RAM word may be read before it is written. The
+sweep takes the skip table's write port in each cycle without a close, and
+the counter hands out a page only after the sweep has passed it. The sweep
+gains on the counter whenever fewer than half the cycles close a page, which
+holds at the line rate, so it delays the supply only in the first cycles
+after reset.
 
 5.5 Commits
 -----------

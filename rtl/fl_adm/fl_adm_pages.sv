@@ -54,6 +54,7 @@ module fl_adm_pages #(
   localparam int EventDepth = 4;
   localparam int ErrDepth = 4;
   localparam int LinkW = $bits(link_t);
+  localparam int SkipW = $bits(skip_t);
 
   typedef logic [PageIdxW-1:0] page_addr_t;
   typedef logic [VoqIdxW-1:0] voq_addr_t;
@@ -106,6 +107,7 @@ module fl_adm_pages #(
   logic  [PoolCountW-1:0] remain;
   logic                   refill;
   page_t                  refill_page;
+  logic                   sweep_ahead;
   logic                   err_pop;
   page_t                  err_head;
 
@@ -120,9 +122,10 @@ module fl_adm_pages #(
     end
   end
 
-  // The error marks take the error table's write port first
-  assign refill   = (pool_count < PoolCountW'(PoolDepth)) && (counter_active || fifo_out_valid) &&
-                    !err_pop;
+  // The error marks take the error table's write port first, and the counter
+  // waits for the skip table sweep to pass its page
+  assign refill   = (pool_count < PoolCountW'(PoolDepth)) &&
+                    (counter_active ? sweep_ahead : fifo_out_valid) && !err_pop;
   assign fifo_pop = refill && !counter_active;
 
   always_comb begin
@@ -277,8 +280,10 @@ module fl_adm_pages #(
     end
   end
 
-  logic [LinkW-1:0] link_rdata;
-  logic [ VoqW-1:0] owner_rdata;
+  logic  [LinkW-1:0] link_rdata;
+  logic  [SkipW-1:0] skip_rdata;
+  logic  [ VoqW-1:0] owner_rdata;
+  skip_t             skip_wdata;
 
   fl_ram_1r1w #(
       .Depth(Pages),
@@ -291,6 +296,63 @@ module fl_adm_pages #(
       .re   (meta_rd_valid),
       .raddr(page_addr_t'(meta_rd_page)),
       .rdata(link_rdata)
+  );
+
+  // ==========================================================================
+  // Page after next
+  // ==========================================================================
+
+  // A close writes the page after next of the page closed before it, beside
+  // the link, so both are in place by the same commit. After reset a sweep
+  // clears each entry to name its own page while no close writes, because
+  // a page's metadata can be read before its successor closes and no RAM
+  // word may be read before it is written.
+  page_count_t sweep_q;
+  page_count_t sweep_next;
+  page_count_t counter_next;
+  logic        sweep_active;
+  logic        skip_close;
+  logic        skip_we;
+  page_t       skip_waddr;
+
+  assign sweep_active = sweep_q < PageCountW'(Pages);
+  assign skip_close   = event_out_valid && event_head.close;
+  assign sweep_next   = sweep_q + PageCountW'(sweep_active && !skip_close);
+  assign counter_next = counter_q + PageCountW'(refill && counter_active);
+
+  always_comb begin
+    skip_we          = skip_close || sweep_active;
+    skip_waddr       = page_t'(sweep_q);
+    skip_wdata.via   = page_t'(sweep_q);
+    skip_wdata.next2 = page_t'(sweep_q);
+    if (skip_close) begin
+      skip_waddr       = event_head.prev_page;
+      skip_wdata.via   = event_head.close_page;
+      skip_wdata.next2 = event_head.link.next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q     <= '0;
+      sweep_ahead <= 1'b0;
+    end else begin
+      sweep_q     <= sweep_next;
+      sweep_ahead <= sweep_next > counter_next;
+    end
+  end
+
+  fl_ram_1r1w #(
+      .Depth(Pages),
+      .Width(SkipW)
+  ) u_skips (
+      .clk  (clk),
+      .we   (skip_we),
+      .waddr(page_addr_t'(skip_waddr)),
+      .wdata(skip_wdata),
+      .re   (meta_rd_valid),
+      .raddr(page_addr_t'(meta_rd_page)),
+      .rdata(skip_rdata)
   );
 
   // The response leaves a cycle after its link is written, so a metadata
@@ -313,8 +375,10 @@ module fl_adm_pages #(
 
   logic  meta_stage_q;
   link_t link_read;
+  skip_t skip_read;
 
   assign link_read = link_t'(link_rdata);
+  assign skip_read = skip_t'(skip_rdata);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -327,6 +391,8 @@ module fl_adm_pages #(
   always_ff @(posedge clk) begin
     if (meta_stage_q) begin
       meta_rd_data.next        <= link_read.next;
+      meta_rd_data.next2       <= skip_read.next2;
+      meta_rd_data.next2_ok    <= skip_read.via == link_read.next;
       meta_rd_data.first_off   <= link_read.first_off;
       meta_rd_data.fill        <= link_read.fill;
       meta_rd_data.err         <= err_bit;
@@ -453,6 +519,11 @@ module fl_adm_pages #(
   assert property (@(posedge clk) disable iff (!rst_n)
       event_out_valid && event_head.has_tag |-> event_tags[event_head.tag])
   else $error("pending event tag missing from the commit hold mask");
+
+  a_swept_before_handed_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refill && counter_active |-> counter_q < sweep_q)
+  else $error("page handed out before the skip table sweep passed it");
 
   a_events_fit :
   assert property (@(posedge clk) disable iff (!rst_n)

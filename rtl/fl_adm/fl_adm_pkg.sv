@@ -34,6 +34,7 @@ package fl_adm_pkg;
 
   typedef struct packed {
     page_t       page;
+    page_t       prev;
     word_idx_t   word;
     word_idx_t   first_off;
     page_count_t allocated;
@@ -52,6 +53,7 @@ package fl_adm_pkg;
     logic        bank;
     commit_tag_t tag;
     page_t       page;
+    page_t       prev;
     word_idx_t   word;
     word_idx_t   first_off;
     page_count_t alloc;
@@ -74,9 +76,18 @@ package fl_adm_pkg;
     logic      ends_packet;
   } link_t;
 
+  // Page after next, with the page between as it was when written. A read
+  // compares that page with the link to reject an entry that a late close
+  // left behind after the page was freed and taken again.
+  typedef struct packed {
+    page_t via;
+    page_t next2;
+  } skip_t;
+
   typedef struct packed {
     logic         close;
     page_t        close_page;
+    page_t        prev_page;
     link_t        link;
     logic         own;
     page_t        own_page;

@@ -274,8 +274,12 @@ package fl_pkg;
   } fl_commit_t;
 
   // ends_packet: the page's last record ends in it (filled exactly or
-  // padded), so sending up to and including it leaves no packet open
+  // padded), so sending up to and including it leaves no packet open.
+  // next2: the page after next, once next has been closed, and only with
+  // next2_ok set (clear when the entry was left by an earlier use of the page)
   typedef struct packed {
+    page_t     next2;
+    logic      next2_ok;
     page_t     next;
     word_idx_t first_off;
     word_idx_t fill;

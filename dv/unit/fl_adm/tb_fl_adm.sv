@@ -448,13 +448,39 @@ module tb_fl_adm;
   int       seal_percent = 0;
   int       free_gap_percent = 20;
 
+  // The committed tail as the read was issued, to tell whether the page
+  // after the one read was closed by then
   typedef struct {
     voq_t voq;
     int   page;
     int   due;
+    int   tail_page;
+    int   tail_words;
+    bit   tail_sealed;
   } meta_pending_t;
 
-  meta_pending_t meta_pipe        [$];
+  // next2 of a page, checked when its successor's own link is read
+  typedef struct {
+    int page;
+    int next2;
+    bit ok;
+  } skip_check_t;
+
+  skip_check_t skip_due          [int];
+  bit          stale_risk        [int];
+  bit          seal_exempt       [voq_t];
+  int          next2_checked = 0;
+  int          next2_unknown = 0;
+
+  // stale entry scenario
+  localparam voq_t LoneVoq = {7'd100, 3'd2, 3'd3};
+
+  voq_t          lone_voq = LoneVoq;
+  int            lone_page = -1;
+  voq_t          reuse_voq;
+  int            reuse_stage = 0;
+
+  meta_pending_t meta_pipe          [$];
   int            deq_tick = 0;
   fl_seal_req_t  seal_pending_req;
   bit            seal_active = 0;
@@ -504,6 +530,49 @@ module tb_fl_adm;
     repeat (fill) void'(stream[v].pop_front());
   endfunction
 
+  // The page after next must be the link of the page between whenever that
+  // page was closed as the read went out. An entry may be flagged unknown
+  // only for a page that was freed while its successor was still open.
+  function automatic void check_next2(meta_pending_t mp, fl_page_meta_t meta);
+    int following;
+    bit closed;
+    if (skip_due.exists(mp.page)) begin
+      skip_check_t due;
+      due = skip_due[mp.page];
+      skip_due.delete(mp.page);
+      if (due.ok) begin
+        if (due.next2 != int'(meta.next)) begin
+          fail($sformatf(
+               "page %0d next2 %0d, expected %0d (the link of page %0d)",
+               due.page,
+               due.next2,
+               meta.next,
+               mp.page
+               ));
+        end
+        next2_checked++;
+      end else begin
+        if (!stale_risk.exists(due.page)) begin
+          fail($sformatf(
+               "page %0d next2 flagged unknown, with no open successor at a free", due.page));
+        end
+        next2_unknown++;
+      end
+    end
+    if (mp.page == mp.tail_page) begin
+      stale_risk[mp.page] = 1'b1;
+      return;
+    end
+    following = int'(meta.next);
+    closed = (mp.tail_page != following) || (mp.tail_words == PagePayloadWords) || mp.tail_sealed;
+    if (closed) begin
+      skip_due[following] = '{page: mp.page, next2: int'(meta.next2), ok: meta.next2_ok};
+    end
+    // the page is freed now, and a later close of a successor still open
+    // writes its entry after that
+    if (!closed) stale_risk[mp.page] = 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       meta_rd_valid  <= 1'b0;
@@ -515,6 +584,7 @@ module tb_fl_adm;
       sealed.delete();
       padded.delete();
       committed_words.delete();
+      skip_due.delete();
       seal_active = 0;
     end else begin
 
@@ -561,6 +631,8 @@ module tb_fl_adm;
         d  = deq[mp.voq];
         consume_page(mp.voq, mp.page, meta_rd_data);
         pages_consumed++;
+        check_next2(mp, meta_rd_data);
+        if (mp.voq == lone_voq && lone_page < 0) lone_page = mp.page;
         if (mp.page == d.tail_page) begin
           if (d.queued != 1) fail("committed tail page sent with more pages queued");
           deq[mp.voq].has_tail = 0;
@@ -581,9 +653,12 @@ module tb_fl_adm;
         foreach (deq[v]) begin
           if (page_sendable(v)) begin
             meta_pending_t mp;
-            mp.voq  = v;
-            mp.page = deq[v].head;
-            mp.due  = deq_tick + MetaLatency + 1;
+            mp.voq         = v;
+            mp.page        = deq[v].head;
+            mp.due         = deq_tick + MetaLatency + 1;
+            mp.tail_page   = deq[v].tail_page;
+            mp.tail_words  = deq[v].tail_words;
+            mp.tail_sealed = sealed.exists(deq[v].tail_page);
             meta_pipe.push_back(mp);
             deq[v].busy = 1;
             meta_rd_valid <= 1'b1;
@@ -601,6 +676,8 @@ module tb_fl_adm;
         foreach (deq[v]) begin
           if (deq[v].has_tail && deq[v].tail_words < PagePayloadWords && !sealed.exists(
                   deq[v].tail_page
+              ) && !seal_exempt.exists(
+                  v
               ) && ($urandom % 4) == 0) begin
             seal_pending_req.voq  = fl_voq_t'(v);
             seal_pending_req.page = page_t'(deq[v].tail_page);
@@ -644,6 +721,28 @@ module tb_fl_adm;
         end else begin
           free_valid <= 1'b0;
         end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stale page-after-next entry
+  // ==========================================================================
+
+  // The first page of the lone VOQ is freed while its successor stays the
+  // open tail. Once another VOQ has taken that page and closed the page after
+  // it, the lone tail is closed, which writes the old entry over the new one.
+  always @(posedge clk) begin
+    if (rst_n && lone_page >= 0 && dut.u_pages.event_out_valid) begin
+      if (reuse_stage == 0 && dut.u_pages.event_head.own &&
+          int'(dut.u_pages.event_head.own_page) == lone_page) begin
+        reuse_voq   = dut.u_pages.event_head.own_voq;
+        reuse_stage = 1;
+      end
+      if (reuse_stage == 1 && dut.u_pages.event_head.close &&
+          int'(dut.u_pages.event_head.prev_page) == lone_page &&
+          int'(dut.u_pages.event_head.close_page) != lone_page) begin
+        reuse_stage = 2;
       end
     end
   end
@@ -950,6 +1049,41 @@ module tb_fl_adm;
     end
   endtask
 
+  // Reads are held from the reuse until the lone tail has closed, so the
+  // new owner reads the page only after the stale write
+  int lone_tail;
+
+  task automatic stale_entry_step();
+    case (reuse_stage)
+      1: begin
+        if (consume_enable) begin
+          consume_enable = 0;
+          tx_queue.push_front(make_packet(reuse_voq, 2000, 1'b0));
+        end
+      end
+      2: begin
+        lone_tail = deq[lone_voq].tail_page;
+        tx_queue.push_front(make_packet(lone_voq, 300, 1'b0));
+        reuse_stage = 3;
+      end
+      3: begin
+        if (deq[lone_voq].tail_page != lone_tail) begin
+          consume_enable = 1;
+          seal_exempt.delete(lone_voq);
+          reuse_stage = 4;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // The rate runs read every page as soon as it is complete, so its
+  // successor is still open and they check no page after next
+  task automatic report_next2(bit required);
+    $display("next2 checked on %0d pages, unknown on %0d", next2_checked, next2_unknown);
+    if (required && next2_checked == 0) fail("no page after next was checked");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -973,20 +1107,26 @@ module tb_fl_adm;
 
     // every page handed out once by the counter, then taken again from the FIFO
     if ($test$plusargs("wrap")) begin
-      ready_percent    = 100;
-      rsp_delay_max    = 6;
-      free_gap_percent = 0;
-      pack_mode        = 0;
-      err_percent      = 2;
-      seal_percent     = 2;
-      while (pages_consumed < Pages + Pages / 4) begin
+      ready_percent         = 100;
+      rsp_delay_max         = 6;
+      free_gap_percent      = 0;
+      pack_mode             = 0;
+      err_percent           = 2;
+      seal_percent          = 2;
+      seal_exempt[lone_voq] = 1'b1;
+      tx_queue.push_back(make_packet(lone_voq, 300, 1'b0));
+      while (pages_consumed < Pages + Pages / 4 || reuse_stage < 4) begin
         if (tx_queue.size() < 200) random_traffic(200, 32, 1000, 2000);
         @(posedge clk);
+        stale_entry_step();
+        if (pages_consumed > 2 * Pages) fail("the lone VOQ's first page was not reused");
       end
       wait_idle(200000);
       drain(200000);
       check_pages("after the free list wrapped");
       $display("packets %0d, pages read %0d of %0d", starts_accepted, pages_consumed, Pages);
+      if (next2_unknown == 0) fail("no stale page-after-next entry reached a read");
+      report_next2(1'b1);
       $display("PASS");
       $finish;
     end
@@ -995,6 +1135,7 @@ module tb_fl_adm;
       rate_run(rate_size);
       $display("packets %0d, commits %0d, pages read %0d", starts_accepted, commits_seen,
                pages_consumed);
+      report_next2(1'b0);
       $display("PASS");
       $finish;
     end
@@ -1064,6 +1205,7 @@ module tb_fl_adm;
         pads_seen);
     if (seals_ok == 0 || seals_refused == 0) fail("seal race did not exercise both outcomes");
     if (errors_injected == 0) fail("no write error was injected");
+    report_next2(1'b1);
     $display("PASS");
     $finish;
   end
