@@ -14,7 +14,15 @@ module tb_fl_deq_spec;
   localparam int PoolPages = 16384;
   localparam int GateLag = 8;
   localparam int StarveLimit = 3000;
+  // Under stress the read side stalls for long stretches, so a waiting VOQ
+  // is bounded in cells of other VOQs instead, one round of each of the
+  // design's four pick pointers
+  localparam int StressStarveLimit = 20000;
+  localparam int Subschedulers = 4;
   localparam int AnswerSlack = 600;
+  // Under stress the table that also scans owed entries is busy with
+  // loads, write-backs and grants most cycles, so answers take longer
+  localparam int StressAnswerSlack = 4000;
   localparam longint WatchdogCycles = 400000;
   localparam int DrainLimit = 30000;
   localparam int CountMask = (1 << CountW) - 1;
@@ -139,6 +147,27 @@ module tb_fl_deq_spec;
   bit          commits_on = 1'b1;
   bit          grants_on = 1'b1;
 
+  int          stress_set                                                              [$];
+
+  // stress traffic
+  bit          stress_on = 1'b0;
+  int unsigned credit_cap = GrantCells;  // outstanding credit the egress allows
+  int unsigned regrant_max = 8;  // most cycles from a spent balance to its top-up
+  int unsigned repeat_percent = 10;  // grant entries that repeat the newest count
+  int unsigned older_percent = 30;  // of those, an older count instead
+  int unsigned pair_percent = 10;  // commit to the VOQ of the grant presented
+  int unsigned refill_percent = 30;  // commit to a VOQ holding at most one page
+  int unsigned burst_percent = 10;  // commits to one VOQ in consecutive cycles
+  int unsigned chain_percent = 20;  // a second grant entry right behind the first
+  int unsigned stall_percent = 0;  // memory read side stops for a while
+  int unsigned stall_max = 100;
+  int          stall_left = 0;
+  int          backlog_cap = 150;  // pages queued per VOQ before commits stop
+  int          queued_limit = 5000;  // pages held by the testbench before commits stop
+  int          burst_voq = -1;
+  bit          read_hold = 1'b0;  // memory read side stopped by a directed test
+  int          burst_left = 0;
+
   // ==========================================================================
   // Page store of the buffer manager side
   // ==========================================================================
@@ -152,6 +181,7 @@ module tb_fl_deq_spec;
   } meta_t;
 
   meta_t meta_of[int];
+  longint meta_seen[int];  // last metadata read of a page
   longint queued_at[int];
   int    free_pages[$];
   int    recycle_page[$];
@@ -201,6 +231,7 @@ module tb_fl_deq_spec;
     // closing grants
     bit     close;           // flag of the newest grant taken
     longint close_since;
+    longint close_until;     // a newer open grant cleared the flag then
     bit     closed;          // the page ending a packet has been sent
     int     close_recv;      // recv when the VOQ stopped
     int     close_sent;
@@ -213,6 +244,8 @@ module tb_fl_deq_spec;
     int     accept_sent;     // cells sent when the newest grant was taken
     longint filled_at;       // the queue last turned backlogged
     longint empty_at;        // the last page queued was sent
+    longint regrant_at;      // stress: top-up grant due, or 0
+    int     cells_waited;    // cells of all VOQs when this one became eligible
   } voq_t;
 
   voq_t voqs[int];
@@ -238,8 +271,11 @@ module tb_fl_deq_spec;
     v.close_stops    = 0;
     v.last_ends      = 1'b0;
     v.stop_seen      = 1'b0;
+    v.close_until    = -CloseLag - 1;
     v.filled_at      = 0;
     v.empty_at       = 0;
+    v.regrant_at     = 0;
+    v.cells_waited   = cells;
     voqs[voq]        = v;
     voq_list.push_back(voq);
   endfunction
@@ -338,7 +374,7 @@ module tb_fl_deq_spec;
 
   // Status may wait CTRL_WAIT in its batch before the cell leaves
   function automatic int answer_limit();
-    return int'(regs.ctrl_wait) + AnswerSlack;
+    return int'(regs.ctrl_wait) + answer_slack;
   endfunction
 
   function automatic bit card_usable(int card);
@@ -383,6 +419,10 @@ module tb_fl_deq_spec;
       feed_grants();
       return;
     end
+    if (stress_on) begin
+      stress_grants();
+      return;
+    end
     if (!grants_on || grant_q.size() > 2 || cycle < next_grant) return;
     next_grant = cycle + pick(1, grant_gap);
     order = voq_list;
@@ -421,6 +461,24 @@ module tb_fl_deq_spec;
   // Drive
   // ==========================================================================
 
+  function automatic void issue_commit(int voq, int rec);
+    bit was_empty = voqs[voq].queue.size() == 0;
+    if (was_empty) voqs[voq].filled_at = cycle;
+    commit_valid = 1'b1;
+    commit       = make_commit(voq, rec);
+    if (voq == trace_voq)
+      $display(
+          "%0d VOQ %0h commit of %0d pages, tail %0d words",
+          cycle,
+          voq,
+          commit.new_pages,
+          commit.tail_words
+      );
+    if (was_empty && voqs[voq].answer_due == 0 && peer.up[voqs[voq].card])
+      voqs[voq].answer_due = cycle + answer_limit();
+    if (stress_on && was_empty) note_balance(voq);
+  endfunction
+
   task automatic drive();
     if (!rst_n) begin
       commit_valid   = 1'b0;
@@ -435,39 +493,15 @@ module tb_fl_deq_spec;
     if (commit_q.size() != 0) begin
       int voq = commit_q.pop_front();
       int rec = commit_q.pop_front();
-      bit was_empty = voqs[voq].queue.size() == 0;
-      if (was_empty) voqs[voq].filled_at = cycle;
-      commit_valid = 1'b1;
-      commit       = make_commit(voq, rec);
-      if (voq == trace_voq)
-        $display(
-            "%0d VOQ %0h commit of %0d pages, tail %0d words",
-            cycle,
-            voq,
-            commit.new_pages,
-            commit.tail_words
-        );
-      if (was_empty && voqs[voq].answer_due == 0 && peer.up[voqs[voq].card])
-        voqs[voq].answer_due = cycle + answer_limit();
+      issue_commit(voq, rec);
+    end else if (stress_on) begin
+      stress_commit();
     end else if (commits_on && chance(
             commit_percent
         ) && voq_list.size() != 0 && free_pages.size() > 2000) begin
       int voq = voq_list[pick(0, voq_list.size()-1)];
       int rec = chance(50) ? 9 : pick(9, max_record);
-      bit was_empty = voqs[voq].queue.size() == 0;
-      if (was_empty) voqs[voq].filled_at = cycle;
-      commit_valid = 1'b1;
-      commit       = make_commit(voq, rec);
-      if (voq == trace_voq)
-        $display(
-            "%0d VOQ %0h commit of %0d pages, tail %0d words",
-            cycle,
-            voq,
-            commit.new_pages,
-            commit.tail_words
-        );
-      if (was_empty && voqs[voq].answer_due == 0 && peer.up[voqs[voq].card])
-        voqs[voq].answer_due = cycle + answer_limit();
+      issue_commit(voq, rec);
     end
 
     // grants, held until taken
@@ -522,7 +556,15 @@ module tb_fl_deq_spec;
       meta_rd_data.ends_packet = m.ends;
     end
 
-    rd_req_ready      = chance(rd_ready_percent);
+    if (read_hold) begin
+      rd_req_ready = 1'b0;
+    end else if (stress_on && stall_left > 0) begin
+      rd_req_ready = 1'b0;
+      stall_left--;
+    end else begin
+      rd_req_ready = chance(rd_ready_percent);
+      if (stress_on && chance(stall_percent)) stall_left = pick(1, stall_max);
+    end
     status_cell_ready = chance(status_ready_percent);
 
     // pages come back some time after their read
@@ -563,10 +605,11 @@ module tb_fl_deq_spec;
   // ==========================================================================
 
   function automatic void take_cell();
-    int voq = int'(rd_req.voq);
-    int page = int'(rd_req.page);
-    voq_t v;
-    meta_t m;
+    int     voq = int'(rd_req.voq);
+    int     page = int'(rd_req.page);
+    voq_t   v;
+    meta_t  m;
+    longint decided;
     if (!voqs.exists(voq)) fail($sformatf("cell for VOQ %0h that has no pages", voq));
     v = voqs[voq];
     if (v.queue.size() == 0) fail($sformatf("cell for VOQ %0h, which has no page queued", voq));
@@ -581,6 +624,15 @@ module tb_fl_deq_spec;
            v.tail_words
            ));
     m = meta_of[page];
+
+    // With the read side held up, a cell can be decided long before it
+    // shows here, though never before its page's metadata returned
+    decided = cycle;
+    if (stress_on && (stall_percent != 0 || rd_ready_percent < 100) && meta_seen.exists(
+            page
+        ) && meta_seen[page] + 2 < cycle)
+      decided = meta_seen[page] + 2;
+
     if (int'(rd_req.first_off) != m.first_off || int'(rd_req.fill) != m.fill || rd_req.void_cell != m.err)
       fail($sformatf(
            "cell of VOQ %0h page %0d: first_off %0d fill %0d void %0b, expected %0d %0d %0b",
@@ -619,21 +671,23 @@ module tb_fl_deq_spec;
       $display("%0d VOQ %0h cell page %0d ends %0b close %0b", cycle, voq, page, m.ends, v.close);
     voqs[voq].last_ends = m.ends;
     // A packet end under a closing grant may stop the VOQ even within the lag
-    // of a newer grant, so the return it would give is noted either way
-    if (v.close && m.ends) begin
+    // of a newer grant, open or closing, so the return it would give is noted
+    // either way
+    if ((v.close || v.close_until >= decided - CloseLag) && m.ends) begin
       voqs[voq].stop_seen = 1'b1;
       voqs[voq].stop_recv = v.recv;
       voqs[voq].stop_sent = v.sent + 1;
     end
     // the first page ending a packet under a closing grant stops the VOQ
-    if (v.close && m.ends && cycle > v.close_since + CloseLag) begin
+    if (v.close && m.ends && decided > v.close_since + CloseLag) begin
       voqs[voq].closed     = 1'b1;
       voqs[voq].close_sent = v.sent + 1;
       voqs[voq].close_recv = v.recv;
       voqs[voq].close_stops++;
       if (v.recv - v.sent - 1 - v.returned > 0 && v.queue.size() > 1)
         voqs[voq].return_due = cycle + answer_limit();
-      if (voqs[voq].answer_due == 0) voqs[voq].answer_due = cycle + answer_limit();
+      if (voqs[voq].answer_due == 0 && v.rep_sent <= v.sent)
+        voqs[voq].answer_due = cycle + answer_limit();
     end
     voqs[voq].fcc_known = 1'b1;
     voqs[voq].fcc = int'(rd_req.fcc);
@@ -641,18 +695,23 @@ module tb_fl_deq_spec;
     voqs[voq].last_send = cycle;
     void'(voqs[voq].queue.pop_front());
     // the design may have seen the VOQ empty when it chose this cell
-    if (voqs[voq].queue.size() == 0 || queued_at[voqs[voq].queue[0]] > cycle - CloseLag)
+    if (voqs[voq].queue.size() == 0 || queued_at[voqs[voq].queue[0]] > decided - CloseLag)
       voqs[voq].empty_at = cycle;
 
-    // turning empty, or spending the balance with pages left, owes a status entry
+    // Turning empty, or spending the balance with pages left, owes a status
+    // entry. An entry that already counts this cell was built after it was
+    // decided, so it has answered.
     if ((voqs[voq].queue.size() == 0 || voqs[voq].recv == voqs[voq].sent + voqs[voq].returned) &&
-        voqs[voq].answer_due == 0)
+        voqs[voq].answer_due == 0 && voqs[voq].rep_sent < voqs[voq].sent)
       voqs[voq].answer_due = cycle + answer_limit();
     recycle_page.push_back(page);
     recycle_due.push_back(cycle + pick(20, 200));
     meta_of.delete(page);
     queued_at.delete(page);
+    meta_seen.delete(page);
     cells++;
+    resolve_returns(voq, m.ends, decided);
+    if (stress_on) note_balance(voq);
   endfunction
 
   function automatic int card_slot(int card);
@@ -703,13 +762,23 @@ module tb_fl_deq_spec;
         if (v.queue.size() != 0 && cycle - v.filled_at > answer_limit() + CloseLag &&
             cycle - v.empty_at > answer_limit() + CloseLag && !v.closed &&
             !(v.close && v.last_ends && v.last_send >= v.close_since) &&
-            !(v.stop_seen && int'(e.c) + v.stop_sent <= v.stop_recv))
-          fail($sformatf(
-               "status of VOQ %0h returns %0d cells while backlogged (%0d pages) with no closing grant",
-               voq,
-               int'(e.c) - v.returned,
-               v.queue.size()
-               ));
+            !(v.stop_seen && int'(e.c) + v.stop_sent <= v.stop_recv)) begin
+          // the cell that ends the packet or empties the VOQ may still wait
+          // for the read side, so the return is judged when it leaves
+          if (int'(e.b) > v.sent)
+            return_claims.push_back('{voq: voq, sent: int'(e.b), returned: int'(e.c), t: cycle,
+                                    close: v.close, close_until: v.close_until, recv: v.recv});
+          else
+            fail($sformatf(
+                 "status of VOQ %0h returns %0d cells while backlogged (%0d pages) with no closing grant: %0d sent and %0d returned of %0d granted",
+                 voq,
+                 int'(e.c) - v.returned,
+                 v.queue.size(),
+                 e.b,
+                 e.c,
+                 v.recv
+                 ));
+        end
         returns_seen++;
       end
       if (v.return_due != 0 && int'(e.c) + v.close_sent >= v.close_recv) voqs[voq].return_due = 0;
@@ -718,6 +787,9 @@ module tb_fl_deq_spec;
       voqs[voq].rep_demand = int'(e.a);
       voqs[voq].rep_sent   = int'(e.b);
       voqs[voq].returned   = int'(e.c);
+      if (stress_on && int'(e.c) > v.returned) note_balance(voq);
+      if (v.answer_due != 0 && cycle - (v.answer_due - answer_limit()) > longest_answer)
+        longest_answer = int'(cycle - (v.answer_due - answer_limit()));
       voqs[voq].answer_due = 0;
       if (v.sent + int'(e.c) > v.recv)
         fail($sformatf("VOQ %0h returned %0d with %0d sent of %0d granted", voq, e.c, v.sent, v.recv
@@ -751,6 +823,12 @@ module tb_fl_deq_spec;
                         due: cycle + pick(seal_delay_min, seal_delay_max), stale: stale});
   endfunction
 
+  int starve_limit = StarveLimit;
+  int answer_slack = AnswerSlack;
+  int longest_answer = 0;
+  int longest_wait = 0;
+  int longest_cells = 0;
+  int starve_cells = 0;  // cells other VOQs may send while one waits, 0 for no bound
   int cycles_out_of_reset = 0;
   bit trace = 1'b0;
   string test_name;
@@ -764,21 +842,64 @@ module tb_fl_deq_spec;
   } claim_t;
 
   claim_t sent_claims[$];
+
+  typedef struct {
+    int     voq;
+    int     sent;
+    int     returned;
+    longint t;
+    bit     close;        // flag of the newest grant when the entry left
+    longint close_until;
+    int     recv;
+  } return_claim_t;
+
+  return_claim_t return_claims[$];
+
+  // A return reported ahead of its last cell holds if that cell emptied the
+  // VOQ or ended a packet under a closing grant. The cell was decided before
+  // the entry left, so the grant of that time counts, not the one taken
+  // while the cell waited for the read side.
+  function automatic void resolve_returns(int voq, bit ends, longint decided);
+    voq_t          v = voqs[voq];
+    return_claim_t rest          [$];
+    foreach (return_claims[i]) begin
+      return_claim_t c = return_claims[i];
+      bit            close = c.close || c.close_until >= (decided < c.t ? decided : c.t) - CloseLag;
+      if (c.voq != voq || c.sent != v.sent) begin
+        rest.push_back(c);
+        continue;
+      end
+      if (v.queue.size() != 0 && v.empty_at != cycle && !(ends && close && c.returned + c.sent <= c.recv) &&
+          !(v.stop_seen && c.returned + v.stop_sent <= v.stop_recv))
+        fail($sformatf(
+             "status of VOQ %0h at cycle %0d returned %0d with %0d cells sent, but cell %0d neither emptied the VOQ nor ended a packet under a closing grant (%0d pages left)",
+             voq,
+             c.t,
+             c.returned,
+             c.sent,
+             c.sent,
+             v.queue.size()
+             ));
+    end
+    return_claims = rest;
+  endfunction
+
   localparam int ClaimLimit = 200;
+  int claim_limit = ClaimLimit;
 
   function automatic void check_claims();
     claim_t rest[$];
     foreach (sent_claims[i]) begin
       claim_t c = sent_claims[i];
       if (!voqs.exists(c.voq) || voqs[c.voq].sent >= c.sent) continue;
-      if (cycle - c.t > ClaimLimit)
+      if (cycle - c.t > claim_limit)
         fail($sformatf(
              "status of VOQ %0h reported %0d cells sent at cycle %0d, only %0d were sent by %0d cycles later",
              c.voq,
              c.sent,
              c.t,
              voqs[c.voq].sent,
-             ClaimLimit
+             claim_limit
              ));
       rest.push_back(c);
     end
@@ -801,12 +922,19 @@ module tb_fl_deq_spec;
       if (!meta_of.exists(int'(meta_rd_page)))
         fail($sformatf("metadata read of page %0d, which holds no data", meta_rd_page));
       meta_jobs.push_back('{page: int'(meta_rd_page), due: cycle + 2});
+      meta_seen[int'(meta_rd_page)] = cycle;
+      if (trace_voq >= 0 && voqs.exists(trace_voq))
+        foreach (voqs[trace_voq].queue[i])
+        if (voqs[trace_voq].queue[i] == int'(meta_rd_page))
+          $display("%0d VOQ %0h metadata read page %0d", cycle, trace_voq, meta_rd_page);
     end
     if (grant_valid && grant_ready) begin
       fl_grant_t g = grant_q.pop_front();
       int        voq = grant_voq.pop_front();
+      if (stress_on) count_grant(voq, g);
       // grant entries from a card that is not up are dropped
       if (peer.up[voqs[voq].card] && count_after(g.granted, count_t'(voqs[voq].recv))) begin
+        if (voqs[voq].close && !g.close) voqs[voq].close_until = cycle;
         voqs[voq].recv        = int'(g.granted);
         voqs[voq].close       = g.close;
         voqs[voq].close_since = cycle;
@@ -831,12 +959,29 @@ module tb_fl_deq_spec;
       ) && v.recv - v.sent - v.returned > 0 && card_usable(
           v.card
       ) && !(v.close && v.closed);
-      if (!eligible || v.last_send > v.eligible_since) voqs[voq].eligible_since = cycle;
-      else if (cycle - v.eligible_since > StarveLimit)
+      if (!eligible || v.last_send > v.eligible_since) begin
+        voqs[voq].eligible_since = cycle;
+        voqs[voq].cells_waited   = cells;
+      end else begin
+        if (cycle - v.eligible_since > longest_wait) longest_wait = int'(cycle - v.eligible_since);
+        if (cells - v.cells_waited > longest_cells) longest_cells = cells - v.cells_waited;
+      end
+      if (eligible && starve_cells != 0 && cells - v.cells_waited > starve_cells)
+        fail($sformatf(
+             "VOQ %0h waited while %0d cells of other VOQs were sent, bound %0d: %0d pages queued, %0d granted, %0d sent, %0d returned",
+             voq,
+             cells - v.cells_waited,
+             starve_cells,
+             v.queue.size(),
+             v.recv,
+             v.sent,
+             v.returned
+             ));
+      if (eligible && cycle - v.eligible_since > starve_limit)
         fail($sformatf(
              "VOQ %0h waited %0d cycles for a cell: %0d pages queued, head %0d, tail %0d with %0d words (sealed %0b), %0d granted, %0d sent, %0d returned",
              voq,
-             StarveLimit,
+             starve_limit,
              v.queue.size(),
              v.queue[0],
              v.tail_page,
@@ -887,6 +1032,7 @@ module tb_fl_deq_spec;
     voq_list.delete();
     meta_of.delete();
     queued_at.delete();
+    meta_seen.delete();
     grant_q.delete();
     grant_voq.delete();
     grant_held = 1'b0;
@@ -902,6 +1048,7 @@ module tb_fl_deq_spec;
     seal_wait_q = 1'b0;
     status_wait = 1'b0;
     sent_claims.delete();
+    return_claims.delete();
   endtask
 
   task automatic apply_reset(int cycles);
@@ -1338,11 +1485,528 @@ module tb_fl_deq_spec;
       if (voqs[sent_claims[i].voq].card != card) rest.push_back(sent_claims[i]);
       sent_claims = rest;
     end
+    begin
+      return_claim_t rest[$];
+      foreach (return_claims[i])
+      if (voqs[return_claims[i].voq].card != card) rest.push_back(return_claims[i]);
+      return_claims = rest;
+    end
     @(negedge clk);
     peer.clear_valid = 1'b0;
     repeat (pick(20, 100)) @(negedge clk);
     peer.up[card] = 1'b1;
     grants_on = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Stress traffic
+  // ==========================================================================
+
+  typedef struct {
+    int paired;      // grant and commit of one VOQ taken in one cycle
+    int chained;     // grants of one VOQ taken in consecutive cycles
+    int neighbours;  // grants of two VOQs in consecutive cycles, both sending
+    int repeats;     // grant entries not newer than the VOQ's count
+    int closing;     // newer grant entries with the close flag
+    int refills;     // commits to an empty VOQ with a positive balance
+    int regrants;    // top-ups within regrant_max of a spent balance
+    int stalls;      // cycles with the read side stopped
+    int behind;      // entries not newer right behind a newer one of the VOQ
+    int cells;
+  } stress_count_t;
+
+  stress_count_t tally;
+  longint        last_grant_cycle = -10;
+  int            last_grant_voq = -1;
+  bit            last_grant_newer = 1'b0;
+
+  // A top-up falls due when a backlogged VOQ spends its balance
+  function automatic void note_balance(int voq);
+    voq_t v = voqs[voq];
+    if (v.queue.size() != 0 && v.granted - v.sent - v.returned <= 1 && v.regrant_at == 0)
+      voqs[voq].regrant_at = cycle + pick(0, regrant_max);
+  endfunction
+
+  function automatic int stress_voq();
+    return stress_set[$urandom%stress_set.size()];
+  endfunction
+
+  // A VOQ of the set that sent within the last few cycles, so probably
+  // holds a slot
+  function automatic int serving_voq(int other);
+    int start = $urandom % stress_set.size();
+    for (int i = 0; i < stress_set.size(); i++) begin
+      int voq = stress_set[(start+i)%stress_set.size()];
+      if (voq != other && voqs[voq].last_send > cycle - 16) return voq;
+    end
+    return -1;
+  endfunction
+
+  // One grant entry as the egress would send it: a top-up to the cap while
+  // the VOQ needs credit, or a repeat of a count already sent
+  function automatic void stress_grant(int voq, bit needed);
+    voq_t v = voqs[voq];
+    int   balance = v.granted - v.sent - v.returned;
+    int   amount;
+    if (!peer.up[v.card]) return;
+    if (v.granted > 3 && chance(repeat_percent)) begin
+      int count = chance(older_percent) ? v.granted - pick(1, 3) : v.granted;
+      push_grant(voq, count, chance(close_percent));
+      return;
+    end
+    if (balance >= int'(credit_cap)) return;
+    if (!needed && v.queue.size() <= balance && !chance(extra_grant_percent)) return;
+    amount = chance(50) ? int'(credit_cap) - balance : pick(1, int'(credit_cap) - balance);
+    voqs[voq].granted += amount;
+    push_grant(voq, voqs[voq].granted, chance(close_percent));
+  endfunction
+
+  function automatic void stress_grants();
+    int voq = -1;
+    int start;
+    if (!grants_on || grant_q.size() > 3 || stress_set.size() == 0) return;
+
+    // top-ups due first
+    start = $urandom % stress_set.size();
+    for (int i = 0; i < stress_set.size(); i++) begin
+      int candidate = stress_set[(start+i)%stress_set.size()];
+      if (voqs[candidate].regrant_at != 0 && cycle >= voqs[candidate].regrant_at) begin
+        voq = candidate;
+        voqs[voq].regrant_at = 0;
+        tally.regrants++;
+        break;
+      end
+    end
+    if (voq >= 0) stress_grant(voq, 1'b1);
+    else if (chance(grant_percent)) begin
+      voq = stress_voq();
+      stress_grant(voq, 1'b0);
+    end
+    if (voq < 0 || !chance(chain_percent)) return;
+
+    // a second entry right behind, for the same VOQ or one being served
+    if (chance(50)) stress_grant(voq, 1'b1);
+    else begin
+      int other = serving_voq(voq);
+      if (other >= 0) stress_grant(other, 1'b1);
+    end
+  endfunction
+
+  function automatic int stress_record(int voq);
+    voq_t v = voqs[voq];
+    int   tail = v.has_tail && !v.tail_sealed && v.tail_words < Words ? v.tail_words : 0;
+    int   roll = $urandom % 100;
+    int   fit;
+    if (roll < 30) return 9;
+    if (roll < 50) return pick(10, 60);
+    // ends exactly at a page end, so the page ends a packet
+    if (roll < 65) begin
+      fit = Words - tail;
+      if (fit < 9) fit += Words;
+      return fit + Words * pick(0, 2);
+    end
+    if (roll < 90) return pick(61, 300 < max_record ? 300 : max_record);
+    return pick(61, max_record);
+  endfunction
+
+  function automatic void stress_commit();
+    int voq = -1;
+    if (!commits_on || stress_set.size() == 0 || free_pages.size() < PoolPages - queued_limit)
+      return;
+    if (grant_q.size() != 0 && chance(pair_percent)) voq = grant_voq[0];
+    else if (burst_left > 0) begin
+      voq = burst_voq;
+      burst_left--;
+    end else if (chance(commit_percent)) begin
+      if (chance(refill_percent)) begin
+        int start = $urandom % stress_set.size();
+        for (int i = 0; i < stress_set.size(); i++) begin
+          int candidate = stress_set[(start+i)%stress_set.size()];
+          if (voqs[candidate].queue.size() <= 1) begin
+            voq = candidate;
+            break;
+          end
+        end
+      end
+      if (voq < 0) voq = stress_voq();
+      if (chance(burst_percent)) begin
+        burst_voq  = voq;
+        burst_left = pick(1, 5);
+      end
+    end
+    if (voq < 0 || voqs[voq].queue.size() > backlog_cap) return;
+    if (voqs[voq].queue.size() == 0 && voqs[voq].recv - voqs[voq].sent - voqs[voq].returned > 0)
+      tally.refills++;
+    issue_commit(voq, stress_record(voq));
+  endfunction
+
+  function automatic void count_grant(int voq, fl_grant_t g);
+    if (commit_valid && int'(commit.voq) == voq) tally.paired++;
+    if (last_grant_cycle == cycle - 1) begin
+      if (last_grant_voq == voq) tally.chained++;
+      if (last_grant_voq == voq && last_grant_newer && !count_after(
+              g.granted, count_t'(voqs[voq].recv)
+          ))
+        tally.behind++;
+      else if (voqs[voq].last_send > cycle - 16 && voqs[last_grant_voq].last_send > cycle - 16)
+        tally.neighbours++;
+    end
+    if (!count_after(g.granted, count_t'(voqs[voq].recv))) tally.repeats++;
+    else if (g.close) tally.closing++;
+    last_grant_newer = count_after(g.granted, count_t'(voqs[voq].recv));
+    last_grant_cycle = cycle;
+    last_grant_voq   = voq;
+  endfunction
+
+  always @(negedge clk) if (stress_on && rst_n && !rd_req_ready) tally.stalls++;
+
+  // VOQs over the given number of cards; about a third share their (port,
+  // class) with a VOQ of another card
+  function automatic void choose_stress(int count, int spread);
+    int tries = 0;
+    stress_set.delete();
+    burst_left = 0;
+    while (stress_set.size() < count &&
+    tries++
+    < 10000) begin
+      int pc = pick(0, 63);
+      int base = pick(0, spread - 1);
+      int copies = spread > 1 && chance(30) ? pick(2, spread) : 1;
+      for (int c = 0; c < copies && stress_set.size() < count; c++) begin
+        int voq = cards[(base+c)%spread] << 6 | pc;
+        bit known = 1'b0;
+        foreach (stress_set[i]) if (stress_set[i] == voq) known = 1'b1;
+        if (known) continue;
+        if (!voqs.exists(voq)) add_voq(voq);
+        stress_set.push_back(voq);
+      end
+    end
+  endfunction
+
+  // Eligible VOQs on the card with the most of them
+  function automatic int busiest_card();
+    int most = 0;
+    foreach (cards[i]) begin
+      int count = 0;
+      foreach (stress_set[k]) if (voqs[stress_set[k]].card == cards[i]) count++;
+      if (count > most) most = count;
+    end
+    return most;
+  endfunction
+
+  typedef struct {
+    string       name;
+    int          count;         // VOQs
+    int          spread;        // destination cards
+    int unsigned cap;
+    int unsigned close;
+    int unsigned refresh;       // REFRESH_INTERVAL, 0 turns the sweep off
+    int unsigned rd_ready;
+    int unsigned stall;
+    int unsigned status_ready;
+    int unsigned chain;
+    int unsigned pair;
+    int unsigned refill;
+    int unsigned regrant;
+    int unsigned repeats;
+    int          record;        // longest record in words
+    int unsigned commit;
+    int unsigned extra;
+  } phase_t;
+
+  localparam int Phases = 8;
+
+  function automatic phase_t stress_phase(int index);
+    case (index)
+      0: return '{"one card", 40, 1, 8, 0, 0, 100, 0, 100, 20, 10, 30, 8, 10, 1153, 30, 3};
+      1: return '{"four cards", 96, 4, 8, 20, 64, 70, 1, 60, 20, 10, 30, 8, 10, 1153, 35, 3};
+      2: return '{"hot few", 5, 2, 8, 15, 4096, 90, 1, 80, 50, 30, 60, 4, 20, 120, 40, 20};
+      3: return '{"one VOQ", 1, 1, 8, 10, 100, 90, 1, 70, 30, 30, 50, 16, 25, 1153, 20, 10};
+      4: return '{"closing", 8, 1, 8, 50, 0, 80, 1, 80, 30, 20, 30, 8, 15, 150, 30, 5};
+      5: return '{"slots", 6, 4, 16, 25, 200, 50, 2, 50, 40, 20, 40, 6, 15, 400, 30, 5};
+      6: return '{"one row", 64, 1, 8, 10, 64, 60, 2, 50, 30, 10, 50, 10, 15, 200, 45, 5};
+      default: return '{"stale behind", 48, 4, 8, 30, 64, 80, 1, 60, 70, 10, 30, 8, 50, 300, 35, 3};
+    endcase
+  endfunction
+
+  task automatic run_phase(phase_t p, int cycles);
+    stress_count_t zero = '{default: 0};
+    int            first = cells;
+    int            least;
+    tally                 = zero;
+    longest_wait          = 0;
+    longest_answer        = 0;
+    longest_cells         = 0;
+    credit_cap            = p.cap;
+    close_percent         = p.close;
+    regs.refresh_interval = 20'(p.refresh);
+    rd_ready_percent      = p.rd_ready;
+    stall_percent         = p.stall;
+    status_ready_percent  = p.status_ready;
+    chain_percent         = p.chain;
+    pair_percent          = p.pair;
+    refill_percent        = p.refill;
+    regrant_max           = p.regrant;
+    repeat_percent        = p.repeats;
+    max_record            = p.record;
+    commit_percent        = p.commit;
+    extra_grant_percent   = p.extra;
+    grant_percent         = 30;
+    choose_stress(p.count, p.spread);
+    starve_cells = Subschedulers * p.spread * busiest_card() * int'(p.cap);
+    stress_on = 1'b1;
+    commits_on = 1'b1;
+    grants_on = 1'b1;
+    repeat (cycles) @(negedge clk);
+    drain(p.name);
+    tally.cells = cells - first;
+    $display(
+        "%s: %0d VOQs on %0d cards, %0d cells, %0d paired, %0d chained, %0d neighbours, %0d repeats, %0d closing, %0d refills, %0d top-ups, %0d stalled cycles, longest wait %0d cycles and %0d cells (bound %0d), longest answer %0d cycles, %0d stale entries right behind",
+        p.name, p.count, p.spread, tally.cells, tally.paired, tally.chained, tally.neighbours,
+        tally.repeats, tally.closing, tally.refills, tally.regrants, tally.stalls, longest_wait,
+        longest_cells, starve_cells, longest_answer, tally.behind);
+    starve_cells = 0;
+
+    // a phase that missed the events it stands for proves nothing
+    least = cycles / 2000;
+    if (tally.cells < cycles / 10 || p.pair != 0 && tally.paired < least ||
+        p.chain != 0 && tally.chained < least || p.close != 0 && tally.closing < least ||
+        p.repeats != 0 && tally.repeats < least || tally.regrants < least ||
+        p.stall != 0 && tally.stalls < least)
+      fail($sformatf("%s: the phase did not produce the events it stresses", p.name));
+  endtask
+
+  // Every phase, or the one named by +phase
+  task automatic stress();
+    int cycles = 6000;
+    int only = -1;
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("phase=%d", only));
+    if (!$test$plusargs("starve=")) starve_limit = StressStarveLimit;
+    // decided cells wait out read stalls of up to stall_max cycles, one
+    // after another
+    claim_limit  = 20 * ClaimLimit;
+    answer_slack = StressAnswerSlack;
+    for (int i = 0; i < Phases; i++) if (only < 0 || only == i) run_phase(stress_phase(i), cycles);
+    stress_on = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Close flags of grant entries in quick succession
+  // ==========================================================================
+
+  // Records of one size, committed before the task returns
+  task automatic commit_packets(int voq, int records, int words);
+    for (int n = 0; n < records; n++) begin
+      commit_q.push_back(voq);
+      commit_q.push_back(words);
+    end
+    while (commit_q.size() != 0) @(negedge clk);
+  endtask
+
+  task automatic expect_returned(string phase, int voq);
+    voq_t v;
+    repeat (answer_limit() + 50) @(negedge clk);
+    v = voqs[voq];
+    $display("%s: VOQ %0h sent %0d, %0d returned of %0d granted, %0d pages queued", phase, voq,
+             v.sent, v.returned, v.recv, v.queue.size());
+    if (v.sent + v.returned != v.recv || !v.last_ends || v.queue.size() == 0)
+      fail($sformatf(
+           "%s: VOQ %0h did not stop at a packet end under its closing grant: %0d sent and %0d returned of %0d granted, last page ends a packet %0b",
+           phase,
+           voq,
+           v.sent,
+           v.returned,
+           v.recv,
+           v.last_ends
+           ));
+  endtask
+
+  // Entries that are not newer must leave the close flag alone, and a newer
+  // open entry must clear it
+  task automatic grant_flags();
+    int voq;
+    commits_on = 1'b0;
+    grants_on = 1'b0;
+
+    // closing entry, then a repeat of its count without the flag
+    voq = cards[0] << 6 | 6'h21;
+    add_voq(voq);
+    commit_packets(voq, 20, Words);
+    voqs[voq].granted = 4;
+    push_grant(voq, 4, 1'b0);
+    wait_sent(voq, 2, 2000);
+    voqs[voq].granted = 12;
+    push_grant(voq, 12, 1'b1);
+    push_grant(voq, 12, 1'b0);
+    wait_grants();
+    expect_returned("repeat right behind", voq);
+
+    // closing entry, then an older one without the flag
+    voq = cards[1] << 6 | 6'h22;
+    add_voq(voq);
+    commit_packets(voq, 20, Words);
+    voqs[voq].granted = 4;
+    push_grant(voq, 4, 1'b0);
+    wait_sent(voq, 2, 2000);
+    voqs[voq].granted = 12;
+    push_grant(voq, 12, 1'b1);
+    push_grant(voq, 11, 1'b0);
+    wait_grants();
+    expect_returned("older right behind", voq);
+
+    // the same two entries far apart
+    voq = cards[2] << 6 | 6'h23;
+    add_voq(voq);
+    commit_packets(voq, 20, Words);
+    voqs[voq].granted = 4;
+    push_grant(voq, 4, 1'b0);
+    wait_sent(voq, 2, 2000);
+    voqs[voq].granted = 12;
+    push_grant(voq, 12, 1'b1);
+    repeat (40) @(negedge clk);
+    push_grant(voq, 12, 1'b0);
+    push_grant(voq, 11, 1'b0);
+    wait_grants();
+    expect_returned("repeat and older apart", voq);
+
+    // closing entry and its repeat reaching an idle VOQ
+    voq = cards[1] << 6 | 6'h26;
+    add_voq(voq);
+    commit_packets(voq, 20, Words);
+    voqs[voq].granted = 2;
+    push_grant(voq, 2, 1'b0);
+    wait_sent(voq, 2, 2000);
+    repeat (100) @(negedge clk);
+    voqs[voq].granted = 10;
+    push_grant(voq, 10, 1'b1);
+    push_grant(voq, 10, 1'b0);
+    wait_grants();
+    expect_returned("repeat to an idle VOQ", voq);
+
+    // three entries back to back while the VOQ is being served
+    voq = cards[0] << 6 | 6'h25;
+    add_voq(voq);
+    commit_packets(voq, 30, Words);
+    voqs[voq].granted = 8;
+    push_grant(voq, 8, 1'b0);
+    wait_sent(voq, 2, 2000);
+    voqs[voq].granted = 16;
+    push_grant(voq, 16, 1'b1);
+    push_grant(voq, 15, 1'b0);
+    push_grant(voq, 16, 1'b0);
+    wait_grants();
+    expect_returned("three right behind", voq);
+
+    // balance spent mid-packet under a closing grant, then a newer open
+    // grant: the VOQ runs through the packet ends that follow
+    voq = cards[3] << 6 | 6'h24;
+    add_voq(voq);
+    commit_packets(voq, 3, 10 * Words);
+    voqs[voq].granted = 4;
+    push_grant(voq, 4, 1'b1);
+    wait_sent(voq, 4, 2000);
+    repeat (100) @(negedge clk);
+    voqs[voq].granted = 30;
+    push_grant(voq, 30, 1'b0);
+    wait_sent(voq, 30, 4000);
+    repeat (answer_limit()) @(negedge clk);
+    if (voqs[voq].returned != 0)
+      fail($sformatf("open grant after a closing one: VOQ %0h returned %0d", voq, voqs[voq].returned
+           ));
+
+    grants_on = 1'b1;
+    drain("grant flags");
+  endtask
+
+  // A newer open entry followed by an older closing one, at every gap and
+  // with the VOQ idle or being served: the older entry must change neither
+  // count nor flag, so the VOQ sends its whole grant and returns nothing
+  task automatic grant_pairs();
+    commits_on = 1'b0;
+    grants_on  = 1'b0;
+    for (int gap = 0; gap < 16; gap++)
+      for (int spent = 2; spent <= 4; spent += 2) begin
+        int voq = cards[spent/2] << 6 | gap << 1 | spent / 4;
+        add_voq(voq);
+        commit_packets(voq, 20, Words);
+        voqs[voq].granted = 4;
+        push_grant(voq, 4, 1'b0);
+        wait_sent(voq, spent, 2000);
+        repeat (spent == 4 ? 50 : 0) @(negedge clk);
+        voqs[voq].granted = 12;
+        push_grant(voq, 12, 1'b0);
+        wait_grants();
+        repeat (gap) @(negedge clk);
+        push_grant(voq, 10, 1'b1);
+        wait_grants();
+        wait_sent(voq, 12, 2000);
+        repeat (answer_limit()) @(negedge clk);
+        if (voqs[voq].sent != 12 || voqs[voq].returned != 0)
+          fail($sformatf(
+               "older closing entry %0d cycles behind the newer one after %0d cells: VOQ %0h sent %0d and returned %0d of 12",
+               gap,
+               spent,
+               voq,
+               voqs[voq].sent,
+               voqs[voq].returned
+               ));
+      end
+    grants_on = 1'b1;
+    drain("grant pairs");
+  endtask
+
+  // A credited VOQ waits for a slot while four others hold them, and a newer
+  // open entry and its closing repeat arrive as the slots free up. The
+  // repeat must leave the flag clear, so the VOQ sends its whole balance.
+  task automatic load_race();
+    int blockers[$];
+    commits_on = 1'b0;
+    grants_on  = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      int voq = cards[1+i%3] << 6 | 6'h30 + i;
+      add_voq(voq);
+      blockers.push_back(voq);
+    end
+    for (int delay = 0; delay < 48; delay++) begin
+      int voq = cards[0] << 6 | delay;
+      int total;
+      add_voq(voq);
+      commit_packets(voq, 24, Words);
+      foreach (blockers[i])
+      if (voqs[blockers[i]].queue.size() < 16) commit_packets(blockers[i], 16, Words);
+
+      // slots fill while the read side is stopped
+      read_hold = 1'b1;
+      foreach (blockers[i]) begin
+        voqs[blockers[i]].granted += 8;
+        push_grant(blockers[i], voqs[blockers[i]].granted, 1'b0);
+      end
+      voqs[voq].granted = 8;
+      push_grant(voq, 8, 1'b0);
+      wait_grants();
+      repeat (60) @(negedge clk);
+
+      read_hold = 1'b0;
+      repeat (delay) @(negedge clk);
+      voqs[voq].granted = 16;
+      push_grant(voq, 16, 1'b0);
+      push_grant(voq, 16, 1'b1);
+      wait_grants();
+      total = 0;
+      while (voqs[voq].sent < 16 && total++ < 2000) @(negedge clk);
+      repeat (answer_limit()) @(negedge clk);
+      if (voqs[voq].sent != 16 || voqs[voq].returned != 0)
+        fail($sformatf(
+             "closing repeat %0d cycles after the read side resumed: VOQ %0h sent %0d and returned %0d of 16",
+             delay,
+             voq,
+             voqs[voq].sent,
+             voqs[voq].returned
+             ));
+    end
+    grants_on = 1'b1;
+    drain("load race");
   endtask
 
   // ==========================================================================
@@ -1354,6 +2018,7 @@ module tb_fl_deq_spec;
     void'($urandom(seed));
     if ($test$plusargs("trace")) trace = 1'b1;
     void'($value$plusargs("trace_voq=%h", trace_voq));
+    void'($value$plusargs("starve=%d", starve_limit));
     void'($value$plusargs("seal_delay_min=%d", seal_delay_min));
     if (seal_delay_max < seal_delay_min) seal_delay_max = seal_delay_min;
     default_regs();
@@ -1387,8 +2052,12 @@ module tb_fl_deq_spec;
           fairness(6, 3000);
           fairness(3, 2000);
         end
-        "close": closing();
-        default: fail($sformatf("unknown test %s", test_name));
+        "close":  closing();
+        "stress": stress();
+        "flags":  grant_flags();
+        "pairs":  grant_pairs();
+        "race":   load_race();
+        default:  fail($sformatf("unknown test %s", test_name));
       endcase
       $display("PASS");
       $finish;
