@@ -178,6 +178,7 @@ module tb_fl_deq_spec;
     int fill;
     bit err;
     bit ends;
+    bit linked;  // next is meaningful
   } meta_t;
 
   meta_t meta_of[int];
@@ -196,7 +197,8 @@ module tb_fl_deq_spec;
         first_off: int'(NoRecord),
         fill: 0,
         err: chance(err_percent),
-        ends: 1'b0
+        ends: 1'b0,
+        linked: 1'b0
     };
     return page;
   endfunction
@@ -312,6 +314,7 @@ module tb_fl_deq_spec;
       left -= Words - start;
       meta_of[page].fill = Words;
       meta_of[page].next = next;
+      meta_of[page].linked = 1'b1;
       page = next;
       start = 0;
       voqs[voq].queue.push_back(page);
@@ -328,6 +331,7 @@ module tb_fl_deq_spec;
     if (start + left == Words) begin
       voqs[voq].spare = take_page();
       meta_of[page].next = voqs[voq].spare;
+      meta_of[page].linked = 1'b1;
     end
     voqs[voq].demand += pages;
     c.voq        = fl_voq_t'(voq);
@@ -539,6 +543,7 @@ module tb_fl_deq_spec;
         meta_of[job.page].ends = 1'b1;
         voqs[job.voq].spare = take_page();
         meta_of[job.page].next = voqs[job.voq].spare;
+        meta_of[job.page].linked = 1'b1;
         seal_grants++;
       end
     end
@@ -554,6 +559,18 @@ module tb_fl_deq_spec;
       meta_rd_data.fill        = word_idx_t'(m.fill);
       meta_rd_data.err         = m.err;
       meta_rd_data.ends_packet = m.ends;
+
+      // The page after next is known once next is closed, and an entry left
+      // by an earlier use of the page reads as not valid now and then.
+      // Before that both fields are free, so they carry junk. Neither draws
+      // on the random stream, which keeps the older seeds' traffic.
+      if (m.linked && meta_of.exists(m.next) && meta_of[m.next].linked) begin
+        meta_rd_data.next2    = page_t'(meta_of[m.next].next);
+        meta_rd_data.next2_ok = (job.page + cycle) % 64 != 0;
+      end else begin
+        meta_rd_data.next2    = page_t'((job.page * 7919 + cycle) % PoolPages);
+        meta_rd_data.next2_ok = ((job.page ^ cycle) & 1) != 0;
+      end
     end
 
     if (read_hold) begin
@@ -625,13 +642,12 @@ module tb_fl_deq_spec;
            ));
     m = meta_of[page];
 
-    // With the read side held up, a cell can be decided long before it
-    // shows here, though never before its page's metadata returned
+    // A cell can be decided well before it shows here, behind a stalled
+    // read side or a deeper pipeline, though never before its page's
+    // metadata returned. The checks that depend on when it was decided
+    // take that earliest time.
     decided = cycle;
-    if (stress_on && (stall_percent != 0 || rd_ready_percent < 100) && meta_seen.exists(
-            page
-        ) && meta_seen[page] + 2 < cycle)
-      decided = meta_seen[page] + 2;
+    if (meta_seen.exists(page) && meta_seen[page] + 2 < cycle) decided = meta_seen[page] + 2;
 
     if (int'(rd_req.first_off) != m.first_off || int'(rd_req.fill) != m.fill || rd_req.void_cell != m.err)
       fail($sformatf(
