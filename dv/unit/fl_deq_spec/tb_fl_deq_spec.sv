@@ -1664,7 +1664,8 @@ module tb_fl_deq_spec;
               g.granted, count_t'(voqs[voq].recv)
           ))
         tally.behind++;
-      else if (voqs[voq].last_send > cycle - 16 && voqs[last_grant_voq].last_send > cycle - 16)
+      if (last_grant_voq != voq && voqs[voq].last_send > cycle - 16 &&
+          voqs[last_grant_voq].last_send > cycle - 16)
         tally.neighbours++;
     end
     if (!count_after(g.granted, count_t'(voqs[voq].recv))) tally.repeats++;
