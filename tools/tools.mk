@@ -156,3 +156,5 @@ pnr-eq:
 	if [ $$rc -eq 0 ]; then echo "equivalence proved" > result.txt; \
 	else echo "equivalence not proved (exit $$rc)" > result.txt; fi; \
 	grep -E 'Verdict' eq.log || tail -n 5 eq.log; cat result.txt
+
+include tools/gls.mk
