@@ -92,9 +92,10 @@ fl_deq owns the VOQ heads. They agree as follows.
   committed tail. fl_deq reads metadata through ``meta_rd`` with a fixed
   latency of two cycles.
 * The metadata also names the page after ``next`` (``next2``). It is complete
-  once the page ``next`` is complete in the sense above. From then on
-  ``next2_ok`` is clear only when the entry was left by an earlier use of the
-  page, and ``next2`` is meaningful only while ``next2_ok`` is set.
+  before the commit that makes a page after ``next`` visible or reports
+  ``next`` with 30 words, but a seal response does not wait for it. From then
+  on ``next2_ok`` is clear only when the entry was left by an earlier use of
+  the page, and ``next2`` is meaningful only while ``next2_ok`` is set.
 * A page is sendable when it is full (30 words and not the tail, or the tail
   with ``tail_words`` 30) or when its seal was granted. fl_deq asks to seal the
   committed tail page of a VOQ with ``seal_req``. fl_adm answers in order with
@@ -189,7 +190,8 @@ fl_adm free page FIFO          1      65536x16      512           4096x16      r
 fl_adm page links              1      65536x27      512           4096x27      regfile 128x64, 32
 fl_adm page owners             1      65536x13      512           4096x13      regfile 128x64, 32
 fl_adm page skips              1      65536x32      512           4096x32      regfile 128x64, 32
-fl_adm VOQ tails               4      4096x71       64            512x71       regfile 128x64, 8
+fl_adm last closed pages       1      8192x16       64            1024x16      regfile 128x64, 8
+fl_adm VOQ tails               4      4096x55       32            512x55       regfile 128x64, 4
 fl_credit reassembly steps     1      8192x25       64            1024x25      regfile 128x64, 8
 fl_credit flow state           1      8192x157      2 x 80        1024x157     2 banks of fakeram 256x32, 2 x 10
 fl_deq commit counts           1      8192x18       64            1024x18      regfile 128x64, 8
@@ -222,7 +224,7 @@ In the full build every array above uses fakeregfile 128x64 but four: the
 fl_frx status queue and the fl_egq held pages use fakeregfile 32x46, the egress cell buffer uses
 fakeram 128x64, and the fl_credit flow state uses two one-port banks of
 fakeram 256x32.
-The full build holds 6,490 macros and the reduced build 864. Deep and narrow arrays (the fl_adm error bits, page tables and free page
+The full build holds 6,426 macros and the reduced build 856. Deep and narrow arrays (the fl_adm error bits, page tables and free page
 FIFO, and the fl_reseq window slots) use a small part of each register file,
 and they account for most of the macro count.
 
@@ -406,7 +408,7 @@ build.
 ====================  ================  ===================  ==========================
 Array                 Size              Access a cycle       Written by
 ====================  ================  ===================  ==========================
-Tail table            4 x 4,096 x 71    1 read, 1 write      Stage 2, two banks by VOQ
+Tail table            4 x 4,096 x 55    1 read, 1 write      Stage 2, two banks by VOQ
                                         each                 parity, one copy per lane
 Freed page counts     3 x 8,192 x 17    1 read, 1 write      Page returns, one copy per
                                         each                 reader
@@ -416,6 +418,7 @@ Page error bits       65,536 x 1        1 read, 1 write      Write errors, pages
 Page owners           65,536 x 13       1 read, 1 write      Page events
 Page skips            65,536 x 32       1 read, 1 write      Page events, sweep after
                                                              reset
+Last closed pages     8,192 x 16        1 read, 1 write      Page events
 Free page FIFO        65,536 x 16       1 push, 1 pop        Page returns
 ====================  ================  ===================  ==========================
 
@@ -443,16 +446,18 @@ ahead of the free list. The write responses are held off while that queue
 cannot take two more.
 
 ``meta_rd`` also returns the page after next (``next2``) from the skip
-table. Each tail entry keeps the page closed before its tail page
-(``prev``), which is the tail page itself while the VOQ has closed none. An
-event that closes a page writes, beside its link, the skip entry of ``prev``:
-the new link as ``next2``, and the closed page it was written behind. The
-entry is therefore in place by the same commit or seal response as the link
-of the page between. A read sets ``next2_ok`` only when the closed page
-named in the entry is the page's own link. The check is needed because a
-page can be read and freed while the page after it is still the open tail of
-its VOQ. The entry written when that tail closes then reaches the page's
-next use, possibly after the correct entry.
+table. The page events keep the last page closed by each VOQ in a table,
+whose entry the VOQ's first page event sets to that page. An event that
+closes a page reads the entry, which is the page closed before it, and
+replaces it with the closed page. Two cycles later the skip entry of the
+page read is written with the new link as ``next2`` and the closed page it
+was written behind. The close's commit tag is held until then, so the entry
+is in place by the same commit as the link of the page between, but not by a
+seal response. A read sets ``next2_ok`` only when the closed page named in
+the entry is the page's link. The check is needed because a page can be read
+and freed while the page after it is still the open tail of its VOQ. The
+entry written when that tail closes then reaches the page's next use,
+possibly after the correct entry.
 
 After reset a sweep writes every skip entry once, naming its own page so
 that ``next2_ok`` reads clear, because a page's metadata can be read before
@@ -469,8 +474,9 @@ after reset.
 Each admitted packet takes one of 64 commit tags at its start. A tag counts
 the memory beats issued and not yet answered. The oldest tag commits when its
 packet has ended, every one of its beats is answered, no page event of its
-packet is still queued and no error mark is queued, so the links of the pages
-it fills and the error bits of the pages it wrote are in place first. One
+packet is still queued or on its way to the skip table, and no error mark is
+queued, so the links and skip entries of the pages it fills and the error
+bits of the pages it wrote are in place first. One
 packet commits a cycle. The tags, beat counts and packet ends of stage 2 are
 registered before they reach the tags, and the tags offered to stage 2 count
 the registered ones as taken.

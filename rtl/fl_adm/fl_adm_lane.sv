@@ -85,7 +85,6 @@ module fl_adm_lane #(
     voq_idx_t          w_voq;
     commit_tag_t       w_tag;
     page_t             w_page;
-    page_t             w_prev;
     word_idx_t         w_word;
     word_idx_t         w_first_off;
     page_count_t       w_alloc;
@@ -152,7 +151,6 @@ module fl_adm_lane #(
     w_bank          = state_in.bank;
     w_tag           = state_in.tag;
     w_page          = state_in.page;
-    w_prev          = state_in.prev;
     w_word          = state_in.word;
     w_first_off     = state_in.first_off;
     w_alloc         = state_in.alloc;
@@ -238,7 +236,6 @@ module fl_adm_lane #(
         need_pages                = 1;
         lane_event.close          = 1'b1;
         lane_event.close_page     = tail.page;
-        lane_event.prev_page      = tail.prev;
         lane_event.link.next      = supply_page[(pages_used>0)?1 : 0];
         lane_event.link.first_off = tail.first_off;
         lane_event.link.fill      = tail.word;
@@ -249,7 +246,6 @@ module fl_adm_lane #(
         write_voq                 = voq;
         write_bank                = bank;
         write_data.page           = supply_page[(pages_used>0)?1 : 0];
-        write_data.prev           = tail.page;
         write_data.word           = '0;
         write_data.first_off      = NoRecord;
         write_data.allocated      = tail.allocated + PageCountW'(1);
@@ -304,7 +300,6 @@ module fl_adm_lane #(
           w_tag = commit_tag_t'(int'(tag_next) + tags_used);
           if (tail_exists) begin
             w_page      = tail.page;
-            w_prev      = tail.prev;
             w_word      = tail.word;
             w_first_off = tail.first_off;
             w_alloc     = tail.allocated;
@@ -320,7 +315,6 @@ module fl_adm_lane #(
             lane_event.has_tag  = 1'b1;
             lane_event.tag      = w_tag;
             w_page              = supply_page[(pages_used>0)?1 : 0];
-            w_prev              = w_page;
             w_word              = '0;
             w_first_off         = NoRecord;
             w_alloc             = PageCountW'(1);
@@ -369,7 +363,6 @@ module fl_adm_lane #(
           has_event                 = 1'b1;
           lane_event.close          = 1'b1;
           lane_event.close_page     = w_page;
-          lane_event.prev_page      = w_prev;
           lane_event.link.next      = next_page;
           lane_event.link.first_off = w_first_off;
           lane_event.link.fill      = word_idx_t'(PayloadWords);
@@ -379,7 +372,6 @@ module fl_adm_lane #(
           lane_event.has_tag        = 1'b1;
           lane_event.tag            = w_tag;
           w_alloc                   = start_alloc + PageCountW'(1);
-          w_prev                    = w_page;
           end_page                  = next_page;
           end_word                  = word_idx_t'(count - page_room);
           if (seg.eop && (count == page_room)) begin
@@ -448,7 +440,6 @@ module fl_adm_lane #(
             need_events                = need_events + 1;
             pad_event.close            = 1'b1;
             pad_event.close_page       = end_page;
-            pad_event.prev_page        = w_prev;
             pad_event.link.next        = pad_page;
             pad_event.link.first_off   = w_first_off;
             pad_event.link.fill        = end_word;
@@ -460,13 +451,11 @@ module fl_adm_lane #(
             pad_event.tag              = w_tag;
             w_alloc                    = w_alloc + PageCountW'(1);
             w_since                    = '0;
-            w_prev                     = end_page;
           end
           write_tail = 1'b1;
           write_voq = w_voq;
           write_bank = w_bank;
           write_data.page = pad ? pad_page : end_page;
-          write_data.prev = w_prev;
           write_data.word = pad ? '0 : end_word;
           write_data.first_off = pad ? NoRecord : w_first_off;
           write_data.allocated = w_alloc;
@@ -557,7 +546,6 @@ module fl_adm_lane #(
       state_out.bank          = w_bank;
       state_out.tag           = w_tag;
       state_out.page          = w_page;
-      state_out.prev          = w_prev;
       state_out.word          = w_word;
       state_out.first_off     = w_first_off;
       state_out.alloc         = w_alloc;

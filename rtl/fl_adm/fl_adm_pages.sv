@@ -245,6 +245,19 @@ module fl_adm_pages #(
     event_data_q <= event_data;
   end
 
+  // closes on their way to the skip table
+  logic        [PageW-1:0] last_rdata;
+  logic                    close_pop;
+  logic                    close_valid_q;
+  skip_t                   close_entry_q;
+  logic                    close_held_q;
+  commit_tag_t             close_tag_q;
+  logic                    skip_valid_q;
+  page_t                   skip_page_q;
+  skip_t                   skip_entry_q;
+  logic                    skip_held_q;
+  commit_tag_t             skip_tag_q;
+
   assign event_push_count = 2'(event_valid_q[0]) + 2'(event_valid_q[1]);
 
   fl_adm_wq #(
@@ -278,6 +291,12 @@ module fl_adm_pages #(
         event_tags[event_entries[i].tag] = 1'b1;
       end
     end
+    if (close_held_q) begin
+      event_tags[close_tag_q] = 1'b1;
+    end
+    if (skip_held_q) begin
+      event_tags[skip_tag_q] = 1'b1;
+    end
   end
 
   logic  [LinkW-1:0] link_rdata;
@@ -302,33 +321,69 @@ module fl_adm_pages #(
   // Page after next
   // ==========================================================================
 
-  // A close writes the page after next of the page closed before it, beside
-  // the link, so both are in place by the same commit. After reset a sweep
-  // clears each entry to name its own page while no close writes, because
-  // a page's metadata can be read before its successor closes and no RAM
-  // word may be read before it is written.
+  // The events keep each VOQ's last closed page, in chain order. A close
+  // reads the page closed before it and writes that page's skip entry two
+  // cycles later, and the close's tag holds its commit until then.
+  assign close_pop = event_out_valid && event_head.close;
+
+  fl_ram_1r1w #(
+      .Depth(CFG.voqs),
+      .Width(PageW)
+  ) u_last (
+      .clk  (clk),
+      .we   (event_out_valid && event_head.own),
+      .waddr(voq_addr_t'(event_head.own_voq)),
+      .wdata(event_head.close ? event_head.close_page : event_head.own_page),
+      .re   (close_pop),
+      .raddr(voq_addr_t'(event_head.own_voq)),
+      .rdata(last_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_valid_q <= 1'b0;
+      close_held_q  <= 1'b0;
+      skip_valid_q  <= 1'b0;
+      skip_held_q   <= 1'b0;
+    end else begin
+      close_valid_q <= close_pop;
+      close_held_q  <= close_pop && event_head.has_tag;
+      skip_valid_q  <= close_valid_q;
+      skip_held_q   <= close_held_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    close_entry_q.via   <= event_head.close_page;
+    close_entry_q.next2 <= event_head.link.next;
+    close_tag_q         <= event_head.tag;
+    skip_page_q         <= page_t'(last_rdata);
+    skip_entry_q        <= close_entry_q;
+    skip_tag_q          <= close_tag_q;
+  end
+
+  // After reset a sweep clears each entry to name its own page while no
+  // close writes, because a page's metadata can be read before its
+  // successor closes and no RAM word may be read before it is written
   page_count_t sweep_q;
   page_count_t sweep_next;
   page_count_t counter_next;
   logic        sweep_active;
-  logic        skip_close;
   logic        skip_we;
   page_t       skip_waddr;
 
   assign sweep_active = sweep_q < PageCountW'(Pages);
-  assign skip_close   = event_out_valid && event_head.close;
-  assign sweep_next   = sweep_q + PageCountW'(sweep_active && !skip_close);
+  assign sweep_next   = sweep_q + PageCountW'(sweep_active && !skip_valid_q);
   assign counter_next = counter_q + PageCountW'(refill && counter_active);
 
   always_comb begin
-    skip_we          = skip_close || sweep_active;
+    skip_we          = skip_valid_q || sweep_active;
     skip_waddr       = page_t'(sweep_q);
     skip_wdata.via   = page_t'(sweep_q);
     skip_wdata.next2 = page_t'(sweep_q);
-    if (skip_close) begin
-      skip_waddr       = event_head.prev_page;
-      skip_wdata.via   = event_head.close_page;
-      skip_wdata.next2 = event_head.link.next;
+    if (skip_valid_q) begin
+      skip_waddr = skip_page_q;
+      skip_wdata = skip_entry_q;
     end
   end
 

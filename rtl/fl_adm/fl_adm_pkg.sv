@@ -34,7 +34,6 @@ package fl_adm_pkg;
 
   typedef struct packed {
     page_t       page;
-    page_t       prev;
     word_idx_t   word;
     word_idx_t   first_off;
     page_count_t allocated;
@@ -53,7 +52,6 @@ package fl_adm_pkg;
     logic        bank;
     commit_tag_t tag;
     page_t       page;
-    page_t       prev;
     word_idx_t   word;
     word_idx_t   first_off;
     page_count_t alloc;
@@ -87,7 +85,6 @@ package fl_adm_pkg;
   typedef struct packed {
     logic         close;
     page_t        close_page;
-    page_t        prev_page;
     link_t        link;
     logic         own;
     page_t        own_page;

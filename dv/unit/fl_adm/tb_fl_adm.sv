@@ -449,14 +449,13 @@ module tb_fl_adm;
   int       free_gap_percent = 20;
 
   // The committed tail as the read was issued, to tell whether the page
-  // after the one read was closed by then
+  // after the one read was closed by a commit then
   typedef struct {
     voq_t voq;
     int   page;
     int   due;
     int   tail_page;
     int   tail_words;
-    bit   tail_sealed;
   } meta_pending_t;
 
   // next2 of a page, checked when its successor's own link is read
@@ -530,9 +529,9 @@ module tb_fl_adm;
     repeat (fill) void'(stream[v].pop_front());
   endfunction
 
-  // The page after next must be the link of the page between whenever that
-  // page was closed as the read went out. An entry may be flagged unknown
-  // only for a page that was freed while its successor was still open.
+  // The page after next must be the link of the page between whenever a
+  // commit had closed that page as the read went out. An entry may be flagged
+  // unknown only for a page that was freed while its successor was open.
   function automatic void check_next2(meta_pending_t mp, fl_page_meta_t meta);
     int following;
     bit closed;
@@ -564,7 +563,7 @@ module tb_fl_adm;
       return;
     end
     following = int'(meta.next);
-    closed = (mp.tail_page != following) || (mp.tail_words == PagePayloadWords) || mp.tail_sealed;
+    closed = (mp.tail_page != following) || (mp.tail_words == PagePayloadWords);
     if (closed) begin
       skip_due[following] = '{page: mp.page, next2: int'(meta.next2), ok: meta.next2_ok};
     end
@@ -653,12 +652,11 @@ module tb_fl_adm;
         foreach (deq[v]) begin
           if (page_sendable(v)) begin
             meta_pending_t mp;
-            mp.voq         = v;
-            mp.page        = deq[v].head;
-            mp.due         = deq_tick + MetaLatency + 1;
-            mp.tail_page   = deq[v].tail_page;
-            mp.tail_words  = deq[v].tail_words;
-            mp.tail_sealed = sealed.exists(deq[v].tail_page);
+            mp.voq        = v;
+            mp.page       = deq[v].head;
+            mp.due        = deq_tick + MetaLatency + 1;
+            mp.tail_page  = deq[v].tail_page;
+            mp.tail_words = deq[v].tail_words;
             meta_pipe.push_back(mp);
             deq[v].busy = 1;
             meta_rd_valid <= 1'b1;
@@ -739,11 +737,11 @@ module tb_fl_adm;
         reuse_voq   = dut.u_pages.event_head.own_voq;
         reuse_stage = 1;
       end
-      if (reuse_stage == 1 && dut.u_pages.event_head.close &&
-          int'(dut.u_pages.event_head.prev_page) == lone_page &&
-          int'(dut.u_pages.event_head.close_page) != lone_page) begin
-        reuse_stage = 2;
-      end
+    end
+    if (rst_n && reuse_stage == 1 && dut.u_pages.skip_valid_q &&
+        int'(dut.u_pages.skip_page_q) == lone_page &&
+        int'(dut.u_pages.skip_entry_q.via) != lone_page) begin
+      reuse_stage = 2;
     end
   end
 
