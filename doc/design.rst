@@ -700,9 +700,14 @@ grants for the VOQ go to the slot and not to the tables.
 
 A slot walks the page chain with ``meta_rd``. It reads a page's metadata
 only when the page is complete: not the committed tail, or the tail with 30
-words, or the sealed tail. For a page that is not the tail the returned
-``next`` is read in the cycle it arrives, so a chain costs two cycles a page.
-After the tail the next page is the ``first_page`` of the VOQ's next commit.
+words, or the sealed tail. Returned links are used in the cycle they arrive.
+The ``next`` of the newest page read names the page to read now. When the
+page after it has already been read, the older page's ``next2`` names it
+instead, provided the page between was committed and not the tail when the
+older page was read and ``next2_ok`` is set. Under the same rule the newest
+page also hands its ``next2`` on to the following cycle, so a chain is read
+at one page a cycle. Otherwise the slot waits for the ``next`` of the page
+between, at two cycles a page. After the tail the next page is the ``first_page`` of the VOQ's next commit.
 Up to four pages with their metadata are queued in the slot. One slot a cycle
 is granted a metadata read and one slot a cycle sends a cell, both round
 robin. A cell is sent when the oldest queued page has its metadata, the
@@ -831,15 +836,11 @@ The following table lists the stated limits.
 ===================================  ============================================
 Case                                 Limit
 ===================================  ============================================
-One VOQ alone                        One cell every two cycles. A page's
-                                     address is the ``next`` of the page
-                                     before it, and ``meta_rd`` returns it two
-                                     cycles after the read, so one chain is
-                                     walked at one page every two cycles
-                                     however far ahead it is read. A one-cycle
-                                     ``meta_rd`` (``MetaLatency`` 1), or
-                                     metadata that also names the page after
-                                     next, would give one a cycle.
+One VOQ alone                        One cell a cycle while its pages are
+                                     committed two ahead of the read. A read
+                                     whose ``next2_ok`` is clear, or whose
+                                     next page is the committed tail, costs
+                                     a cycle.
 Two or more VOQs                     One cell a cycle.
 Table operations                     One a cycle. A slot visit costs a load and
                                      a write-back, so VOQs that send one cell a

@@ -56,8 +56,7 @@ module fl_deq #(
   localparam int Voqs = Cards * PerCard;
   localparam int VoqIdxW = CardIdxW + PcW;
 
-  // Cycles from meta_rd_valid to meta_rd_data, fixed by fl_adm. A single VOQ
-  // sends one cell every MetaLatency cycles, since each link is read in turn.
+  // Cycles from meta_rd_valid to meta_rd_data, fixed by fl_adm
   localparam int MetaLatency = 2;
 
   typedef logic [VoqIdxW-1:0] vidx_t;
@@ -666,10 +665,10 @@ module fl_deq #(
   else $error("seal request changed before it was taken");
 
   // Flow cell count order per VOQ
-  logic                rd_taken;
-  vidx_t               rd_index;
-  logic [ Voqs-1:0]    fcc_seen_q;
-  fl_pkg::fcc_t        fcc_last_q[Voqs];
+  logic                    rd_taken;
+  vidx_t                   rd_index;
+  logic         [Voqs-1:0] fcc_seen_q;
+  fl_pkg::fcc_t            fcc_last_q [Voqs];
 
   assign rd_taken = rd_req_valid && rd_req_ready;
   assign rd_index = index_of(rd_req.voq);
@@ -691,7 +690,10 @@ module fl_deq #(
   a_fcc_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_taken && fcc_seen_q[rd_index] |-> rd_req.fcc == fl_pkg::fcc_t'(fcc_last_q[rd_index] + 1'b1))
-  else $error("VOQ %0h sent flow cell count %0d after %0d", rd_req.voq, rd_req.fcc, fcc_last_q[rd_index]);
+  else
+    $error(
+        "VOQ %0h sent flow cell count %0d after %0d", rd_req.voq, rd_req.fcc, fcc_last_q[rd_index]
+    );
 
   a_mark_free :
   assert property (@(posedge clk) disable iff (!rst_n) mark_valid |-> !voq_busy[mark_index])

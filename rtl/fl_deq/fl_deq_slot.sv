@@ -121,6 +121,7 @@ module fl_deq_slot #(
   queued_page_t                      queue_q       [QueueDepth];
   logic            [ QueueDepth-1:0] queue_meta_q;
   logic            [ QueueDepth-1:0] queue_link_q;
+  logic            [ QueueDepth-1:0] queue_skip_q;
   logic            [  QueuePtrW-1:0] head_ptr_q;
   logic            [  QueuePtrW-1:0] tail_ptr_q;
   logic            [  QueuePtrW-1:0] ret_ptr_q;
@@ -154,9 +155,13 @@ module fl_deq_slot #(
   logic           leaving;
   logic           space;
   logic           fetch_tail;
+  logic           fetch_skip;
   logic           tail_complete;
   logic           fetchable;
   logic           chase;
+  logic           chase_next;
+  logic           chase_skip;
+  logic           stash;
   fl_pkg::page_t  fetch_page_now;
   logic           credit;
   queued_page_t   head_entry;
@@ -172,10 +177,22 @@ module fl_deq_slot #(
   assign space = count_q < QueueCountW'(QueueDepth);
   assign fetch_tail = (fetch_idx_q + 1'b1) == tail_q.cpages;
   assign tail_complete = (tail_q.tail_words == FullWords) || sealed_q;
-  // The next link is used in the cycle it returns, so a chain of pages costs
-  // two cycles a page rather than three
-  assign chase = meta_ret && queue_link_q[ret_ptr_q];
-  assign fetch_page_now = chase ? meta_data.next : fetch_page_q;
+
+  // The page after next of a page read now is valid when the next page is
+  // already committed and not the tail, since its link was then in place
+  assign fetch_skip = !fetch_tail && ((fetch_idx_q + 2'd2) != tail_q.cpages);
+
+  // A returning link is used in the cycle it arrives. The read of the newest
+  // page gives the page to read now through its next link. With the page
+  // after it already read, the page after next is the one to read now. A
+  // newest page read with a valid page after next gives that page too, kept
+  // for the next cycle, so a chain of pages is read one page a cycle.
+  assign chase_next = meta_ret && queue_link_q[ret_ptr_q] && (pending_q == 2'd1);
+  assign chase_skip = meta_ret && queue_skip_q[ret_ptr_q] && meta_data.next2_ok &&
+                      (pending_q == 2'd2);
+  assign chase = !fetch_known_q && (chase_next || chase_skip);
+  assign stash = chase_next && issue && queue_skip_q[ret_ptr_q] && meta_data.next2_ok;
+  assign fetch_page_now = !chase ? fetch_page_q : chase_next ? meta_data.next : meta_data.next2;
   assign fetchable = (fetch_known_q || chase) && (!fetch_tail || tail_complete);
   assign credit = (bal_q != '0) || delta_valid_q;
 
@@ -201,7 +218,7 @@ module fl_deq_slot #(
   // Closing grant: the page that ends a packet is the last one sent, and the
   // rest of the balance goes back
   // A grant that came with the load is applied here, in the first active
-  // cycle. A grant forwarded in that cycle is the newer of the two.
+  // cycle
   logic           late_grant_q;
   fl_pkg::count_t late_granted_q;
   logic           late_close_q;
@@ -215,15 +232,23 @@ module fl_deq_slot #(
   fl_pkg::count_t delta_late;
   fl_pkg::count_t take_delta;
 
-  assign newer_now = fl_pkg::count_after(grant_granted, recv_q);
+  assign newer_now  = fl_pkg::count_after(grant_granted, recv_q);
   assign newer_late = fl_pkg::count_after(late_granted_q, recv_q);
-  assign delta_now = grant_granted - recv_q;
+  assign delta_now  = grant_granted - recv_q;
   assign delta_late = late_granted_q - recv_q;
 
-  assign take_granted = grant_fwd ? grant_granted : late_granted_q;
-  assign take_close = grant_fwd ? grant_close : late_close_q;
-  assign take_delta = grant_fwd ? delta_now : delta_late;
-  assign grant_newer = grant_fwd ? newer_now : (late_grant_q && newer_late);
+  // A grant forwarded in the first active cycle can be equal to or older
+  // than the late one, since entries repeat and refresh, so the late grant
+  // is taken unless the forwarded one is strictly newer
+  logic fwd_over_late;
+  logic take_late;
+
+  assign fwd_over_late = fl_pkg::count_after(grant_granted, late_granted_q);
+  assign take_late = late_grant_q && newer_late && !(grant_fwd && fwd_over_late);
+  assign take_granted = take_late ? late_granted_q : grant_granted;
+  assign take_close = take_late ? late_close_q : grant_close;
+  assign take_delta = take_late ? delta_late : delta_now;
+  assign grant_newer = take_late || (grant_fwd && newer_now);
   assign closing = send && close_q && (head_entry.ends || head_entry.sealed);
 
   assign send_cell.page = head_entry.page;
@@ -355,6 +380,7 @@ module fl_deq_slot #(
       pending_q     <= '0;
       queue_meta_q  <= '0;
       queue_link_q  <= '0;
+      queue_skip_q  <= '0;
       head_ptr_q    <= '0;
       tail_ptr_q    <= '0;
       ret_ptr_q     <= '0;
@@ -407,7 +433,7 @@ module fl_deq_slot #(
             fetch_known_q <= 1'b1;
           end
           if (issue) begin
-            fetch_known_q <= 1'b0;
+            fetch_known_q <= stash;
             wait_commit_q <= fetch_tail;
           end
           if (cmatch && cfwd.new_page && (wait_commit_q || (issue && fetch_tail))) begin
@@ -428,6 +454,7 @@ module fl_deq_slot #(
           if (issue) begin
             tail_ptr_q               <= tail_ptr_q + 1'b1;
             queue_link_q[tail_ptr_q] <= !fetch_tail;
+            queue_skip_q[tail_ptr_q] <= fetch_skip;
           end
           if (meta_ret) begin
             ret_ptr_q               <= ret_ptr_q + 1'b1;
@@ -535,7 +562,10 @@ module fl_deq_slot #(
           queue_q[ret_ptr_q].ends      <= meta_data.ends_packet;
         end
         if (chase) begin
-          fetch_page_q <= meta_data.next;
+          fetch_page_q <= fetch_page_now;
+        end
+        if (stash) begin
+          fetch_page_q <= meta_data.next2;
         end
         if (cmatch && cfwd.new_page && (wait_commit_q || (issue && fetch_tail))) begin
           fetch_page_q <= cfwd.first_page;

@@ -156,6 +156,7 @@ module tb_fl_deq;
   int                           focus_pct;
   int                           close_pct;
   int                           exact_pct;
+  int                           stale_pct;
   bit                           close_check;
 
   longint                       cycle;
@@ -368,10 +369,23 @@ module tb_fl_deq;
   always @(posedge clk) begin
     meta_pipe[1] <= meta_pipe[0];
     if (meta_rd_valid) begin
-      int p;
+      int            p;
+      fl_page_meta_t m;
       p = int'(meta_rd_page);
-      if (meta.exists(p) && published[p]) meta_pipe[0] <= meta[p];
-      else meta_pipe[0] <= '{next: 16'hDEAD, first_off: 5'd29, ends_packet: 1'b1, default: '0};
+      if (meta.exists(p) && published[p]) begin
+        m = meta[p];
+        // the page after next is only defined once the next page is closed
+        // itself, and an entry left by an earlier use of the page is flagged
+        m.next2    = page_t'($urandom);
+        m.next2_ok = 1'($urandom);
+        if (m.next != NoPage && meta.exists(int'(m.next)) && meta[int'(m.next)].next != NoPage) begin
+          m.next2    = meta[int'(m.next)].next;
+          m.next2_ok = !chance(stale_pct);
+        end
+        meta_pipe[0] <= m;
+      end else begin
+        meta_pipe[0] <= '{next: 16'hDEAD, first_off: 5'd29, ends_packet: 1'b1, default: '0};
+      end
     end
   end
 
@@ -1062,6 +1076,56 @@ module tb_fl_deq;
   endtask
 
   // ==========================================================================
+  // Equal grants around a load
+  // ==========================================================================
+
+  // A cell of credit brings the VOQ into a slot, and a newer open grant with
+  // an equal closing one straight behind lands a set number of cycles later.
+  // Only the open one is newer, so all nine cells go and none return, over
+  // pages that each end a packet.
+  task automatic race_phase();
+    voq_c   q;
+    count_t sent_before;
+    count_t returned_before;
+    make_voqs(1, 1);
+    knobs(0, 90, 0, 0, 0, 100, 100, 0);
+    egress_on  = 0;
+    commits_on = 0;
+    q          = voqs[0];
+    q.eg_seen  = 1;
+    for (int delay = 0; delay < 40; delay++) begin
+      while (q.pages.size() - q.sent_index < 12) begin
+        direct_q.push_back(0);
+        direct_q.push_back(q.tail_words == PayloadWords || q.sealed || q.tail < 0 ?
+                           PayloadWords : PayloadWords - q.tail_words);
+        while (direct_q.size() > 0) @(posedge clk);
+      end
+      settle();
+      sent_before     = q.sent;
+      returned_before = q.st_c;
+      q.eg_granted    = q.recv + 1'b1;
+      queue_grant_always(q);
+      repeat (delay) @(posedge clk);
+      q.eg_granted = q.eg_granted + 8;
+      queue_grant_always(q, 1'b0);
+      queue_grant_always(q, 1'b1);
+      settle();
+      if (q.sent - sent_before != 9 || q.st_c != returned_before)
+        fail($sformatf(
+             "race: delay %0d sent %0d of 9 cells and returned %0d after an equal closing grant",
+             delay,
+             q.sent - sent_before,
+             q.st_c - returned_before
+             ));
+      check_settled("race", q, 0);
+    end
+    $display("phase race      equal closing grants left the flag clear");
+    grant_pct = 60;
+    egress_on = 1;
+    drain("race");
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -1090,9 +1154,35 @@ module tb_fl_deq;
     focus_pct     = 0;
     close_pct     = 0;
     exact_pct     = 0;
+    stale_pct     = 5;
     close_check   = 1;
     knobs(0, 20, 0, 0, 0, 100, 100, 0);
     do_reset();
+
+    // +incast: one VOQ of an incast source, backlogged and granted a little
+    // at a time, with closing, repeated and refreshed grants
+    if ($test$plusargs("incast")) begin
+      make_voqs(2, 1);
+      knobs(30, 300, 4, 0, 10, 70, 60, 10);
+      focus      = 0;
+      focus_pct  = 95;
+      close_pct  = 30;
+      exact_pct  = 20;
+      commits_on = 1;
+      egress_on  = 1;
+      repeat (60000) @(posedge clk);
+      close_pct = 0;
+      grant_pct = 60;
+      drain("incast");
+      $display("PASS");
+      $finish;
+    end
+
+    if ($test$plusargs("race")) begin
+      race_phase();
+      $display("PASS");
+      $finish;
+    end
 
     if ($test$plusargs("regrant")) begin
       regrant_phase();
@@ -1100,11 +1190,12 @@ module tb_fl_deq;
       $finish;
     end
 
-    // one VOQ alone: each page link costs a two-cycle metadata read
-    rate_phase("single", 1, 1, 300, 0.45);
+    // one VOQ alone, with a few page-after-next entries flagged stale
+    rate_phase("single", 1, 1, 300, 0.85);
 
     // +single_target checks one VOQ alone against a cell every cycle
     if ($test$plusargs("single_target")) begin
+      stale_pct = 0;
       rate_phase("target", 1, 1, 300, 0.95);
       $display("PASS");
       $finish;
