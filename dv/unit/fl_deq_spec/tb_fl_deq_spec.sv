@@ -1987,7 +1987,7 @@ module tb_fl_deq_spec;
     end
     for (int delay = 0; delay < 48; delay++) begin
       int voq = cards[0] << 6 | delay;
-      int total;
+      int waited;
       add_voq(voq);
       commit_packets(voq, 24, Words);
       foreach (blockers[i])
@@ -2010,8 +2010,8 @@ module tb_fl_deq_spec;
       push_grant(voq, 16, 1'b0);
       push_grant(voq, 16, 1'b1);
       wait_grants();
-      total = 0;
-      while (voqs[voq].sent < 16 && total++ < 2000) @(negedge clk);
+      waited = 0;
+      while (voqs[voq].sent < 16 && waited++ < 2000) @(negedge clk);
       repeat (answer_limit()) @(negedge clk);
       if (voqs[voq].sent != 16 || voqs[voq].returned != 0)
         fail($sformatf(
