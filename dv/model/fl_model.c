@@ -71,7 +71,6 @@ struct fl_flow {
   uint32_t      npkt;
   uint32_t      cap;
   long long     last_delivered;
-  long long     lenient_until;
 
   /* cell stream walk */
   int           started;
@@ -83,6 +82,9 @@ struct fl_flow {
   int           active;
   int           synced;
   int           ambiguous;
+  int           open_gap;
+  long long     gap_at;
+  long long     last_cell_at;
   long long     last_n;
   long long     cur_n;
   int           cur_pending;
@@ -110,6 +112,7 @@ static fl_flow_t   **g_active;
 static int           g_nactive;
 static int           g_active_cap;
 static int           g_errors;
+static int           g_flushed;
 static char          g_first_error[512];
 static long long     g_counts[FL_MAX_FICS][FL_CNT_LAST][8];
 static long long     g_adm_reported[FL_MAX_FICS][8];
@@ -117,6 +120,10 @@ static int           g_adm_known[FL_MAX_FICS];
 static uint8_t      *g_lost;
 static int           g_old_session[FL_MAX_CARDS][FL_MAX_CARDS];
 static uint8_t       g_seq_lost[FL_MAX_FICS][FL_MAX_FICS][FL_SEQ_SPACE / 8];
+
+/* Sequence numbers seen at the fabric, unwrapped, per source and destination */
+static long long     g_seq_newest[FL_MAX_FICS][FL_MAX_FICS];
+static long long    *g_seq_seen;
 
 /* ==========================================================================
  * Helpers
@@ -275,6 +282,9 @@ void fl_model_init(int fics, int gap_wait) {
   g_ncells    = 1;
   memset(g_old_session, 0, sizeof g_old_session);
   memset(g_seq_lost, 0, sizeof g_seq_lost);
+  memset(g_seq_newest, 0xFF, sizeof g_seq_newest);
+  g_seq_seen = (long long *)malloc((size_t)FL_MAX_FICS * FL_MAX_FICS * FL_SEQ_SPACE * sizeof *g_seq_seen);
+  memset(g_seq_seen, 0xFF, (size_t)FL_MAX_FICS * FL_MAX_FICS * FL_SEQ_SPACE * sizeof *g_seq_seen);
 }
 
 void fl_model_set_card(int fic, int card) {
@@ -307,14 +317,14 @@ int fl_model_offer(int fic, int dst_card, int port, int cls, int len, int kind, 
  * ========================================================================== */
 
 static int fl_lenient(const fl_flow_t *f, long long n) {
-  return f->pkt[n].offered_at < f->lenient_until || f->pkt[n].excused;
+  return f->pkt[n].excused;
 }
 
 static void fl_remove(fl_flow_t *f, long long n, const char *why) {
   fl_pkt_t *p;
   if (n < 0 || n >= (long long)f->npkt) return;
   p = &f->pkt[n];
-  if (p->fate == FL_FATE_REMOVED) return;
+  if (p->fate == FL_FATE_REMOVED || p->fate == FL_FATE_RESET) return;
   if (p->fate == FL_FATE_DELIVERED) {
     if (!fl_lenient(f, n))
       fl_error("flow %d>%d p%d c%d packet %lld was delivered although %s", f->src, f->dst, f->port,
@@ -328,7 +338,8 @@ static void fl_skip_range(fl_flow_t *f, long long from, long long to) {
   long long n;
   for (n = from; n < to; n++) {
     fl_pkt_t *p = &f->pkt[n];
-    if (p->fate == FL_FATE_MALFORMED || p->fate == FL_FATE_DELIVERED || p->fate == FL_FATE_REMOVED) {
+    if (p->fate == FL_FATE_MALFORMED || p->fate == FL_FATE_DELIVERED || p->fate == FL_FATE_REMOVED ||
+        p->fate == FL_FATE_RESET) {
       if (p->fate == FL_FATE_DELIVERED && !f->ambiguous && !fl_lenient(f, n))
         fl_error("flow %d>%d p%d c%d packet %lld delivered but never carried by a cell", f->src, f->dst,
                  f->port, f->cls, n);
@@ -399,10 +410,14 @@ static void fl_resolve(fl_flow_t *f, long long n) {
              f->cls, n, f->last_n);
   if (n > f->last_n) fl_skip_range(f, f->last_n + 1, n);
   f->ambiguous   = 0;
+  f->open_gap    = 0;
   f->last_n      = n;
   f->cur_n       = n;
   f->cur_pending = 0;
   f->pkt[n].delim_id = f->delim_id;
+  if (f->pkt[n].fate == FL_FATE_RESET)
+    fl_error("flow %d>%d p%d c%d packet %lld was held in its source at a reset and still sent", f->src, f->dst,
+             f->port, f->cls, n);
   if (f->pkt[n].fate == FL_FATE_OFFERED) f->pkt[n].fate = FL_FATE_SEEN;
   if (c) {
     int i;
@@ -426,7 +441,7 @@ static void fl_walk_gap(fl_flow_t *f, int counted) {
   if (counted) fl_count_add(g_fic_of[f->src], FL_CNT_GAPS, 0, 1);
   if (f->cur_n >= 0 && (f->rem > 0 || f->cur_pending)) {
     fl_pkt_t *p = &f->pkt[f->cur_n];
-    if (p->fate != FL_FATE_DELIVERED && p->fate != FL_FATE_REMOVED) {
+    if (p->fate != FL_FATE_DELIVERED && p->fate != FL_FATE_REMOVED && p->fate != FL_FATE_RESET) {
       p->fate = FL_FATE_AMBIGUOUS;
       fl_count_add(g_fic_of[f->dst], FL_CNT_REMOVED_AMBIG, 0, 1);
     }
@@ -439,6 +454,8 @@ static void fl_walk_gap(fl_flow_t *f, int counted) {
   }
   f->synced      = 0;
   f->ambiguous   = 1;
+  f->open_gap    = 1;
+  f->gap_at      = f->last_cell_at;
   f->cur_pending = 0;
   f->rem         = 0;
 }
@@ -626,6 +643,39 @@ static void fl_seq_loss(int src, int dst, int seq) {
    off on a link that went down */
 void fl_model_seq_lost(int src_card, int dst_card, int seq) { fl_seq_loss(src_card, dst_card, seq); }
 
+static long long *fl_seen_slot(int sf, int df, int seq) {
+  return &g_seq_seen[((size_t)sf * FL_MAX_FICS + (size_t)df) * FL_SEQ_SPACE + (size_t)(seq & (FL_SEQ_SPACE - 1))];
+}
+
+static void fl_seq_seen(int src, int dst, int seq) {
+  int       sf = g_fic_of[src & 127], df = g_fic_of[dst & 127];
+  long long newest, u;
+  int       ahead;
+  if (sf < 0 || df < 0) return;
+  newest = g_seq_newest[sf][df];
+  if (newest < 0) {
+    u = seq;
+  } else {
+    ahead = (seq - (int)(newest & (FL_SEQ_SPACE - 1))) & (FL_SEQ_SPACE - 1);
+    u     = ahead < FL_SEQ_SPACE / 2 ? newest + ahead : newest + ahead - FL_SEQ_SPACE;
+  }
+  *fl_seen_slot(sf, df, seq) = u;
+  if (u > newest) g_seq_newest[sf][df] = u;
+}
+
+/* When a card resets, the numbers it took toward dst below the newest one
+   the fabric saw, and whose cells never reached the fabric, are holes */
+static void fl_seq_close(int src, int dst) {
+  int       sf = g_fic_of[src & 127], df = g_fic_of[dst & 127];
+  long long newest, u;
+  if (sf < 0 || df < 0 || (newest = g_seq_newest[sf][df]) < 0) return;
+  for (u = newest - 1; u >= 0 && u > newest - 1024; u--) {
+    int seq = (int)(u & (FL_SEQ_SPACE - 1));
+    if (*fl_seen_slot(sf, df, seq) != u) fl_seq_loss(src, dst, seq);
+  }
+  g_seq_newest[sf][df] = -1;
+}
+
 /* ==========================================================================
  * Fabric records
  * ========================================================================== */
@@ -636,13 +686,14 @@ int fl_model_cell_in(int plane, int src_fic, const svBitVecVal *cell, long long 
   int           ctype = (int)fl_bits(cell, 0, 2);
   int           src, dst, port, cls, w, d;
   (void)plane;
-  if (ctype != 1) return 0;
+  if (ctype != 1 || g_flushed) return 0;
   src  = (int)fl_bits(cell, 2, 7);
   dst  = (int)fl_bits(cell, 9, 7);
   port = (int)fl_bits(cell, 30, 3);
   cls  = (int)fl_bits(cell, 33, 3);
   if (src != g_card_of[src_fic]) fl_error("data cell from FIC %d names source card %d", src_fic, src);
   f = fl_flow_get(src, dst, port, cls);
+  f->last_cell_at = now;
   c = (fl_cellrec_t *)calloc(1, sizeof *c);
   c->flow      = f;
   c->seq       = (int)fl_bits(cell, 16, 14);
@@ -666,14 +717,17 @@ int fl_model_cell_in(int plane, int src_fic, const svBitVecVal *cell, long long 
   /* After a reset of the destination, the source's cells belong to the old
      session until its sequence number toward it restarts at zero */
   if (g_old_session[src][dst]) {
-    if (c->seq == 0)
+    if (c->seq == 0) {
       g_old_session[src][dst] = 0;
-    else
+      if (g_fic_of[src] >= 0 && g_fic_of[dst] >= 0) g_seq_newest[g_fic_of[src]][g_fic_of[dst]] = -1;
+    } else {
       c->old_session = 1;
+    }
   }
   c->id           = g_ncells++;
   g_cells[c->id]  = c;
   fl_seq_bit(src, dst, c->seq, 0);
+  if (!c->old_session) fl_seq_seen(src, dst, c->seq);
 
   if (!f->started && f->nheld == 0) f->expect_fcc = 0;
   d = (c->fcc - f->expect_fcc) & 255;
@@ -738,8 +792,11 @@ void fl_model_tick(long long now) {
   g_nactive = j;
 }
 
+/* Runs that stop without draining flush while the FICs still send their
+   backlog, so cells that reach the fabric afterwards are no longer walked */
 void fl_model_flush(void) {
   int i;
+  g_flushed = 1;
   for (i = 0; i < g_nactive; i++) {
     fl_flow_t *f = g_active[i];
     while (f->nheld > 0) fl_skip_gap(f);
@@ -748,38 +805,58 @@ void fl_model_flush(void) {
   g_nactive = 0;
 }
 
-/* A reset of one FIC loses the packets it had taken in before the reset and
-   those its peers had started to send it before their sessions toward it
-   restarted; packets offered from the start of the reset on must arrive */
+/* A reset of one FIC loses its open record and every packet that no cell of
+   it had carried into the fabric. Packets whose cells were all in the fabric
+   must still arrive. Toward the FIC, packets its peers had started
+   to send before their sessions toward it restarted may go either way, and
+   packets offered from the start of the reset on must arrive. */
+static void fl_lose_in_reset(fl_flow_t *f, long long n) {
+  fl_pkt_t *p = &f->pkt[n];
+  if (p->fate == FL_FATE_DELIVERED && !p->excused)
+    fl_error("flow %d>%d p%d c%d packet %lld was delivered although its source was reset before sending all of it",
+             f->src, f->dst, f->port, f->cls, n);
+  if (p->fate == FL_FATE_OFFERED || p->fate == FL_FATE_SEEN) {
+    p->fate = FL_FATE_RESET;
+    fl_count_add(g_fic_of[f->src], FL_CNT_RESET_LOST, 0, 1);
+  }
+}
+
 void fl_model_reset_fic(int fic, long long reset_start) {
   int card = g_card_of[fic];
   int key, peer;
   for (peer = 0; peer < FL_MAX_CARDS; peer++)
-    if (g_fic_of[peer] >= 0) g_old_session[peer][card] = 1;
+    if (g_fic_of[peer] >= 0) {
+      g_old_session[peer][card] = 1;
+      fl_seq_close(card, peer);
+    }
   for (key = 0; key < FL_FLOW_KEYS; key++) {
     fl_flow_t *f = g_flows[key];
+    uint32_t   i;
     if (f && f->dst == card) {
-      uint32_t i;
       for (i = 0; i < f->npkt; i++)
         if (f->pkt[i].fate == FL_FATE_SEEN) f->pkt[i].excused = 1;
       if (f->patch) f->patch->old_session = 1;
     }
     if (!f || f->src != card) continue;
-    if (f->lenient_until < reset_start) f->lenient_until = reset_start;
-    {
-      while (f->nheld > 0) fl_skip_gap(f);
-      if (f->patch) {
-        fl_cellrec_t *c = f->patch;
-        f->patch        = NULL;
-        c->awaiting_id  = 0;
-        fl_cell_release(c);
-      }
-      f->started     = 0;
-      f->expect_fcc  = 0;
-      f->cur_pending = 0;
-      f->rem         = 0;
-      f->ambiguous   = 1;
+
+    while (f->nheld > 0) fl_skip_gap(f);
+    if (f->cur_n >= 0 && f->rem > 0 && !f->cur_pending) fl_lose_in_reset(f, f->cur_n);
+    for (i = 0; i < f->npkt; i++)
+      if (f->pkt[i].offered_at < reset_start && f->pkt[i].fate == FL_FATE_OFFERED) fl_lose_in_reset(f, i);
+    for (i = 0; i < f->npkt; i++)
+      if (f->pkt[i].fate == FL_FATE_SEEN && !f->pkt[i].excused) fl_count_add(fic, FL_CNT_RESET_KEPT, 0, 1);
+    if (f->patch) {
+      fl_cellrec_t *c = f->patch;
+      f->patch        = NULL;
+      c->awaiting_id  = 0;
+      fl_cell_release(c);
     }
+    f->started     = 0;
+    f->expect_fcc  = 0;
+    f->cur_pending = 0;
+    f->rem         = 0;
+    f->ambiguous   = 1;
+    f->open_gap    = 0;
   }
 }
 
@@ -845,6 +922,11 @@ int fl_model_deliver(int fic, int port, int src_card, int cls, int len, const un
              cls, n);
     return 1;
   }
+  if (p->fate == FL_FATE_RESET) {
+    fl_error("flow %d>%d p%d c%d packet %lld delivered although its source was reset before sending it",
+             src_card, dst, port, cls, n);
+    return 1;
+  }
   p->fate           = FL_FATE_DELIVERED;
   f->last_delivered = n;
   fl_count_add(fic, FL_CNT_DELIVERED, 0, 1);
@@ -852,19 +934,41 @@ int fl_model_deliver(int fic, int port, int src_card, int cls, int len, const un
   return 0;
 }
 
+/* A packet that starts in a lost or void cell is removed unseen, and when
+   no later record of its flow arrives nothing names it. At most four
+   records start in one cell. */
+static int fl_unnamed_tail(const fl_flow_t *f, long long n) {
+  return f->open_gap && n > f->last_n && n <= f->last_n + 4 && f->pkt[n].offered_at <= f->gap_at;
+}
+
 /* Packets offered and neither delivered nor explained yet */
 int fl_model_outstanding(void) {
-  int       key;
+  int       key, fic, cls;
   long long count = 0;
+  long long unsent[FL_MAX_FICS][8];
+  memset(unsent, 0, sizeof unsent);
   for (key = 0; key < FL_FLOW_KEYS; key++) {
     fl_flow_t *f = g_flows[key];
     uint32_t   i;
     if (!f) continue;
     for (i = 0; i < f->npkt; i++) {
       uint8_t fate = f->pkt[i].fate;
-      if ((fate == FL_FATE_OFFERED || fate == FL_FATE_SEEN) && !fl_lenient(f, i)) count++;
+
+      /* A later packet of the flow has arrived, so this one never will */
+      if (fl_lenient(f, i) || (long long)i < f->last_delivered || fl_unnamed_tail(f, i)) continue;
+      if (fate == FL_FATE_SEEN) count++;
+      if (fate == FL_FATE_OFFERED) unsent[g_fic_of[f->src] & 7][f->cls]++;
     }
   }
+
+  /* Packets no cell carried may be admission drops the design has counted
+     beyond those the model already knows */
+  for (fic = 0; fic < FL_MAX_FICS; fic++)
+    for (cls = 0; cls < 8; cls++) {
+      long long room = g_adm_known[fic] ? g_adm_reported[fic][cls] - g_counts[fic][FL_CNT_ADM_DEFINITE][cls] : 0;
+      if (room < 0) room = 0;
+      count += unsent[fic][cls] > room ? unsent[fic][cls] - room : 0;
+    }
   return (int)count;
 }
 
@@ -892,9 +996,16 @@ int fl_model_finish(int drained) {
       int       lenient = fl_lenient(f, i);
       int       behind  = (long long)i < f->last_delivered;
       if (p->fate == FL_FATE_DELIVERED || p->fate == FL_FATE_REMOVED || p->fate == FL_FATE_ADMISSION ||
-          p->fate == FL_FATE_AMBIGUOUS || p->fate == FL_FATE_MALFORMED)
+          p->fate == FL_FATE_AMBIGUOUS || p->fate == FL_FATE_MALFORMED || p->fate == FL_FATE_RESET)
         continue;
       if (lenient) continue;
+
+      if (drained && p->fate == FL_FATE_OFFERED && fl_unnamed_tail(f, i)) {
+        p->fate = FL_FATE_AMBIGUOUS;
+        fl_count_add(g_fic_of[f->src], FL_CNT_ADM_AMBIGUOUS, f->cls, 1);
+        fl_count_add(g_fic_of[f->dst], FL_CNT_REMOVED_AMBIG, 0, 1);
+        continue;
+      }
       if (drained && p->fate == FL_FATE_OFFERED && g_adm_known[g_fic_of[f->src] & 7] &&
           room[g_fic_of[f->src] & 7][f->cls] > 0) {
         room[g_fic_of[f->src] & 7][f->cls]--;
@@ -937,7 +1048,7 @@ static void fl_settle_removed(void) {
       fl_pkt_t *p    = &f->pkt[i];
       int       seen = p->delim_id > 0 && !g_lost[p->delim_id];
       if (p->fate == FL_FATE_DELIVERED || p->fate == FL_FATE_MALFORMED || p->fate == FL_FATE_ADMISSION ||
-          p->fate == FL_FATE_AMBIGUOUS)
+          p->fate == FL_FATE_AMBIGUOUS || p->fate == FL_FATE_RESET)
         continue;
       if (p->fate == FL_FATE_REMOVED && !p->excused)
         fl_count_add(fic, seen ? FL_CNT_REMOVED : FL_CNT_REMOVED_UNSEEN, 0, 1);

@@ -29,7 +29,8 @@ enum fl_fate {
   FL_FATE_REMOVED   = 3,
   FL_FATE_ADMISSION = 4,
   FL_FATE_AMBIGUOUS = 5,
-  FL_FATE_MALFORMED = 6
+  FL_FATE_MALFORMED = 6,
+  FL_FATE_RESET     = 7
 };
 
 /* Reasons the fabric gives for a lost cell */
@@ -57,7 +58,9 @@ enum fl_count {
   FL_CNT_REMOVED_UNSEEN = 11, /* removed, delimiter in a lost cell */
   FL_CNT_REMOVED_MAYBE  = 12, /* excused by a reset or a double loss */
   FL_CNT_DELIVERED_CLS  = 13, /* by destination, per class */
-  FL_CNT_LAST           = 14
+  FL_CNT_RESET_LOST     = 14, /* by source, held in it at its reset */
+  FL_CNT_RESET_KEPT     = 15, /* by source, in the fabric at its reset */
+  FL_CNT_LAST           = 16
 };
 
 /* ==========================================================================
@@ -78,7 +81,7 @@ void      fl_model_seq_lost(int src_card, int dst_card, int seq);
 int       fl_model_deliver(int fic, int port, int src_card, int cls, int len,
                            const unsigned char *data, long long now);
 void      fl_model_tick(long long now);
-void      fl_model_reset_fic(int fic, long long lenient_until);
+void      fl_model_reset_fic(int fic, long long reset_start);
 void      fl_model_flush(void);
 int       fl_model_outstanding(void);
 void      fl_model_set_adm(int fic, int cls, int count);

@@ -75,6 +75,15 @@ module fl_tb_fabric #(
   bit          marked       [Planes][FICS];
   longint      marked_start [FICS];
   longint      marked_done  [FICS];
+  bit          trace_cells;
+
+  // Newest lost sequence number per card pair that no later cell has passed
+  // yet, and the times of the last data cell out and the last hole shown
+  int          hole_seq     [FICS][FICS];
+  longint      hole_at      [FICS][FICS];
+  bit          out_good     [Planes][FICS];
+  longint      last_data_out;
+  longint      last_visible;
 
   // ==========================================================================
   // Set-up
@@ -82,6 +91,7 @@ module fl_tb_fabric #(
 
   task automatic setup();
     int order[Planes];
+    trace_cells = $test$plusargs("trace_cells");
     for (int l = 0; l < Planes; l++) order[l] = l;
     for (int l = Planes - 1; l > 0; l--) begin
       int j = $urandom_range(l, 0);
@@ -119,7 +129,63 @@ module fl_tb_fabric #(
 
   function automatic void record_loss(held_t h, int reason);
     lost_cells[reason]++;
-    if (h.ctype == 1) fl_model_cell_lost(h.id, reason, fl_tb_cfg::now);
+    if (h.ctype == 1) begin
+      fl_model_cell_lost(h.id, reason, fl_tb_cfg::now);
+      note_hole(h.cell_bits);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Holes still to be declared
+  // ==========================================================================
+
+  function automatic int seq_ahead(int seq, int base);
+    return (seq - base) & 16'h3FFF;
+  endfunction
+
+  function automatic void note_hole(bit [2047:0] cell_bits);
+    int s = fl_tb_cfg::card_fic(int'(cell_bits[8:2]));
+    int g = fl_tb_cfg::card_fic(int'(cell_bits[15:9]));
+    int seq = int'(cell_bits[29:16]);
+    if (s < 0 || g < 0) return;
+    if (hole_seq[s][g] < 0 || (seq_ahead(seq, hole_seq[s][g]) != 0 && seq_ahead(seq, hole_seq[s][g]) < 8192))
+      hole_seq[s][g] = seq;
+    hole_at[s][g] = fl_tb_cfg::now;
+  endfunction
+
+  // A hole is timed once a data cell beyond it, or a control cell whose
+  // next sequence number lies beyond it, reaches its card
+  function automatic void pass_hole(int g, bit [2047:0] cell_bits);
+    int ctype = int'(cell_bits[1:0]);
+    int s = fl_tb_cfg::card_fic(int'(cell_bits[8:2]));
+    int ahead;
+    if (ctype == 1) last_data_out = fl_tb_cfg::now;
+    if (s < 0 || (ctype != 1 && ctype != 2) || hole_seq[s][g] < 0) return;
+    ahead = seq_ahead(int'(cell_bits[29:16]), hole_seq[s][g]);
+    if (ahead >= 1 && ahead < 8192) begin
+      hole_seq[s][g] = -1;
+      last_visible = fl_tb_cfg::now;
+    end
+  endfunction
+
+  // Newest loss that no cell has passed yet, or -1
+  function automatic longint unnamed_since();
+    longint newest = -1;
+    for (int s = 0; s < fl_tb_cfg::fics; s++)
+      for (int g = 0; g < fl_tb_cfg::fics; g++) if (hole_seq[s][g] >= 0 && hole_at[s][g] > newest) newest = hole_at[s][g];
+    return newest;
+  endfunction
+
+  // Data cells held in a plane or part way over a link
+  function automatic int data_in_flight();
+    int count = 0;
+    for (int l = 0; l < Planes; l++)
+      for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+        count += data_from[l][f];
+        if (out_beat[l][f] != 0 && out_id[l][f] != 0) count++;
+        if (in_beat[l][f] != 0 && in_cell[l][f][1:0] == 2'd1) count++;
+      end
+    return count;
   endfunction
 
   // ==========================================================================
@@ -212,7 +278,10 @@ module fl_tb_fabric #(
     h.id    = 0;
     if (ctype == 2) ctrl_cells_from[f]++;
     if (ctype == 1) begin
-      if ($test$plusargs("trace_cells")) $display("[%0d] in l%0d f%0d seq %0d fcc %0d p%0d c%0d fill %0d off %0d", fl_tb_cfg::now, l, f, cell_bits[29:16], cell_bits[43:36], cell_bits[32:30], cell_bits[35:33], cell_bits[53:49], cell_bits[48:44]);
+      if (trace_cells)
+        $display("[%0d] in l%0d f%0d to %0d seq %0d fcc %0d p%0d c%0d fill %0d off %0d", fl_tb_cfg::now, l, f,
+                 cell_bits[15:9], cell_bits[29:16], cell_bits[43:36], cell_bits[32:30], cell_bits[35:33],
+                 cell_bits[53:49], cell_bits[48:44]);
       h.id = fl_model_cell_in(l, f, cell_bits, fl_tb_cfg::now);
       data_cells_in++;
       data_cells_from[f]++;
@@ -302,6 +371,7 @@ module fl_tb_fabric #(
     end
     if (!found) cell_bits = idle_cell(0);
     out_id[l][g] = 0;
+    out_good[l][g] = found;
 
     cell_bits[72] = held_from[l][g] > fl_tb_cfg::fc_threshold;
     fl_tb_cell_seal(cell_bits);
@@ -319,9 +389,11 @@ module fl_tb_fabric #(
 
     if (fl_tb_cfg::cell_corrupt > 0.0 && fl_tb_cfg::urand() < fl_tb_cfg::cell_corrupt) begin
       int bit_index = $urandom_range(2047, 0);
+      if (ctype == 1) note_hole(cell_bits);
       cell_bits[bit_index] = ~cell_bits[bit_index];
       corrupt_sent[g][l]++;
       lost_cells[LossCorrupt]++;
+      out_good[l][g] = 1'b0;
       if (ctype == 1) fl_model_cell_lost(id, LossCorrupt, fl_tb_cfg::now);
     end else if (ctype == 1) begin
       out_id[l][g] = id;
@@ -339,8 +411,10 @@ module fl_tb_fabric #(
     if (out_beat[l][g] != 0 && out_id[l][g] != 0) begin
       lost_cells[reason]++;
       fl_model_cell_lost(out_id[l][g], reason, fl_tb_cfg::now);
+      note_hole(out_cell[l][g]);
     end
     out_id[l][g]   = 0;
+    out_good[l][g] = 1'b0;
     out_beat[l][g] = 0;
   endfunction
 
@@ -354,6 +428,7 @@ module fl_tb_fabric #(
     if (header[1:0] != 2'd1 || fl_tb_hcs(header) == 0) return;
     lost_cells[LossLinkDown]++;
     fl_model_seq_lost(int'(header[8:2]), int'(header[15:9]), int'(header[29:16]));
+    note_hole(header);
   endfunction
 
   task automatic plane_down(int l);
@@ -397,6 +472,7 @@ module fl_tb_fabric #(
         in_sync[l][f]      = 1'b0;
         out_beat[l][f]     = 0;
         out_id[l][f]       = 0;
+        out_good[l][f]     = 1'b0;
         corrupt_sent[f][l] = 0;
         corrupt_idle[l][f] = 1'b0;
         marked[l][f]       = 1'b0;
@@ -404,6 +480,13 @@ module fl_tb_fabric #(
     end
     for (int l = 0; l < Planes; l++) plane_up[l] = 1'b0;
     for (int r = 0; r < 5; r++) lost_cells[r] = 0;
+    for (int s = 0; s < FICS; s++)
+      for (int g = 0; g < FICS; g++) begin
+        hole_seq[s][g] = -1;
+        hole_at[s][g]  = -1;
+      end
+    last_data_out = 0;
+    last_visible  = 0;
     for (int c = 0; c < 128; c++) data_cells_to[c] = 0;
     data_cells_in = 0;
     peak_held     = 0;
@@ -432,6 +515,8 @@ module fl_tb_fabric #(
       for (int l = 0; l < Planes; l++) begin
         // intake
         if (!rst_n || !plane_up[l] || !fic_rst_n[f]) begin
+          // a data cell cut off by the reset of its FIC leaves a hole
+          if (rst_n && plane_up[l]) cut_in(l, f);
           in_beat[l][f] = 0;
           in_sync[l][f] = 1'b0;
         end else if (link_tx_valid[f][l] && link_tx_ready[f][l]) begin
@@ -463,7 +548,12 @@ module fl_tb_fabric #(
           link_rx_data[f][l]  <= out_cell[l][f][out_beat[l][f]*256+:256];
           out_beat[l][f] = (out_beat[l][f] + 1) % Beats;
           if (out_beat[l][f] == 0) begin
+            if (out_id[l][f] != 0 && trace_cells)
+              $display("[%0d] out l%0d f%0d from %0d seq %0d fcc %0d p%0d c%0d", fl_tb_cfg::now, l, f,
+                       out_cell[l][f][8:2], out_cell[l][f][29:16], out_cell[l][f][43:36], out_cell[l][f][32:30],
+                       out_cell[l][f][35:33]);
             if (out_id[l][f] != 0) fl_model_cell_out(out_id[l][f]);
+            if (out_good[l][f]) pass_hole(f, out_cell[l][f]);
             out_id[l][f] = 0;
             pair_watch(out_cell[l][f]);
             if (marked[l][f]) begin

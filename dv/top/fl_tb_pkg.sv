@@ -56,7 +56,7 @@ package fl_tb_pkg;
   import "DPI-C" function void fl_model_tick(input longint now);
   import "DPI-C" function void fl_model_reset_fic(
     input int fic,
-    input longint lenient_until
+    input longint reset_start
   );
   import "DPI-C" function void fl_model_flush();
   import "DPI-C" function int fl_model_outstanding();
@@ -106,6 +106,8 @@ package fl_tb_pkg;
   localparam int CntRemovedUnseen = 11;
   localparam int CntRemovedMaybe = 12;
   localparam int CntDeliveredCls = 13;
+  localparam int CntResetLost    = 14;
+  localparam int CntResetKept    = 15;
 
   // ==========================================================================
   // Register map
@@ -171,8 +173,6 @@ package fl_tb_pkg;
   localparam int IrqPeerDown  = 11;
 
   // Reset values the restart bound is computed from
-  localparam int LifetimeReset = 4096;
-  localparam int RefreshReset  = 4096;
   localparam int CtrlWaitReset = 64;
   localparam int SealWaitReset = 32;
 
@@ -232,6 +232,8 @@ package fl_tb_pkg;
     static int       hold_release  = 0;
     static int       adm_limit     = -1;
     static int       ctrl_wait     = -1;
+    // A quarter of the reset value, which takes 9,000 cycles off a bring-up
+    static int       refresh       = 1024;
     static int       pair_fcc      = -1;
     static int       pair_gap      = 0;
     static int       irq_trials    = 0;

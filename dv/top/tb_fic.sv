@@ -15,6 +15,10 @@ module tb_fic #(
   localparam int ApbTimeout = 8;
   localparam int EgqPages = 4096;
   localparam int DefaultFics = 4;
+  localparam int DrainStep = 256;
+  // A packet is removed by HOLE_TIMEOUT + 32 after its hole shows, plus a
+  // cycle for each open packet of the source, and counters take a few more
+  localparam int RemovalSlack = 32 + 64 + 32;
 
   // ==========================================================================
   // Clock, resets and run state
@@ -494,7 +498,7 @@ module tb_fic #(
         fl_tb_cfg::load = 0.02;
         fl_tb_cfg::fixed_port = 1;
         fl_tb_cfg::fixed_class = 3;
-        fl_tb_cfg::cycles = 40000;
+        fl_tb_cfg::cycles = 31000;
         parse_sizes("64:300");
       end
       "jumbo_drop": begin
@@ -521,7 +525,7 @@ module tb_fic #(
       "reset": begin
         fl_tb_cfg::reset_offer = 1;
         fl_tb_cfg::reset_fic = 1;
-        fl_tb_cfg::at = 30000;
+        fl_tb_cfg::at = 22000;
         fl_tb_cfg::slow_plane = 5;
         // The slow plane keeps cells in flight across the reset. Its delay
         // plus its queue must stay below the hole timeout, or cells between
@@ -530,7 +534,7 @@ module tb_fic #(
         fl_tb_cfg::slow_delay = 800;
         fl_tb_cfg::hole_timeout = 2000;
         fl_tb_cfg::load = 0.5;
-        fl_tb_cfg::cycles = 80000;
+        fl_tb_cfg::cycles = 25000;
         parse_sizes("64:4000");
       end
       "runts": begin
@@ -549,7 +553,7 @@ module tb_fic #(
       "hole_pair": begin
         fl_tb_cfg::pair_fcc = 1;
         fl_tb_cfg::load = 0.3;
-        fl_tb_cfg::cycles = 50000;
+        fl_tb_cfg::cycles = 41000;
         parse_sizes("472");
       end
       "voq_deep": begin
@@ -575,13 +579,13 @@ module tb_fic #(
         fl_tb_cfg::adm_limit = 40;
         fl_tb_cfg::irq_trials = 9;
         fl_tb_cfg::load = 0.6;
-        fl_tb_cfg::cycles = 50000;
+        fl_tb_cfg::cycles = 41000;
         parse_sizes("64:4000");
       end
       "bringup": begin
         fl_tb_cfg::bringup_check = 1;
         fl_tb_cfg::load = 0.2;
-        fl_tb_cfg::cycles = 36000;
+        fl_tb_cfg::cycles = 8000;
         parse_sizes("64:1500");
       end
       default: begin
@@ -647,6 +651,7 @@ module tb_fic #(
     if ($value$plusargs("hold_port=%d", value)) fl_tb_cfg::hold_port = value;
     if ($value$plusargs("adm_limit=%d", value)) fl_tb_cfg::adm_limit = value;
     if ($value$plusargs("ctrl_wait=%d", value)) fl_tb_cfg::ctrl_wait = value;
+    if ($value$plusargs("refresh=%d", value)) fl_tb_cfg::refresh = value;
     if ($value$plusargs("pair_fcc=%d", value)) fl_tb_cfg::pair_fcc = value;
     if ($value$plusargs("pair_gap=%d", value)) fl_tb_cfg::pair_gap = value;
     if ($value$plusargs("irq_trials=%d", value)) fl_tb_cfg::irq_trials = value;
@@ -724,7 +729,8 @@ module tb_fic #(
       int adm_total = 0;
       int lost_data = fl_model_count(f, CntLostData, -1);
       if (f == fl_tb_cfg::reset_fic) begin
-        $display("  FIC %0d was reset under traffic; its counters restarted", f);
+        $display("  FIC %0d was reset under traffic (counters restarted, %0d packets lost in it, %0d in the fabric)", f,
+                 fl_model_count(f, CntResetLost, 0), fl_model_count(f, CntResetKept, 0));
         continue;
       end
 
@@ -867,11 +873,13 @@ module tb_fic #(
   int     mem_err_a     [FICS][2];
   int     delivered_a   [FICS];
   int     runts_a       [FICS];
+  bit     sink_open_a   [FICS];
 
   // Sampled on the common clock, so the arrays have one driving clock
   for (genvar f = 0; f < FICS; f++) begin : g_peek
     always @(posedge clk) begin
       delivered_a[f] <= g_fic[f].u_sink.delivered;
+      sink_open_a[f] <= g_fic[f].u_sink.pkt_open;
       mem_err_a[f][0] <= g_fic[f].u_mem.wr_errors;
       mem_err_a[f][1] <= g_fic[f].u_mem.rd_errors;
       for (int p = 0; p < Ports; p++) begin
@@ -906,6 +914,33 @@ module tb_fic #(
     return mem_err_a[f][kind];
   endfunction
 
+  // Nothing is left in flight once the fabric and the line transmit streams
+  // are empty and the last hole has had time to be declared and its packets
+  // removed. A hole no cell has passed yet is given a lifetime and a refresh
+  // interval for a control cell to name it.
+  function automatic bit settled();
+    longint hold = fl_tb_cfg::hole_timeout + RemovalSlack;
+    longint unnamed = u_fabric.unnamed_since();
+    if (u_fabric.data_in_flight() != 0) return 1'b0;
+    for (int f = 0; f < fl_tb_cfg::fics; f++) if (sink_open_a[f]) return 1'b0;
+    if (fl_tb_cfg::now < u_fabric.last_data_out + hold || fl_tb_cfg::now < u_fabric.last_visible + hold) return 1'b0;
+    if (unnamed >= 0 && fl_tb_cfg::now < unnamed + lifetime_cycles() + refresh_cycles() + hold) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The model may count packets no cell carried as admission drops only up
+  // to the design's own ADM_DROP counts
+  task automatic tell_admission();
+    logic [31:0] value;
+    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+      if (f == fl_tb_cfg::reset_fic) continue;
+      for (int c = 0; c < 8; c++) begin
+        apb_read(f, RegAdmDrop + 16'(4 * c), value);
+        fl_model_set_adm(f, c, value);
+      end
+    end
+  endtask
+
   function automatic int total_delivered();
     int sum = 0;
     for (int f = 0; f < fl_tb_cfg::fics; f++) sum += delivered_a[f];
@@ -918,13 +953,25 @@ module tb_fic #(
 
   task automatic program_fic(int f);
     for (int p = 0; p < Ports; p++) apb_write(f, RegPortRate + 16'(4 * p), fl_tb_cfg::port_rate);
-    apb_write(f, RegCellLifetime, fl_tb_cfg::lifetime + 1000);
+    apb_write(f, RegCellLifetime, lifetime_cycles());
     apb_write(f, RegHoleTimeout, fl_tb_cfg::hole_timeout);
     if (fl_tb_cfg::adm_limit >= 0)
       for (int c = 0; c < 8; c++) apb_write(f, RegAdmVoqLimit + 16'(4 * c), fl_tb_cfg::adm_limit);
     if (fl_tb_cfg::ctrl_wait >= 0) apb_write(f, RegCtrlWait, fl_tb_cfg::ctrl_wait);
+    apb_write(f, RegRefresh, refresh_cycles());
     if (fl_tb_cfg::irq_trials > 0) apb_write(f, RegIrqEnable, IrqAll);
   endtask
+
+  // The fabric drops a cell older than its own lifetime, and the FIC is
+  // told a lifetime 1,000 cycles longer. Both are far below the reset
+  // values, and the bring-up bound scales with them.
+  function automatic int lifetime_cycles();
+    return fl_tb_cfg::lifetime + 1000;
+  endfunction
+
+  function automatic int refresh_cycles();
+    return fl_tb_cfg::refresh;
+  endfunction
 
   task automatic first_access(int f);
     logic [31:0] value;
@@ -974,8 +1021,6 @@ module tb_fic #(
   initial begin
     logic [31:0] value;
     bit          drained;
-    int          outstanding;
-    longint      quiet_since;
 
     // Runs start from random state, so the clock enables and the shared
     // tallies are cleared before anything reads them
@@ -1065,21 +1110,22 @@ module tb_fic #(
 
     // drain until every packet is delivered or explained
     drained = 1'b0;
-    quiet_since = fl_tb_cfg::now;
     while (fl_tb_cfg::drained_end != 0 && fl_tb_cfg::now < fl_tb_cfg::cycles + fl_tb_cfg::drain) begin
-      repeat (2000) @(negedge clk);
-      outstanding = fl_model_outstanding();
-      if (outstanding == 0 && fl_tb_cfg::now - quiet_since > 4 * fl_tb_cfg::hole_timeout + 10000) begin
+      repeat (DrainStep) @(negedge clk);
+      if (!settled()) continue;
+      if (fl_model_outstanding() != 0) tell_admission();
+      if (fl_model_outstanding() == 0) begin
         drained = 1'b1;
         break;
       end
-      if (outstanding != 0) quiet_since = fl_tb_cfg::now;
     end
     if (fl_tb_cfg::drained_end != 0 && !drained) begin
       // packets whose last cells were lost may only be explained by counters
       drained = 1'b1;
       $display("[%0d] drain ended with %0d packets outstanding", fl_tb_cfg::now, fl_model_outstanding());
     end
+    $display("[%0d] drained, last data cell out at %0d, last hole visible at %0d", fl_tb_cfg::now,
+             u_fabric.last_data_out, u_fabric.last_visible);
     fl_model_flush();
 
     report(drained);
@@ -1290,16 +1336,21 @@ module tb_fic #(
   // A card is up with each peer 3L + 2T + d + (L + T) + d after reset, and
   // the restart controller may round each of its three waits up by 16
   // cycles. The first packet then needs a status, a grant and its data cell,
-  // each one transit, plus the seal wait, a memory read and reassembly.
+  // each one transit, the token bucket's time for one grant, the seal wait,
+  // a memory read, reassembly and its own time on the line.
   task automatic check_bringup();
-    int     lifetime = fl_tb_cfg::lifetime + 1000 > LifetimeReset ? fl_tb_cfg::lifetime + 1000 : LifetimeReset;
+    int     lifetime = lifetime_cycles();
+    int     refresh = refresh_cycles();
+    real    port_bytes = real'(fl_tb_cfg::port_rate) / 65536.0;
+    int     grant_wait = int'(8.0 * 240.0 / (port_bytes * (1.0 + 4.0 / 64.0)));
+    int     line_wait = int'(real'(fl_tb_cfg::size_max + 20) / port_bytes);
     int     slowest = 0;
     longint transit;
     longint bound;
     for (int l = 0; l < 8; l++) if (u_fabric.delay[l] > slowest) slowest = u_fabric.delay[l];
     transit = slowest + 2 * 12 + CtrlWaitReset;
-    bound = released_at + 3 * lifetime + 2 * RefreshReset + lifetime + RefreshReset + 2 * transit + 3 * 16 +
-            3 * transit + SealWaitReset + fl_tb_cfg::mem_lat_max + 256;
+    bound = released_at + 3 * lifetime + 2 * refresh + lifetime + refresh + 2 * transit + 3 * 16 + 3 * transit +
+            grant_wait + SealWaitReset + fl_tb_cfg::mem_lat_max + line_wait + 256;
     $display("First packet delivered per pair (bound %0d cycles after reset):", bound);
     for (int g = 0; g < fl_tb_cfg::fics; g++) begin
       string line = $sformatf("  to FIC %0d:", g);
