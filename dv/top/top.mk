@@ -20,6 +20,14 @@ TOP_VFLAGS  := --main --exe --timing --assert -O2 -j $(TOP_JOBS) --threads $(TOP
                --top-module tb_fic -GFICS=$(TOP_FICS) \
                -CFLAGS "-I$(CURDIR)/dv/model"
 
+# Coverage builds count the lines, branches and cover points of the FICs,
+# and the run adds its data file through RUN_FLAGS. They are built flat,
+# because the coverage points of a hierarchy block crash the coverage write
+# at the end of the run.
+ifneq ($(COVERAGE),)
+TOP_VFLAGS  := $(filter-out --hierarchical dv/top/tb_fic.vlt,$(TOP_VFLAGS)) --coverage-line --coverage-user
+endif
+
 # Code that runs once at start-up is compiled without optimisation to
 # shorten the build
 TOP_OPT     := OPT_FAST=-Os OPT_SLOW=-O0 OPT_GLOBAL=-Os
