@@ -1236,6 +1236,9 @@ module tb_fl_credit_spec;
     end else if (test_name == "incast") begin
       incast_shares();
       finish_run();
+    end else if (test_name == "rounds") begin
+      rounds();
+      finish_run();
     end else if (test_name != "") fail($sformatf("unknown test %s", test_name));
 
     // ------------------------------------------------------------------------
@@ -2109,5 +2112,7 @@ module tb_fl_credit_spec;
     owe_status(f);
     settle("removed card", 40000);
   endtask
+
+  `include "dv/unit/fl_credit_spec/tb_fl_credit_rounds.svh"
 
 endmodule
