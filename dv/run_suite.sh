@@ -71,6 +71,11 @@ for unit in $units; do
 done
 
 if [ -n "$top_pid" ] && ! wait "$top_pid"; then
+    echo "BUILD RETRY top (first attempt in $out/logs/build_top_first.log)"
+    mv "$out/logs/build_top.log" "$out/logs/build_top_first.log"
+    make --no-print-directory top-build > "$out/logs/build_top.log" 2>&1 || top_failed=1
+fi
+if [ -n "${top_failed:-}" ]; then
     echo "BUILD FAIL top (see $out/logs/build_top.log)"
     broken["top:"]=1
 fi
