@@ -81,12 +81,14 @@ unit-build: | check-unit
 unit-run: | check-unit
 	$(call run_bench,$(UNIT_BIN) +seed=$(SEED) $(RUN_FLAGS) $(ARGS),$(UNIT_LOG))
 
-# The lock keeps two builds of one bench from overlapping
+# The lock keeps two builds of one bench from overlapping. The precompiled
+# headers (about 170 MB a bench) are removed once the bench is linked.
 $(BUILD)/unit/%: $(SIM_SOURCES)
 	@mkdir -p $(UNIT_DIR)
 	flock $(UNIT_DIR).lock $(VERILATOR) $(SIM_FLAGS) --threads $(THREADS) -Mdir $(UNIT_DIR) \
 	    -f rtl/common.f $(if $(UNIT_RTL),-f $(UNIT_RTL)) -f dv/unit/$(UNIT)/files.f \
 	    --top tb_$(UNIT)
+	@rm -f $(UNIT_DIR)/*.gch
 
 .PHONY: check-unit
 check-unit:

@@ -46,7 +46,8 @@ $(TOP_BIN): $(TOP_DEPS) dv/top/top.mk
 	  echo "verilator tb_fic ($(TOP_FICS) FICs) in $(TOP_DIR)"; \
 	  { verilator $(TOP_VFLAGS) -f $(TOP_RTL) -f dv/top/files.f --Mdir $(TOP_DIR) -o Vtb_fic && \
 	    $(MAKE) --no-print-directory -C $(TOP_DIR) -f Vtb_fic.mk -j $(TOP_JOBS) $(TOP_OPT); } \
-	    > $(TOP_DIR)/build.log 2>&1 || { tail -40 $(TOP_DIR)/build.log; exit 1; }'
+	    > $(TOP_DIR)/build.log 2>&1 || { tail -40 $(TOP_DIR)/build.log; exit 1; }; \
+	  find $(TOP_DIR) -name "*.gch" -delete'
 
 top_build: $(TOP_BIN)
 
