@@ -246,14 +246,14 @@ module fl_adm_pages #(
   end
 
   // closes on their way to the skip table
-  logic        [PageW-1:0] last_rdata;
+  page_addr_t              last_rdata;
   logic                    close_pop;
   logic                    close_valid_q;
   skip_t                   close_entry_q;
   logic                    close_held_q;
   commit_tag_t             close_tag_q;
   logic                    skip_valid_q;
-  page_t                   skip_page_q;
+  page_addr_t              skip_page_q;
   skip_t                   skip_entry_q;
   logic                    skip_held_q;
   commit_tag_t             skip_tag_q;
@@ -328,12 +328,12 @@ module fl_adm_pages #(
 
   fl_ram_1r1w #(
       .Depth(CFG.voqs),
-      .Width(PageW)
+      .Width(PageIdxW)
   ) u_last (
       .clk  (clk),
       .we   (event_out_valid && event_head.own),
       .waddr(voq_addr_t'(event_head.own_voq)),
-      .wdata(event_head.close ? event_head.close_page : event_head.own_page),
+      .wdata(page_addr_t'(event_head.close ? event_head.close_page : event_head.own_page)),
       .re   (close_pop),
       .raddr(voq_addr_t'(event_head.own_voq)),
       .rdata(last_rdata)
@@ -357,7 +357,7 @@ module fl_adm_pages #(
     close_entry_q.via   <= event_head.close_page;
     close_entry_q.next2 <= event_head.link.next;
     close_tag_q         <= event_head.tag;
-    skip_page_q         <= page_t'(last_rdata);
+    skip_page_q         <= last_rdata;
     skip_entry_q        <= close_entry_q;
     skip_tag_q          <= close_tag_q;
   end
@@ -370,7 +370,7 @@ module fl_adm_pages #(
   page_count_t counter_next;
   logic        sweep_active;
   logic        skip_we;
-  page_t       skip_waddr;
+  page_addr_t  skip_waddr;
 
   assign sweep_active = sweep_q < PageCountW'(Pages);
   assign sweep_next   = sweep_q + PageCountW'(sweep_active && !skip_valid_q);
@@ -378,7 +378,7 @@ module fl_adm_pages #(
 
   always_comb begin
     skip_we          = skip_valid_q || sweep_active;
-    skip_waddr       = page_t'(sweep_q);
+    skip_waddr       = page_addr_t'(sweep_q);
     skip_wdata.via   = page_t'(sweep_q);
     skip_wdata.next2 = page_t'(sweep_q);
     if (skip_valid_q) begin
@@ -403,7 +403,7 @@ module fl_adm_pages #(
   ) u_skips (
       .clk  (clk),
       .we   (skip_we),
-      .waddr(page_addr_t'(skip_waddr)),
+      .waddr(skip_waddr),
       .wdata(skip_wdata),
       .re   (meta_rd_valid),
       .raddr(page_addr_t'(meta_rd_page)),

@@ -180,7 +180,7 @@ module fl_deq_slot #(
 
   // The page after next of a page read now is valid when the next page is
   // already committed and not the tail, since its link was then in place
-  assign fetch_skip = !fetch_tail && ((fetch_idx_q + 2'd2) != tail_q.cpages);
+  assign fetch_skip = !fetch_tail && ((fetch_idx_q + fl_pkg::count_t'(2)) != tail_q.cpages);
 
   // A returning link is used in the cycle it arrives. The read of the newest
   // page gives the page to read now through its next link. With the page
