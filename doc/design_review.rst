@@ -43,8 +43,9 @@ The following table lists the findings of the first review.
        repeats for two lifetimes without clearing.
      - Protocol model (restart configurations); fl_credit unit test
        (restart, random); top-level reset test
-     - Model, unit test and the top-level reset tests of FIC 1 of four and
-       FIC 0 of two (``reset`` seeds 10 and 17) passed
+     - Model, unit test and the top-level reset tests of each FIC of four
+       alone and of FIC 0 of two (``reset`` seeds 10, 17 and 24 to 26)
+       passed, with the reset FIC's losses predicted by the model
    * - 2
      - A tail page is sealed in the cycle a packet is admitted into it. The
        page leaves without the packet and is reused, and the held delimiter
@@ -84,9 +85,9 @@ The following table lists the findings of the first review.
        egress retires it and removes the packets it touched.
      - fl_mem unit test (errors phase); fl_mem_spec; top-level mem_err
        test
-     - Unit tests and the top-level test passed. On the RTL of the previous
-       revision the top-level test left one packet undelivered and
-       uncounted, cause not found (known issue)
+     - Unit tests and the top-level test passed. A packet that starts in a
+       void cell is removed uncounted, because the cell's delimiters cannot
+       be trusted after a memory error (specification changed)
    * - 6
      - The lost cell is the last of a grant and the VOQ goes idle, so no
        later cell names the hole's flow, and a trailing hole is never timed.
@@ -122,8 +123,10 @@ The following table lists the findings of the first review.
        links with their sequence numbers.
      - fl_spray unit test (link down with cells queued); top-level
        link_down run
-     - Unit test passed; the top-level run removes one packet more than
-       the model (known issue)
+     - Unit test and the top-level link_down run passed. The run had found
+       a cell whose last beat arrived just before its link went down being
+       dropped uncounted in fl_frx, fixed and tested by the fl_frx unit
+       bench's link cut phase
    * - 10
      - At 64-byte packets commits, slot write-backs, grants and the sweep all
        write one VOQ array, more than one write a cycle.
@@ -398,3 +401,53 @@ the findings.
      - fl_credit_spec seed 24 checks the time from the peer becoming
        unreachable and passes. The time from the last reachability update
        depends on the aging in fl_spray and is not checked
+
+5 Faults found in verification
+==============================
+
+The following table lists faults that the tests of this revision found in
+the design or in the benches, beyond the review findings above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 26 20 10
+
+   * - No.
+     - Fault
+     - Fix
+     - Covering test
+     - Status
+   * - V1
+     - A cell whose last beat was taken while its link was up was dropped
+       when ``link_up`` fell one or two cycles later, before the CRC check
+       and queue stages.
+     - fl_frx registers the link state with the input beat.
+     - fl_frx unit bench (link cut 0 to 3 cycles after a cell); top-level
+       link_down seed 9
+     - Passed
+   * - V2
+     - A grant entry that was not newer replaced the close flag and count of
+       a newer one when it arrived in the cycle after the VOQ was loaded
+       into a dequeue slot.
+     - The late grant is kept unless the other one is strictly newer.
+     - fl_deq_spec race and stress tests; fl_deq race test
+     - Passed, except fl_deq_spec stress seed 192, where a repeated open
+       entry still takes the close flag (known issue)
+   * - V3
+     - A page freed while its successor was still a VOQ's open tail could be
+       reused, and the later close wrote a stale page-after-next entry over
+       the new owner's.
+     - Each skip entry stores the middle page and is used only where it
+       matches the page's link.
+     - fl_adm unit test seed 6 (stale entry case)
+     - Passed
+   * - V4
+     - At the end of an incast run the top-level bench flushed the model's
+       missing cells when the sources stopped, while the FICs still sent
+       cells, so a normal reordering looked like a cell count out of order
+       at the fabric.
+     - Cells that arrive after that flush are no longer checked against
+       the flushed counts.
+     - Top-level incast seeds 11 and 12
+     - Passed on order; both still miss their share target (known issue)
+
