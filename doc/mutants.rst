@@ -143,7 +143,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_rx 3``
      - killed
    * - m003
-     - ``fl_adm/fl_adm_pages.sv:274``
+     - ``fl_adm/fl_adm_pages.sv:290``
      - control
      - ``if (event_occupied[i] && event_entries[i].has_tag) begin``
      - ``if (event_occupied[i] || event_entries[i].has_tag) begin``
@@ -192,7 +192,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_mem 2``
      - killed
    * - m010
-     - ``fl_deq/fl_deq_slot.sv:523``
+     - ``fl_deq/fl_deq_slot.sv:550``
      - control
      - ``if (cmatch) begin``
      - ``if (!(cmatch)) begin``
@@ -389,6 +389,11 @@ delayed write takes, so m015 names that line with its new text and was run
 again there and killed. m011 is no longer caught by ``fl_deq 1`` since the
 dequeue write-back fields are registered, and names the specification bench
 seed that kills it.
+
+The page after next moved the lines of m003 (fl_adm page tables) and m010
+(fl_deq slots), and the split of the resequencer window moved those of m020
+and m022. Each row names its line's new place with the same text. m003,
+m010 and m020 were run again there and killed, and m022 stays waived.
 
 4 Survivors
 ===========
