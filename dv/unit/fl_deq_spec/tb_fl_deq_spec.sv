@@ -1821,6 +1821,15 @@ module tb_fl_deq_spec;
     while (commit_q.size() != 0) @(negedge clk);
   endtask
 
+  // A VOQ of records of one word count, served under a first open grant
+  task automatic start_served(int voq, int records, int first);
+    add_voq(voq);
+    commit_packets(voq, records, Words);
+    voqs[voq].granted = first;
+    push_grant(voq, first, 1'b0);
+    wait_sent(voq, 2, 2000);
+  endtask
+
   task automatic expect_returned(string phase, int voq);
     voq_t v;
     repeat (answer_limit() + 50) @(negedge clk);
@@ -1848,11 +1857,7 @@ module tb_fl_deq_spec;
 
     // closing entry, then a repeat of its count without the flag
     voq = cards[0] << 6 | 6'h21;
-    add_voq(voq);
-    commit_packets(voq, 20, Words);
-    voqs[voq].granted = 4;
-    push_grant(voq, 4, 1'b0);
-    wait_sent(voq, 2, 2000);
+    start_served(voq, 20, 4);
     voqs[voq].granted = 12;
     push_grant(voq, 12, 1'b1);
     push_grant(voq, 12, 1'b0);
@@ -1861,11 +1866,7 @@ module tb_fl_deq_spec;
 
     // closing entry, then an older one without the flag
     voq = cards[1] << 6 | 6'h22;
-    add_voq(voq);
-    commit_packets(voq, 20, Words);
-    voqs[voq].granted = 4;
-    push_grant(voq, 4, 1'b0);
-    wait_sent(voq, 2, 2000);
+    start_served(voq, 20, 4);
     voqs[voq].granted = 12;
     push_grant(voq, 12, 1'b1);
     push_grant(voq, 11, 1'b0);
@@ -1874,11 +1875,7 @@ module tb_fl_deq_spec;
 
     // the same two entries far apart
     voq = cards[2] << 6 | 6'h23;
-    add_voq(voq);
-    commit_packets(voq, 20, Words);
-    voqs[voq].granted = 4;
-    push_grant(voq, 4, 1'b0);
-    wait_sent(voq, 2, 2000);
+    start_served(voq, 20, 4);
     voqs[voq].granted = 12;
     push_grant(voq, 12, 1'b1);
     repeat (40) @(negedge clk);
@@ -1889,11 +1886,7 @@ module tb_fl_deq_spec;
 
     // closing entry and its repeat reaching an idle VOQ
     voq = cards[1] << 6 | 6'h26;
-    add_voq(voq);
-    commit_packets(voq, 20, Words);
-    voqs[voq].granted = 2;
-    push_grant(voq, 2, 1'b0);
-    wait_sent(voq, 2, 2000);
+    start_served(voq, 20, 2);
     repeat (100) @(negedge clk);
     voqs[voq].granted = 10;
     push_grant(voq, 10, 1'b1);
@@ -1903,11 +1896,7 @@ module tb_fl_deq_spec;
 
     // three entries back to back while the VOQ is being served
     voq = cards[0] << 6 | 6'h25;
-    add_voq(voq);
-    commit_packets(voq, 30, Words);
-    voqs[voq].granted = 8;
-    push_grant(voq, 8, 1'b0);
-    wait_sent(voq, 2, 2000);
+    start_served(voq, 30, 8);
     voqs[voq].granted = 16;
     push_grant(voq, 16, 1'b1);
     push_grant(voq, 15, 1'b0);
