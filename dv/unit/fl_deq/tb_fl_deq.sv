@@ -862,10 +862,7 @@ module tb_fl_deq;
   task automatic close_phase();
     int     expect_cells [$];
     count_t sent_before  [$];
-    make_voqs(6, 4);
-    knobs(0, 90, 0, 0, 0, 100, 100, 0);
-    egress_on  = 0;
-    commits_on = 0;
+    directed_voqs(6, 4);
 
     // closing grant on a backlog outside the slots
     for (int k = 0; k < nvoqs; k++) begin
@@ -1025,6 +1022,14 @@ module tb_fl_deq;
     drain("close");
   endtask
 
+  // VOQs fed and granted by the phase itself, with the egress stopped
+  task automatic directed_voqs(int n, int cards_used);
+    make_voqs(n, cards_used);
+    knobs(0, 90, 0, 0, 0, 100, 100, 0);
+    egress_on  = 0;
+    commits_on = 0;
+  endtask
+
   // ==========================================================================
   // Small grants around the end of a visit
   // ==========================================================================
@@ -1035,12 +1040,9 @@ module tb_fl_deq;
   task automatic regrant_phase();
     voq_c   q;
     longint start;
-    make_voqs(1, 1);
-    knobs(0, 90, 0, 0, 0, 100, 100, 0);
-    egress_on  = 0;
-    commits_on = 0;
-    q          = voqs[0];
-    q.eg_seen  = 1;
+    directed_voqs(1, 1);
+    q         = voqs[0];
+    q.eg_seen = 1;
     for (int offset = 0; offset < 40; offset++) begin
       for (int shape = 0; shape < 4; shape++) begin
         if (q.pages.size() - q.sent_index < 16) begin
@@ -1087,12 +1089,9 @@ module tb_fl_deq;
     voq_c   q;
     count_t sent_before;
     count_t returned_before;
-    make_voqs(1, 1);
-    knobs(0, 90, 0, 0, 0, 100, 100, 0);
-    egress_on  = 0;
-    commits_on = 0;
-    q          = voqs[0];
-    q.eg_seen  = 1;
+    directed_voqs(1, 1);
+    q         = voqs[0];
+    q.eg_seen = 1;
     for (int delay = 0; delay < 40; delay++) begin
       while (q.pages.size() - q.sent_index < 12) begin
         direct_q.push_back(0);
