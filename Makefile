@@ -22,6 +22,8 @@ LOG         ?=
 
 VERILATOR   ?= verilator
 SLANG       ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+VERIBLE_LINT   ?= verible-verilog-lint
 
 # Compiler cache for the simulator's C++: benches share the runtime library,
 # and a mutant copy recompiles only the module it changes
@@ -35,6 +37,8 @@ endif
 FULL_LIST    := rtl/fl_fic.f
 REDUCED_LIST := rtl/fl_fic_reduced.f
 WAIVERS      := rtl/lint_waivers.vlt
+STYLE_RULES  := rtl/verible_lint.rules
+RTL_FILES    := $(sort $(shell find rtl -name '*.sv' 2>/dev/null))
 
 # Simulation builds: assertions on, random initial state, no host tuning
 SIM_FLAGS := --binary --assert --timing --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
@@ -113,15 +117,24 @@ top-build: top_build
 top-run: top_run
 
 # ----------------------------------------------------------------------------
-# Lint of both shipped builds
+# Lint of both shipped builds, and the format and style of every RTL file
 # ----------------------------------------------------------------------------
 
-.PHONY: lint
-lint:
+.PHONY: lint lint-style
+lint: lint-style
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(FULL_LIST) --top $(TOP)
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(REDUCED_LIST) --top $(TOP)
 	$(SLANG) -q -Werror -f $(FULL_LIST) --top $(TOP)
 	$(SLANG) -q -Werror -f $(REDUCED_LIST) --top $(TOP)
+
+# The formatter takes one file at a time in its check mode
+lint-style:
+	@unformatted=""; \
+	for file in $(RTL_FILES); do \
+	    $(VERIBLE_FORMAT) --verify "$$file" > /dev/null 2>&1 || unformatted="$$unformatted $$file"; \
+	done; \
+	if [ -n "$$unformatted" ]; then echo "not in formatter output:$$unformatted"; exit 1; fi
+	$(VERIBLE_LINT) --rules_config $(STYLE_RULES) $(RTL_FILES)
 
 # ----------------------------------------------------------------------------
 # Coverage of the suite

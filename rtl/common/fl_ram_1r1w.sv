@@ -131,12 +131,12 @@ module fl_ram_1r1w #(
     localparam int RowBits = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int WideAddrBits = AddrBits + MacroAddrBits;
 
-    logic [   WideAddrBits-1:0]                      wide_waddr;
-    logic [   WideAddrBits-1:0]                      wide_raddr;
-    logic [        RowBits-1:0]                      write_row;
-    logic [        RowBits-1:0]                      read_row;
-    logic [        RowBits-1:0]                      read_row_q;
-    logic [Cols*MacroWidth-1:0]                      wdata_padded;
+    logic [   WideAddrBits-1:0] wide_waddr;
+    logic [   WideAddrBits-1:0] wide_raddr;
+    logic [        RowBits-1:0] write_row;
+    logic [        RowBits-1:0] read_row;
+    logic [        RowBits-1:0] read_row_q;
+    logic [Cols*MacroWidth-1:0] wdata_padded;
 
     // Rows rounded up to a power of two, the spare rows reading zero, so the
     // row select never passes the end of the array
