@@ -490,7 +490,12 @@ page, the page holds at least one word, and no packet of the VOQ is admitted
 and not committed: the tag named in the tail entry is free or belongs to
 another VOQ, and the open packet is of another VOQ. On a grant the page's
 word count is frozen as its ``fill``, the next page is taken and linked, and
-the VOQ's next record starts on it. Granted and refused responses go through
+the VOQ's next record starts on it. The tag check is formed a cycle ahead
+and registered, as the operation enters stage 2 and again in every cycle it
+waits there, from the tail entry as it will stand and the tags that stay busy
+after this cycle's commit. A tail written in that cycle counts as a packet
+not committed, because its packet ends then and commits two cycles later at
+the earliest. Granted and refused responses go through
 the page event queue in order, and each leaves one cycle after its event is
 written, so a metadata read issued on a grant sees the link.
 

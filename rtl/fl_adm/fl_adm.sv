@@ -130,8 +130,8 @@ module fl_adm #(
   class_t                                      class_freed;
   commit_tag_t                                 tag_next;
   logic        [CommitTagW:0]                  tags_free;
-  logic        [TagCount-1:0]                  tag_busy;
   voq_idx_t    [TagCount-1:0]                  tag_voq;
+  logic        [TagCount-1:0]                  tag_held;
   logic        [   Lanes-1:0]                  tag_alloc;
   voq_idx_t    [   Lanes-1:0]                  tag_alloc_voq;
   logic        [   Lanes-1:0]                  beats_valid;
@@ -173,8 +173,8 @@ module fl_adm #(
       .class_freed      (class_freed),
       .tag_next         (tag_next),
       .tags_free        (tags_free),
-      .tag_busy         (tag_busy),
       .tag_voq          (tag_voq),
+      .tag_held         (tag_held),
       .tag_alloc        (tag_alloc),
       .tag_alloc_voq    (tag_alloc_voq),
       .beats_valid      (beats_valid),
@@ -247,8 +247,8 @@ module fl_adm #(
       .tag_alloc_voq(tag_alloc_voq),
       .tag_next     (tag_next),
       .tags_free    (tags_free),
-      .tag_busy     (tag_busy),
       .tag_voq      (tag_voq),
+      .tag_held     (tag_held),
       .beats_valid  (beats_valid),
       .beats_tag    (beats_tag),
       .beats_count  (beats_count),

@@ -14,8 +14,8 @@ module fl_adm_commit #(
     input  fl_adm_pkg::voq_idx_t [   fl_adm_pkg::Lanes-1:0]      tag_alloc_voq,
     output fl_pkg::commit_tag_t                                  tag_next,
     output logic                 [    fl_pkg::CommitTagW:0]      tags_free,
-    output logic                 [fl_adm_pkg::TagCount-1:0]      tag_busy,
     output fl_adm_pkg::voq_idx_t [fl_adm_pkg::TagCount-1:0]      tag_voq,
+    output logic                 [fl_adm_pkg::TagCount-1:0]      tag_held,
     // memory beats issued per lane
     input  logic                 [   fl_adm_pkg::Lanes-1:0]      beats_valid,
     input  fl_pkg::commit_tag_t  [   fl_adm_pkg::Lanes-1:0]      beats_tag,
@@ -58,6 +58,7 @@ module fl_adm_commit #(
   commit_tag_t                                  head_tag;
   logic                                         head_ready;
   logic        [      TagW:0]                   taken;
+  logic        [TagCount-1:0]                   tag_busy;
 
   // ==========================================================================
   // Input registers
@@ -156,6 +157,14 @@ module fl_adm_commit #(
 
   assign head_ready = busy_q[head_tag] && ended_q[head_tag] &&
                       (outstanding_q[head_tag] == '0) && !event_tags[head_tag] && !err_pending;
+
+  // Tags still busy in the next cycle, before the tags taken in this one
+  always_comb begin
+    tag_held = tag_busy;
+    if (head_ready) begin
+      tag_held[head_tag] = 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Per-tag state

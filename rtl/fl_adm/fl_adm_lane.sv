@@ -43,8 +43,7 @@ module fl_adm_lane #(
     input logic [2:0] event_space,
     input fl_pkg::commit_tag_t tag_next,
     input logic [fl_pkg::CommitTagW:0] tags_free,
-    input logic [fl_adm_pkg::TagCount-1:0] tag_busy,
-    input fl_adm_pkg::voq_idx_t [fl_adm_pkg::TagCount-1:0] tag_voq,
+    input logic tag_live,
     input logic [1:0][QueueCountW-1:0] queue_space,
     // decision and the lane's work, applied only when it goes
     output logic go,
@@ -219,7 +218,7 @@ module fl_adm_lane #(
       // Seal request
       // ------------------------------------------------------------------
 
-      in_flight = (tail_exists && tag_busy[tail.last_tag] && (tag_voq[tail.last_tag] == voq)) ||
+      in_flight = (tail_exists && tag_live) ||
                   (state_in.active && state_in.write && (state_in.voq == voq));
       seal_ok = tail_exists && !in_flight && (tail.page == seal_req.page) && (tail.word != '0);
       lane_cls = class_t'(voq);

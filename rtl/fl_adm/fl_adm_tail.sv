@@ -41,8 +41,8 @@ module fl_adm_tail #(
     // commit tags
     input  fl_pkg::commit_tag_t                                                 tag_next,
     input  logic                    [    fl_pkg::CommitTagW:0]                  tags_free,
-    input  logic                    [fl_adm_pkg::TagCount-1:0]                  tag_busy,
     input  fl_adm_pkg::voq_idx_t    [fl_adm_pkg::TagCount-1:0]                  tag_voq,
+    input  logic                    [fl_adm_pkg::TagCount-1:0]                  tag_held,
     output logic                    [   fl_adm_pkg::Lanes-1:0]                  tag_alloc,
     output fl_adm_pkg::voq_idx_t    [   fl_adm_pkg::Lanes-1:0]                  tag_alloc_voq,
     output logic                    [   fl_adm_pkg::Lanes-1:0]                  beats_valid,
@@ -325,6 +325,8 @@ module fl_adm_tail #(
 
   open_pkt_t                                     open_q;
   open_pkt_t                                     open_d;
+  logic                                          s2_live_q;
+  logic                                          s2_live_d;
   logic         [     Lanes-1:0]                 s2_bank_q;
   page_count_t  [NumClasses-1:0]                 pool_q;
   page_count_t                                   in_use_q;
@@ -381,8 +383,7 @@ module fl_adm_tail #(
       .event_space    (event_space),
       .tag_next       (tag_next),
       .tags_free      (tags_free),
-      .tag_busy       (tag_busy),
-      .tag_voq        (tag_voq),
+      .tag_live       (s2_live_q),
       .queue_space    (queue_space),
       .lane_go        (lane_go),
       .lane_alloc     (lane_alloc),
@@ -486,6 +487,26 @@ module fl_adm_tail #(
     s2_finish = s2_valid_q && (done_d == '1);
   end
 
+  // Seal check against the commit tags, formed a cycle ahead from the tail
+  // entry as it will stand. A tail written in this cycle ends a packet that
+  // cannot commit before the next, so its tag is taken as busy. The tags
+  // taken in this cycle are left out: one of them is the VOQ's only while
+  // its packet is open or ends now, which the other terms catch.
+  always_comb begin
+    commit_tag_t read_tag;
+    commit_tag_t s2_tag;
+
+    read_tag = read_tail[0].last_tag;
+    s2_tag   = s2_tail_q[0].last_tag;
+    if (read_move) begin
+      s2_live_d = (read_hit[0] != '0) ||
+                  (tag_held[read_tag] && (tag_voq[read_tag] == read_voq_q[0]));
+    end else begin
+      s2_live_d = (lane_go[0] && s2_hit[0][0]) || (lane_go[1] && s2_hit[0][1]) ||
+                  (tag_held[s2_tag] && (tag_voq[s2_tag] == s2_voq_q[0]));
+    end
+  end
+
   // ==========================================================================
   // Stage 2 registers
   // ==========================================================================
@@ -496,16 +517,18 @@ module fl_adm_tail #(
       s2_seal_q   <= 1'b0;
       s2_done_q   <= '0;
       s2_exists_q <= '0;
+      s2_live_q   <= 1'b0;
       seal_turn_q <= 1'b0;
       open_q      <= '0;
       pool_q      <= '0;
       in_use_q    <= '0;
       stat_d_q    <= '0;
     end else begin
-      open_q   <= open_d;
-      pool_q   <= pool;
-      in_use_q <= in_use;
-      stat_d_q <= stat_d;
+      open_q    <= open_d;
+      pool_q    <= pool;
+      in_use_q  <= in_use;
+      stat_d_q  <= stat_d;
+      s2_live_q <= s2_live_d;
 
       if (seal_valid && beat_valid && read_accept) begin
         seal_turn_q <= !take_seal;
