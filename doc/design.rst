@@ -308,7 +308,8 @@ Port       One queue of eight beats per AXI port, one beat a cycle out.
 =========  =================================================================
 
 A seal request takes a turn in stage 1 in place of an rx beat. When both
-wait, the two alternate, so neither is starved.
+wait, the two alternate, so neither is starved. Stage 1 clears the segment
+valid bits of a seal's operation, so lane 1 sees no seal flag and idles.
 
 Stage 2 processes lane 0 and then lane 1 in one cycle. Lane 1 is worked out
 from lane 0's results whether or not lane 0 goes, and goes only after it. A
@@ -333,8 +334,9 @@ starts from flops and not from the table outputs. The tail table and the freed
 page counts are read for the operation that stage 1 offers, taken or not, so
 the stall of stage 2 does not reach the read enables. The read stage uses the
 words only in the cycle after its operation was taken. While an operation
-waits in the read stage or in stage 2, its copies of the entries follow the
-writes of stage 2.
+waits in the read stage, its copies of the entries follow the writes of
+stage 2. In stage 2 only lane 1's copy follows, and only a write of lane 0,
+because a lane that goes is done and lane 1 going finishes the operation.
 
 5.2 Admission and page counts
 -----------------------------

@@ -260,6 +260,8 @@ module fl_adm_lanes #(
         .drop_cls    (first_as[v].drop_cls)
     );
 
+    // A seal runs in lane 0 alone and stage 1 clears the segments of its
+    // operation, so lane 1 does not wait for the seal flag
     fl_adm_lane #(
         .seal_req_t   (seal_req_t),
         .commit_t     (commit_t),
@@ -268,7 +270,7 @@ module fl_adm_lanes #(
         .AssumeOutcome(1'b0),
         .AssumedAdmit (1'b0)
     ) u_lane1 (
-        .seal        (s2_seal),
+        .seal        (1'b0),
         .seal_req    (s2_seal_req),
         .lane_seg    (s2_beat.seg[1]),
         .done        (s2_done[1]),

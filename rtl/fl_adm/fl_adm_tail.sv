@@ -300,7 +300,10 @@ module fl_adm_tail #(
 
   always_ff @(posedge clk) begin
     if (s1_take) begin
-      read_beat_q     <= beat;
+      read_beat_q <= beat;
+      for (int l = 0; l < Lanes; l++) begin
+        read_beat_q.seg[l].valid <= beat.seg[l].valid && !take_seal;
+      end
       read_seal_req_q <= seal;
       for (int l = 0; l < Lanes; l++) begin
         read_voq_q[l]  <= s1_voq[l];
@@ -347,7 +350,7 @@ module fl_adm_tail #(
   fl_adm_stat_t                                  stat_d;
   fl_adm_stat_t                                  stat_d_q;
   logic         [     Lanes-1:0][           1:0] lane_alloc;
-  logic         [     Lanes-1:0][     Lanes-1:0] s2_hit;
+  logic                                          s2_follow;
   class_t       [     Lanes-1:0]                 lane_alloc_cls;
   logic         [           1:0][NumClasses-1:0] pool_room;
   logic         [           1:0]                 free_room;
@@ -473,14 +476,10 @@ module fl_adm_tail #(
     stat.pages_used = in_use_q;
   end
 
-  // Writes of this cycle's lanes that hit the entries held in stage 2
-  always_comb begin
-    for (int l = 0; l < Lanes; l++) begin
-      for (int k = 0; k < Lanes; k++) begin
-        s2_hit[l][k] = lane_write[k] && !s2_done_q[k] && (lane_write_voq[k] == s2_voq_q[l]);
-      end
-    end
-  end
+  // Lane 1's entry follows a write of lane 0 that goes while lane 1 waits.
+  // No other write of stage 2 is seen again by its own operation: a lane that
+  // goes is done, and lane 1 going finishes the operation.
+  assign s2_follow = lane_go[0] && lane_write[0] && (lane_write_voq[0] == s2_voq_q[1]);
 
   always_comb begin
     done_d    = s2_done_q | lane_go;
@@ -502,8 +501,7 @@ module fl_adm_tail #(
       s2_live_d = (read_hit[0] != '0) ||
                   (tag_held[read_tag] && (tag_voq[read_tag] == read_voq_q[0]));
     end else begin
-      s2_live_d = (lane_go[0] && s2_hit[0][0]) || (lane_go[1] && s2_hit[0][1]) ||
-                  (tag_held[s2_tag] && (tag_voq[s2_tag] == s2_voq_q[0]));
+      s2_live_d = tag_held[s2_tag] && (tag_voq[s2_tag] == s2_voq_q[0]);
     end
   end
 
@@ -542,10 +540,8 @@ module fl_adm_tail #(
       end else if (s2_valid_q) begin
         s2_valid_q <= !s2_finish;
         s2_done_q  <= done_d;
-        for (int l = 0; l < Lanes; l++) begin
-          if ((lane_go[0] && s2_hit[l][0]) || (lane_go[1] && s2_hit[l][1])) begin
-            s2_exists_q[l] <= 1'b1;
-          end
+        if (s2_follow) begin
+          s2_exists_q[1] <= 1'b1;
         end
       end
     end
@@ -559,14 +555,8 @@ module fl_adm_tail #(
       s2_bank_q     <= read_bank_q;
       s2_tail_q     <= read_tail_next;
       s2_freed_q    <= read_freed;
-    end else begin
-      for (int l = 0; l < Lanes; l++) begin
-        if (lane_go[1] && s2_hit[l][1]) begin
-          s2_tail_q[l] <= lane_write_data[1];
-        end else if (lane_go[0] && s2_hit[l][0]) begin
-          s2_tail_q[l] <= lane_write_data[0];
-        end
-      end
+    end else if (s2_follow) begin
+      s2_tail_q[1] <= lane_write_data[0];
     end
   end
 
@@ -586,6 +576,11 @@ module fl_adm_tail #(
       lane_go[0] && !s2_seal_q && s2_beat_q.seg[0].valid && s2_beat_q.seg[0].sop |->
       !open_q.active)
   else $error("packet start while a packet is open");
+
+  a_seal_no_segments :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && s2_seal_q |-> !s2_beat_q.seg[0].valid && !s2_beat_q.seg[1].valid)
+  else $error("seal operation with line segments");
 
   a_in_use_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(in_use_q) <= CFG.ext_pages)
