@@ -298,7 +298,8 @@ Stage      Work
 =========  =================================================================
 1          Choose an rx beat or a seal request. Read the VOQ tail table and
            the freed page count of each packet start.
-Read       Register the tail entries and freed page counts read in stage 1.
+Read       Hold up to two operations with the tail entries and freed page
+           counts read in stage 1.
 2          Per segment lane, in segment order: admission, commit tag, start
            position, page allocation and linking, tail write-back at the
            packet end, and the write plan of the lane.
@@ -337,6 +338,14 @@ words only in the cycle after its operation was taken. While an operation
 waits in the read stage, its copies of the entries follow the writes of
 stage 2. In stage 2 only lane 1's copy follows, and only a write of lane 0,
 because a lane that goes is done and lane 1 going finishes the operation.
+
+The read stage has two slots, filled and emptied in order. Stage 1 takes an
+operation whenever the next slot is free, so the ready of the rx and seal
+skid buffers comes from flops and not from the decision of stage 2. While
+stage 2 takes an operation every cycle, one slot is in use and the latency
+is that of a single register. The second slot fills only while stage 2
+holds, and it keeps stage 2 busy in the cycle that stage 1 needs to see a
+free slot again.
 
 5.2 Admission and page counts
 -----------------------------

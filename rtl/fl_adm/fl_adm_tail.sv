@@ -65,6 +65,7 @@ module fl_adm_tail #(
   localparam int BankDepth = CFG.voqs / Banks;
   localparam int BankAddrW = $clog2(BankDepth);
   localparam int TailW = $bits(tail_t);
+  localparam int ReadSlots = 2;
 
   typedef logic [VoqIdxW-1:0] voq_addr_t;
 
@@ -148,57 +149,59 @@ module fl_adm_tail #(
   end
 
   // lane results used from stage 1 on
-  logic        [Lanes-1:0]            lane_go;
-  logic        [Lanes-1:0]            lane_write;
-  voq_idx_t    [Lanes-1:0]            lane_write_voq;
-  tail_t       [Lanes-1:0]            lane_write_data;
+  logic        [    Lanes-1:0]            lane_go;
+  logic        [    Lanes-1:0]            lane_write;
+  voq_idx_t    [    Lanes-1:0]            lane_write_voq;
+  tail_t       [    Lanes-1:0]            lane_write_data;
 
   // ==========================================================================
   // Stage 1: operation select and table reads
   // ==========================================================================
 
-  logic                               s2_valid_q;
-  logic                               s2_seal_q;
-  seal_req_t                          s2_seal_req_q;
-  rx_t                                s2_beat_q;
-  logic        [Lanes-1:0]            s2_done_q;
-  voq_idx_t    [Lanes-1:0]            s2_voq_q;
-  logic        [Lanes-1:0]            s2_exists_q;
-  tail_t       [Lanes-1:0]            s2_tail_q;
-  page_count_t [Lanes-1:0]            s2_freed_q;
-  logic                               seal_turn_q;
+  logic                                   s2_valid_q;
+  logic                                   s2_seal_q;
+  seal_req_t                              s2_seal_req_q;
+  rx_t                                    s2_beat_q;
+  logic        [    Lanes-1:0]            s2_done_q;
+  voq_idx_t    [    Lanes-1:0]            s2_voq_q;
+  logic        [    Lanes-1:0]            s2_exists_q;
+  tail_t       [    Lanes-1:0]            s2_tail_q;
+  page_count_t [    Lanes-1:0]            s2_freed_q;
+  logic                                   seal_turn_q;
 
-  logic                               read_valid_q;
-  logic                               read_seal_q;
-  seal_req_t                          read_seal_req_q;
-  rx_t                                read_beat_q;
-  voq_idx_t    [Lanes-1:0]            read_voq_q;
-  logic        [Lanes-1:0]            read_bank_q;
-  logic        [Lanes-1:0]            read_exists_q;
-  logic        [Lanes-1:0]            read_fresh_q;
-  tail_t       [Lanes-1:0]            read_tail_q;
-  logic        [Lanes-1:0]            read_freed_fresh_q;
-  page_count_t [Lanes-1:0]            read_freed_q;
+  logic        [ReadSlots-1:0]            read_valid_q;
+  logic        [ReadSlots-1:0]            read_seal_q;
+  seal_req_t                              read_seal_req_q   [ReadSlots];
+  rx_t                                    read_beat_q       [ReadSlots];
+  voq_idx_t    [    Lanes-1:0]            read_voq_q        [ReadSlots];
+  logic        [    Lanes-1:0]            read_bank_q       [ReadSlots];
+  logic        [    Lanes-1:0]            read_exists_q     [ReadSlots];
+  logic        [    Lanes-1:0]            read_fresh_q      [ReadSlots];
+  tail_t       [    Lanes-1:0]            read_tail_q       [ReadSlots];
+  logic        [    Lanes-1:0]            read_freed_fresh_q[ReadSlots];
+  page_count_t [    Lanes-1:0]            read_freed_q      [ReadSlots];
+  logic                                   read_push_q;
+  logic                                   read_pop_q;
 
-  logic                               s2_finish;
-  logic                               s2_accept;
-  logic                               read_accept;
-  logic                               read_move;
-  logic                               take_seal;
-  logic                               s1_take;
-  logic                               s1_offer;
-  voq_idx_t    [Lanes-1:0]            s1_voq;
-  logic        [Lanes-1:0]            s1_lookup;
-  logic        [Lanes-1:0]            done_d;
-  logic        [Lanes-1:0]            s1_bank;
-  logic        [Lanes-1:0]            s1_decided;
-  logic        [Lanes-1:0][Lanes-1:0] s1_hit;
-  logic        [Lanes-1:0]            s1_pending;
+  logic                                   s2_finish;
+  logic                                   s2_accept;
+  logic                                   read_accept;
+  logic                                   read_move;
+  logic                                   take_seal;
+  logic                                   s1_take;
+  logic                                   s1_offer;
+  voq_idx_t    [    Lanes-1:0]            s1_voq;
+  logic        [    Lanes-1:0]            s1_lookup;
+  logic        [    Lanes-1:0]            done_d;
+  logic        [    Lanes-1:0]            s1_bank;
+  logic        [    Lanes-1:0]            s1_decided;
+  logic        [    Lanes-1:0][Lanes-1:0] s1_hit;
+  logic        [    Lanes-1:0]            s1_pending;
 
   assign take_seal   = seal_valid && (!beat_valid || seal_turn_q);
   assign s2_accept   = !s2_valid_q || s2_finish;
-  assign read_move   = read_valid_q && s2_accept;
-  assign read_accept = !read_valid_q || s2_accept;
+  assign read_move   = read_valid_q[read_pop_q] && s2_accept;
+  assign read_accept = !read_valid_q[read_push_q];
   assign beat_ready  = read_accept && !take_seal;
   assign seal_ready  = read_accept && take_seal;
   assign s1_offer    = beat_valid || seal_valid;
@@ -247,78 +250,95 @@ module fl_adm_tail #(
 
   // The words are taken from the tables once and then follow the writes of
   // stage 2, so stage 2 starts from flops and not from the table outputs.
-  tail_t       [Lanes-1:0]            read_tail;
-  page_count_t [Lanes-1:0]            read_freed;
-  logic        [Lanes-1:0][Lanes-1:0] read_hit;
-  tail_t       [Lanes-1:0]            read_tail_next;
-  logic        [Lanes-1:0]            read_exists_next;
+  // Two slots, taken and left in order, let stage 1 take an operation
+  // whenever the next slot is free, so the stage 2 decision stays off the
+  // ready of the input skids. The slot taken last is the only fresh one.
+  tail_t       [Lanes-1:0]            read_tail       [ReadSlots];
+  page_count_t [Lanes-1:0]            read_freed      [ReadSlots];
+  logic        [Lanes-1:0][Lanes-1:0] read_hit        [ReadSlots];
+  tail_t       [Lanes-1:0]            read_tail_next  [ReadSlots];
+  logic        [Lanes-1:0]            read_exists_next[ReadSlots];
 
   always_comb begin
-    for (int l = 0; l < Lanes; l++) begin
-      read_tail[l]  = read_fresh_q[l] ? tail_rdata[read_bank_q[l]][l] : read_tail_q[l];
-      read_freed[l] = read_freed_fresh_q[l] ? freed_rd_data[l] : read_freed_q[l];
-      for (int k = 0; k < Lanes; k++) begin
-        read_hit[l][k] = lane_go[k] && lane_write[k] && (lane_write_voq[k] == read_voq_q[l]);
+    for (int s = 0; s < ReadSlots; s++) begin
+      for (int l = 0; l < Lanes; l++) begin
+        read_tail[s][l] = read_fresh_q[s][l] ? tail_rdata[read_bank_q[s][l]][l] : read_tail_q[s][l];
+        read_freed[s][l] = read_freed_fresh_q[s][l] ? freed_rd_data[l] : read_freed_q[s][l];
+        for (int k = 0; k < Lanes; k++) begin
+          read_hit[s][l][k] = lane_go[k] && lane_write[k] &&
+                              (lane_write_voq[k] == read_voq_q[s][l]);
+        end
+        if (read_hit[s][l][1]) begin
+          read_tail_next[s][l] = lane_write_data[1];
+        end else if (read_hit[s][l][0]) begin
+          read_tail_next[s][l] = lane_write_data[0];
+        end else begin
+          read_tail_next[s][l] = read_tail[s][l];
+        end
+        read_exists_next[s][l] = read_exists_q[s][l] || (read_hit[s][l] != '0);
       end
-      if (read_hit[l][1]) begin
-        read_tail_next[l] = lane_write_data[1];
-      end else if (read_hit[l][0]) begin
-        read_tail_next[l] = lane_write_data[0];
-      end else begin
-        read_tail_next[l] = read_tail[l];
-      end
-      read_exists_next[l] = read_exists_q[l] || (read_hit[l] != '0);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q       <= 1'b0;
-      read_seal_q        <= 1'b0;
-      read_exists_q      <= '0;
-      read_fresh_q       <= '0;
-      read_freed_fresh_q <= '0;
+      read_valid_q <= '0;
+      read_seal_q  <= '0;
+      read_push_q  <= 1'b0;
+      read_pop_q   <= 1'b0;
+      for (int s = 0; s < ReadSlots; s++) begin
+        read_exists_q[s]      <= '0;
+        read_fresh_q[s]       <= '0;
+        read_freed_fresh_q[s] <= '0;
+      end
     end else begin
-      if (s1_take) begin
-        read_valid_q <= 1'b1;
-        read_seal_q  <= take_seal;
-        for (int l = 0; l < Lanes; l++) begin
-          read_fresh_q[l] <= !(s1_decided[l] || s1_pending[l]);
-          read_exists_q[l] <= s1_decided[l] || s1_pending[l] || voq_valid_q[voq_addr_t'(s1_voq[l])];
-          read_freed_fresh_q[l] <= 1'b1;
+      read_push_q <= read_push_q ^ s1_take;
+      read_pop_q  <= read_pop_q ^ read_move;
+      for (int s = 0; s < ReadSlots; s++) begin
+        if (s1_take && (read_push_q == 1'(s))) begin
+          read_valid_q[s] <= 1'b1;
+          read_seal_q[s]  <= take_seal;
+          for (int l = 0; l < Lanes; l++) begin
+            read_fresh_q[s][l] <= !(s1_decided[l] || s1_pending[l]);
+            read_exists_q[s][l] <= s1_decided[l] || s1_pending[l] ||
+                                   voq_valid_q[voq_addr_t'(s1_voq[l])];
+            read_freed_fresh_q[s][l] <= 1'b1;
+          end
+        end else begin
+          if (read_move && (read_pop_q == 1'(s))) begin
+            read_valid_q[s] <= 1'b0;
+          end
+          read_exists_q[s]      <= read_exists_next[s];
+          read_fresh_q[s]       <= '0;
+          read_freed_fresh_q[s] <= '0;
         end
-      end else begin
-        if (read_move) begin
-          read_valid_q <= 1'b0;
-        end
-        read_exists_q      <= read_exists_next;
-        read_fresh_q       <= '0;
-        read_freed_fresh_q <= '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_take) begin
-      read_beat_q <= beat;
-      for (int l = 0; l < Lanes; l++) begin
-        read_beat_q.seg[l].valid <= beat.seg[l].valid && !take_seal;
-      end
-      read_seal_req_q <= seal;
-      for (int l = 0; l < Lanes; l++) begin
-        read_voq_q[l]  <= s1_voq[l];
-        read_bank_q[l] <= s1_bank[l];
-        if (lane_go[1] && s1_hit[l][1]) begin
-          read_tail_q[l] <= lane_write_data[1];
-        end else if (lane_go[0] && s1_hit[l][0]) begin
-          read_tail_q[l] <= lane_write_data[0];
-        end else begin
-          read_tail_q[l] <= table_wdata_q[s1_bank[l]];
+    for (int s = 0; s < ReadSlots; s++) begin
+      if (s1_take && (read_push_q == 1'(s))) begin
+        read_beat_q[s] <= beat;
+        for (int l = 0; l < Lanes; l++) begin
+          read_beat_q[s].seg[l].valid <= beat.seg[l].valid && !take_seal;
         end
+        read_seal_req_q[s] <= seal;
+        for (int l = 0; l < Lanes; l++) begin
+          read_voq_q[s][l]  <= s1_voq[l];
+          read_bank_q[s][l] <= s1_bank[l];
+          if (lane_go[1] && s1_hit[l][1]) begin
+            read_tail_q[s][l] <= lane_write_data[1];
+          end else if (lane_go[0] && s1_hit[l][0]) begin
+            read_tail_q[s][l] <= lane_write_data[0];
+          end else begin
+            read_tail_q[s][l] <= table_wdata_q[s1_bank[l]];
+          end
+        end
+      end else begin
+        read_tail_q[s]  <= read_tail_next[s];
+        read_freed_q[s] <= read_freed[s];
       end
-    end else begin
-      read_tail_q  <= read_tail_next;
-      read_freed_q <= read_freed;
     end
   end
 
@@ -495,11 +515,11 @@ module fl_adm_tail #(
     commit_tag_t read_tag;
     commit_tag_t s2_tag;
 
-    read_tag = read_tail[0].last_tag;
+    read_tag = read_tail[read_pop_q][0].last_tag;
     s2_tag   = s2_tail_q[0].last_tag;
     if (read_move) begin
-      s2_live_d = (read_hit[0] != '0) ||
-                  (tag_held[read_tag] && (tag_voq[read_tag] == read_voq_q[0]));
+      s2_live_d = (read_hit[read_pop_q][0] != '0) ||
+                  (tag_held[read_tag] && (tag_voq[read_tag] == read_voq_q[read_pop_q][0]));
     end else begin
       s2_live_d = tag_held[s2_tag] && (tag_voq[s2_tag] == s2_voq_q[0]);
     end
@@ -534,9 +554,9 @@ module fl_adm_tail #(
 
       if (read_move) begin
         s2_valid_q  <= 1'b1;
-        s2_seal_q   <= read_seal_q;
+        s2_seal_q   <= read_seal_q[read_pop_q];
         s2_done_q   <= '0;
-        s2_exists_q <= read_exists_next;
+        s2_exists_q <= read_exists_next[read_pop_q];
       end else if (s2_valid_q) begin
         s2_valid_q <= !s2_finish;
         s2_done_q  <= done_d;
@@ -549,12 +569,12 @@ module fl_adm_tail #(
 
   always_ff @(posedge clk) begin
     if (read_move) begin
-      s2_beat_q     <= read_beat_q;
-      s2_seal_req_q <= read_seal_req_q;
-      s2_voq_q      <= read_voq_q;
-      s2_bank_q     <= read_bank_q;
-      s2_tail_q     <= read_tail_next;
-      s2_freed_q    <= read_freed;
+      s2_beat_q     <= read_beat_q[read_pop_q];
+      s2_seal_req_q <= read_seal_req_q[read_pop_q];
+      s2_voq_q      <= read_voq_q[read_pop_q];
+      s2_bank_q     <= read_bank_q[read_pop_q];
+      s2_tail_q     <= read_tail_next[read_pop_q];
+      s2_freed_q    <= read_freed[read_pop_q];
     end else if (s2_follow) begin
       s2_tail_q[1] <= lane_write_data[0];
     end
@@ -576,6 +596,11 @@ module fl_adm_tail #(
       lane_go[0] && !s2_seal_q && s2_beat_q.seg[0].valid && s2_beat_q.seg[0].sop |->
       !open_q.active)
   else $error("packet start while a packet is open");
+
+  a_read_slots_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid_q[!read_pop_q] |-> read_valid_q[read_pop_q] && (read_push_q == read_pop_q))
+  else $error("read slots out of order");
 
   a_seal_no_segments :
   assert property (@(posedge clk) disable iff (!rst_n)
