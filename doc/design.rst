@@ -377,6 +377,11 @@ with the delimiter filled in. Bytes past the packet end in its last word are
 written as zero. Every write is a one-beat burst with ``last`` set and a
 commit tag.
 
+Stage 2 stages the words of each segment beside the lanes, with the bytes
+past the packet end zeroed and word 0 left for the delimiter at a packet
+start, and stage 3 registers them in every cycle. The lane decisions gate
+only the control fields of the write plan.
+
 When a packet ends in segment 0 and the next packet, of the same VOQ, starts
 in segment 1 of the same beat, the memory beat that holds the end of the first
 record becomes the first beat of the second and is written once, with the first

@@ -157,14 +157,14 @@ final outcome. Line numbers are those of the draw.
      - ``fl_adm 2``
      - left the table
    * - m005
-     - ``fl_adm/fl_adm_lane.sv:363``
+     - ``fl_adm/fl_adm_lane.sv:366``
      - data
      - ``lane_event.close = 1'b1;``
      - ``lane_event.close = 1'b0;``
      - ``fl_adm 2``
      - killed
    * - m006
-     - ``fl_adm/fl_adm_lane.sv:299``
+     - ``fl_adm/fl_adm_lane.sv:302``
      - data
      - ``w_tag = commit_tag_t'(int'(tag_next) + tags_used);``
      - ``w_tag = commit_tag_t'(int'(tag_next) - tags_used);``
@@ -340,7 +340,7 @@ final outcome. Line numbers are those of the draw.
      - killed
 
    * - m031
-     - ``fl_adm/fl_adm_lane.sv:212``
+     - ``fl_adm/fl_adm_lane.sv:215``
      - control
      - ``tail_exists = 1'b1;``
      - ``tail_exists = 1'b0;``
@@ -397,7 +397,9 @@ m010 and m020 were run again there and killed, and m022 stays waived.
 
 The seal's commit tag check moved out of the lane module, which took one
 port declaration off it and moved the lines of m005, m006 and m031 up by
-one. Each row names its line's new place with the same text.
+one. The segment data then moved out of the lanes, and the lint waiver on
+the lane's segment copy moved the same lines down by three. Each row names
+its line's new place with the same text.
 
 4 Survivors
 ===========

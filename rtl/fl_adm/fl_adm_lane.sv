@@ -114,7 +114,10 @@ module fl_adm_lane #(
     class_t            lane_cls;
     logic              fits;
     logic              placed;
+    // The segment's data is staged beside the lanes
+    // verilator lint_off UNUSEDSIGNAL
     fl_rx_seg_t        seg;
+    // verilator lint_on UNUSEDSIGNAL
     tail_t             tail;
     logic              tail_exists;
     logic              in_flight;
@@ -387,8 +390,6 @@ module fl_adm_lane #(
         lane_plan.valid      = 1'b1;
         lane_plan.sop        = seg.sop;
         lane_plan.eop        = seg.eop;
-        lane_plan.data       = seg.data;
-        lane_plan.bytes      = seg.bytes;
         lane_plan.page       = w_page;
         lane_plan.word       = w_word;
         lane_plan.next_page  = next_page;

@@ -365,6 +365,34 @@ module fl_adm_lanes #(
   end
 
   // ==========================================================================
+  // Segment words
+  // ==========================================================================
+
+  // Staged from the stage 2 registers beside the lanes and passed on whether
+  // or not a lane goes, so the lane decisions do not reach the data. Bytes
+  // past the packet end are zeroed, and a packet start leaves word 0 for the
+  // delimiter.
+  logic [Lanes-1:0][SegWords:0][WordBits-1:0] seg_words;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      logic [SegBits-1:0] kept;
+
+      for (int b = 0; b < SegBytes; b++) begin
+        kept[8*b+:8] = (b < int'(s2_beat.seg[l].bytes)) ? s2_beat.seg[l].data[8*b+:8] : 8'h00;
+      end
+      seg_words[l] = '0;
+      for (int w = 0; w < SegWords; w++) begin
+        if (s2_beat.seg[l].sop) begin
+          seg_words[l][w+1] = kept[WordBits*w+:WordBits];
+        end else begin
+          seg_words[l][w] = kept[WordBits*w+:WordBits];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Work of the lanes that go
   // ==========================================================================
 
@@ -430,6 +458,10 @@ module fl_adm_lanes #(
     // The beat carried into lane 1's record is written with that record
     if (go[1] && carried[1]) begin
       plan[0].emit_acc = 1'b0;
+    end
+
+    for (int l = 0; l < Lanes; l++) begin
+      plan[l].words = seg_words[l];
     end
   end
 

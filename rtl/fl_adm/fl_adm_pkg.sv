@@ -100,25 +100,24 @@ package fl_adm_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic               valid;
-    logic               sop;
-    logic               eop;
-    logic [SegBits-1:0] data;
-    logic [6:0]         bytes;
-    page_t              page;
-    word_idx_t          word;
-    page_t              next_page;
-    lane_words_t        count;
-    lane_words_t        spill;
-    logic               complete;
-    logic               page_cross;
-    logic               to_held;
-    logic               emit_done;
-    logic               emit_acc;
-    logic               emit_held;
-    logic               carry;
-    commit_tag_t        tag;
-    fl_delim_t          delim;
+    logic                            valid;
+    logic                            sop;
+    logic                            eop;
+    logic [SegWords:0][WordBits-1:0] words;
+    page_t                           page;
+    word_idx_t                       word;
+    page_t                           next_page;
+    lane_words_t                     count;
+    lane_words_t                     spill;
+    logic                            complete;
+    logic                            page_cross;
+    logic                            to_held;
+    logic                            emit_done;
+    logic                            emit_acc;
+    logic                            emit_held;
+    logic                            carry;
+    commit_tag_t                     tag;
+    fl_delim_t                       delim;
   } lane_plan_t;
 
   // ==========================================================================

@@ -35,9 +35,10 @@ module fl_adm_write #(
   // Plan register
   // ==========================================================================
 
-  lane_plan_t [Lanes-1:0] plan_q;
-  lane_plan_t [Lanes-1:0] plan_data_q;
-  logic       [Lanes-1:0] plan_valid_q;
+  lane_plan_t [Lanes-1:0]                           plan_q;
+  lane_plan_t [Lanes-1:0]                           plan_data_q;
+  logic       [Lanes-1:0]                           plan_valid_q;
+  logic       [Lanes-1:0][SegWords:0][WordBits-1:0] plan_words_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -49,11 +50,14 @@ module fl_adm_write #(
     end
   end
 
+  // The words come staged and are taken every cycle, as the lane decisions
+  // gate only the plan's control fields
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
       if (plan[l].valid) begin
         plan_data_q[l] <= plan[l];
       end
+      plan_words_q[l] <= plan[l].words;
     end
   end
 
@@ -61,6 +65,7 @@ module fl_adm_write #(
     plan_q = plan_data_q;
     for (int l = 0; l < Lanes; l++) begin
       plan_q[l].valid = plan_valid_q[l];
+      plan_q[l].words = plan_words_q[l];
     end
   end
 
@@ -72,22 +77,13 @@ module fl_adm_write #(
   words_t shifted2[Lanes];
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    words_t               staged;
-    logic   [SegBits-1:0] kept;
-    logic                 rotate_valid;
+    words_t staged;
+    logic   rotate_valid;
 
-    // Bytes past the end of the packet are zeroed, so padding is written as 0
     always_comb begin
-      for (int b = 0; b < SegBytes; b++) begin
-        kept[8*b+:8] = (b < int'(plan_q[l].bytes)) ? plan_q[l].data[8*b+:8] : 8'h00;
-      end
       staged = '0;
-      for (int w = 0; w < SegWords; w++) begin
-        if (plan_q[l].sop) begin
-          staged[w+1] = kept[WordBits*w+:WordBits];
-        end else begin
-          staged[w] = kept[WordBits*w+:WordBits];
-        end
+      for (int w = 0; w <= SegWords; w++) begin
+        staged[w] = plan_q[l].words[w];
       end
     end
 
