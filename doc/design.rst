@@ -327,6 +327,11 @@ the same bank of the tail table, and when it starts a packet after lane 0 took
 two pages, because admission counts at most one page taken before it. When
 lane 0 itself cannot go, the stage holds.
 
+The room in a port queue is counted from the queue's fill and the beats the
+lanes reserved in the previous cycle, both in flops, so the placement of
+stage 3 does not lead into the lanes. A memory beat carried into the next
+record is reserved by both records, which holds one entry back for a cycle.
+
 The tail table is written one cycle after stage 2 decides a write, so it sees
 a read and a write per copy and bank each cycle. Stage 1 takes the entry from
 the write being decided or the write waiting for the table, the newer first,

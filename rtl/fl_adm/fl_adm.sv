@@ -142,6 +142,7 @@ module fl_adm #(
   commit_t     [   Lanes-1:0]                  end_info;
   lane_plan_t  [   Lanes-1:0]                  plan;
   logic        [         1:0][QueueCountW-1:0] queue_space;
+  logic        [         1:0][            1:0] queue_pushes;
 
   fl_adm_tail #(
       .CFG        (CFG),
@@ -185,6 +186,7 @@ module fl_adm #(
       .end_info         (end_info),
       .plan             (plan),
       .queue_space      (queue_space),
+      .queue_pushes     (queue_pushes),
       .stat             (stat)
   );
 
@@ -199,7 +201,8 @@ module fl_adm #(
       .wr_req_valid(wr_req_valid),
       .wr_req_ready(wr_req_ready),
       .wr_req      (wr_req),
-      .queue_space (queue_space)
+      .queue_space (queue_space),
+      .queue_pushes(queue_pushes)
   );
 
   fl_adm_pages #(

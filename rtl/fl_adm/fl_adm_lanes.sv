@@ -36,6 +36,7 @@ module fl_adm_lanes #(
     input logic [fl_pkg::CommitTagW:0] tags_free,
     input logic tag_live,
     input logic [1:0][QueueCountW-1:0] queue_space,
+    output logic [1:0][1:0] queue_pushes,
     // decisions
     output logic [fl_adm_pkg::Lanes-1:0] lane_go,
     output logic [fl_adm_pkg::Lanes-1:0][1:0] lane_alloc,
@@ -470,12 +471,14 @@ module fl_adm_lanes #(
   // ==========================================================================
 
   always_comb begin
-    open_out    = state[0];
-    supply_take = '0;
+    open_out     = state[0];
+    supply_take  = '0;
+    queue_pushes = '0;
     for (int l = 0; l < Lanes; l++) begin
       if (go[l]) begin
-        open_out    = state[l+1];
-        supply_take = used[l+1].pages;
+        open_out     = state[l+1];
+        supply_take  = used[l+1].pages;
+        queue_pushes = used[l+1].port;
       end
     end
   end

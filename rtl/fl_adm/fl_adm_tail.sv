@@ -54,6 +54,7 @@ module fl_adm_tail #(
     // write plan
     output fl_adm_pkg::lane_plan_t  [   fl_adm_pkg::Lanes-1:0]                  plan,
     input  logic                    [                     1:0][QueueCountW-1:0] queue_space,
+    output logic                    [                     1:0][            1:0] queue_pushes,
     output fl_pkg::fl_adm_stat_t                                                stat
 );
 
@@ -408,6 +409,7 @@ module fl_adm_tail #(
       .tags_free      (tags_free),
       .tag_live       (s2_live_q),
       .queue_space    (queue_space),
+      .queue_pushes   (queue_pushes),
       .lane_go        (lane_go),
       .lane_alloc     (lane_alloc),
       .lane_alloc_cls (lane_alloc_cls),

@@ -14,7 +14,8 @@ module fl_adm_write #(
     output logic                   [                  1:0]                  wr_req_valid,
     input  logic                   [                  1:0]                  wr_req_ready,
     output wr_req_t                [                  1:0]                  wr_req,
-    output logic                   [                  1:0][QueueCountW-1:0] queue_space
+    output logic                   [                  1:0][QueueCountW-1:0] queue_space,
+    input  logic                   [                  1:0][            1:0] queue_pushes
 );
 
   import fl_pkg::*;
@@ -294,7 +295,7 @@ module fl_adm_write #(
   logic  [Ports-1:0][      PushW-1:0] push_count;
   beat_t [Ports-1:0][   MaxEmits-1:0] push_data;
   logic  [Ports-1:0][QueueCountW-1:0] queue_count;
-  logic  [Ports-1:0][      PushW-1:0] pending;
+  logic  [Ports-1:0][      PushW-1:0] reserved_q;
 
   always_comb begin
     push_count = '0;
@@ -309,15 +310,15 @@ module fl_adm_write #(
     end
   end
 
-  // Pushes of the registered plan still count against the space
-  always_comb begin
-    pending = '0;
-    for (int s = 0; s < Slots; s++) begin
-      for (int p = 0; p < Ports; p++) begin
-        if (slot_valid[s] && (slot_beat[s].page[0] == 1'(p))) begin
-          pending[p] = pending[p] + PushW'(1);
-        end
-      end
+  // The beats the lanes counted for the registered plan still count against
+  // the space. They are taken from the lanes and registered, rather than
+  // counted from the plan's slots, to keep the placement off the lane
+  // decisions. A beat carried into the next record is counted twice.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= queue_pushes;
     end
   end
 
@@ -361,7 +362,7 @@ module fl_adm_write #(
       wr_req[p].tag  = head.tag;
     end
 
-    assign queue_space[p] = QueueCountW'(QueueDepth) - queue_count[p] - QueueCountW'(pending[p]);
+    assign queue_space[p] = QueueCountW'(QueueDepth) - queue_count[p] - QueueCountW'(reserved_q[p]);
   end
 
   // ==========================================================================
@@ -386,10 +387,15 @@ module fl_adm_write #(
   assert property (@(posedge clk) disable iff (!rst_n) emits <= MaxEmits)
   else $error("more beats in a cycle than the queues take");
 
+  a_pushes_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_count[0] <= reserved_q[0] && push_count[1] <= reserved_q[1])
+  else $error("beats pushed past the lanes' reservation");
+
   a_space_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(queue_count[0]) + int'(pending[0]) <= QueueDepth &&
-      int'(queue_count[1]) + int'(pending[1]) <= QueueDepth)
+      int'(queue_count[0]) + int'(push_count[0]) <= QueueDepth &&
+      int'(queue_count[1]) + int'(push_count[1]) <= QueueDepth)
   else $error("beats pushed without reserved space");
 
   a_continues_acc :
