@@ -361,8 +361,10 @@ for the VOQ, the empty tail page included. The freed count is kept per VOQ
 in its own table, updated when ``free`` returns a page, by way of a page
 owner table that maps each page to its VOQ. Pages per class and pages in use
 are counters in flops. A page returned on ``free`` leaves the pages in use at
-once and the VOQ and class counts three cycles later, and in that time it
-still counts as held.
+once and the VOQ and class counts four cycles later, and in that time it
+still counts as held. The owner table's word is registered before the freed
+count is read, so the valid bit lookup and the read enables start from
+flops.
 
 The second packet start of a beat is decided after the first one's pages are
 counted. The pages of a packet are counted as they are taken, so a packet

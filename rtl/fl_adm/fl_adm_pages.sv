@@ -246,17 +246,17 @@ module fl_adm_pages #(
   end
 
   // closes on their way to the skip table
-  page_addr_t              last_rdata;
-  logic                    close_pop;
-  logic                    close_valid_q;
-  skip_t                   close_entry_q;
-  logic                    close_held_q;
-  commit_tag_t             close_tag_q;
-  logic                    skip_valid_q;
-  page_addr_t              skip_page_q;
-  skip_t                   skip_entry_q;
-  logic                    skip_held_q;
-  commit_tag_t             skip_tag_q;
+  page_addr_t  last_rdata;
+  logic        close_pop;
+  logic        close_valid_q;
+  skip_t       close_entry_q;
+  logic        close_held_q;
+  commit_tag_t close_tag_q;
+  logic        skip_valid_q;
+  page_addr_t  skip_page_q;
+  skip_t       skip_entry_q;
+  logic        skip_held_q;
+  commit_tag_t skip_tag_q;
 
   assign event_push_count = 2'(event_valid_q[0]) + 2'(event_valid_q[1]);
 
@@ -473,6 +473,8 @@ module fl_adm_pages #(
   );
 
   logic                       lookup_q;
+  logic                       fetch_q;
+  voq_idx_t                   fetch_voq_q;
   logic                       count_q;
   voq_idx_t                   count_voq_q;
   logic                       count_exists_q;
@@ -490,22 +492,29 @@ module fl_adm_pages #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_q      <= 1'b0;
+      fetch_q       <= 1'b0;
       count_q       <= 1'b0;
       freed_valid_q <= '0;
     end else begin
       lookup_q <= free_push;
-      count_q  <= lookup_q;
+      fetch_q  <= lookup_q;
+      count_q  <= fetch_q;
       if (freed_we) begin
         freed_valid_q[voq_addr_t'(freed_wvoq)] <= 1'b1;
       end
     end
   end
 
+  // The owner word is registered before the freed count is read, to keep
+  // the owner table's output off the valid bit lookup and the read enables
   always_ff @(posedge clk) begin
     if (lookup_q) begin
-      count_voq_q           <= lookup_voq;
-      count_exists_q        <= freed_valid_q[voq_addr_t'(lookup_voq)];
-      count_forward_q       <= freed_we && (freed_wvoq == lookup_voq);
+      fetch_voq_q <= lookup_voq;
+    end
+    if (fetch_q) begin
+      count_voq_q           <= fetch_voq_q;
+      count_exists_q        <= freed_valid_q[voq_addr_t'(fetch_voq_q)];
+      count_forward_q       <= freed_we && (freed_wvoq == fetch_voq_q);
       count_forward_value_q <= freed_wdata;
     end
   end
@@ -528,8 +537,8 @@ module fl_adm_pages #(
       assign raddr = voq_addr_t'(freed_rd_voq[c]);
       assign re    = freed_rd_en[c] && freed_valid_q[raddr];
     end else begin : g_update
-      assign raddr = voq_addr_t'(lookup_voq);
-      assign re    = lookup_q && freed_valid_q[raddr];
+      assign raddr = voq_addr_t'(fetch_voq_q);
+      assign re    = fetch_q && freed_valid_q[raddr];
     end
 
     fl_ram_1r1w #(
