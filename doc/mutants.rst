@@ -399,7 +399,8 @@ The seal's commit tag check moved out of the lane module, which took one
 port declaration off it and moved the lines of m005, m006 and m031 up by
 one. The segment data then moved out of the lanes, and the lint waiver on
 the lane's segment copy moved the same lines down by three. Each row names
-its line's new place with the same text.
+its line's new place with the same text, and m005, m006 and m031 were run
+again there and killed, as was m003 after a change to the page tables.
 
 4 Survivors
 ===========
