@@ -298,7 +298,8 @@ Stage      Work
 =========  =================================================================
 1          Choose an rx beat or a seal request. Read the VOQ tail table and
            the freed page count of each packet start.
-Read       Register the tail entries and freed page counts read in stage 1.
+Read       Hold up to two operations with the tail entries and freed page
+           counts read in stage 1.
 2          Per segment lane, in segment order: admission, commit tag, start
            position, page allocation and linking, tail write-back at the
            packet end, and the write plan of the lane.
@@ -308,7 +309,8 @@ Port       One queue of eight beats per AXI port, one beat a cycle out.
 =========  =================================================================
 
 A seal request takes a turn in stage 1 in place of an rx beat. When both
-wait, the two alternate, so neither is starved.
+wait, the two alternate, so neither is starved. Stage 1 clears the segment
+valid bits of a seal's operation, so lane 1 sees no seal flag and idles.
 
 Stage 2 processes lane 0 and then lane 1 in one cycle. Lane 1 is worked out
 from lane 0's results whether or not lane 0 goes, and goes only after it. A
@@ -325,6 +327,11 @@ the same bank of the tail table, and when it starts a packet after lane 0 took
 two pages, because admission counts at most one page taken before it. When
 lane 0 itself cannot go, the stage holds.
 
+The room in a port queue is counted from the queue's fill and the beats the
+lanes reserved in the previous cycle, both in flops, so the placement of
+stage 3 does not lead into the lanes. A memory beat carried into the next
+record is reserved by both records, which holds one entry back for a cycle.
+
 The tail table is written one cycle after stage 2 decides a write, so it sees
 a read and a write per copy and bank each cycle. Stage 1 takes the entry from
 the write being decided or the write waiting for the table, the newer first,
@@ -333,8 +340,17 @@ starts from flops and not from the table outputs. The tail table and the freed
 page counts are read for the operation that stage 1 offers, taken or not, so
 the stall of stage 2 does not reach the read enables. The read stage uses the
 words only in the cycle after its operation was taken. While an operation
-waits in the read stage or in stage 2, its copies of the entries follow the
-writes of stage 2.
+waits in the read stage, its copies of the entries follow the writes of
+stage 2. In stage 2 only lane 1's copy follows, and only a write of lane 0,
+because a lane that goes is done and lane 1 going finishes the operation.
+
+The read stage has two slots, filled and emptied in order. Stage 1 takes an
+operation whenever the next slot is free, so the ready of the rx and seal
+skid buffers comes from flops and not from the decision of stage 2. While
+stage 2 takes an operation every cycle, one slot is in use and the latency
+is that of a single register. The second slot fills only while stage 2
+holds, and it keeps stage 2 busy in the cycle that stage 1 needs to see a
+free slot again.
 
 5.2 Admission and page counts
 -----------------------------
@@ -345,8 +361,10 @@ for the VOQ, the empty tail page included. The freed count is kept per VOQ
 in its own table, updated when ``free`` returns a page, by way of a page
 owner table that maps each page to its VOQ. Pages per class and pages in use
 are counters in flops. A page returned on ``free`` leaves the pages in use at
-once and the VOQ and class counts three cycles later, and in that time it
-still counts as held.
+once and the VOQ and class counts four cycles later, and in that time it
+still counts as held. The owner table's word is registered before the freed
+count is read, so the valid bit lookup and the read enables start from
+flops.
 
 The second packet start of a beat is decided after the first one's pages are
 counted. The pages of a packet are counted as they are taken, so a packet
@@ -365,6 +383,11 @@ the delimiter, is kept in a register until the packet ends and is then written
 with the delimiter filled in. Bytes past the packet end in its last word are
 written as zero. Every write is a one-beat burst with ``last`` set and a
 commit tag.
+
+Stage 2 stages the words of each segment beside the lanes, with the bytes
+past the packet end zeroed and word 0 left for the delimiter at a packet
+start, and stage 3 registers them in every cycle. The lane decisions gate
+only the control fields of the write plan.
 
 When a packet ends in segment 0 and the next packet, of the same VOQ, starts
 in segment 1 of the same beat, the memory beat that holds the end of the first
@@ -490,7 +513,12 @@ page, the page holds at least one word, and no packet of the VOQ is admitted
 and not committed: the tag named in the tail entry is free or belongs to
 another VOQ, and the open packet is of another VOQ. On a grant the page's
 word count is frozen as its ``fill``, the next page is taken and linked, and
-the VOQ's next record starts on it. Granted and refused responses go through
+the VOQ's next record starts on it. The tag check is formed a cycle ahead
+and registered, as the operation enters stage 2 and again in every cycle it
+waits there, from the tail entry as it will stand and the tags that stay busy
+after this cycle's commit. A tail written in that cycle counts as a packet
+not committed, because its packet ends then and commits two cycles later at
+the earliest. Granted and refused responses go through
 the page event queue in order, and each leaves one cycle after its event is
 written, so a metadata read issued on a grant sees the link.
 

@@ -43,8 +43,7 @@ module fl_adm_lane #(
     input logic [2:0] event_space,
     input fl_pkg::commit_tag_t tag_next,
     input logic [fl_pkg::CommitTagW:0] tags_free,
-    input logic [fl_adm_pkg::TagCount-1:0] tag_busy,
-    input fl_adm_pkg::voq_idx_t [fl_adm_pkg::TagCount-1:0] tag_voq,
+    input logic tag_live,
     input logic [1:0][QueueCountW-1:0] queue_space,
     // decision and the lane's work, applied only when it goes
     output logic go,
@@ -115,7 +114,10 @@ module fl_adm_lane #(
     class_t            lane_cls;
     logic              fits;
     logic              placed;
+    // The segment's data is staged beside the lanes
+    // verilator lint_off UNUSEDSIGNAL
     fl_rx_seg_t        seg;
+    // verilator lint_on UNUSEDSIGNAL
     tail_t             tail;
     logic              tail_exists;
     logic              in_flight;
@@ -219,7 +221,7 @@ module fl_adm_lane #(
       // Seal request
       // ------------------------------------------------------------------
 
-      in_flight = (tail_exists && tag_busy[tail.last_tag] && (tag_voq[tail.last_tag] == voq)) ||
+      in_flight = (tail_exists && tag_live) ||
                   (state_in.active && state_in.write && (state_in.voq == voq));
       seal_ok = tail_exists && !in_flight && (tail.page == seal_req.page) && (tail.word != '0);
       lane_cls = class_t'(voq);
@@ -388,8 +390,6 @@ module fl_adm_lane #(
         lane_plan.valid      = 1'b1;
         lane_plan.sop        = seg.sop;
         lane_plan.eop        = seg.eop;
-        lane_plan.data       = seg.data;
-        lane_plan.bytes      = seg.bytes;
         lane_plan.page       = w_page;
         lane_plan.word       = w_word;
         lane_plan.next_page  = next_page;

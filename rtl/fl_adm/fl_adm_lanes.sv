@@ -34,9 +34,9 @@ module fl_adm_lanes #(
     input logic [2:0] event_space,
     input fl_pkg::commit_tag_t tag_next,
     input logic [fl_pkg::CommitTagW:0] tags_free,
-    input logic [fl_adm_pkg::TagCount-1:0] tag_busy,
-    input fl_adm_pkg::voq_idx_t [fl_adm_pkg::TagCount-1:0] tag_voq,
+    input logic tag_live,
     input logic [1:0][QueueCountW-1:0] queue_space,
+    output logic [1:0][1:0] queue_pushes,
     // decisions
     output logic [fl_adm_pkg::Lanes-1:0] lane_go,
     output logic [fl_adm_pkg::Lanes-1:0][1:0] lane_alloc,
@@ -177,8 +177,7 @@ module fl_adm_lanes #(
       .event_space (event_space),
       .tag_next    (tag_next),
       .tags_free   (tags_free),
-      .tag_busy    (tag_busy),
-      .tag_voq     (tag_voq),
+      .tag_live    (tag_live),
       .queue_space (queue_space),
       .go          (first.go),
       .alloc       (first.alloc),
@@ -238,8 +237,7 @@ module fl_adm_lanes #(
         .event_space (event_space),
         .tag_next    (tag_next),
         .tags_free   (tags_free),
-        .tag_busy    (tag_busy),
-        .tag_voq     (tag_voq),
+        .tag_live    (tag_live),
         .queue_space (queue_space),
         .go          (first_as[v].go),
         .alloc       (first_as[v].alloc),
@@ -263,6 +261,8 @@ module fl_adm_lanes #(
         .drop_cls    (first_as[v].drop_cls)
     );
 
+    // A seal runs in lane 0 alone and stage 1 clears the segments of its
+    // operation, so lane 1 does not wait for the seal flag
     fl_adm_lane #(
         .seal_req_t   (seal_req_t),
         .commit_t     (commit_t),
@@ -271,7 +271,7 @@ module fl_adm_lanes #(
         .AssumeOutcome(1'b0),
         .AssumedAdmit (1'b0)
     ) u_lane1 (
-        .seal        (s2_seal),
+        .seal        (1'b0),
         .seal_req    (s2_seal_req),
         .lane_seg    (s2_beat.seg[1]),
         .done        (s2_done[1]),
@@ -298,8 +298,7 @@ module fl_adm_lanes #(
         .event_space (event_space),
         .tag_next    (tag_next),
         .tags_free   (tags_free),
-        .tag_busy    (tag_busy),
-        .tag_voq     (tag_voq),
+        .tag_live    (tag_live),
         .queue_space (queue_space),
         .go          (second_as[v].go),
         .alloc       (second_as[v].alloc),
@@ -363,6 +362,34 @@ module fl_adm_lanes #(
       admit[l]          = result[l].admit;
       drop[l]           = result[l].drop;
       drop_cls[l]       = result[l].drop_cls;
+    end
+  end
+
+  // ==========================================================================
+  // Segment words
+  // ==========================================================================
+
+  // Staged from the stage 2 registers beside the lanes and passed on whether
+  // or not a lane goes, so the lane decisions do not reach the data. Bytes
+  // past the packet end are zeroed, and a packet start leaves word 0 for the
+  // delimiter.
+  logic [Lanes-1:0][SegWords:0][WordBits-1:0] seg_words;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      logic [SegBits-1:0] kept;
+
+      for (int b = 0; b < SegBytes; b++) begin
+        kept[8*b+:8] = (b < int'(s2_beat.seg[l].bytes)) ? s2_beat.seg[l].data[8*b+:8] : 8'h00;
+      end
+      seg_words[l] = '0;
+      for (int w = 0; w < SegWords; w++) begin
+        if (s2_beat.seg[l].sop) begin
+          seg_words[l][w+1] = kept[WordBits*w+:WordBits];
+        end else begin
+          seg_words[l][w] = kept[WordBits*w+:WordBits];
+        end
+      end
     end
   end
 
@@ -433,6 +460,10 @@ module fl_adm_lanes #(
     if (go[1] && carried[1]) begin
       plan[0].emit_acc = 1'b0;
     end
+
+    for (int l = 0; l < Lanes; l++) begin
+      plan[l].words = seg_words[l];
+    end
   end
 
   // ==========================================================================
@@ -440,12 +471,14 @@ module fl_adm_lanes #(
   // ==========================================================================
 
   always_comb begin
-    open_out    = state[0];
-    supply_take = '0;
+    open_out     = state[0];
+    supply_take  = '0;
+    queue_pushes = '0;
     for (int l = 0; l < Lanes; l++) begin
       if (go[l]) begin
-        open_out    = state[l+1];
-        supply_take = used[l+1].pages;
+        open_out     = state[l+1];
+        supply_take  = used[l+1].pages;
+        queue_pushes = used[l+1].port;
       end
     end
   end

@@ -41,8 +41,8 @@ module fl_adm_tail #(
     // commit tags
     input  fl_pkg::commit_tag_t                                                 tag_next,
     input  logic                    [    fl_pkg::CommitTagW:0]                  tags_free,
-    input  logic                    [fl_adm_pkg::TagCount-1:0]                  tag_busy,
     input  fl_adm_pkg::voq_idx_t    [fl_adm_pkg::TagCount-1:0]                  tag_voq,
+    input  logic                    [fl_adm_pkg::TagCount-1:0]                  tag_held,
     output logic                    [   fl_adm_pkg::Lanes-1:0]                  tag_alloc,
     output fl_adm_pkg::voq_idx_t    [   fl_adm_pkg::Lanes-1:0]                  tag_alloc_voq,
     output logic                    [   fl_adm_pkg::Lanes-1:0]                  beats_valid,
@@ -54,6 +54,7 @@ module fl_adm_tail #(
     // write plan
     output fl_adm_pkg::lane_plan_t  [   fl_adm_pkg::Lanes-1:0]                  plan,
     input  logic                    [                     1:0][QueueCountW-1:0] queue_space,
+    output logic                    [                     1:0][            1:0] queue_pushes,
     output fl_pkg::fl_adm_stat_t                                                stat
 );
 
@@ -65,6 +66,7 @@ module fl_adm_tail #(
   localparam int BankDepth = CFG.voqs / Banks;
   localparam int BankAddrW = $clog2(BankDepth);
   localparam int TailW = $bits(tail_t);
+  localparam int ReadSlots = 2;
 
   typedef logic [VoqIdxW-1:0] voq_addr_t;
 
@@ -148,57 +150,59 @@ module fl_adm_tail #(
   end
 
   // lane results used from stage 1 on
-  logic        [Lanes-1:0]            lane_go;
-  logic        [Lanes-1:0]            lane_write;
-  voq_idx_t    [Lanes-1:0]            lane_write_voq;
-  tail_t       [Lanes-1:0]            lane_write_data;
+  logic        [    Lanes-1:0]            lane_go;
+  logic        [    Lanes-1:0]            lane_write;
+  voq_idx_t    [    Lanes-1:0]            lane_write_voq;
+  tail_t       [    Lanes-1:0]            lane_write_data;
 
   // ==========================================================================
   // Stage 1: operation select and table reads
   // ==========================================================================
 
-  logic                               s2_valid_q;
-  logic                               s2_seal_q;
-  seal_req_t                          s2_seal_req_q;
-  rx_t                                s2_beat_q;
-  logic        [Lanes-1:0]            s2_done_q;
-  voq_idx_t    [Lanes-1:0]            s2_voq_q;
-  logic        [Lanes-1:0]            s2_exists_q;
-  tail_t       [Lanes-1:0]            s2_tail_q;
-  page_count_t [Lanes-1:0]            s2_freed_q;
-  logic                               seal_turn_q;
+  logic                                   s2_valid_q;
+  logic                                   s2_seal_q;
+  seal_req_t                              s2_seal_req_q;
+  rx_t                                    s2_beat_q;
+  logic        [    Lanes-1:0]            s2_done_q;
+  voq_idx_t    [    Lanes-1:0]            s2_voq_q;
+  logic        [    Lanes-1:0]            s2_exists_q;
+  tail_t       [    Lanes-1:0]            s2_tail_q;
+  page_count_t [    Lanes-1:0]            s2_freed_q;
+  logic                                   seal_turn_q;
 
-  logic                               read_valid_q;
-  logic                               read_seal_q;
-  seal_req_t                          read_seal_req_q;
-  rx_t                                read_beat_q;
-  voq_idx_t    [Lanes-1:0]            read_voq_q;
-  logic        [Lanes-1:0]            read_bank_q;
-  logic        [Lanes-1:0]            read_exists_q;
-  logic        [Lanes-1:0]            read_fresh_q;
-  tail_t       [Lanes-1:0]            read_tail_q;
-  logic        [Lanes-1:0]            read_freed_fresh_q;
-  page_count_t [Lanes-1:0]            read_freed_q;
+  logic        [ReadSlots-1:0]            read_valid_q;
+  logic        [ReadSlots-1:0]            read_seal_q;
+  seal_req_t                              read_seal_req_q   [ReadSlots];
+  rx_t                                    read_beat_q       [ReadSlots];
+  voq_idx_t    [    Lanes-1:0]            read_voq_q        [ReadSlots];
+  logic        [    Lanes-1:0]            read_bank_q       [ReadSlots];
+  logic        [    Lanes-1:0]            read_exists_q     [ReadSlots];
+  logic        [    Lanes-1:0]            read_fresh_q      [ReadSlots];
+  tail_t       [    Lanes-1:0]            read_tail_q       [ReadSlots];
+  logic        [    Lanes-1:0]            read_freed_fresh_q[ReadSlots];
+  page_count_t [    Lanes-1:0]            read_freed_q      [ReadSlots];
+  logic                                   read_push_q;
+  logic                                   read_pop_q;
 
-  logic                               s2_finish;
-  logic                               s2_accept;
-  logic                               read_accept;
-  logic                               read_move;
-  logic                               take_seal;
-  logic                               s1_take;
-  logic                               s1_offer;
-  voq_idx_t    [Lanes-1:0]            s1_voq;
-  logic        [Lanes-1:0]            s1_lookup;
-  logic        [Lanes-1:0]            done_d;
-  logic        [Lanes-1:0]            s1_bank;
-  logic        [Lanes-1:0]            s1_decided;
-  logic        [Lanes-1:0][Lanes-1:0] s1_hit;
-  logic        [Lanes-1:0]            s1_pending;
+  logic                                   s2_finish;
+  logic                                   s2_accept;
+  logic                                   read_accept;
+  logic                                   read_move;
+  logic                                   take_seal;
+  logic                                   s1_take;
+  logic                                   s1_offer;
+  voq_idx_t    [    Lanes-1:0]            s1_voq;
+  logic        [    Lanes-1:0]            s1_lookup;
+  logic        [    Lanes-1:0]            done_d;
+  logic        [    Lanes-1:0]            s1_bank;
+  logic        [    Lanes-1:0]            s1_decided;
+  logic        [    Lanes-1:0][Lanes-1:0] s1_hit;
+  logic        [    Lanes-1:0]            s1_pending;
 
   assign take_seal   = seal_valid && (!beat_valid || seal_turn_q);
   assign s2_accept   = !s2_valid_q || s2_finish;
-  assign read_move   = read_valid_q && s2_accept;
-  assign read_accept = !read_valid_q || s2_accept;
+  assign read_move   = read_valid_q[read_pop_q] && s2_accept;
+  assign read_accept = !read_valid_q[read_push_q];
   assign beat_ready  = read_accept && !take_seal;
   assign seal_ready  = read_accept && take_seal;
   assign s1_offer    = beat_valid || seal_valid;
@@ -247,75 +251,95 @@ module fl_adm_tail #(
 
   // The words are taken from the tables once and then follow the writes of
   // stage 2, so stage 2 starts from flops and not from the table outputs.
-  tail_t       [Lanes-1:0]            read_tail;
-  page_count_t [Lanes-1:0]            read_freed;
-  logic        [Lanes-1:0][Lanes-1:0] read_hit;
-  tail_t       [Lanes-1:0]            read_tail_next;
-  logic        [Lanes-1:0]            read_exists_next;
+  // Two slots, taken and left in order, let stage 1 take an operation
+  // whenever the next slot is free, so the stage 2 decision stays off the
+  // ready of the input skids. The slot taken last is the only fresh one.
+  tail_t       [Lanes-1:0]            read_tail       [ReadSlots];
+  page_count_t [Lanes-1:0]            read_freed      [ReadSlots];
+  logic        [Lanes-1:0][Lanes-1:0] read_hit        [ReadSlots];
+  tail_t       [Lanes-1:0]            read_tail_next  [ReadSlots];
+  logic        [Lanes-1:0]            read_exists_next[ReadSlots];
 
   always_comb begin
-    for (int l = 0; l < Lanes; l++) begin
-      read_tail[l]  = read_fresh_q[l] ? tail_rdata[read_bank_q[l]][l] : read_tail_q[l];
-      read_freed[l] = read_freed_fresh_q[l] ? freed_rd_data[l] : read_freed_q[l];
-      for (int k = 0; k < Lanes; k++) begin
-        read_hit[l][k] = lane_go[k] && lane_write[k] && (lane_write_voq[k] == read_voq_q[l]);
+    for (int s = 0; s < ReadSlots; s++) begin
+      for (int l = 0; l < Lanes; l++) begin
+        read_tail[s][l] = read_fresh_q[s][l] ? tail_rdata[read_bank_q[s][l]][l] : read_tail_q[s][l];
+        read_freed[s][l] = read_freed_fresh_q[s][l] ? freed_rd_data[l] : read_freed_q[s][l];
+        for (int k = 0; k < Lanes; k++) begin
+          read_hit[s][l][k] = lane_go[k] && lane_write[k] &&
+                              (lane_write_voq[k] == read_voq_q[s][l]);
+        end
+        if (read_hit[s][l][1]) begin
+          read_tail_next[s][l] = lane_write_data[1];
+        end else if (read_hit[s][l][0]) begin
+          read_tail_next[s][l] = lane_write_data[0];
+        end else begin
+          read_tail_next[s][l] = read_tail[s][l];
+        end
+        read_exists_next[s][l] = read_exists_q[s][l] || (read_hit[s][l] != '0);
       end
-      if (read_hit[l][1]) begin
-        read_tail_next[l] = lane_write_data[1];
-      end else if (read_hit[l][0]) begin
-        read_tail_next[l] = lane_write_data[0];
-      end else begin
-        read_tail_next[l] = read_tail[l];
-      end
-      read_exists_next[l] = read_exists_q[l] || (read_hit[l] != '0);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q       <= 1'b0;
-      read_seal_q        <= 1'b0;
-      read_exists_q      <= '0;
-      read_fresh_q       <= '0;
-      read_freed_fresh_q <= '0;
+      read_valid_q <= '0;
+      read_seal_q  <= '0;
+      read_push_q  <= 1'b0;
+      read_pop_q   <= 1'b0;
+      for (int s = 0; s < ReadSlots; s++) begin
+        read_exists_q[s]      <= '0;
+        read_fresh_q[s]       <= '0;
+        read_freed_fresh_q[s] <= '0;
+      end
     end else begin
-      if (s1_take) begin
-        read_valid_q <= 1'b1;
-        read_seal_q  <= take_seal;
-        for (int l = 0; l < Lanes; l++) begin
-          read_fresh_q[l] <= !(s1_decided[l] || s1_pending[l]);
-          read_exists_q[l] <= s1_decided[l] || s1_pending[l] || voq_valid_q[voq_addr_t'(s1_voq[l])];
-          read_freed_fresh_q[l] <= 1'b1;
+      read_push_q <= read_push_q ^ s1_take;
+      read_pop_q  <= read_pop_q ^ read_move;
+      for (int s = 0; s < ReadSlots; s++) begin
+        if (s1_take && (read_push_q == 1'(s))) begin
+          read_valid_q[s] <= 1'b1;
+          read_seal_q[s]  <= take_seal;
+          for (int l = 0; l < Lanes; l++) begin
+            read_fresh_q[s][l] <= !(s1_decided[l] || s1_pending[l]);
+            read_exists_q[s][l] <= s1_decided[l] || s1_pending[l] ||
+                                   voq_valid_q[voq_addr_t'(s1_voq[l])];
+            read_freed_fresh_q[s][l] <= 1'b1;
+          end
+        end else begin
+          if (read_move && (read_pop_q == 1'(s))) begin
+            read_valid_q[s] <= 1'b0;
+          end
+          read_exists_q[s]      <= read_exists_next[s];
+          read_fresh_q[s]       <= '0;
+          read_freed_fresh_q[s] <= '0;
         end
-      end else begin
-        if (read_move) begin
-          read_valid_q <= 1'b0;
-        end
-        read_exists_q      <= read_exists_next;
-        read_fresh_q       <= '0;
-        read_freed_fresh_q <= '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_take) begin
-      read_beat_q     <= beat;
-      read_seal_req_q <= seal;
-      for (int l = 0; l < Lanes; l++) begin
-        read_voq_q[l]  <= s1_voq[l];
-        read_bank_q[l] <= s1_bank[l];
-        if (lane_go[1] && s1_hit[l][1]) begin
-          read_tail_q[l] <= lane_write_data[1];
-        end else if (lane_go[0] && s1_hit[l][0]) begin
-          read_tail_q[l] <= lane_write_data[0];
-        end else begin
-          read_tail_q[l] <= table_wdata_q[s1_bank[l]];
+    for (int s = 0; s < ReadSlots; s++) begin
+      if (s1_take && (read_push_q == 1'(s))) begin
+        read_beat_q[s] <= beat;
+        for (int l = 0; l < Lanes; l++) begin
+          read_beat_q[s].seg[l].valid <= beat.seg[l].valid && !take_seal;
         end
+        read_seal_req_q[s] <= seal;
+        for (int l = 0; l < Lanes; l++) begin
+          read_voq_q[s][l]  <= s1_voq[l];
+          read_bank_q[s][l] <= s1_bank[l];
+          if (lane_go[1] && s1_hit[l][1]) begin
+            read_tail_q[s][l] <= lane_write_data[1];
+          end else if (lane_go[0] && s1_hit[l][0]) begin
+            read_tail_q[s][l] <= lane_write_data[0];
+          end else begin
+            read_tail_q[s][l] <= table_wdata_q[s1_bank[l]];
+          end
+        end
+      end else begin
+        read_tail_q[s]  <= read_tail_next[s];
+        read_freed_q[s] <= read_freed[s];
       end
-    end else begin
-      read_tail_q  <= read_tail_next;
-      read_freed_q <= read_freed;
     end
   end
 
@@ -325,6 +349,8 @@ module fl_adm_tail #(
 
   open_pkt_t                                     open_q;
   open_pkt_t                                     open_d;
+  logic                                          s2_live_q;
+  logic                                          s2_live_d;
   logic         [     Lanes-1:0]                 s2_bank_q;
   page_count_t  [NumClasses-1:0]                 pool_q;
   page_count_t                                   in_use_q;
@@ -345,7 +371,7 @@ module fl_adm_tail #(
   fl_adm_stat_t                                  stat_d;
   fl_adm_stat_t                                  stat_d_q;
   logic         [     Lanes-1:0][           1:0] lane_alloc;
-  logic         [     Lanes-1:0][     Lanes-1:0] s2_hit;
+  logic                                          s2_follow;
   class_t       [     Lanes-1:0]                 lane_alloc_cls;
   logic         [           1:0][NumClasses-1:0] pool_room;
   logic         [           1:0]                 free_room;
@@ -381,9 +407,9 @@ module fl_adm_tail #(
       .event_space    (event_space),
       .tag_next       (tag_next),
       .tags_free      (tags_free),
-      .tag_busy       (tag_busy),
-      .tag_voq        (tag_voq),
+      .tag_live       (s2_live_q),
       .queue_space    (queue_space),
+      .queue_pushes   (queue_pushes),
       .lane_go        (lane_go),
       .lane_alloc     (lane_alloc),
       .lane_alloc_cls (lane_alloc_cls),
@@ -472,18 +498,33 @@ module fl_adm_tail #(
     stat.pages_used = in_use_q;
   end
 
-  // Writes of this cycle's lanes that hit the entries held in stage 2
-  always_comb begin
-    for (int l = 0; l < Lanes; l++) begin
-      for (int k = 0; k < Lanes; k++) begin
-        s2_hit[l][k] = lane_write[k] && !s2_done_q[k] && (lane_write_voq[k] == s2_voq_q[l]);
-      end
-    end
-  end
+  // Lane 1's entry follows a write of lane 0 that goes while lane 1 waits.
+  // No other write of stage 2 is seen again by its own operation: a lane that
+  // goes is done, and lane 1 going finishes the operation.
+  assign s2_follow = lane_go[0] && lane_write[0] && (lane_write_voq[0] == s2_voq_q[1]);
 
   always_comb begin
     done_d    = s2_done_q | lane_go;
     s2_finish = s2_valid_q && (done_d == '1);
+  end
+
+  // Seal check against the commit tags, formed a cycle ahead from the tail
+  // entry as it will stand. A tail written in this cycle ends a packet that
+  // cannot commit before the next, so its tag is taken as busy. The tags
+  // taken in this cycle are left out: one of them is the VOQ's only while
+  // its packet is open or ends now, which the other terms catch.
+  always_comb begin
+    commit_tag_t read_tag;
+    commit_tag_t s2_tag;
+
+    read_tag = read_tail[read_pop_q][0].last_tag;
+    s2_tag   = s2_tail_q[0].last_tag;
+    if (read_move) begin
+      s2_live_d = (read_hit[read_pop_q][0] != '0) ||
+                  (tag_held[read_tag] && (tag_voq[read_tag] == read_voq_q[read_pop_q][0]));
+    end else begin
+      s2_live_d = tag_held[s2_tag] && (tag_voq[s2_tag] == s2_voq_q[0]);
+    end
   end
 
   // ==========================================================================
@@ -496,16 +537,18 @@ module fl_adm_tail #(
       s2_seal_q   <= 1'b0;
       s2_done_q   <= '0;
       s2_exists_q <= '0;
+      s2_live_q   <= 1'b0;
       seal_turn_q <= 1'b0;
       open_q      <= '0;
       pool_q      <= '0;
       in_use_q    <= '0;
       stat_d_q    <= '0;
     end else begin
-      open_q   <= open_d;
-      pool_q   <= pool;
-      in_use_q <= in_use;
-      stat_d_q <= stat_d;
+      open_q    <= open_d;
+      pool_q    <= pool;
+      in_use_q  <= in_use;
+      stat_d_q  <= stat_d;
+      s2_live_q <= s2_live_d;
 
       if (seal_valid && beat_valid && read_accept) begin
         seal_turn_q <= !take_seal;
@@ -513,16 +556,14 @@ module fl_adm_tail #(
 
       if (read_move) begin
         s2_valid_q  <= 1'b1;
-        s2_seal_q   <= read_seal_q;
+        s2_seal_q   <= read_seal_q[read_pop_q];
         s2_done_q   <= '0;
-        s2_exists_q <= read_exists_next;
+        s2_exists_q <= read_exists_next[read_pop_q];
       end else if (s2_valid_q) begin
         s2_valid_q <= !s2_finish;
         s2_done_q  <= done_d;
-        for (int l = 0; l < Lanes; l++) begin
-          if ((lane_go[0] && s2_hit[l][0]) || (lane_go[1] && s2_hit[l][1])) begin
-            s2_exists_q[l] <= 1'b1;
-          end
+        if (s2_follow) begin
+          s2_exists_q[1] <= 1'b1;
         end
       end
     end
@@ -530,20 +571,14 @@ module fl_adm_tail #(
 
   always_ff @(posedge clk) begin
     if (read_move) begin
-      s2_beat_q     <= read_beat_q;
-      s2_seal_req_q <= read_seal_req_q;
-      s2_voq_q      <= read_voq_q;
-      s2_bank_q     <= read_bank_q;
-      s2_tail_q     <= read_tail_next;
-      s2_freed_q    <= read_freed;
-    end else begin
-      for (int l = 0; l < Lanes; l++) begin
-        if (lane_go[1] && s2_hit[l][1]) begin
-          s2_tail_q[l] <= lane_write_data[1];
-        end else if (lane_go[0] && s2_hit[l][0]) begin
-          s2_tail_q[l] <= lane_write_data[0];
-        end
-      end
+      s2_beat_q     <= read_beat_q[read_pop_q];
+      s2_seal_req_q <= read_seal_req_q[read_pop_q];
+      s2_voq_q      <= read_voq_q[read_pop_q];
+      s2_bank_q     <= read_bank_q[read_pop_q];
+      s2_tail_q     <= read_tail_next[read_pop_q];
+      s2_freed_q    <= read_freed[read_pop_q];
+    end else if (s2_follow) begin
+      s2_tail_q[1] <= lane_write_data[0];
     end
   end
 
@@ -563,6 +598,16 @@ module fl_adm_tail #(
       lane_go[0] && !s2_seal_q && s2_beat_q.seg[0].valid && s2_beat_q.seg[0].sop |->
       !open_q.active)
   else $error("packet start while a packet is open");
+
+  a_read_slots_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid_q[!read_pop_q] |-> read_valid_q[read_pop_q] && (read_push_q == read_pop_q))
+  else $error("read slots out of order");
+
+  a_seal_no_segments :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && s2_seal_q |-> !s2_beat_q.seg[0].valid && !s2_beat_q.seg[1].valid)
+  else $error("seal operation with line segments");
 
   a_in_use_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(in_use_q) <= CFG.ext_pages)

@@ -14,7 +14,8 @@ module fl_adm_write #(
     output logic                   [                  1:0]                  wr_req_valid,
     input  logic                   [                  1:0]                  wr_req_ready,
     output wr_req_t                [                  1:0]                  wr_req,
-    output logic                   [                  1:0][QueueCountW-1:0] queue_space
+    output logic                   [                  1:0][QueueCountW-1:0] queue_space,
+    input  logic                   [                  1:0][            1:0] queue_pushes
 );
 
   import fl_pkg::*;
@@ -35,9 +36,10 @@ module fl_adm_write #(
   // Plan register
   // ==========================================================================
 
-  lane_plan_t [Lanes-1:0] plan_q;
-  lane_plan_t [Lanes-1:0] plan_data_q;
-  logic       [Lanes-1:0] plan_valid_q;
+  lane_plan_t [Lanes-1:0]                           plan_q;
+  lane_plan_t [Lanes-1:0]                           plan_data_q;
+  logic       [Lanes-1:0]                           plan_valid_q;
+  logic       [Lanes-1:0][SegWords:0][WordBits-1:0] plan_words_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -49,11 +51,14 @@ module fl_adm_write #(
     end
   end
 
+  // The words come staged and are taken every cycle, as the lane decisions
+  // gate only the plan's control fields
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
       if (plan[l].valid) begin
         plan_data_q[l] <= plan[l];
       end
+      plan_words_q[l] <= plan[l].words;
     end
   end
 
@@ -61,6 +66,7 @@ module fl_adm_write #(
     plan_q = plan_data_q;
     for (int l = 0; l < Lanes; l++) begin
       plan_q[l].valid = plan_valid_q[l];
+      plan_q[l].words = plan_words_q[l];
     end
   end
 
@@ -72,22 +78,13 @@ module fl_adm_write #(
   words_t shifted2[Lanes];
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    words_t               staged;
-    logic   [SegBits-1:0] kept;
-    logic                 rotate_valid;
+    words_t staged;
+    logic   rotate_valid;
 
-    // Bytes past the end of the packet are zeroed, so padding is written as 0
     always_comb begin
-      for (int b = 0; b < SegBytes; b++) begin
-        kept[8*b+:8] = (b < int'(plan_q[l].bytes)) ? plan_q[l].data[8*b+:8] : 8'h00;
-      end
       staged = '0;
-      for (int w = 0; w < SegWords; w++) begin
-        if (plan_q[l].sop) begin
-          staged[w+1] = kept[WordBits*w+:WordBits];
-        end else begin
-          staged[w] = kept[WordBits*w+:WordBits];
-        end
+      for (int w = 0; w <= SegWords; w++) begin
+        staged[w] = plan_q[l].words[w];
       end
     end
 
@@ -298,7 +295,7 @@ module fl_adm_write #(
   logic  [Ports-1:0][      PushW-1:0] push_count;
   beat_t [Ports-1:0][   MaxEmits-1:0] push_data;
   logic  [Ports-1:0][QueueCountW-1:0] queue_count;
-  logic  [Ports-1:0][      PushW-1:0] pending;
+  logic  [Ports-1:0][      PushW-1:0] reserved_q;
 
   always_comb begin
     push_count = '0;
@@ -313,15 +310,15 @@ module fl_adm_write #(
     end
   end
 
-  // Pushes of the registered plan still count against the space
-  always_comb begin
-    pending = '0;
-    for (int s = 0; s < Slots; s++) begin
-      for (int p = 0; p < Ports; p++) begin
-        if (slot_valid[s] && (slot_beat[s].page[0] == 1'(p))) begin
-          pending[p] = pending[p] + PushW'(1);
-        end
-      end
+  // The beats the lanes counted for the registered plan still count against
+  // the space. They are taken from the lanes and registered, rather than
+  // counted from the plan's slots, to keep the placement off the lane
+  // decisions. A beat carried into the next record is counted twice.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= queue_pushes;
     end
   end
 
@@ -365,7 +362,7 @@ module fl_adm_write #(
       wr_req[p].tag  = head.tag;
     end
 
-    assign queue_space[p] = QueueCountW'(QueueDepth) - queue_count[p] - QueueCountW'(pending[p]);
+    assign queue_space[p] = QueueCountW'(QueueDepth) - queue_count[p] - QueueCountW'(reserved_q[p]);
   end
 
   // ==========================================================================
@@ -390,10 +387,15 @@ module fl_adm_write #(
   assert property (@(posedge clk) disable iff (!rst_n) emits <= MaxEmits)
   else $error("more beats in a cycle than the queues take");
 
+  a_pushes_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_count[0] <= reserved_q[0] && push_count[1] <= reserved_q[1])
+  else $error("beats pushed past the lanes' reservation");
+
   a_space_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(queue_count[0]) + int'(pending[0]) <= QueueDepth &&
-      int'(queue_count[1]) + int'(pending[1]) <= QueueDepth)
+      int'(queue_count[0]) + int'(push_count[0]) <= QueueDepth &&
+      int'(queue_count[1]) + int'(push_count[1]) <= QueueDepth)
   else $error("beats pushed without reserved space");
 
   a_continues_acc :
