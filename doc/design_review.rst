@@ -431,8 +431,7 @@ the design or in the benches, beyond the review findings above.
        into a dequeue slot.
      - The late grant is kept unless the other one is strictly newer.
      - fl_deq_spec race and stress tests; fl_deq race test
-     - Passed, except fl_deq_spec stress seed 192, where a repeated open
-       entry still takes the close flag (known issue)
+     - Passed
    * - V3
      - A page freed while its successor was still a VOQ's open tail could be
        reused, and the later close wrote a stale page-after-next entry over
@@ -450,4 +449,16 @@ the design or in the benches, beyond the review findings above.
        the flushed counts.
      - Top-level incast seeds 11 and 12
      - Passed on order; both still miss their share target (known issue)
-
+   * - V5
+     - The dequeue specification bench took a grant entry to govern its VOQ
+       eight cycles after the transfer. Under stress the grant queue held a
+       closing entry for ten cycles, and the page that ended a packet under
+       the older closing entry was sent in the cycle the newer one reached
+       the slot. The VOQ then sent one more run of pages, as the protocol
+       allows for a grant that arrives after the stop, and the bench failed
+       it.
+     - The bench takes an entry as applied only once a cell or a status
+       entry needs its count, and allows one more run after a stop that a
+       pending entry may have followed.
+     - fl_deq_spec stress seed 192
+     - Passed

@@ -138,6 +138,11 @@ Grant arrives after the VOQ    A newer entry gives a new balance under its
 stopped                        own flag. A closing one lets the VOQ send one
                                more run of pages, up to the next page that
                                ends a packet, and hand back the rest.
+Grant entry queued at a        An entry takes effect some time after its
+packet end                     transfer, and no bound is stated. A page that
+                               ends a packet may be sent under the flag held
+                               before it, and the entry then counts as one
+                               that arrived after the stop.
 =============================  ===============================================
 
 8.3 Egress

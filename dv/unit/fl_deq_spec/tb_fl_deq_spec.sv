@@ -248,6 +248,17 @@ module tb_fl_deq_spec;
     longint empty_at;        // the last page queued was sent
     longint regrant_at;      // stress: top-up grant due, or 0
     int     cells_waited;    // cells of all VOQs when this one became eligible
+    // Grant entries taken at the port but not yet known to be applied. The
+    // specification sets no time by which an entry governs the VOQ, so a
+    // stop is final only once every newer entry is known to be applied.
+    int     pend_recv[$];
+    bit     pend_close[$];
+    int     known_recv;      // newest grant known to be applied
+    bit     known_close;
+    longint known_at;
+    bit     stop_open;       // a pending grant may have come after the stop
+    bit     stop_all_close;  // every grant that could govern the stop closes
+    longint returned_at;     // returned last changed then
   } voq_t;
 
   voq_t voqs[int];
@@ -278,6 +289,12 @@ module tb_fl_deq_spec;
     v.empty_at       = 0;
     v.regrant_at     = 0;
     v.cells_waited   = cells;
+    v.known_recv     = 0;
+    v.known_close    = 1'b0;
+    v.known_at       = -1;
+    v.stop_open      = 1'b0;
+    v.stop_all_close = 1'b0;
+    v.returned_at    = 0;
     voqs[voq]        = v;
     voq_list.push_back(voq);
   endfunction
@@ -621,6 +638,21 @@ module tb_fl_deq_spec;
   // Sample
   // ==========================================================================
 
+  // Sent plus returned at some time shows that the VOQ had then taken a grant
+  // of at least that count. Pending entries below it are overtaken, and the
+  // first one at or above it is known to be applied.
+  function automatic void grant_known(int voq, int spent, longint at);
+    if (spent <= voqs[voq].known_recv) return;
+    while (voqs[voq].pend_recv.size() != 0 && voqs[voq].pend_recv[0] < spent) begin
+      void'(voqs[voq].pend_recv.pop_front());
+      void'(voqs[voq].pend_close.pop_front());
+    end
+    if (voqs[voq].pend_recv.size() == 0) return;
+    voqs[voq].known_recv  = voqs[voq].pend_recv.pop_front();
+    voqs[voq].known_close = voqs[voq].pend_close.pop_front();
+    voqs[voq].known_at    = at;
+  endfunction
+
   function automatic void take_cell();
     int     voq = int'(rd_req.voq);
     int     page = int'(rd_req.page);
@@ -675,6 +707,18 @@ module tb_fl_deq_spec;
       fail($sformatf("cell of VOQ %0h while card %0d is not up", voq, v.card));
     if (!dst_reachable[v.card] && cycle - unreachable_since[card_slot(v.card)] > GateLag)
       fail($sformatf("cell of VOQ %0h while card %0d is not reachable", voq, v.card));
+    // A stop that a pending grant may have followed allows one more run. When
+    // every grant that could govern the stop closes, the run shows that the
+    // oldest pending grant came after the stop.
+    if (v.close && v.closed && v.stop_open) begin
+      if (v.stop_all_close) grant_known(voq, v.known_recv + 1, -1);
+      voqs[voq].closed     = 1'b0;
+      voqs[voq].stop_open  = 1'b0;
+      voqs[voq].return_due = 0;
+    end
+    // This cell's own count shows the grants it needed applied before it
+    grant_known(voq, v.sent + 1 + (v.returned_at <= decided ? v.returned : 0), -1);
+    v = voqs[voq];
     if (v.close && v.closed)
       fail($sformatf(
            "cell of VOQ %0h page %0d after the page that ended a packet under its closing grant (%0d sent then, grant %0d)",
@@ -694,15 +738,25 @@ module tb_fl_deq_spec;
       voqs[voq].stop_recv = v.recv;
       voqs[voq].stop_sent = v.sent + 1;
     end
-    // the first page ending a packet under a closing grant stops the VOQ
-    if (v.close && m.ends && decided > v.close_since + CloseLag) begin
-      voqs[voq].closed     = 1'b1;
-      voqs[voq].close_sent = v.sent + 1;
-      voqs[voq].close_recv = v.recv;
+    // The first page ending a packet under a closing grant stops the VOQ. The
+    // stop is final when every grant taken was applied before the cell was
+    // decided. Otherwise the return is judged against the newest grant known
+    // to be applied then, if any.
+    if (v.close && m.ends) begin
+      bit known_before = v.known_at <= decided;
+      bit final_stop = v.pend_recv.size() == 0 && known_before;
+      bit all_close = known_before && v.known_close;
+      foreach (v.pend_close[i]) all_close &= v.pend_close[i];
+      voqs[voq].closed         = 1'b1;
+      voqs[voq].stop_open      = !final_stop;
+      voqs[voq].stop_all_close = all_close;
+      voqs[voq].close_sent     = v.sent + 1;
+      voqs[voq].close_recv     = final_stop ? v.recv : v.known_recv;
       voqs[voq].close_stops++;
-      if (v.recv - v.sent - 1 - v.returned > 0 && v.queue.size() > 1)
+      if ((final_stop || all_close) && voqs[voq].close_recv - v.sent - 1 - v.returned > 0 &&
+          v.queue.size() > 1)
         voqs[voq].return_due = cycle + answer_limit();
-      if (voqs[voq].answer_due == 0 && v.rep_sent <= v.sent)
+      if ((final_stop || all_close) && voqs[voq].answer_due == 0 && v.rep_sent <= v.sent)
         voqs[voq].answer_due = cycle + answer_limit();
     end
     voqs[voq].fcc_known = 1'b1;
@@ -798,6 +852,13 @@ module tb_fl_deq_spec;
         returns_seen++;
       end
       if (v.return_due != 0 && int'(e.c) + v.close_sent >= v.close_recv) voqs[voq].return_due = 0;
+      grant_known(voq, int'(e.b) + int'(e.c), cycle);
+      // built right after the stop with every grant applied and none left
+      // over, so no pending grant can reopen it
+      if (v.closed && voqs[voq].stop_open && voqs[voq].pend_recv.size() == 0 &&
+          int'(e.b) == v.close_sent && int'(e.b) + int'(e.c) == v.recv)
+        voqs[voq].stop_open = 1'b0;
+      if (int'(e.c) > v.returned) voqs[voq].returned_at = cycle;
       if (voq == trace_voq)
         $display("%0d VOQ %0h status demand %0d sent %0d returned %0d", cycle, voq, e.a, e.b, e.c);
       voqs[voq].rep_demand = int'(e.a);
@@ -956,6 +1017,8 @@ module tb_fl_deq_spec;
         voqs[voq].close_since = cycle;
         voqs[voq].closed      = 1'b0;
         voqs[voq].accept_sent = voqs[voq].sent;
+        voqs[voq].pend_recv.push_back(int'(g.granted));
+        voqs[voq].pend_close.push_back(g.close);
       end
       if (voq == trace_voq)
         $display("%0d VOQ %0h grant %0d close %0b", cycle, voq, g.granted, g.close);
@@ -1494,6 +1557,12 @@ module tb_fl_deq_spec;
         voqs[voq].close = 1'b0;
         voqs[voq].closed = 1'b0;
         voqs[voq].return_due = 0;
+        voqs[voq].pend_recv.delete();
+        voqs[voq].pend_close.delete();
+        voqs[voq].known_recv = 0;
+        voqs[voq].known_close = 1'b0;
+        voqs[voq].known_at = cycle;
+        voqs[voq].stop_open = 1'b0;
       end
     begin
       claim_t rest[$];
