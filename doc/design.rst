@@ -890,6 +890,32 @@ Status buffers      7,680   Four buffers of 30 entries. A closed buffer leaves
                             as one control cell with all 30 entries at once.
 ==================  ======  ====================================================
 
+7.11 Modules
+------------
+
+The unit is built from the modules below, one to a file in ``rtl/fl_deq``.
+
+==================  ==========================================================
+Module              Contents
+==================  ==========================================================
+fl_deq              Register settings and the connections of the modules.
+fl_deq_alloc        Pick pipeline, slot allocation and the first-write bits
+                    of the slots' VOQs (section 7.2).
+fl_deq_pick         The four subschedulers and their pointers.
+fl_deq_slots        The four slots with their cell and metadata arbiters
+                    (fl_deq_arb).
+fl_deq_slot         One slot, with the merge of events while it loads
+                    (fl_deq_slot_merge).
+fl_deq_table        Head and credit table (section 7.4).
+fl_deq_flags        Per-VOQ flags in flops and the eligibility rows.
+fl_deq_commit       Commit pipeline and the commit tables (section 7.5).
+fl_deq_grants       Grant queue and the peer clear walk (section 7.8).
+fl_deq_seal         Seal timers and requests (section 7.6).
+fl_deq_scan         Owed status scan and refresh sweep (section 7.7).
+fl_deq_status       Status entry buffers and control cells.
+fl_deq_first        First set bit at or above a pointer.
+==================  ==========================================================
+
 8 Fabric transmit (fl_spray)
 ============================
 

@@ -8,6 +8,7 @@ fl_deq_pkg.sv
 fl_deq_first.sv
 fl_deq_commit.sv
 fl_deq_pick.sv
+fl_deq_alloc.sv
 fl_deq_slot_merge.sv
 fl_deq_slot.sv
 fl_deq_seal.sv

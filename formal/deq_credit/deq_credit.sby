@@ -36,6 +36,7 @@ prep -top fl_deq_credit_formal
 ../../rtl/fl_deq/fl_deq_first.sv
 ../../rtl/fl_deq/fl_deq_commit.sv
 ../../rtl/fl_deq/fl_deq_pick.sv
+../../rtl/fl_deq/fl_deq_alloc.sv
 ../../rtl/fl_deq/fl_deq_slot_merge.sv
 ../../rtl/fl_deq/fl_deq_slot.sv
 ../../rtl/fl_deq/fl_deq_seal.sv

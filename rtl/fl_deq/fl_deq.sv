@@ -155,119 +155,53 @@ module fl_deq #(
   );
 
   // ==========================================================================
-  // Picks
+  // Picks and slot allocation
   // ==========================================================================
 
   logic            [   Slots-1:0] slot_busy;
-  logic            [         2:0] free_slots;
   logic                           mark_valid;
   vidx_t                          mark_index;
   logic            [CardIdxW-1:0] mark_dest;
   logic            [ PerCard-1:0] mark_onehot;
   logic                           unmark_valid;
   vidx_t                          unmark_index;
-  logic                           pick_valid;
-  vidx_t                          pick_index;
   logic            [   Slots-1:0] alloc;
   fl_pkg::fl_voq_t                pick_voq;
+  logic                           waiting;
+  logic            [   Slots-1:0] slot_written;
+  logic            [   Slots-1:0] slot_committed;
 
-  always_comb begin
-    free_slots = '0;
-    for (int s = 0; s < Slots; s++) begin
-      free_slots += 3'(!slot_busy[s]);
-    end
-  end
-
-  // Eligible VOQs wait while every slot is held
-  logic waiting_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      waiting_q <= 1'b0;
-    end else begin
-      waiting_q <= (dest_elig != '0) && (free_slots == '0);
-    end
-  end
-
-  // No pick is taken while a clear waits to start its walk. A card comes up
-  // with its clear, and a VOQ loaded before the walk would keep its old credit.
-  logic [Cards-1:0] pick_dest_ok;
-
-  assign pick_dest_ok = clear_pending ? '0 : dest_ok;
-
-  fl_deq_pick #(
+  fl_deq_alloc #(
       .CFG(CFG)
-  ) u_pick (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .dest_elig   (dest_elig),
-      .dest_ok     (pick_dest_ok),
-      .hold        (clear_pending),
-      .elig        (elig),
-      .ready       (voq_ready),
-      .credit      (voq_credit),
-      .free_slots  (free_slots),
-      .mark_valid  (mark_valid),
-      .mark_index  (mark_index),
-      .mark_dest   (mark_dest),
-      .mark_onehot (mark_onehot),
-      .unmark_valid(unmark_valid),
-      .unmark_index(unmark_index),
-      .pick_valid  (pick_valid),
-      .pick_index  (pick_index)
+  ) u_alloc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dest_elig     (dest_elig),
+      .dest_ok       (dest_ok),
+      .clear_pending (clear_pending),
+      .elig          (elig),
+      .ready         (voq_ready),
+      .credit        (voq_credit),
+      .slot_busy     (slot_busy),
+      .slot_voq      (slot_voq),
+      .alloc         (alloc),
+      .alloc_voq     (pick_voq),
+      .waiting       (waiting),
+      .mark_valid    (mark_valid),
+      .mark_index    (mark_index),
+      .mark_dest     (mark_dest),
+      .mark_onehot   (mark_onehot),
+      .unmark_valid  (unmark_valid),
+      .unmark_index  (unmark_index),
+      .written       (voq_written),
+      .written_valid (written_valid),
+      .written_index (written_index),
+      .committed     (voq_committed),
+      .commit_valid  (cfwd.valid),
+      .commit_voq    (cfwd.voq),
+      .slot_written  (slot_written),
+      .slot_committed(slot_committed)
   );
-
-  assign pick_voq.dst  = fl_pkg::card_t'(pick_index[VoqIdxW-1:PcW]);
-  assign pick_voq.port = pick_index[PcW-1:fl_pkg::ClassW];
-  assign pick_voq.cls  = pick_index[fl_pkg::ClassW-1:0];
-
-  always_comb begin
-    alloc = '0;
-    for (int s = Slots - 1; s >= 0; s--) begin
-      if (!slot_busy[s]) begin
-        alloc = '0;
-        alloc[s] = pick_valid;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // First-write bits of the slots' VOQs
-  // ==========================================================================
-
-  // Each slot's head and tail entry bits are kept in a register, looked up a
-  // cycle ahead with the writes landing at that edge, and taken from the pick
-  // in the cycle of an allocation. The load's read enables then start there.
-  logic  [Slots-1:0] slot_written_q;
-  logic  [Slots-1:0] slot_committed_q;
-  vidx_t             pick_lookup;
-
-  assign pick_lookup = index_of(pick_voq);
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < Slots; s++) begin
-      if (alloc[s]) begin
-        slot_written_q[s] <= voq_written[pick_lookup] ||
-                             (written_valid && written_index == pick_lookup);
-        slot_committed_q[s] <= voq_committed[pick_lookup] || (cfwd.valid && index_of(
-            cfwd.voq
-        ) == pick_lookup);
-      end else begin
-        slot_written_q[s] <= voq_written[index_of(
-            slot_voq[s]
-        )] || (written_valid && written_index == index_of(
-            slot_voq[s]
-        ));
-        slot_committed_q[s] <= voq_committed[index_of(
-            slot_voq[s]
-        )] || (cfwd.valid && index_of(
-            cfwd.voq
-        ) == index_of(
-            slot_voq[s]
-        ));
-      end
-    end
-  end
 
   // ==========================================================================
   // Slots and their arbiters
@@ -316,7 +250,7 @@ module fl_deq #(
       .slot_owned   (slot_owned),
       .slot_voq     (slot_voq),
       .dest_ok      (dest_ok),
-      .waiting      (waiting_q),
+      .waiting      (waiting),
       .load_req     (load_req),
       .load_grant   (load_grant),
       .load_valid   (load_valid),
@@ -525,8 +459,8 @@ module fl_deq #(
       .tail_rd_index   (tail_rd_index),
       .tail_rd_init    (tail_rd_init),
       .committed       (voq_committed),
-      .slot_written    (slot_written_q),
-      .slot_committed  (slot_committed_q),
+      .slot_written    (slot_written),
+      .slot_committed  (slot_committed),
       .tail_rd_tail    (tail_rd_tail),
       .tail_rd_restart (tail_rd_restart),
       .wb_valid        (wb_valid),
@@ -698,10 +632,6 @@ module fl_deq #(
   a_mark_free :
   assert property (@(posedge clk) disable iff (!rst_n) mark_valid |-> !voq_busy[mark_index])
   else $error("pick of a VOQ already held or in flight");
-
-  a_alloc_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> alloc != '0)
-  else $error("pick accepted with no free slot");
 
   // A decision sees the card state of two cycles before
   logic [fl_pkg::MaxCards-1:0] usable_d1;
