@@ -47,13 +47,13 @@ module fl_reseq_expo #(
     time_t stamp;
   } entry_t;
 
-  logic   [    SlotW:0] count_q      [Sources];
-  slot_t                read_q       [Sources];
-  slot_t                write_q      [Sources];
-  seq_t                 head_end_q   [Sources];
-  time_t                head_time_q  [Sources];
+  logic   [    SlotW:0] count_q       [Sources];
+  slot_t                read_q        [Sources];
+  slot_t                write_q       [Sources];
+  seq_t                 head_end_q    [Sources];
+  time_t                head_time_q   [Sources];
   logic   [Sources-1:0] head_valid_q;
-  time_t                newest_q     [Sources];
+  time_t                newest_q      [Sources];
   logic   [Sources-1:0] loading_q;
 
   logic   [Sources-1:0] mergeable;
@@ -118,7 +118,7 @@ module fl_reseq_expo #(
     end else begin
       for (int s = 0; s < Sources; s++) begin
         time_t since;
-        since       = now - newest_q[s];
+        since = now - newest_q[s];
         recent_q[s] <= (push && move_src == src_t'(s)) ? pushed_recent : since < time_t'(hole_eighth);
       end
     end
@@ -194,12 +194,21 @@ module fl_reseq_expo #(
         head_time_q[move_src] <= newest_q[move_src];
       end
 
+      // Each source tests the move and the step against its own flags, so the
+      // counts do not wait for the lookup by the move's source
       for (int s = 0; s < Sources; s++) begin
-        logic [SlotW:0] up;
-        logic [SlotW:0] down;
-        up   = (push && move_src == src_t'(s)) ? (SlotW + 1)'(1) : '0;
-        down = (pop && step_src == src_t'(s)) ? (SlotW + 1)'(1) : '0;
-        count_q[s] <= count_q[s] + up - down;
+        logic moved;
+        logic up;
+        logic down;
+        moved = move_valid && move_src == src_t'(s);
+        up = moved && !mergeable[s];
+        down  = step_valid && step_src == src_t'(s) && at_end[s] &&
+            !(moved && mergeable[s] && count_q[s] == (SlotW + 1)'(1));
+        if (up && !down) begin
+          count_q[s] <= count_q[s] + 1'b1;
+        end else if (down && !up) begin
+          count_q[s] <= count_q[s] - 1'b1;
+        end
       end
 
       if (clear_valid) begin

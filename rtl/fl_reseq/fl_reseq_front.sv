@@ -37,6 +37,8 @@ module fl_reseq_front #(
     // sources held from release, holes due and expired
     output logic         [Sources-1:0] busy,
     output logic         [Sources-1:0] moving,
+    output logic                       move_valid,
+    output logic         [   SrcW-1:0] move_src,
     output logic         [Sources-1:0] due,
     output logic         [Sources-1:0] expired
 );
@@ -85,16 +87,16 @@ module fl_reseq_front #(
     logic commit_move;
     logic info_move;
     commit_front = commit_seq - front_q[commit_src];
-    info_head    = info_last - head[info_src];
-    info_front   = info_last - front_q[info_src];
-    commit_move  = !commit_front[SeqW-1];
+    info_head = info_last - head[info_src];
+    info_front = info_last - front_q[info_src];
+    commit_move = !commit_front[SeqW-1];
     info_move    = info_valid && info_up && !flush[info_src] && info_head < seq_t'(Window) &&
         !info_front[SeqW-1];
 
-    front_src  = commit_valid ? commit_src : info_src;
-    front_seq  = commit_valid ? commit_seq : info_last;
+    front_src = commit_valid ? commit_src : info_src;
+    front_seq = commit_valid ? commit_seq : info_last;
     front_move = commit_valid ? commit_move : info_move;
-    front_new  = front_seq + 1'b1;
+    front_new = front_seq + 1'b1;
     // an arrival right at the frontier leaves no hole, a control cell always
     front_hole = commit_valid ? commit_move && commit_front != '0 : info_move;
   end
@@ -143,6 +145,9 @@ module fl_reseq_front #(
       moving[s] = move_valid_q && move_src_q == src_t'(s) && force_on[s];
     end
   end
+
+  assign move_valid = move_valid_q;
+  assign move_src   = move_src_q;
 
   fl_reseq_expo #(
       .Sources(Sources),
