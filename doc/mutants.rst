@@ -395,7 +395,8 @@ The page after next moved the lines of m003 (fl_adm page tables) and m010
 and m022. Each row names its line's new place with the same text. m003,
 m010 and m020 were run again there and killed, and m022 stays waived. The
 release subschedulers and the arrival's look-ahead of the resequencer moved
-the lines of m020 and m022 again.
+the lines of m020 and m022 again. All four resequencer rows were run again,
+m020, m021 and m023 were killed and m022 stays waived.
 
 4 Survivors
 ===========
