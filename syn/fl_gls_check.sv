@@ -5,50 +5,61 @@
 module fl_gls_check
   import fl_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                irq,
-    input logic                line_rx_ready,
-    input logic                line_tx_valid,
-    input fl_line_beat_t       line_tx,
-    input logic [ 7:0]         link_rx_ready,
-    input logic [ 7:0]         link_tx_valid,
-    input logic [ 1:0]         mem_awvalid,
-    input logic [ 1:0][   6:0] mem_awid,
-    input logic [ 1:0][  31:0] mem_awaddr,
-    input logic [ 1:0][   7:0] mem_awlen,
-    input logic [ 1:0][   2:0] mem_awsize,
-    input logic [ 1:0][   1:0] mem_awburst,
-    input logic [ 1:0]         mem_wvalid,
-    input logic [ 1:0][ 127:0] mem_wstrb,
-    input logic [ 1:0]         mem_wlast,
-    input logic [ 1:0]         mem_bready,
-    input logic [ 1:0]         mem_arvalid,
-    input logic [ 1:0][   6:0] mem_arid,
-    input logic [ 1:0][  31:0] mem_araddr,
-    input logic [ 1:0][   7:0] mem_arlen,
-    input logic [ 1:0][   2:0] mem_arsize,
-    input logic [ 1:0][   1:0] mem_arburst,
-    input logic [ 1:0]         mem_rready,
-    input logic                psel,
-    input logic                penable,
-    input logic                pready,
-    input logic                pslverr
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        irq,
+    input logic                                        line_rx_ready,
+    input logic                                        line_tx_valid,
+    input fl_line_beat_t                               line_tx,
+    input logic          [NumLinks-1:0]                link_rx_ready,
+    input logic          [NumLinks-1:0]                link_tx_valid,
+    input logic          [MemPorts-1:0]                mem_awvalid,
+    input logic          [MemPorts-1:0][   AxiIdW-1:0] mem_awid,
+    input logic          [MemPorts-1:0][ AxiAddrW-1:0] mem_awaddr,
+    input logic          [MemPorts-1:0][  AxiLenW-1:0] mem_awlen,
+    input logic          [MemPorts-1:0][ AxiSizeW-1:0] mem_awsize,
+    input logic          [MemPorts-1:0][AxiBurstW-1:0] mem_awburst,
+    input logic          [MemPorts-1:0]                mem_wvalid,
+    input logic          [MemPorts-1:0][ MemBytes-1:0] mem_wstrb,
+    input logic          [MemPorts-1:0]                mem_wlast,
+    input logic          [MemPorts-1:0]                mem_bready,
+    input logic          [MemPorts-1:0]                mem_arvalid,
+    input logic          [MemPorts-1:0][   AxiIdW-1:0] mem_arid,
+    input logic          [MemPorts-1:0][ AxiAddrW-1:0] mem_araddr,
+    input logic          [MemPorts-1:0][  AxiLenW-1:0] mem_arlen,
+    input logic          [MemPorts-1:0][ AxiSizeW-1:0] mem_arsize,
+    input logic          [MemPorts-1:0][AxiBurstW-1:0] mem_arburst,
+    input logic          [MemPorts-1:0]                mem_rready,
+    input logic                                        psel,
+    input logic                                        penable,
+    input logic                                        pready,
+    input logic                                        pslverr
 );
 
   // ==========================================================================
   // Control outputs
   // ==========================================================================
 
-  logic       strobes_known;
-  logic       line_known;
-  logic [1:0] write_known;
-  logic [1:0] address_known;
-  logic [1:0] read_known;
+  logic                strobes_known;
+  logic                line_known;
+  logic [MemPorts-1:0] write_known;
+  logic [MemPorts-1:0] address_known;
+  logic [MemPorts-1:0] read_known;
 
   assign strobes_known = !$isunknown(
-      {irq, line_rx_ready, line_tx_valid, link_rx_ready, link_tx_valid, mem_awvalid, mem_wvalid,
-       mem_bready, mem_arvalid, mem_rready, pready}
+      {
+        irq,
+        line_rx_ready,
+        line_tx_valid,
+        link_rx_ready,
+        link_tx_valid,
+        mem_awvalid,
+        mem_wvalid,
+        mem_bready,
+        mem_arvalid,
+        mem_rready,
+        pready
+      }
   );
 
   // Segment fields count only in a beat that is offered, and only for the
@@ -60,15 +71,14 @@ module fl_gls_check
         if ($isunknown(line_tx.seg[s].valid)) begin
           line_known = 1'b0;
         end else if (line_tx.seg[s].valid) begin
-          line_known &= !$isunknown(
-              {line_tx.seg[s].sop, line_tx.seg[s].eop, line_tx.seg[s].empty, line_tx.seg[s].user}
-          );
+          line_known &= !$isunknown({line_tx.seg[s].sop, line_tx.seg[s].eop, line_tx.seg[s].empty,
+                                     line_tx.seg[s].user});
         end
       end
     end
   end
 
-  for (genvar p = 0; p < 2; p++) begin : g_port
+  for (genvar p = 0; p < MemPorts; p++) begin : g_port
     assign address_known[p] = (mem_awvalid[p] !== 1'b1) || !$isunknown(
         {mem_awid[p], mem_awaddr[p], mem_awlen[p], mem_awsize[p], mem_awburst[p]}
     );
@@ -104,7 +114,8 @@ module fl_gls_check
       $error("unknown control field of an offered line_tx beat");
     end
     if (address_known != '1 || write_known != '1 || read_known != '1) begin
-      $error("unknown AXI control field (aw %b w %b ar %b)", address_known, write_known, read_known);
+      $error("unknown AXI control field (aw %b w %b ar %b)", address_known, write_known,
+             read_known);
     end
     if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && $isunknown(pslverr)) begin
       $error("unknown pslverr");
@@ -112,8 +123,8 @@ module fl_gls_check
   end
 
   final begin
-    $display("netlist control outputs checked at %0d edges in reset and %0d after it", edges_in_reset,
-             edges_after_reset);
+    $display("netlist control outputs checked at %0d edges in reset and %0d after it",
+             edges_in_reset, edges_after_reset);
   end
 
 endmodule

@@ -107,6 +107,17 @@ package fl_pkg;
   localparam int AxiAddrW      = 32;
   localparam int GrantCells    = 8;
 
+  // External memory and register port signals
+  localparam int MemPorts = 2;
+  localparam int AxiLenW = 8;
+  localparam int AxiSizeW = 3;
+  localparam int AxiBurstW = 2;
+  localparam int AxiRespW = 2;
+  localparam int ApbAddrW = 16;
+  localparam int ApbDataW = 32;
+  localparam int ApbStrbW = ApbDataW / 8;
+  localparam int ApbProtW = 3;
+
   // First record offset code when no record starts in the cell
   localparam logic [WordIdxW-1:0] NoRecord = 5'd31;
 

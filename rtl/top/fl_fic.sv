@@ -7,67 +7,67 @@ module fl_fic
 #(
     parameter fl_cfg_t CFG = FL_CFG
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  card_t                        card_id,
-    output logic                         irq,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  card_t                                       card_id,
+    output logic                                        irq,
     // Line receive and transmit
-    input  logic                         line_rx_valid,
-    output logic                         line_rx_ready,
-    input  fl_line_beat_t                line_rx,
-    output logic                         line_tx_valid,
-    input  logic                         line_tx_ready,
-    output fl_line_beat_t                line_tx,
-    input  logic          [ 7:0]         tx_port_ready,
+    input  logic                                        line_rx_valid,
+    output logic                                        line_rx_ready,
+    input  fl_line_beat_t                               line_rx,
+    output logic                                        line_tx_valid,
+    input  logic                                        line_tx_ready,
+    output fl_line_beat_t                               line_tx,
+    input  logic          [NumPorts-1:0]                tx_port_ready,
     // Fabric links
-    input  logic          [ 7:0]         link_up,
-    input  logic          [ 7:0]         link_rx_valid,
-    output logic          [ 7:0]         link_rx_ready,
-    input  logic          [ 7:0][ 255:0] link_rx_data,
-    output logic          [ 7:0]         link_tx_valid,
-    input  logic          [ 7:0]         link_tx_ready,
-    output logic          [ 7:0][ 255:0] link_tx_data,
+    input  logic          [NumLinks-1:0]                link_up,
+    input  logic          [NumLinks-1:0]                link_rx_valid,
+    output logic          [NumLinks-1:0]                link_rx_ready,
+    input  logic          [NumLinks-1:0][ LinkBits-1:0] link_rx_data,
+    output logic          [NumLinks-1:0]                link_tx_valid,
+    input  logic          [NumLinks-1:0]                link_tx_ready,
+    output logic          [NumLinks-1:0][ LinkBits-1:0] link_tx_data,
     // External memory, two AXI4 manager ports
-    output logic          [ 1:0]         mem_awvalid,
-    input  logic          [ 1:0]         mem_awready,
-    output logic          [ 1:0][   6:0] mem_awid,
-    output logic          [ 1:0][  31:0] mem_awaddr,
-    output logic          [ 1:0][   7:0] mem_awlen,
-    output logic          [ 1:0][   2:0] mem_awsize,
-    output logic          [ 1:0][   1:0] mem_awburst,
-    output logic          [ 1:0]         mem_wvalid,
-    input  logic          [ 1:0]         mem_wready,
-    output logic          [ 1:0][1023:0] mem_wdata,
-    output logic          [ 1:0][ 127:0] mem_wstrb,
-    output logic          [ 1:0]         mem_wlast,
-    input  logic          [ 1:0]         mem_bvalid,
-    output logic          [ 1:0]         mem_bready,
-    input  logic          [ 1:0][   6:0] mem_bid,
-    input  logic          [ 1:0][   1:0] mem_bresp,
-    output logic          [ 1:0]         mem_arvalid,
-    input  logic          [ 1:0]         mem_arready,
-    output logic          [ 1:0][   6:0] mem_arid,
-    output logic          [ 1:0][  31:0] mem_araddr,
-    output logic          [ 1:0][   7:0] mem_arlen,
-    output logic          [ 1:0][   2:0] mem_arsize,
-    output logic          [ 1:0][   1:0] mem_arburst,
-    input  logic          [ 1:0]         mem_rvalid,
-    output logic          [ 1:0]         mem_rready,
-    input  logic          [ 1:0][   6:0] mem_rid,
-    input  logic          [ 1:0][1023:0] mem_rdata,
-    input  logic          [ 1:0][   1:0] mem_rresp,
-    input  logic          [ 1:0]         mem_rlast,
+    output logic          [MemPorts-1:0]                mem_awvalid,
+    input  logic          [MemPorts-1:0]                mem_awready,
+    output logic          [MemPorts-1:0][   AxiIdW-1:0] mem_awid,
+    output logic          [MemPorts-1:0][ AxiAddrW-1:0] mem_awaddr,
+    output logic          [MemPorts-1:0][  AxiLenW-1:0] mem_awlen,
+    output logic          [MemPorts-1:0][ AxiSizeW-1:0] mem_awsize,
+    output logic          [MemPorts-1:0][AxiBurstW-1:0] mem_awburst,
+    output logic          [MemPorts-1:0]                mem_wvalid,
+    input  logic          [MemPorts-1:0]                mem_wready,
+    output logic          [MemPorts-1:0][  MemBits-1:0] mem_wdata,
+    output logic          [MemPorts-1:0][ MemBytes-1:0] mem_wstrb,
+    output logic          [MemPorts-1:0]                mem_wlast,
+    input  logic          [MemPorts-1:0]                mem_bvalid,
+    output logic          [MemPorts-1:0]                mem_bready,
+    input  logic          [MemPorts-1:0][   AxiIdW-1:0] mem_bid,
+    input  logic          [MemPorts-1:0][ AxiRespW-1:0] mem_bresp,
+    output logic          [MemPorts-1:0]                mem_arvalid,
+    input  logic          [MemPorts-1:0]                mem_arready,
+    output logic          [MemPorts-1:0][   AxiIdW-1:0] mem_arid,
+    output logic          [MemPorts-1:0][ AxiAddrW-1:0] mem_araddr,
+    output logic          [MemPorts-1:0][  AxiLenW-1:0] mem_arlen,
+    output logic          [MemPorts-1:0][ AxiSizeW-1:0] mem_arsize,
+    output logic          [MemPorts-1:0][AxiBurstW-1:0] mem_arburst,
+    input  logic          [MemPorts-1:0]                mem_rvalid,
+    output logic          [MemPorts-1:0]                mem_rready,
+    input  logic          [MemPorts-1:0][   AxiIdW-1:0] mem_rid,
+    input  logic          [MemPorts-1:0][  MemBits-1:0] mem_rdata,
+    input  logic          [MemPorts-1:0][ AxiRespW-1:0] mem_rresp,
+    input  logic          [MemPorts-1:0]                mem_rlast,
     // Register port
-    input  logic                         psel,
-    input  logic                         penable,
-    input  logic                         pwrite,
-    input  logic          [15:0]         paddr,
-    input  logic          [31:0]         pwdata,
-    input  logic          [ 3:0]         pstrb,
-    input  logic          [ 2:0]         pprot,
-    output logic                         pready,
-    output logic          [31:0]         prdata,
-    output logic                         pslverr
+    input  logic                                        psel,
+    input  logic                                        penable,
+    input  logic                                        pwrite,
+    input  logic          [ApbAddrW-1:0]                paddr,
+    input  logic          [ApbDataW-1:0]                pwdata,
+    input  logic          [ApbStrbW-1:0]                pstrb,
+    input  logic          [ApbProtW-1:0]                pprot,
+    output logic                                        pready,
+    output logic          [ApbDataW-1:0]                prdata,
+    output logic                                        pslverr
 );
 
   // ===========================================================================
@@ -96,26 +96,26 @@ module fl_fic
     end
   end
 
-  logic       line_rx_valid_open;
-  logic       line_tx_ready_open;
-  logic [7:0] link_rx_valid_open;
-  logic [7:0] link_tx_ready_open;
-  logic [1:0] mem_awready_open;
-  logic [1:0] mem_wready_open;
-  logic [1:0] mem_bvalid_open;
-  logic [1:0] mem_arready_open;
-  logic [1:0] mem_rvalid_open;
-  logic       psel_open;
+  logic                line_rx_valid_open;
+  logic                line_tx_ready_open;
+  logic [NumLinks-1:0] link_rx_valid_open;
+  logic [NumLinks-1:0] link_tx_ready_open;
+  logic [MemPorts-1:0] mem_awready_open;
+  logic [MemPorts-1:0] mem_wready_open;
+  logic [MemPorts-1:0] mem_bvalid_open;
+  logic [MemPorts-1:0] mem_arready_open;
+  logic [MemPorts-1:0] mem_rvalid_open;
+  logic                psel_open;
 
   assign line_rx_valid_open = line_rx_valid & ports_open;
   assign line_tx_ready_open = line_tx_ready & ports_open;
-  assign link_rx_valid_open = link_rx_valid & {8{ports_open}};
-  assign link_tx_ready_open = link_tx_ready & {8{ports_open}};
-  assign mem_awready_open   = mem_awready & {2{ports_open}};
-  assign mem_wready_open    = mem_wready & {2{ports_open}};
-  assign mem_bvalid_open    = mem_bvalid & {2{ports_open}};
-  assign mem_arready_open   = mem_arready & {2{ports_open}};
-  assign mem_rvalid_open    = mem_rvalid & {2{ports_open}};
+  assign link_rx_valid_open = link_rx_valid & {NumLinks{ports_open}};
+  assign link_tx_ready_open = link_tx_ready & {NumLinks{ports_open}};
+  assign mem_awready_open   = mem_awready & {MemPorts{ports_open}};
+  assign mem_wready_open    = mem_wready & {MemPorts{ports_open}};
+  assign mem_bvalid_open    = mem_bvalid & {MemPorts{ports_open}};
+  assign mem_arready_open   = mem_arready & {MemPorts{ports_open}};
+  assign mem_rvalid_open    = mem_rvalid & {MemPorts{ports_open}};
   assign psel_open          = psel & ports_open;
 
   // ===========================================================================
@@ -141,12 +141,12 @@ module fl_fic
   logic                           rx_ready;
   fl_rx_beat_t                    rx_beat;
 
-  logic            [         1:0] wr_req_valid;
-  logic            [         1:0] wr_req_ready;
-  fl_wr_req_t      [         1:0] wr_req;
-  logic            [         1:0] wr_rsp_valid;
-  logic            [         1:0] wr_rsp_ready;
-  fl_wr_rsp_t      [         1:0] wr_rsp;
+  logic            [MemPorts-1:0] wr_req_valid;
+  logic            [MemPorts-1:0] wr_req_ready;
+  fl_wr_req_t      [MemPorts-1:0] wr_req;
+  logic            [MemPorts-1:0] wr_rsp_valid;
+  logic            [MemPorts-1:0] wr_rsp_ready;
+  fl_wr_rsp_t      [MemPorts-1:0] wr_rsp;
 
   logic                           free_valid;
   logic                           free_ready;
@@ -211,13 +211,13 @@ module fl_fic
   // Port-side handshakes of the units, gated while the core is in reset
   logic                           line_rx_ready_core;
   logic                           line_tx_valid_core;
-  logic            [         7:0] link_rx_ready_core;
-  logic            [         7:0] link_tx_valid_core;
-  logic            [         1:0] mem_awvalid_core;
-  logic            [         1:0] mem_wvalid_core;
-  logic            [         1:0] mem_bready_core;
-  logic            [         1:0] mem_arvalid_core;
-  logic            [         1:0] mem_rready_core;
+  logic            [NumLinks-1:0] link_rx_ready_core;
+  logic            [NumLinks-1:0] link_tx_valid_core;
+  logic            [MemPorts-1:0] mem_awvalid_core;
+  logic            [MemPorts-1:0] mem_wvalid_core;
+  logic            [MemPorts-1:0] mem_bready_core;
+  logic            [MemPorts-1:0] mem_arvalid_core;
+  logic            [MemPorts-1:0] mem_rready_core;
   logic                           pready_core;
   logic                           irq_core;
 
@@ -531,13 +531,13 @@ module fl_fic
 
   assign line_rx_ready = line_rx_ready_core & ports_open;
   assign line_tx_valid = line_tx_valid_core & ports_open;
-  assign link_rx_ready = link_rx_ready_core & {8{ports_open}};
-  assign link_tx_valid = link_tx_valid_core & {8{ports_open}};
-  assign mem_awvalid   = mem_awvalid_core & {2{ports_open}};
-  assign mem_wvalid    = mem_wvalid_core & {2{ports_open}};
-  assign mem_bready    = mem_bready_core & {2{ports_open}};
-  assign mem_arvalid   = mem_arvalid_core & {2{ports_open}};
-  assign mem_rready    = mem_rready_core & {2{ports_open}};
+  assign link_rx_ready = link_rx_ready_core & {NumLinks{ports_open}};
+  assign link_tx_valid = link_tx_valid_core & {NumLinks{ports_open}};
+  assign mem_awvalid   = mem_awvalid_core & {MemPorts{ports_open}};
+  assign mem_wvalid    = mem_wvalid_core & {MemPorts{ports_open}};
+  assign mem_bready    = mem_bready_core & {MemPorts{ports_open}};
+  assign mem_arvalid   = mem_arvalid_core & {MemPorts{ports_open}};
+  assign mem_rready    = mem_rready_core & {MemPorts{ports_open}};
   assign pready        = pready_core & ports_open;
   assign irq           = irq_core & ports_open;
 
