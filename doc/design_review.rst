@@ -450,4 +450,13 @@ the design or in the benches, beyond the review findings above.
        the flushed counts.
      - Top-level incast seeds 11 and 12
      - Passed on order; both still miss their share target (known issue)
-
+   * - V5
+     - In four-state simulation of the reduced build from unknown state, the
+       link arbiter of fl_spray was asked for links while its place stage was
+       empty. The request then came from reach bits loaded from the idle
+       input, which were unknown, and the arbiter's grant check failed from
+       the first cycles on. Two-state simulation could not show it.
+     - The request is masked with the place stage's valid.
+     - Top-level smoke seed 1 with one FIC in four-state simulation; fl_spray
+       unit bench seeds 1 to 3
+     - Passed

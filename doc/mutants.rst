@@ -220,14 +220,14 @@ final outcome. Line numbers are those of the draw.
      - ``fl_deq 1``
      - killed
    * - m014
-     - ``fl_spray/fl_spray.sv:335``
+     - ``fl_spray/fl_spray.sv:336``
      - control
      - ``assign drop_peer_down = place_new_q && place_data && !place_peer_up_q;``
      - ``assign drop_peer_down = place_new_q && place_data && place_peer_up_q;``
      - ``fl_spray 3``
      - killed
    * - m015
-     - ``fl_spray/fl_spray.sv:383``
+     - ``fl_spray/fl_spray.sv:389``
      - data
      - ``update_next.next_seq = update_q.next_seq + seq_t'(1);``
      - ``update_next.next_seq = update_q.next_seq - seq_t'(1);``

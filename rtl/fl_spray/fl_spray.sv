@@ -305,6 +305,7 @@ module fl_spray #(
   logic       [ NumLinks-1:0]                  reach_now;
   logic       [ NumLinks-1:0]                  eligible;
   logic       [ NumLinks-1:0]                  least;
+  logic       [ NumLinks-1:0]                  link_request;
   logic       [ NumLinks-1:0]                  link_grant;
   logic       [ LinkIdxW-1:0]                  link_index;
   logic       [ NumLinks-1:0]                  push_ready;
@@ -357,12 +358,17 @@ module fl_spray #(
     end
   end
 
+  // Links are requested only for a cell in the place stage. An empty stage
+  // holds the reach bits of whatever the idle input showed, which is
+  // undefined after reset and whenever no cell is offered.
+  assign link_request = place_valid_q ? least : '0;
+
   fl_rr_arb #(
       .N(NumLinks)
   ) u_link_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (least),
+      .req        (link_request),
       .accept     (place),
       .grant      (link_grant),
       .grant_index(link_index)
