@@ -173,7 +173,7 @@ help:
 	@echo "make unit UNIT=fl_rx SEED=1 ARGS=...   one unit testbench"
 	@echo "make test [TEST=uniform SEED=3 ARGS=...] the suite, or one top-level test"
 	@echo "make lint | elab | formal | model | mutants | mutants-ci"
-	@echo "make synth [TOP=fl_egq] | synth-units | pnr | pnr-unit UNIT=fl_csr | gls | gls-run"
+	@echo "make synth [TOP=fl_egq] | synth-units | pnr | pnr-unit UNIT=fl_csr | gls | gls-run | gls-rtl"
 	@echo "make coverage                          the suite with line and branch coverage"
 
 clean:
