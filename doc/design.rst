@@ -150,8 +150,15 @@ Macros are tiled by depth and by width. A one-port array takes the fakeram
 macro with the fewest total bits, then the fewest instances. A
 one-read-one-write array takes the register file with the least total macro
 area, then the fewest instances, which is fakeregfile 128x64 for most arrays
-of the design. Simulation models of the macros are in ``rtl/common/macros/``
-(``rtl/common/macros.f``).
+of the design. The parameter ``RegfileMaxDepth`` (128 unless set) limits that
+choice to register files no deeper than it. Simulation models of the macros
+are in ``rtl/common/macros/`` (``rtl/common/macros.f``).
+
+The fl_mem read buffers set ``RegfileMaxDepth`` to 64. The M4 power rails of
+the 128x64 register file start 24 nm from its pin column, against a spacing
+of 72 nm from wide metal, so the router cannot reach the pins beside a rail
+without a spacing violation. The 64x64 and 32x46 register files keep 72 nm
+there.
 
 ==============  ===============================  =============================
 Wrapper         Array                            Build
@@ -211,8 +218,8 @@ fl_egq flow tails (two)        2      8192x12       64            1024x12      r
 fl_egq held pages              1      8x1920        42            8x1920       regfile 32x46, 42
 fl_egq transmit links          1      4096x12       32            1024x12      regfile 128x64, 8
 fl_frx status queue            1      60x67         4             60x67        regfile 32x46, 4
-fl_mem read buffer, lower      2      128x1024      16            128x1024     regfile 128x64, 16
-fl_mem read buffer, upper      2      128x896       14            128x896      regfile 128x64, 14
+fl_mem read buffer, lower      2      128x1024      32            128x1024     regfile 64x64, 32
+fl_mem read buffer, upper      2      128x896       28            128x896      regfile 64x64, 28
 fl_reseq flow state            1      8192x100      128           1024x100     regfile 128x64, 16
 fl_reseq expiry records        1      2048x31       16            256x31       regfile 128x64, 2
 fl_reseq slot maps (two)       2      2048x64       16            256x64       regfile 128x64, 2
@@ -220,11 +227,12 @@ fl_reseq slot metadata         1      4096x124      64            1024x124     r
 fl_reseq window slots          1      131072x12     1024          16384x12     regfile 128x64, 128
 =============================  =====  ============  ============  ===========  =============================
 
-In the full build every array above uses fakeregfile 128x64 but four: the
-fl_frx status queue and the fl_egq held pages use fakeregfile 32x46, the egress cell buffer uses
+In the full build every array above uses fakeregfile 128x64 but six: the
+fl_frx status queue and the fl_egq held pages use fakeregfile 32x46, the
+fl_mem read buffers use fakeregfile 64x64, the egress cell buffer uses
 fakeram 128x64, and the fl_credit flow state uses two one-port banks of
 fakeram 256x32.
-The full build holds 6,426 macros and the reduced build 856. Deep and narrow arrays (the fl_adm error bits, page tables and free page
+The full build holds 6,486 macros and the reduced build 916. Deep and narrow arrays (the fl_adm error bits, page tables and free page
 FIFO, and the fl_reseq window slots) use a small part of each register file,
 and they account for most of the macro count.
 

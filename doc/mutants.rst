@@ -178,7 +178,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_mem 2``
      - killed
    * - m008
-     - ``fl_mem/fl_mem_rd.sv:459``
+     - ``fl_mem/fl_mem_rd.sv:466``
      - control
      - ``is_tail_q[i] <= 1'b0;``
      - ``is_tail_q[i] <= 1'b1;``

@@ -6,6 +6,7 @@ module fl_ram_1r1w #(
     parameter int Depth,
     parameter int Width,
     parameter bit EvenOddBanks = 1'b0,
+    parameter int RegfileMaxDepth = 128,
     localparam int AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk,
@@ -26,27 +27,31 @@ module fl_ram_1r1w #(
   localparam int RegfileWidths[RegfileTypes] = '{64, 64, 46};
   localparam int RegfileAreas[RegfileTypes] = '{275188, 229324, 82413};
 
-  // Least macro area that covers the array, then fewest macros. The function
-  // runs at elaboration only, so coverage does not count it.
+  // Least macro area that covers the array, then fewest macros, among the
+  // register files no deeper than RegfileMaxDepth. The function runs at
+  // elaboration only, so coverage does not count it.
   /* verilator coverage_off */
   function automatic int pick_regfile();
     int best;
     longint best_area;
     int best_tiles;
-    best       = 0;
+    best       = RegfileTypes - 1;
     best_area  = 0;
     best_tiles = 0;
     for (int m = 0; m < RegfileTypes; m++) begin
       int     rows;
       int     cols;
       longint area;
-      rows = (Depth + RegfileDepths[m] - 1) / RegfileDepths[m];
-      cols = (Width + RegfileWidths[m] - 1) / RegfileWidths[m];
-      area = longint'(rows) * cols * RegfileAreas[m];
-      if (m == 0 || area < best_area || (area == best_area && rows * cols < best_tiles)) begin
-        best       = m;
-        best_area  = area;
-        best_tiles = rows * cols;
+      if (RegfileDepths[m] <= RegfileMaxDepth) begin
+        rows = (Depth + RegfileDepths[m] - 1) / RegfileDepths[m];
+        cols = (Width + RegfileWidths[m] - 1) / RegfileWidths[m];
+        area = longint'(rows) * cols * RegfileAreas[m];
+        if (best_area == 0 || area < best_area ||
+            (area == best_area && rows * cols < best_tiles)) begin
+          best       = m;
+          best_area  = area;
+          best_tiles = rows * cols;
+        end
       end
     end
     return best;
@@ -131,12 +136,12 @@ module fl_ram_1r1w #(
     localparam int RowBits = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int WideAddrBits = AddrBits + MacroAddrBits;
 
-    logic [   WideAddrBits-1:0]                      wide_waddr;
-    logic [   WideAddrBits-1:0]                      wide_raddr;
-    logic [        RowBits-1:0]                      write_row;
-    logic [        RowBits-1:0]                      read_row;
-    logic [        RowBits-1:0]                      read_row_q;
-    logic [Cols*MacroWidth-1:0]                      wdata_padded;
+    logic [   WideAddrBits-1:0] wide_waddr;
+    logic [   WideAddrBits-1:0] wide_raddr;
+    logic [        RowBits-1:0] write_row;
+    logic [        RowBits-1:0] read_row;
+    logic [        RowBits-1:0] read_row_q;
+    logic [Cols*MacroWidth-1:0] wdata_padded;
 
     // Rows rounded up to a power of two, the spare rows reading zero, so the
     // row select never passes the end of the array

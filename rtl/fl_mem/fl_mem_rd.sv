@@ -51,6 +51,11 @@ module fl_mem_rd #(
   localparam logic [2:0] SizeBeat = 3'($clog2(fl_pkg::MemBytes));
   localparam logic [1:0] BurstIncr = 2'd1;
 
+  // The read buffers use 64x64 register files. The power rails of the 128x64
+  // register file lie closer to its pins than the wide-metal spacing, so the
+  // router cannot reach those pins without a violation.
+  localparam int ReadBufferRegfileDepth = 64;
+
   typedef logic [TagW-1:0] tag_t;
   typedef logic [IdW-1:0] id_t;
 
@@ -284,8 +289,9 @@ module fl_mem_rd #(
     assign beat_upper[p] = rvalid[p] && rready_q[p] && rlast[p];
 
     fl_ram_1r1w #(
-        .Depth(Tags),
-        .Width(fl_pkg::MemBits)
+        .Depth          (Tags),
+        .Width          (fl_pkg::MemBits),
+        .RegfileMaxDepth(ReadBufferRegfileDepth)
     ) u_lower (
         .clk  (clk),
         .we   (beat_lower[p]),
@@ -297,8 +303,9 @@ module fl_mem_rd #(
     );
 
     fl_ram_1r1w #(
-        .Depth(Tags),
-        .Width(UpperBits)
+        .Depth          (Tags),
+        .Width          (UpperBits),
+        .RegfileMaxDepth(ReadBufferRegfileDepth)
     ) u_upper (
         .clk  (clk),
         .we   (beat_upper[p]),

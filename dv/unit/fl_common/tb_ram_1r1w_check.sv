@@ -5,7 +5,8 @@
 module tb_ram_1r1w_check #(
     parameter int Depth = 64,
     parameter int Width = 32,
-    parameter bit EvenOddBanks = 1'b0
+    parameter bit EvenOddBanks = 1'b0,
+    parameter int RegfileMaxDepth = 128
 ) (
     input  logic clk,
     output int   operations,
@@ -34,9 +35,10 @@ module tb_ram_1r1w_check #(
   end
 
   fl_ram_1r1w #(
-      .Depth       (Depth),
-      .Width       (Width),
-      .EvenOddBanks(EvenOddBanks)
+      .Depth          (Depth),
+      .Width          (Width),
+      .EvenOddBanks   (EvenOddBanks),
+      .RegfileMaxDepth(RegfileMaxDepth)
   ) u_dut (
       .clk  (clk),
       .we   (we),

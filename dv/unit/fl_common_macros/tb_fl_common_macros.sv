@@ -16,10 +16,15 @@ module tb_fl_common_macros;
   localparam int OnePortDepths[OnePortCount] = '{512, 64, 4000, 128, 300, 600, 64, 100};
   localparam int OnePortWidths[OnePortCount] = '{256, 512, 39, 64, 32, 32, 32, 32};
 
-  localparam int TwoPortCount = 10;
-  localparam int TwoPortDepths[TwoPortCount] = '{4096, 64, 32, 96, 8192, 1024, 60, 160, 2048, 60};
-  localparam int TwoPortWidths[TwoPortCount] = '{64, 100, 140, 46, 1, 64, 8, 30, 64, 67};
-  localparam bit TwoPortBanks[TwoPortCount] = '{0, 0, 0, 0, 0, 1, 0, 0, 0, 0};
+  localparam int TwoPortCount = 11;
+  localparam int TwoPortDepths[TwoPortCount] = '{4096, 64, 32, 96, 8192, 1024, 60, 160, 2048, 60, 128};
+  localparam int TwoPortWidths[TwoPortCount] = '{64, 100, 140, 46, 1, 64, 8, 30, 64, 67, 100};
+  localparam bit TwoPortBanks[TwoPortCount] = '{0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0};
+
+  // The last RAM is limited to register files of 64 words
+  localparam int TwoPortMaxDepths[TwoPortCount] = '{
+      128, 128, 128, 128, 128, 128, 128, 128, 128, 128, 64
+  };
 
   int one_port_operations[OnePortCount];
   int two_port_operations[TwoPortCount];
@@ -37,9 +42,10 @@ module tb_fl_common_macros;
 
   for (genvar k = 0; k < TwoPortCount; k++) begin : g_two_port
     tb_ram_1r1w_check #(
-        .Depth       (TwoPortDepths[k]),
-        .Width       (TwoPortWidths[k]),
-        .EvenOddBanks(TwoPortBanks[k])
+        .Depth          (TwoPortDepths[k]),
+        .Width          (TwoPortWidths[k]),
+        .EvenOddBanks   (TwoPortBanks[k]),
+        .RegfileMaxDepth(TwoPortMaxDepths[k])
     ) u_check (
         .clk       (u_tb.clk),
         .operations(two_port_operations[k]),
@@ -73,6 +79,7 @@ module tb_fl_common_macros;
   wire two_port_five_rows = g_two_port[7].u_check.u_dut.g_regfiles.g_row[4].g_col[0].g_32x46.u_macro.wen_in;
   wire two_port_sixteen = g_two_port[8].u_check.u_dut.g_regfiles.g_row[15].g_col[0].g_128x64.u_macro.wen_in;
   wire two_port_rounded = g_two_port[9].u_check.u_dut.g_regfiles.g_row[1].g_col[1].g_32x46.u_macro.wen_in;
+  wire two_port_shallow = g_two_port[10].u_check.u_dut.g_regfiles.g_row[1].g_col[1].g_64x64.u_macro.wen_in;
 
   // ---------------------------------------------------------------------------
   // Traffic check
