@@ -34,6 +34,39 @@ has been admitted is never dropped at the ingress afterwards, because the
 reserve covers the packets in progress. Two packets that start in one beat are
 decided in segment order, the first one's pages counting for the second.
 
+The counts run ahead of the fabric links, because a page leaves them when its
+read data returns, before its cell has been sent. Seen from the ports, the
+pages of a VOQ at a packet start are those that the records of the VOQ's
+earlier admitted packets take under the rules of sections 5.2 and 8.2, less
+one page for each data cell of the VOQ that has been sent on a link. The first
+page is taken with the VOQ's first admitted packet, the next page as soon as
+one fills, so a VOQ whose cells have all been sent still holds its empty tail
+page. The credit in hand of a VOQ is the newest ``granted`` of the grant
+entries for it received on the links, less the newest ``returned`` of its
+status entries sent, less its data cells sent, or zero when that is negative
+(section 8.1). The following table gives the tolerance of each count against
+its value from the ports.
+
+==============  =====================================================
+Count           Block's count against the count from the ports
+==============  =====================================================
+VOQ             No more than it, and no less than it minus the
+                VOQ's credit in hand. A seal of a tail page that the
+                dequeue has reached adds one page each, which the
+                ports show once the sealed cell is sent.
+Class           Within the sum of the bounds of its VOQs.
+Free pages      The external pages less the counts of all VOQs,
+                within the sum of their bounds, and up to 4 pages
+                fewer.
+==============  =====================================================
+
+A packet that meets all three conditions at every value within these bounds
+is admitted, a packet that fails one of them at every value within them is
+dropped, and any other packet may go either way. A limit written within 32
+cycles before or after the packet start may or may not apply to it. A VOQ with no credit in
+hand and no partial tail page waiting for a seal is thus decided exactly. The
+bounds hold only within one session of a card and its peer (section 8.5).
+
 5.2 Queueing
 ------------
 

@@ -26,6 +26,13 @@
 #define FL_PENDING_ID    (-2)
 #define FL_ERRORS_KEPT   16
 #define FL_SEQ_SPACE     16384
+#define FL_PAGE_WORDS    30
+#define FL_PAD_PAGES     32
+#define FL_COUNT_MASK    ((1 << 18) - 1)
+#define FL_COUNT_HALF    (1 << 17)
+#define FL_UNBOUNDED     (1LL << 40)
+#define FL_SETTLE        32
+#define FL_FREE_SLACK    4
 
 /* ==========================================================================
  * Types
@@ -38,7 +45,53 @@ typedef struct {
   uint8_t   excused;
   int       delim_id;
   long long offered_at;
+  uint8_t   adm;
+  uint8_t   adm_reasons;
 } fl_pkt_t;
+
+/* Page layout of a VOQ: pages taken, words in the tail page and pages
+   filled since the last page that ended a packet */
+typedef struct {
+  long long pages;
+  int       tail;
+  int       filled;
+} fl_layout_t;
+
+typedef struct {
+  uint32_t n;
+  int      words;
+  uint8_t  adm;
+} fl_rec_t;
+
+/* Admission view of one VOQ, taken from the ports */
+typedef struct {
+  fl_layout_t sync;
+  fl_layout_t lo;
+  fl_layout_t hi;
+  fl_rec_t   *rec;
+  int         nrec;
+  int         caprec;
+  int         maybes;
+  long long   words_lo;
+  long long   words_hi;
+  long long   words_sent;
+  long long   on_link;
+  uint32_t    recv;
+  uint32_t    returned;
+  uint32_t    grant_in;
+  int         grant_in_valid;
+  int         unknown;
+  int         seals;
+  long long   last_end;
+  long long   credit_peak;
+  long long   floor_alloc;
+  long long   ceil_alloc;
+  int         ceiled;
+  long long   freed_max;
+  long long   link_counted;
+  long long   q_lo;
+  long long   q_hi;
+} fl_voq_t;
 
 typedef struct fl_cellrec fl_cellrec_t;
 typedef struct fl_flow fl_flow_t;
@@ -94,7 +147,17 @@ struct fl_flow {
   uint32_t      rec_err;
   int           delim_id;
   fl_cellrec_t *patch;
+
+  /* admission, for the flow's VOQ at its source */
+  fl_voq_t      voq;
 };
+
+typedef struct {
+  long long value;
+  long long old;
+  long long changed;
+  long long until;
+} fl_setting_t;
 
 /* ==========================================================================
  * State
@@ -117,6 +180,26 @@ static char          g_first_error[512];
 static long long     g_counts[FL_MAX_FICS][FL_CNT_LAST][8];
 static long long     g_adm_reported[FL_MAX_FICS][8];
 static int           g_adm_known[FL_MAX_FICS];
+static long long     g_total_pages = 65536;
+static fl_setting_t  g_voq_limit[FL_MAX_FICS][8];
+static fl_setting_t  g_pool_limit[FL_MAX_FICS][8];
+static fl_setting_t  g_reserve[FL_MAX_FICS];
+static fl_setting_t  g_seal_wait[FL_MAX_FICS];
+static long long     g_pool_lo[FL_MAX_FICS][8];
+static long long     g_pool_hi[FL_MAX_FICS][8];
+static long long     g_pool_freed[FL_MAX_FICS][8];
+static long long     g_pool_floor[FL_MAX_FICS][8];
+static long long     g_pool_link[FL_MAX_FICS][8];
+static long long     g_all_lo[FL_MAX_FICS];
+static long long     g_all_hi[FL_MAX_FICS];
+static int           g_adm_last;
+static int           g_adm_trace;
+static int           g_trace_key[4];
+
+/* The VOQ FL_ADM_TRACE names */
+#define FL_TRACED(f) \
+  (g_adm_trace && (f)->src == g_trace_key[0] && (f)->dst == g_trace_key[1] && (f)->port == g_trace_key[2] && \
+   (f)->cls == g_trace_key[3])
 static uint8_t      *g_lost;
 static int           g_old_session[FL_MAX_CARDS][FL_MAX_CARDS];
 static uint8_t       g_seq_lost[FL_MAX_FICS][FL_MAX_FICS][FL_SEQ_SPACE / 8];
@@ -266,6 +349,379 @@ static uint64_t fl_tail_mask(uint32_t len, uint32_t k) {
 }
 
 /* ==========================================================================
+ * Admission
+ * ========================================================================== */
+
+static void fl_setting_init(fl_setting_t *s, long long value) {
+  s->value   = value;
+  s->old     = value;
+  s->changed = -(1LL << 40);
+  s->until   = s->changed;
+}
+
+/* A register write is announced FL_SETTLE cycles or more before it is made,
+   so packets that start from the announcement until FL_SETTLE cycles after
+   the write may see either value */
+static int fl_setting_open(const fl_setting_t *s, long long now) { return now >= s->changed && now <= s->until; }
+
+static long long fl_setting_low(const fl_setting_t *s, long long now) {
+  if (fl_setting_open(s, now) && s->old < s->value) return s->old;
+  return s->value;
+}
+
+static long long fl_setting_high(const fl_setting_t *s, long long now) {
+  if (fl_setting_open(s, now) && s->old > s->value) return s->old;
+  return s->value;
+}
+
+static int fl_newer(uint32_t a, uint32_t b) {
+  uint32_t d = (a - b) & FL_COUNT_MASK;
+  return d >= 1 && d < FL_COUNT_HALF;
+}
+
+/* Pages a record takes under the page rules: 30 words a page, the next page
+   taken when one fills, and the end page padded once 32 pages have filled
+   since the last page that ended a packet */
+static void fl_layout_add(fl_layout_t *e, int words) {
+  if (e->pages == 0) {
+    e->pages  = 1;
+    e->tail   = 0;
+    e->filled = 0;
+  }
+  while (words > 0) {
+    int take = words < FL_PAGE_WORDS - e->tail ? words : FL_PAGE_WORDS - e->tail;
+    e->tail += take;
+    words -= take;
+    if (e->tail == FL_PAGE_WORDS) {
+      if (words == 0)
+        e->filled = 0;
+      else if (e->filled < FL_PAD_PAGES)
+        e->filled++;
+      e->pages++;
+      e->tail = 0;
+    }
+  }
+  if (e->tail != 0 && e->filled == FL_PAD_PAGES) {
+    e->filled = 0;
+    e->pages++;
+    e->tail = 0;
+  }
+}
+
+/* Cells the VOQ may have read but not yet sent on a link: credit received
+   less credit returned less cells seen on the links */
+static long long fl_credit_in_hand(const fl_voq_t *v) {
+  uint32_t d;
+  if (v->unknown) return FL_UNBOUNDED;
+  d = (v->recv - v->returned - (uint32_t)v->on_link) & FL_COUNT_MASK;
+  return d >= FL_COUNT_HALF ? 0 : (long long)d;
+}
+
+/* Bounds on the pages the block counts for a VOQ. The layouts give them
+   from the records, the floor and ceiling from earlier decisions on pages
+   taken, and a page is freed no later than its cell is sent and no earlier
+   than the credit in hand allows. */
+static void fl_voq_refresh(fl_flow_t *f) {
+  fl_voq_t *v         = &f->voq;
+  int       fic       = g_fic_of[f->src & 127];
+  long long c         = fl_credit_in_hand(v);
+  long long freed_max = v->on_link + c;
+  long long lo        = v->lo.pages - freed_max - v->seals;
+  long long hi_alloc  = v->hi.pages + v->seals + (v->maybes ? 1 : 0);
+  long long hi;
+  if (v->floor_alloc - freed_max > lo) lo = v->floor_alloc - freed_max;
+  if (v->ceiled && v->ceil_alloc < hi_alloc) hi_alloc = v->ceil_alloc;
+  hi = hi_alloc - v->on_link;
+  if (lo < 0) lo = 0;
+  if (hi < 0) hi = 0;
+  if (c > v->credit_peak) v->credit_peak = c;
+  if (fic < 0) return;
+  if (freed_max > FL_UNBOUNDED) freed_max = FL_UNBOUNDED;
+  g_pool_lo[fic][f->cls] += lo - v->q_lo;
+  g_pool_hi[fic][f->cls] += hi - v->q_hi;
+  g_pool_freed[fic][f->cls] += freed_max - v->freed_max;
+  g_pool_link[fic][f->cls] += v->on_link - v->link_counted;
+  g_all_lo[fic] += lo - v->q_lo;
+  g_all_hi[fic] += hi - v->q_hi;
+  v->q_lo      = lo;
+  v->q_hi      = hi;
+  v->freed_max    = freed_max;
+  v->link_counted = v->on_link;
+}
+
+/* Pages of a class, with its floor from earlier decisions */
+static long long fl_pool_lo(int fic, int cls) {
+  long long lo = g_pool_floor[fic][cls] - g_pool_freed[fic][cls];
+  return lo > g_pool_lo[fic][cls] ? lo : g_pool_lo[fic][cls];
+}
+
+static void fl_voq_replay(fl_voq_t *v) {
+  int i;
+  v->lo = v->sync;
+  v->hi = v->sync;
+  for (i = 0; i < v->nrec; i++) {
+    if (v->rec[i].adm == FL_ADM_ADMIT) fl_layout_add(&v->lo, v->rec[i].words);
+    if (v->rec[i].adm != FL_ADM_DROP) fl_layout_add(&v->hi, v->rec[i].words);
+  }
+}
+
+/* A VOQ whose admitted words have all left holds just its tail page, so its
+   layout restarts there and the records before are forgotten */
+static void fl_voq_try_sync(fl_flow_t *f) {
+  fl_voq_t *v = &f->voq;
+  if (v->maybes != 0 || v->nrec == 0 || v->words_sent < v->words_lo) return;
+  v->sync.pages  = v->on_link + 1;
+  v->sync.tail   = 0;
+  v->sync.filled = 0;
+  v->lo          = v->sync;
+  v->hi          = v->sync;
+  v->nrec        = 0;
+  v->seals       = 0;
+  v->floor_alloc = 0;
+  v->ceiled      = 0;
+  v->words_lo    = 0;
+  v->words_hi    = 0;
+  v->words_sent  = 0;
+  fl_voq_refresh(f);
+}
+
+static void fl_voq_push(fl_flow_t *f, uint32_t n, int words, int adm) {
+  fl_voq_t *v = &f->voq;
+  if (v->nrec == v->caprec) {
+    v->caprec = v->caprec ? 2 * v->caprec : 16;
+    v->rec    = (fl_rec_t *)realloc(v->rec, (size_t)v->caprec * sizeof *v->rec);
+  }
+  v->rec[v->nrec].n     = n;
+  v->rec[v->nrec].words = words;
+  v->rec[v->nrec].adm   = (uint8_t)adm;
+  v->nrec++;
+  if (adm == FL_ADM_ADMIT) {
+    fl_layout_add(&v->lo, words);
+    v->words_lo += words;
+  } else {
+    v->maybes++;
+  }
+  fl_layout_add(&v->hi, words);
+  v->words_hi += words;
+  fl_voq_refresh(f);
+}
+
+/* An uncertain packet turned out admitted or dropped */
+static void fl_voq_resolve(fl_flow_t *f, uint32_t n, int admitted) {
+  fl_voq_t *v = &f->voq;
+  int       i;
+  for (i = 0; i < v->nrec; i++)
+    if (v->rec[i].n == n) break;
+  if (i == v->nrec || v->rec[i].adm != FL_ADM_MAYBE) return;
+  v->maybes--;
+  if (admitted) {
+    v->rec[i].adm = FL_ADM_ADMIT;
+    v->words_lo += v->rec[i].words;
+  } else {
+    v->rec[i].adm = FL_ADM_DROP;
+    v->words_hi -= v->rec[i].words;
+  }
+  fl_voq_replay(v);
+  fl_voq_refresh(f);
+  fl_voq_try_sync(f);
+}
+
+static void fl_voq_cell_out(fl_flow_t *f, int fill) {
+  fl_voq_t *v = &f->voq;
+  v->on_link++;
+  v->words_sent += fill;
+  fl_voq_refresh(f);
+  fl_voq_try_sync(f);
+}
+
+/* Forget everything about a VOQ, or only trust in its credit counts */
+static void fl_voq_clear(fl_flow_t *f, int all) {
+  fl_voq_t *v = &f->voq;
+  v->unknown = 1;
+  if (all) {
+    memset(&v->sync, 0, sizeof v->sync);
+    memset(&v->lo, 0, sizeof v->lo);
+    memset(&v->hi, 0, sizeof v->hi);
+    v->nrec        = 0;
+    v->maybes      = 0;
+    v->seals       = 0;
+    v->floor_alloc = 0;
+    v->ceiled      = 0;
+    v->words_lo   = 0;
+    v->words_hi   = 0;
+    v->words_sent = 0;
+    v->on_link    = 0;
+  }
+  fl_voq_refresh(f);
+}
+
+/* A seal needs a partial tail page that the dequeue has reached while the
+   VOQ held credit, and no packet of the VOQ for SEAL_WAIT cycles */
+static void fl_voq_seal_check(fl_flow_t *f, int fic, long long now) {
+  fl_voq_t *v    = &f->voq;
+  long long wait = fl_setting_low(&g_seal_wait[fic], now);
+  long long c    = fl_credit_in_hand(v);
+  if (c > v->credit_peak) v->credit_peak = c;
+  if ((v->hi.tail != 0 || v->lo.tail != 0) && v->credit_peak > 0 && now - v->last_end >= wait &&
+      v->hi.pages - 1 - v->on_link <= v->credit_peak) {
+    v->seals++;
+    if (v->ceiled) v->ceil_alloc++;
+    fl_voq_refresh(f);
+  }
+}
+
+/* Admitted for certain, dropped for certain, or either. The reasons of a
+   certain drop, and the conditions the model is unsure of, are bits 0 (VOQ),
+   1 (class pool) and 2 (reserve). */
+static int fl_admit_decide(fl_flow_t *f, int fic, long long now, int *reasons, int *unsure) {
+  fl_voq_t *v       = &f->voq;
+  int       cls     = f->cls;
+  long long free_lo = g_total_pages - g_all_hi[fic] - FL_FREE_SLACK;
+  long long free_hi = g_total_pages - g_all_lo[fic];
+  *reasons          = 0;
+  *unsure           = 0;
+  if (v->q_lo >= fl_setting_high(&g_voq_limit[fic][cls], now))
+    *reasons |= 1;
+  else if (v->q_hi >= fl_setting_low(&g_voq_limit[fic][cls], now))
+    *unsure |= 1;
+  if (fl_pool_lo(fic, cls) >= fl_setting_high(&g_pool_limit[fic][cls], now))
+    *reasons |= 2;
+  else if (g_pool_hi[fic][cls] >= fl_setting_low(&g_pool_limit[fic][cls], now))
+    *unsure |= 2;
+  if (free_hi <= fl_setting_low(&g_reserve[fic], now))
+    *reasons |= 4;
+  else if (free_lo <= fl_setting_high(&g_reserve[fic], now))
+    *unsure |= 4;
+  if (*reasons) return FL_ADM_DROP;
+  return *unsure ? FL_ADM_MAYBE : FL_ADM_ADMIT;
+}
+
+/* The pages a packet takes bound what follows. Admitted, the VOQ grows by
+   at least the whole pages of its record; refused by the VOQ limit alone,
+   the VOQ was at the limit. Either way the VOQ ends at no less than the
+   smaller, and the class likewise for its own limit. */
+static void fl_voq_bound(fl_flow_t *f, int fic, long long now, int adm, int unsure, int words) {
+  fl_voq_t *v       = &f->voq;
+  int       cls     = f->cls;
+  long long add_min = words / FL_PAGE_WORDS;
+  long long add_max = (words + FL_PAGE_WORDS - 1) / FL_PAGE_WORDS + 1;
+  long long q_lo    = v->q_lo;
+  long long a_hi    = v->q_hi + v->on_link;
+  long long pool_lo = fl_pool_lo(fic, cls);
+  long long floor   = v->floor_alloc;
+  if (adm == FL_ADM_ADMIT) {
+    floor = q_lo + add_min + v->on_link;
+    if (v->floor_alloc + add_min > floor) floor = v->floor_alloc + add_min;
+    if (v->ceiled) v->ceil_alloc += add_max;
+    if (pool_lo + add_min + g_pool_link[fic][cls] > g_pool_floor[fic][cls])
+      g_pool_floor[fic][cls] = pool_lo + add_min + g_pool_link[fic][cls];
+  } else if (adm == FL_ADM_MAYBE) {
+    long long limit = fl_setting_low(&g_voq_limit[fic][cls], now);
+    long long pool  = fl_setting_low(&g_pool_limit[fic][cls], now);
+    long long room  = fl_setting_high(&g_voq_limit[fic][cls], now) - 1 + v->freed_max;
+    if (unsure == 1) floor = (q_lo + add_min < limit ? q_lo + add_min : limit) + v->on_link;
+    if (unsure == 2) {
+      long long least = (pool_lo + add_min < pool ? pool_lo + add_min : pool) + g_pool_link[fic][cls];
+      if (least > g_pool_floor[fic][cls]) g_pool_floor[fic][cls] = least;
+    }
+    v->ceil_alloc = (a_hi < room ? a_hi : room) + add_max;
+    if (v->ceil_alloc < a_hi) v->ceil_alloc = a_hi;
+    v->ceiled = 1;
+  }
+  if (floor > v->floor_alloc) v->floor_alloc = floor;
+}
+
+/* The testbench announces a setting before it writes it, and reports the
+   write once made with FL_SET_WRITTEN added to what */
+void fl_model_set_limit(int fic, int what, int index, int value, long long now) {
+  fl_setting_t *s;
+  int           written = what >= FL_SET_WRITTEN;
+  fic &= 7;
+  index &= 7;
+  if (written) what -= FL_SET_WRITTEN;
+  if (what == FL_SET_PAGES) {
+    g_total_pages = value;
+    return;
+  }
+  s = what == FL_SET_VOQ_LIMIT    ? &g_voq_limit[fic][index]
+      : what == FL_SET_POOL_LIMIT ? &g_pool_limit[fic][index]
+      : what == FL_SET_RESERVE    ? &g_reserve[fic]
+                                  : &g_seal_wait[fic];
+  if (written) {
+    s->until = now + FL_SETTLE;
+    return;
+  }
+  s->old     = s->value;
+  s->value   = value;
+  s->changed = now;
+  s->until   = 1LL << 60;
+}
+
+int fl_model_adm_last(void) { return g_adm_last; }
+
+/* Control cells: status entries on their way from a source, grant entries
+   on their way to one. Bit 0 of the result: a status reports its VOQ empty
+   while a newer grant for it is in the fabric. */
+int fl_model_ctrl_in(int src_fic, const svBitVecVal *cell, long long now) {
+  int src  = (int)fl_bits(cell, 2, 7);
+  int dst  = (int)fl_bits(cell, 9, 7);
+  int fill = (int)fl_bits(cell, 49, 5);
+  int e, events = 0;
+  (void)src_fic;
+  (void)now;
+  if (fl_bits(cell, 0, 2) != 2 || g_fic_of[src] < 0 || g_fic_of[dst] < 0) return 0;
+  for (e = 0; e < fill && e < FL_WORDS; e++) {
+    uint64_t   word  = fl_word64(cell, 96 + 64 * e);
+    int        etype = (int)(word & 15);
+    int        port  = (int)((word >> 4) & 7);
+    int        cls   = (int)((word >> 7) & 7);
+    uint32_t   a     = (uint32_t)((word >> 10) & FL_COUNT_MASK);
+    uint32_t   b     = (uint32_t)((word >> 28) & FL_COUNT_MASK);
+    uint32_t   c     = (uint32_t)((word >> 46) & FL_COUNT_MASK);
+    fl_flow_t *f;
+    if (etype == 1) {
+      f = fl_flow_get(src, dst, port, cls);
+      if (fl_newer(c, f->voq.returned)) f->voq.returned = c;
+      if (a == b && f->voq.grant_in_valid && fl_newer(f->voq.grant_in, f->voq.recv)) events |= 1;
+      fl_voq_refresh(f);
+    } else if (etype == 2) {
+      f = fl_flow_get(dst, src, port, cls);
+      if (!f->voq.grant_in_valid || fl_newer(a, f->voq.grant_in)) f->voq.grant_in = a;
+      f->voq.grant_in_valid = 1;
+    }
+  }
+  return events;
+}
+
+void fl_model_ctrl_out(int dst_fic, const svBitVecVal *cell, long long now) {
+  int src  = (int)fl_bits(cell, 2, 7);
+  int dst  = (int)fl_bits(cell, 9, 7);
+  int fill = (int)fl_bits(cell, 49, 5);
+  int e;
+  (void)dst_fic;
+  (void)now;
+  if (fl_bits(cell, 0, 2) != 2 || g_fic_of[src] < 0 || g_fic_of[dst] < 0) return;
+  for (e = 0; e < fill && e < FL_WORDS; e++) {
+    uint64_t   word = fl_word64(cell, 96 + 64 * e);
+    fl_flow_t *f;
+    if ((word & 15) != 2) continue;
+    f = fl_flow_get(dst, src, (int)((word >> 4) & 7), (int)((word >> 7) & 7));
+    if (fl_newer((uint32_t)((word >> 10) & FL_COUNT_MASK), f->voq.recv))
+      f->voq.recv = (uint32_t)((word >> 10) & FL_COUNT_MASK);
+    fl_voq_refresh(f);
+  }
+}
+
+/* A data cell cut off on a link has left its VOQ all the same */
+void fl_model_cell_cut(int src_fic, const svBitVecVal *cell) {
+  int src = (int)fl_bits(cell, 2, 7);
+  (void)src_fic;
+  if (fl_bits(cell, 0, 2) != 1 || g_fic_of[src] < 0) return;
+  fl_voq_cell_out(fl_flow_get(src, (int)fl_bits(cell, 9, 7), (int)fl_bits(cell, 30, 3), (int)fl_bits(cell, 33, 3)),
+                  (int)fl_bits(cell, 49, 5));
+}
+
+/* ==========================================================================
  * Set-up and offers
  * ========================================================================== */
 
@@ -285,6 +741,22 @@ void fl_model_init(int fics, int gap_wait) {
   memset(g_seq_newest, 0xFF, sizeof g_seq_newest);
   g_seq_seen = (long long *)malloc((size_t)FL_MAX_FICS * FL_MAX_FICS * FL_SEQ_SPACE * sizeof *g_seq_seen);
   memset(g_seq_seen, 0xFF, (size_t)FL_MAX_FICS * FL_MAX_FICS * FL_SEQ_SPACE * sizeof *g_seq_seen);
+
+  /* FL_ADM_TRACE=src,dst,port,cls prints the admission view of one VOQ */
+  if (getenv("FL_ADM_TRACE"))
+    g_adm_trace = sscanf(getenv("FL_ADM_TRACE"), "%d,%d,%d,%d", &g_trace_key[0], &g_trace_key[1], &g_trace_key[2],
+                         &g_trace_key[3]) == 4;
+
+  /* register reset values */
+  for (i = 0; i < FL_MAX_FICS; i++) {
+    int c;
+    for (c = 0; c < 8; c++) {
+      fl_setting_init(&g_voq_limit[i][c], 4096);
+      fl_setting_init(&g_pool_limit[i][c], g_total_pages);
+    }
+    fl_setting_init(&g_reserve[i], 80);
+    fl_setting_init(&g_seal_wait[i], 32);
+  }
 }
 
 void fl_model_set_card(int fic, int card) {
@@ -306,9 +778,42 @@ int fl_model_offer(int fic, int dst_card, int port, int cls, int len, int kind, 
   p->excused    = 0;
   p->delim_id   = 0;
   p->offered_at = now;
+  p->adm        = FL_ADM_ADMIT;
+  p->adm_reasons = 0;
   fl_count_add(fic, FL_CNT_OFFERED, cls, 1);
   if (kind == FL_KIND_RUNT) fl_count_add(fic, FL_CNT_RUNTS, 0, 1);
   if (kind == FL_KIND_OVERSIZE) fl_count_add(fic, FL_CNT_OVERSIZE, 0, 1);
+
+  /* admission, from the pages counted before this packet */
+  g_adm_last = -1;
+  if (kind != FL_KIND_RUNT) {
+    int reasons, unsure;
+    int words = 1 + fl_words_of(len > FL_MAX_LEN ? FL_MAX_LEN : (uint32_t)len);
+    fl_voq_seal_check(f, fic, now);
+    p->adm         = (uint8_t)fl_admit_decide(f, fic, now, &reasons, &unsure);
+    fl_voq_bound(f, fic, now, p->adm, unsure, words);
+    p->adm_reasons = (uint8_t)reasons;
+    g_adm_last     = p->adm | (reasons << 4);
+    if (FL_TRACED(f))
+      printf("model: [%lld] adm %d>%d p%d c%d packet %u len %d: %d (reasons %d) voq %lld..%lld pool %lld..%lld "
+             "all %lld..%lld credit %lld seals %d maybes %d layout %lld/%d/%d link %lld\n",
+             now, f->src, f->dst, f->port, f->cls, f->npkt, len, p->adm, reasons, f->voq.q_lo, f->voq.q_hi,
+             g_pool_lo[fic][cls], g_pool_hi[fic][cls], g_all_lo[fic], g_all_hi[fic], fl_credit_in_hand(&f->voq),
+             f->voq.seals, f->voq.maybes, f->voq.lo.pages, f->voq.lo.tail, f->voq.lo.filled, f->voq.on_link);
+    if (p->adm == FL_ADM_DROP) {
+      int r;
+      p->fate = FL_FATE_ADMISSION;
+      fl_count_add(fic, FL_CNT_ADM_CERTAIN, cls, 1);
+      fl_count_add(fic, FL_CNT_ADM_DEFINITE, cls, 1);
+      for (r = 0; r < 3; r++)
+        if (reasons & (1 << r)) fl_count_add(fic, FL_CNT_ADM_REASON, r, 1);
+    } else {
+      if (p->adm == FL_ADM_MAYBE) fl_count_add(fic, FL_CNT_ADM_MAYBE, cls, 1);
+      fl_voq_push(f, f->npkt, words, p->adm);
+      f->voq.last_end    = now + (len + 127) / 128;
+      f->voq.credit_peak = fl_credit_in_hand(&f->voq);
+    }
+  }
   return (int)f->npkt++;
 }
 
@@ -345,13 +850,21 @@ static void fl_skip_range(fl_flow_t *f, long long from, long long to) {
                  f->port, f->cls, n);
       continue;
     }
+    if (p->fate == FL_FATE_ADMISSION) continue;
+
+    /* Behind a gap the packet may have started in a cell the walk could not
+       read; otherwise no cell carried it, so admission refused it */
     if (f->ambiguous || fl_lenient(f, n)) {
       p->fate = FL_FATE_AMBIGUOUS;
-      fl_count_add(g_fic_of[f->src], FL_CNT_ADM_AMBIGUOUS, f->cls, 1);
+      if (p->adm == FL_ADM_MAYBE) fl_count_add(g_fic_of[f->src], FL_CNT_ADM_AMBIGUOUS, f->cls, 1);
       fl_count_add(g_fic_of[f->dst], FL_CNT_REMOVED_AMBIG, 0, 1);
     } else {
+      if (p->adm == FL_ADM_ADMIT)
+        fl_error("flow %d>%d p%d c%d packet %lld (offered at %lld) was certain to be admitted, but no cell carried it",
+                 f->src, f->dst, f->port, f->cls, n, p->offered_at);
       p->fate = FL_FATE_ADMISSION;
       fl_count_add(g_fic_of[f->src], FL_CNT_ADM_DEFINITE, f->cls, 1);
+      fl_voq_resolve(f, (uint32_t)n, 0);
     }
   }
 }
@@ -415,6 +928,10 @@ static void fl_resolve(fl_flow_t *f, long long n) {
   f->cur_n       = n;
   f->cur_pending = 0;
   f->pkt[n].delim_id = f->delim_id;
+  if (f->pkt[n].adm == FL_ADM_DROP)
+    fl_error("flow %d>%d p%d c%d packet %lld was certain to be dropped by admission, but a cell carried it",
+             f->src, f->dst, f->port, f->cls, n);
+  if (f->pkt[n].adm == FL_ADM_MAYBE) fl_voq_resolve(f, (uint32_t)n, 1);
   if (f->pkt[n].fate == FL_FATE_RESET)
     fl_error("flow %d>%d p%d c%d packet %lld was held in its source at a reset and still sent", f->src, f->dst,
              f->port, f->cls, n);
@@ -705,6 +1222,8 @@ int fl_model_cell_in(int plane, int src_fic, const svBitVecVal *cell, long long 
   for (w = 0; w < FL_WORDS; w++) c->words[w] = fl_word64(cell, 96 + 64 * w);
   if (c->fill < 1 || c->fill > FL_WORDS) fl_error("data cell %d>%d fill %d", src, dst, c->fill);
   if (c->fill > FL_WORDS) c->fill = FL_WORDS;
+  if (FL_TRACED(f)) printf("model: [%lld] cell fcc %d first_off %d fill %d\n", now, c->fcc, c->first_off, c->fill);
+  fl_voq_cell_out(f, c->fill);
 
   if (g_ncells == g_cells_cap) {
     g_cells_cap *= 2;
@@ -823,7 +1342,16 @@ static void fl_lose_in_reset(fl_flow_t *f, long long n) {
 
 void fl_model_reset_fic(int fic, long long reset_start) {
   int card = g_card_of[fic];
-  int key, peer;
+  int key, peer, c;
+
+  /* registers return to their reset values */
+  for (c = 0; c < 8; c++) {
+    fl_setting_init(&g_voq_limit[fic][c], 4096);
+    fl_setting_init(&g_pool_limit[fic][c], g_total_pages);
+  }
+  fl_setting_init(&g_reserve[fic], 80);
+  fl_setting_init(&g_seal_wait[fic], 32);
+  for (c = 0; c < 8; c++) g_pool_floor[fic][c] = 0;
   for (peer = 0; peer < FL_MAX_CARDS; peer++)
     if (g_fic_of[peer] >= 0) {
       g_old_session[peer][card] = 1;
@@ -836,8 +1364,12 @@ void fl_model_reset_fic(int fic, long long reset_start) {
       for (i = 0; i < f->npkt; i++)
         if (f->pkt[i].fate == FL_FATE_SEEN) f->pkt[i].excused = 1;
       if (f->patch) f->patch->old_session = 1;
+
+      /* the credit counts of a VOQ toward the card restart with the session */
+      fl_voq_clear(f, 0);
     }
     if (!f || f->src != card) continue;
+    fl_voq_clear(f, 1);
 
     while (f->nheld > 0) fl_skip_gap(f);
     if (f->cur_n >= 0 && f->rem > 0 && !f->cur_pending) fl_lose_in_reset(f, f->cur_n);
@@ -956,13 +1488,13 @@ int fl_model_outstanding(void) {
 
       /* A later packet of the flow has arrived, so this one never will */
       if (fl_lenient(f, i) || (long long)i < f->last_delivered || fl_unnamed_tail(f, i)) continue;
-      if (fate == FL_FATE_SEEN) count++;
-      if (fate == FL_FATE_OFFERED) unsent[g_fic_of[f->src] & 7][f->cls]++;
+      if (fate == FL_FATE_SEEN || (fate == FL_FATE_OFFERED && f->pkt[i].adm == FL_ADM_ADMIT)) count++;
+      if (fate == FL_FATE_OFFERED && f->pkt[i].adm == FL_ADM_MAYBE) unsent[g_fic_of[f->src] & 7][f->cls]++;
     }
   }
 
-  /* Packets no cell carried may be admission drops the design has counted
-     beyond those the model already knows */
+  /* Packets the model was unsure of and no cell carried may be admission
+     drops the design has counted beyond those the model already knows */
   for (fic = 0; fic < FL_MAX_FICS; fic++)
     for (cls = 0; cls < 8; cls++) {
       long long room = g_adm_known[fic] ? g_adm_reported[fic][cls] - g_counts[fic][FL_CNT_ADM_DEFINITE][cls] : 0;
@@ -982,11 +1514,6 @@ void fl_model_set_adm(int fic, int cls, int count) {
 int fl_model_finish(int drained) {
   int       key;
   long long skipped = 0, missing = 0;
-  long long room[FL_MAX_FICS][8];
-  int       fic, cls;
-  for (fic = 0; fic < FL_MAX_FICS; fic++)
-    for (cls = 0; cls < 8; cls++)
-      room[fic][cls] = g_adm_reported[fic][cls] - g_counts[fic][FL_CNT_ADM_DEFINITE][cls];
   for (key = 0; key < FL_FLOW_KEYS; key++) {
     fl_flow_t *f = g_flows[key];
     uint32_t   i;
@@ -1002,15 +1529,19 @@ int fl_model_finish(int drained) {
 
       if (drained && p->fate == FL_FATE_OFFERED && fl_unnamed_tail(f, i)) {
         p->fate = FL_FATE_AMBIGUOUS;
-        fl_count_add(g_fic_of[f->src], FL_CNT_ADM_AMBIGUOUS, f->cls, 1);
+        if (p->adm == FL_ADM_MAYBE) fl_count_add(g_fic_of[f->src], FL_CNT_ADM_AMBIGUOUS, f->cls, 1);
         fl_count_add(g_fic_of[f->dst], FL_CNT_REMOVED_AMBIG, 0, 1);
         continue;
       }
-      if (drained && p->fate == FL_FATE_OFFERED && g_adm_known[g_fic_of[f->src] & 7] &&
-          room[g_fic_of[f->src] & 7][f->cls] > 0) {
-        room[g_fic_of[f->src] & 7][f->cls]--;
-        p->fate = FL_FATE_ADMISSION;
-        fl_count_add(g_fic_of[f->src], FL_CNT_ADM_DEFINITE, f->cls, 1);
+
+      /* Once drained, an uncertain packet no cell carried was refused */
+      if (p->fate == FL_FATE_OFFERED && p->adm == FL_ADM_MAYBE && !behind) {
+        if (drained) {
+          p->fate = FL_FATE_ADMISSION;
+          fl_count_add(g_fic_of[f->src], FL_CNT_ADM_DEFINITE, f->cls, 1);
+        } else {
+          fl_count_add(g_fic_of[f->src], FL_CNT_ADM_AMBIGUOUS, f->cls, 1);
+        }
         continue;
       }
       if (behind) {
@@ -1069,6 +1600,15 @@ int fl_model_count(int fic, int what, int index) {
     return (int)s;
   }
   return (int)g_counts[fic][what][index & 7];
+}
+
+/* Length of the one packet a walked cell lies inside when no record starts
+   in it, else 0 */
+int fl_model_cell_packet_len(int id) {
+  fl_cellrec_t *c;
+  if (id <= 0 || id >= g_ncells || !(c = g_cells[id])) return 0;
+  if (!c->walked || c->void_cell || c->first_off != FL_NO_RECORD || c->ntouch != 1 || c->touch[0] < 0) return 0;
+  return (int)c->flow->pkt[c->touch[0]].len;
 }
 
 int fl_model_errors(void) { return g_errors; }

@@ -33,6 +33,23 @@ enum fl_fate {
   FL_FATE_RESET     = 7
 };
 
+/* Admission outcomes the model predicts */
+enum fl_adm {
+  FL_ADM_ADMIT = 0,
+  FL_ADM_MAYBE = 1,
+  FL_ADM_DROP  = 2
+};
+
+/* Admission settings the testbench writes */
+enum fl_setting {
+  FL_SET_VOQ_LIMIT  = 0,
+  FL_SET_POOL_LIMIT = 1,
+  FL_SET_RESERVE    = 2,
+  FL_SET_SEAL_WAIT  = 3,
+  FL_SET_PAGES      = 4,
+  FL_SET_WRITTEN    = 16
+};
+
 /* Reasons the fabric gives for a lost cell */
 enum fl_loss {
   FL_LOSS_DROP     = 0,
@@ -60,7 +77,10 @@ enum fl_count {
   FL_CNT_DELIVERED_CLS  = 13, /* by destination, per class */
   FL_CNT_RESET_LOST     = 14, /* by source, held in it at its reset */
   FL_CNT_RESET_KEPT     = 15, /* by source, in the fabric at its reset */
-  FL_CNT_LAST           = 16
+  FL_CNT_ADM_CERTAIN    = 16, /* by source, per class, dropped at the offer */
+  FL_CNT_ADM_MAYBE      = 17, /* by source, per class, uncertain at the offer */
+  FL_CNT_ADM_REASON     = 18, /* by source: VOQ, pool, reserve of certain drops */
+  FL_CNT_LAST           = 19
 };
 
 /* ==========================================================================
@@ -85,6 +105,12 @@ void      fl_model_reset_fic(int fic, long long reset_start);
 void      fl_model_flush(void);
 int       fl_model_outstanding(void);
 void      fl_model_set_adm(int fic, int cls, int count);
+void      fl_model_set_limit(int fic, int what, int index, int value, long long now);
+int       fl_model_adm_last(void);
+int       fl_model_ctrl_in(int src_fic, const svBitVecVal *cell, long long now);
+void      fl_model_ctrl_out(int dst_fic, const svBitVecVal *cell, long long now);
+void      fl_model_cell_cut(int src_fic, const svBitVecVal *cell);
+int       fl_model_cell_packet_len(int id);
 int       fl_model_finish(int drained);
 int       fl_model_count(int fic, int what, int index);
 int       fl_model_errors(void);

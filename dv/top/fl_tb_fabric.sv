@@ -276,7 +276,10 @@ module fl_tb_fabric #(
     h.ctype = ctype;
     h.t_in  = fl_tb_cfg::now;
     h.id    = 0;
-    if (ctype == 2) ctrl_cells_from[f]++;
+    if (ctype == 2) begin
+      ctrl_cells_from[f]++;
+      void'(fl_model_ctrl_in(f, cell_bits, fl_tb_cfg::now));
+    end
     if (ctype == 1) begin
       if (trace_cells)
         $display("[%0d] in l%0d f%0d to %0d seq %0d fcc %0d p%0d c%0d fill %0d off %0d", fl_tb_cfg::now, l, f,
@@ -370,6 +373,7 @@ module fl_tb_fabric #(
       end
     end
     if (!found) cell_bits = idle_cell(0);
+    if (ctype == 2) fl_model_ctrl_out(g, cell_bits, fl_tb_cfg::now);
     out_id[l][g] = 0;
     out_good[l][g] = found;
 
@@ -419,14 +423,16 @@ module fl_tb_fabric #(
   endfunction
 
   // The sequence number of a data cell cut off on its way in is a hole at
-  // the egress, although the model never saw the cell
-  function automatic void cut_in(int l, int f);
+  // the egress, although the model never saw the cell. Unless its FIC is
+  // being reset, the cell's page has still left its VOQ.
+  function automatic void cut_in(int l, int f, bit page_left);
     bit [2047:0] header = '0;
     if (in_beat[l][f] != 0) header[255:0] = in_cell[l][f][255:0];
     else if (link_tx_valid[f][l] && link_tx_ready[f][l]) header[255:0] = link_tx_data[f][l];
     else return;
     if (header[1:0] != 2'd1 || fl_tb_hcs(header) == 0) return;
     lost_cells[LossLinkDown]++;
+    if (page_left) fl_model_cell_cut(f, header);
     fl_model_seq_lost(int'(header[8:2]), int'(header[15:9]), int'(header[29:16]));
     note_hole(header);
   endfunction
@@ -440,7 +446,7 @@ module fl_tb_fabric #(
       end
       if (g < fl_tb_cfg::fics) begin
         cut_out(l, g, LossLinkDown);
-        cut_in(l, g);
+        cut_in(l, g, 1'b1);
       end
       held_from[l][g] = 0;
       data_from[l][g] = 0;
@@ -516,7 +522,7 @@ module fl_tb_fabric #(
         // intake
         if (!rst_n || !plane_up[l] || !fic_rst_n[f]) begin
           // a data cell cut off by the reset of its FIC leaves a hole
-          if (rst_n && plane_up[l]) cut_in(l, f);
+          if (rst_n && plane_up[l]) cut_in(l, f, 1'b0);
           in_beat[l][f] = 0;
           in_sync[l][f] = 1'b0;
         end else if (link_tx_valid[f][l] && link_tx_ready[f][l]) begin

@@ -65,6 +65,29 @@ package fl_tb_pkg;
     input int cls,
     input int count
   );
+  import "DPI-C" function void fl_model_set_limit(
+    input int fic,
+    input int what,
+    input int index,
+    input int value,
+    input longint now
+  );
+  import "DPI-C" function int fl_model_adm_last();
+  import "DPI-C" function int fl_model_ctrl_in(
+    input int src_fic,
+    input bit [2047:0] cell_bits,
+    input longint now
+  );
+  import "DPI-C" function void fl_model_ctrl_out(
+    input int dst_fic,
+    input bit [2047:0] cell_bits,
+    input longint now
+  );
+  import "DPI-C" function void fl_model_cell_cut(
+    input int src_fic,
+    input bit [2047:0] cell_bits
+  );
+  import "DPI-C" function int fl_model_cell_packet_len(input int id);
   import "DPI-C" function int fl_model_finish(input int drained);
   import "DPI-C" function int fl_model_count(
     input int fic,
@@ -85,6 +108,17 @@ package fl_tb_pkg;
   localparam int KindNormal   = 0;
   localparam int KindRunt     = 1;
   localparam int KindOversize = 2;
+
+  localparam int AdmAdmit     = 0;
+  localparam int AdmMaybe     = 1;
+  localparam int AdmDrop      = 2;
+
+  localparam int SetVoqLimit  = 0;
+  localparam int SetPoolLimit = 1;
+  localparam int SetReserve   = 2;
+  localparam int SetSealWait  = 3;
+  localparam int SetPages     = 4;
+  localparam int SetWritten   = 16;
 
   localparam int LossDrop     = 0;
   localparam int LossCorrupt  = 1;
@@ -108,6 +142,9 @@ package fl_tb_pkg;
   localparam int CntDeliveredCls = 13;
   localparam int CntResetLost    = 14;
   localparam int CntResetKept    = 15;
+  localparam int CntAdmCertain   = 16;
+  localparam int CntAdmMaybe     = 17;
+  localparam int CntAdmReason    = 18;
 
   // ==========================================================================
   // Register map
@@ -175,6 +212,8 @@ package fl_tb_pkg;
   // Reset values the restart bound is computed from
   localparam int CtrlWaitReset = 64;
   localparam int SealWaitReset = 32;
+  localparam int AdmVoqLimitReset = 4096;
+  localparam int AdmReserveReset  = 80;
 
   // Line bytes per cycle at 400 Gb/s and 600 MHz
   localparam real LineBytesPerCycle = 400.0e9 / 8.0 / 600.0e6;
@@ -237,6 +276,7 @@ package fl_tb_pkg;
     static int       pair_fcc      = -1;
     static int       pair_gap      = 0;
     static int       irq_trials    = 0;
+    static int       adm_sweep     = 0;
     static int       bringup_check = 0;
     static longint   pair_a_time   = -1;
     static longint   pair_done     = -1;

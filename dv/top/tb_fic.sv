@@ -582,6 +582,15 @@ module tb_fic #(
         fl_tb_cfg::cycles = 41000;
         parse_sizes("64:4000");
       end
+      "admission": begin
+        fl_tb_cfg::adm_sweep = 1;
+        fl_tb_cfg::load = 1.0;
+        fl_tb_cfg::fixed_port = 0;
+        fl_tb_cfg::hold_port = 0;
+        fl_tb_cfg::port_rate = 4369067;
+        fl_tb_cfg::cycles = 40000;
+        parse_sizes("64:1500");
+      end
       "bringup": begin
         fl_tb_cfg::bringup_check = 1;
         fl_tb_cfg::load = 0.2;
@@ -739,7 +748,6 @@ module tb_fic #(
       apb_read(f, RegRxTruncated, value);
       check_count(f, "RX_TRUNCATED", value, fl_model_count(f, CntOversize, 0), fl_model_count(f, CntOversize, 0));
       for (int c = 0; c < 8; c++) begin
-        adm_definite[f][c] = fl_model_count(f, CntAdmDefinite, c);
         fl_model_set_adm(f, c, adm_seen[f][c]);
         adm_total += adm_seen[f][c];
       end
@@ -874,12 +882,14 @@ module tb_fic #(
   int     delivered_a   [FICS];
   int     runts_a       [FICS];
   bit     sink_open_a   [FICS];
+  bit     source_open_a [FICS];
 
   // Sampled on the common clock, so the arrays have one driving clock
   for (genvar f = 0; f < FICS; f++) begin : g_peek
     always @(posedge clk) begin
       delivered_a[f] <= g_fic[f].u_sink.delivered;
       sink_open_a[f] <= g_fic[f].u_sink.pkt_open;
+      source_open_a[f] <= g_fic[f].u_source.pkt_open;
       mem_err_a[f][0] <= g_fic[f].u_mem.wr_errors;
       mem_err_a[f][1] <= g_fic[f].u_mem.rd_errors;
       for (int p = 0; p < Ports; p++) begin
@@ -941,6 +951,18 @@ module tb_fic #(
     end
   endtask
 
+  // Runs without a drain read the admission counters once the last packet
+  // started has left the line and been decided
+  task automatic wait_line_idle();
+    bit busy = 1'b1;
+    while (busy) begin
+      @(negedge clk);
+      busy = 1'b0;
+      for (int f = 0; f < fl_tb_cfg::fics; f++) if (source_open_a[f] || line_rx_valid[f]) busy = 1'b1;
+    end
+    repeat (64) @(negedge clk);
+  endtask
+
   function automatic int total_delivered();
     int sum = 0;
     for (int f = 0; f < fl_tb_cfg::fics; f++) sum += delivered_a[f];
@@ -955,11 +977,46 @@ module tb_fic #(
     for (int p = 0; p < Ports; p++) apb_write(f, RegPortRate + 16'(4 * p), fl_tb_cfg::port_rate);
     apb_write(f, RegCellLifetime, lifetime_cycles());
     apb_write(f, RegHoleTimeout, fl_tb_cfg::hole_timeout);
-    if (fl_tb_cfg::adm_limit >= 0)
-      for (int c = 0; c < 8; c++) apb_write(f, RegAdmVoqLimit + 16'(4 * c), fl_tb_cfg::adm_limit);
+    if (fl_tb_cfg::adm_limit >= 0) begin
+      for (int c = 0; c < 8; c++) adm_announce(f, SetVoqLimit, c, fl_tb_cfg::adm_limit);
+      adm_settle();
+      for (int c = 0; c < 8; c++) adm_apply(f, SetVoqLimit, c, fl_tb_cfg::adm_limit);
+    end
     if (fl_tb_cfg::ctrl_wait >= 0) apb_write(f, RegCtrlWait, fl_tb_cfg::ctrl_wait);
     apb_write(f, RegRefresh, refresh_cycles());
     if (fl_tb_cfg::irq_trials > 0) apb_write(f, RegIrqEnable, IrqAll);
+  endtask
+
+  // ==========================================================================
+  // Admission settings
+  // ==========================================================================
+
+  // The model hears of an admission setting before it is written, and holds
+  // either value possible for packets that start from then until 32 cycles
+  // after the write
+  localparam int AdmSettle = 32;
+
+  function automatic void adm_announce(int f, int what, int index, int value);
+    fl_model_set_limit(f, what, index, value, fl_tb_cfg::now);
+  endfunction
+
+  task automatic adm_settle();
+    repeat (AdmSettle) @(negedge clk);
+  endtask
+
+  function automatic logic [15:0] adm_register(int what, int index);
+    case (what)
+      SetVoqLimit:  return RegAdmVoqLimit + 16'(4 * index);
+      SetPoolLimit: return RegAdmPoolLimit + 16'(4 * index);
+      SetReserve:   return RegAdmReserve;
+      default:      return RegSealWait;
+    endcase
+  endfunction
+
+  // The write itself; the model is told once it has been made
+  task automatic adm_apply(int f, int what, int index, int value);
+    apb_write(f, adm_register(what, index), value);
+    fl_model_set_limit(f, what + SetWritten, index, value, fl_tb_cfg::now);
   endtask
 
   // The fabric drops a cell older than its own lifetime, and the FIC is
@@ -1033,7 +1090,6 @@ module tb_fic #(
       for (int c = 0; c < 8; c++) begin
         fl_tb_cfg::class_out[f][c] = 0;
         adm_seen[f][c]             = 0;
-        adm_definite[f][c]         = 0;
       end
       psel[f]      = 1'b0;
       penable[f]   = 1'b0;
@@ -1064,6 +1120,7 @@ module tb_fic #(
       card_id[f] = card_t'(fl_tb_cfg::cards[f]);
     end
     if (fl_tb_cfg::test == "reach" && fl_tb_cfg::reach_card < fl_tb_cfg::fics) fl_tb_cfg::reach_card = fl_tb_cfg::cards[fl_tb_cfg::reach_card];
+    fl_model_set_limit(0, SetPages, 0, FL_CFG.ext_pages, 0);
     fl_model_init(fl_tb_cfg::fics, 8000);
     for (int f = 0; f < fl_tb_cfg::fics; f++) fl_model_set_card(f, fl_tb_cfg::cards[f]);
     u_fabric.setup();
@@ -1090,11 +1147,14 @@ module tb_fic #(
     if (fl_tb_cfg::pair_fcc >= 0) fork
       watch_pair();
     join_none
+    if (fl_tb_cfg::adm_sweep != 0) fork
+      admission_sweep();
+    join_none
 
     // traffic
     while (fl_tb_cfg::now < fl_tb_cfg::cycles) begin
       @(negedge clk);
-      if (fl_tb_cfg::hold_port >= 0 && fl_tb_cfg::now % 1000 == 0 && deep_enough()) break;
+      if (fl_tb_cfg::test == "voq_deep" && fl_tb_cfg::now % 1000 == 0 && deep_enough()) break;
       if (fl_tb_cfg::now == fl_tb_cfg::warmup && fl_tb_cfg::warmup > 0)
         for (int f = 0; f < fl_tb_cfg::fics; f++) begin
           apb_write(f, RegPeakReseq, 0);
@@ -1106,7 +1166,8 @@ module tb_fic #(
     fl_tb_cfg::sources_stop = 1;
     fl_tb_cfg::cell_corrupt = 0.0;
     $display("[%0d] sources stopped, %0d packets delivered", fl_tb_cfg::now, total_delivered());
-    if (fl_tb_cfg::hold_port >= 0) release_port();
+    if (fl_tb_cfg::test == "voq_deep") release_port();
+    else if (fl_tb_cfg::hold_port >= 0) fl_tb_cfg::hold_release = 1;
 
     // drain until every packet is delivered or explained
     drained = 1'b0;
@@ -1119,6 +1180,7 @@ module tb_fic #(
         break;
       end
     end
+    if (fl_tb_cfg::drained_end == 0) wait_line_idle();
     if (fl_tb_cfg::drained_end != 0 && !drained) begin
       // packets whose last cells were lost may only be explained by counters
       drained = 1'b1;
@@ -1130,7 +1192,8 @@ module tb_fic #(
 
     report(drained);
     void'(fl_model_finish(drained));
-    check_admission(drained);
+    check_admission();
+    if (fl_tb_cfg::adm_sweep != 0) check_sweep();
     if (fl_tb_cfg::irq_trials > 0) irq_sweep(fl_tb_cfg::fics - 1);
     if (fl_tb_cfg::bringup_check != 0) check_bringup();
     if (fl_model_errors() > 0) fl_tb_cfg::fail($sformatf("scoreboard: %s", fl_model_first_error()));
@@ -1153,18 +1216,17 @@ module tb_fic #(
   final if (passed) $display("PASS");
 
   int adm_seen[FICS][8];
-  int adm_definite[FICS][8];
 
-  // Admission drops: at least the packets no cell carried although a later
-  // packet of their flow was sent, at most those plus the ambiguous ones and
-  // the unsent packets the model assigned to the count at the end
-  task automatic check_admission(bit drained);
+  // Admission drops: the packets the model found certain to be dropped and
+  // the uncertain ones no cell carried, plus at most the uncertain ones
+  // whose fate stays open. A class the model was certain of is exact.
+  task automatic check_admission();
     for (int f = 0; f < fl_tb_cfg::fics; f++) begin
       if (f == fl_tb_cfg::reset_fic) continue;
       for (int c = 0; c < 8; c++) begin
-        int low  = adm_definite[f][c];
-        int high = drained ? fl_model_count(f, CntAdmDefinite, c) + fl_model_count(f, CntAdmAmbiguous, c) : 32'h7fffffff;
-        if (adm_seen[f][c] != 0 || low != 0) check_count(f, $sformatf("ADM_DROP[%0d]", c), adm_seen[f][c], low, high);
+        int low  = fl_model_count(f, CntAdmDefinite, c);
+        int high = low + fl_model_count(f, CntAdmAmbiguous, c);
+        if (adm_seen[f][c] != 0 || high != 0) check_count(f, $sformatf("ADM_DROP[%0d]", c), adm_seen[f][c], low, high);
       end
     end
   endtask
@@ -1205,6 +1267,72 @@ module tb_fic #(
       if (value != 0) fl_tb_cfg::fail($sformatf("ADM_DROP[%0d] is %0d with the VOQ limit raised", c, value));
     end
     fl_tb_cfg::hold_release = 1;
+  endtask
+
+  // ==========================================================================
+  // Admission sweep: one port held while the limits move
+  // ==========================================================================
+
+  // Bring-up ends near cycle 20,000, so steps 0 to 3 run while no VOQ has
+  // credit and steps 4 and 5 once the held port's buffer has filled. A long
+  // seal wait keeps every partial tail page open under the sweep.
+  localparam int SweepSteps = 6;
+  localparam longint SweepAt[SweepSteps] = '{0, 8000, 13000, 17000, 26000, 33000};
+  localparam int SweepVoqBase[SweepSteps] = '{10, 40, 40, 80, 120, 40};
+  localparam int SweepVoqStep[SweepSteps] = '{14, 14, 14, 14, 14, 0};
+  localparam int SweepPool2[SweepSteps] = '{-1, 30, 30, -1, -1, -1};
+  localparam int SweepReserveGap[SweepSteps] = '{-1, -1, 600, -1, -1, -1};
+  localparam int SweepSealWait = 65535;
+
+  task automatic admission_sweep();
+    int ext = int'(FL_CFG.ext_pages);
+    for (int step = 0; step < SweepSteps; step++) begin
+      int voq[8];
+      int pool[8];
+      int reserve = SweepReserveGap[step] < 0 ? AdmReserveReset : ext - SweepReserveGap[step];
+      while (fl_tb_cfg::now < SweepAt[step]) @(negedge clk);
+      for (int c = 0; c < 8; c++) begin
+        voq[c]  = SweepVoqBase[step] + SweepVoqStep[step] * c;
+        pool[c] = c % 2 == 1 ? voq[c] * 3 / 2 : ext;
+      end
+      if (SweepPool2[step] >= 0) pool[2] = SweepPool2[step];
+      $display("[%0d] admission sweep step %0d: VOQ limits %0d + %0d per class, reserve %0d", fl_tb_cfg::now, step,
+               SweepVoqBase[step], SweepVoqStep[step], reserve);
+
+      for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+        if (step == 0) adm_announce(f, SetSealWait, 0, SweepSealWait);
+        for (int c = 0; c < 8; c++) begin
+          adm_announce(f, SetVoqLimit, c, voq[c]);
+          adm_announce(f, SetPoolLimit, c, pool[c]);
+        end
+        adm_announce(f, SetReserve, 0, reserve);
+      end
+      adm_settle();
+      for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+        if (step == 0) adm_apply(f, SetSealWait, 0, SweepSealWait);
+        for (int c = 0; c < 8; c++) begin
+          adm_apply(f, SetVoqLimit, c, voq[c]);
+          adm_apply(f, SetPoolLimit, c, pool[c]);
+        end
+        adm_apply(f, SetReserve, 0, reserve);
+      end
+    end
+  endtask
+
+  // Every reason must have dropped packets the model was certain of
+  task automatic check_sweep();
+    string names[3] = '{"VOQ limit", "class pool", "reserve"};
+    int    reason[3] = '{0, 0, 0};
+    $display("Admission sweep per FIC (model):");
+    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+      $display("  FIC %0d  offered %6d  dropped for certain %6d (VOQ %0d, pool %0d, reserve %0d)  uncertain %0d", f,
+               fl_model_count(f, CntOffered, -1), fl_model_count(f, CntAdmCertain, -1),
+               fl_model_count(f, CntAdmReason, 0), fl_model_count(f, CntAdmReason, 1),
+               fl_model_count(f, CntAdmReason, 2), fl_model_count(f, CntAdmMaybe, -1));
+      for (int r = 0; r < 3; r++) reason[r] += fl_model_count(f, CntAdmReason, r);
+    end
+    for (int r = 0; r < 3; r++)
+      if (reason[r] == 0) fl_tb_cfg::fail($sformatf("the sweep made no drop certain by the %s", names[r]));
   endtask
 
   // ==========================================================================
