@@ -136,6 +136,7 @@ struct fl_flow {
   int           synced;
   int           ambiguous;
   int           open_gap;
+  int           void_gap;
   long long     gap_at;
   long long     last_cell_at;
   long long     last_n;
@@ -854,7 +855,9 @@ static void fl_skip_range(fl_flow_t *f, long long from, long long to) {
 
     /* Behind a gap the packet may have started in a cell the walk could not
        read; otherwise no cell carried it, so admission refused it */
-    if (f->ambiguous || fl_lenient(f, n)) {
+    if (f->ambiguous && f->void_gap && p->adm == FL_ADM_ADMIT && !fl_lenient(f, n)) {
+      p->fate = FL_FATE_REMOVED;
+    } else if (f->ambiguous || fl_lenient(f, n)) {
       p->fate = FL_FATE_AMBIGUOUS;
       if (p->adm == FL_ADM_MAYBE) fl_count_add(g_fic_of[f->src], FL_CNT_ADM_AMBIGUOUS, f->cls, 1);
       fl_count_add(g_fic_of[f->dst], FL_CNT_REMOVED_AMBIG, 0, 1);
@@ -901,6 +904,14 @@ static long long fl_identify(fl_flow_t *f, uint64_t word, uint64_t mask) {
   }
   for (n = f->last_n + 1; n < (long long)f->npkt; n++)
     if ((uint8_t)n == (uint8_t)word) return n;
+  return -1;
+}
+
+/* First packet after the last record that admission did not refuse */
+static long long fl_next_admitted(const fl_flow_t *f) {
+  long long n;
+  for (n = f->last_n + 1; n < (long long)f->npkt; n++)
+    if (f->pkt[n].fate != FL_FATE_ADMISSION && f->pkt[n].fate != FL_FATE_MALFORMED) return n;
   return -1;
 }
 
@@ -956,7 +967,10 @@ static void fl_resolve(fl_flow_t *f, long long n) {
 
 static void fl_walk_gap(fl_flow_t *f, int counted) {
   if (counted) fl_count_add(g_fic_of[f->src], FL_CNT_GAPS, 0, 1);
-  if (f->cur_n >= 0 && (f->rem > 0 || f->cur_pending)) {
+  f->void_gap = !counted;
+  if (f->cur_pending) {
+    fl_count_add(g_fic_of[f->dst], FL_CNT_REMOVED_AMBIG, 0, 1);
+  } else if (f->cur_n >= 0 && f->rem > 0) {
     fl_pkt_t *p = &f->pkt[f->cur_n];
     if (p->fate != FL_FATE_DELIVERED && p->fate != FL_FATE_REMOVED && p->fate != FL_FATE_RESET) {
       p->fate = FL_FATE_AMBIGUOUS;
@@ -1007,7 +1021,13 @@ static void fl_walk_cell(fl_flow_t *f, fl_cellrec_t *c) {
   }
 
   if (c->void_cell) {
-    /* Void payload is not trusted, so the walk restarts after it */
+    /* Void payload is not trusted, so the walk restarts after it. A record
+       whose delimiter ended the cell before is the next packet admission
+       took, which the model knows unless it was unsure of that packet. */
+    if (f->synced && f->cur_pending) {
+      long long n = fl_next_admitted(f);
+      if (n >= 0 && f->pkt[n].adm == FL_ADM_ADMIT) fl_resolve(f, n);
+    }
     if (f->synced && f->cur_n >= 0 && f->rem > 0 && !f->cur_pending) {
       fl_cell_touch(c, f->cur_n);
       fl_remove(f, f->cur_n, "a void cell carried its bytes");
@@ -1389,6 +1409,7 @@ void fl_model_reset_fic(int fic, long long reset_start) {
     f->rem         = 0;
     f->ambiguous   = 1;
     f->open_gap    = 0;
+    f->void_gap    = 0;
   }
 }
 
@@ -1527,6 +1548,11 @@ int fl_model_finish(int drained) {
         continue;
       if (lenient) continue;
 
+      if (drained && p->fate == FL_FATE_OFFERED && fl_unnamed_tail(f, i) && f->void_gap &&
+          p->adm == FL_ADM_ADMIT) {
+        p->fate = FL_FATE_REMOVED;
+        continue;
+      }
       if (drained && p->fate == FL_FATE_OFFERED && fl_unnamed_tail(f, i)) {
         p->fate = FL_FATE_AMBIGUOUS;
         if (p->adm == FL_ADM_MAYBE) fl_count_add(g_fic_of[f->src], FL_CNT_ADM_AMBIGUOUS, f->cls, 1);

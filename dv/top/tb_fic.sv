@@ -691,6 +691,11 @@ module tb_fic #(
     bit          exact = fl_tb_cfg::reset_fic < 0;
     bit          holes_exact = exact && fl_tb_cfg::test != "link_down" && fl_tb_cfg::test != "reach" &&
                                fl_tb_cfg::mem_rd_err == 0.0 && fl_tb_cfg::mem_wr_err == 0.0;
+    // Without fabric losses the model names every removed packet, void cells
+    // included, so the discard count has one value
+    bit          discards_exact = exact && fl_tb_cfg::cell_drop == 0.0 && fl_tb_cfg::cell_corrupt == 0.0 &&
+                                  fl_tb_cfg::test != "link_down" && fl_tb_cfg::test != "reach" &&
+                                  fl_tb_cfg::drop_nth < 0 && fl_tb_cfg::pair_fcc < 0;
 
     for (int f = 0; f < fl_tb_cfg::fics; f++)
       for (int c = 0; c < 8; c++) begin
@@ -765,7 +770,12 @@ module tb_fic #(
       if (drained && holes_exact) check_count(f, "RESEQ_TIMEOUT_CELLS", value, lost_data, lost_data);
       else $display("  FIC %0d %-22s %10d  (model lost %0d data cells toward it)", f, "RESEQ_TIMEOUT_CELLS", value, lost_data);
       apb_read(f, RegDiscardPkts, value);
-      if (drained && exact)
+      if (drained && discards_exact) begin
+        if (fl_model_count(f, CntRemovedAmbig, 0) + fl_model_count(f, CntRemovedMaybe, 0) != 0)
+          fl_tb_cfg::fail($sformatf("FIC %0d: the model left %0d removed packets uncertain without a fabric loss", f,
+                                    fl_model_count(f, CntRemovedAmbig, 0) + fl_model_count(f, CntRemovedMaybe, 0)));
+        check_count(f, "RESEQ_DISCARD_PACKETS", value, fl_model_count(f, CntRemoved, 0), fl_model_count(f, CntRemoved, 0));
+      end else if (drained && exact)
         check_count(f, "RESEQ_DISCARD_PACKETS", value, fl_model_count(f, CntRemoved, 0),
                     fl_model_count(f, CntRemoved, 0) + fl_model_count(f, CntRemovedAmbig, 0) +
                     fl_model_count(f, CntRemovedMaybe, 0));
