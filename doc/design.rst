@@ -1770,3 +1770,46 @@ Decisions taken here:
   ``RESEQ_TIMEOUT_CELLS`` adds the cell count of each timeout event.
 * The level fields of the stat structs (``held_cells``, ``pages_used``) feed
   only the peak registers.
+
+14 Testbench cover points
+=========================
+
+The top-level testbench counts the cover points of the test plan on the
+FIC's ports and in its fabric, memory and line models, never on RTL
+internals. Each is a cover property, counted by the simulator's cover-point
+coverage in a coverage build, and a tally that every run prints at its end
+(``cover NAME COUNT``). ``dv/cover_table.sh`` lists, from the logs of a
+suite run, the tests that hit each point, and names the points no test
+hits. The following table lists them.
+
+======================  ==========================================================
+Cover point             Hit when
+======================  ==========================================================
+link_down_busy          A plane goes down while it holds cells.
+seq_wrap_hole           A data cell whose sequence number wrapped past 16,383 is
+                        delivered while a hole before the wrap waits for its
+                        timeout.
+voq_empty_credit        A status entry reports its VOQ empty while a newer grant
+                        for it is in the fabric.
+jumbo_middle_drop       A cell is lost in which no record starts, inside a packet
+                        of more than 9,120 bytes (39 cells).
+reach_change            A plane's reachability map changes with data cells in
+                        flight.
+axi_reverse             Four reads in a row return in reverse order of issue.
+bp_line_rx, bp_line_tx  The line stream is valid and not ready.
+bp_tx_port              A packet is sent while some ``tx_port_ready`` bit is low.
+bp_link_tx[l]           Link ``l`` has a beat and ``link_tx_ready`` is low.
+bp_link_rx_fc           A plane sets the flow-control bit toward a FIC.
+bp_mem_aw[p], _w, _ar   A memory request channel is valid and not ready.
+bp_mem_b[p]             A write response waits for ``mem_bready``.
+bp_apb                  An APB access phase waits for ``pready``.
+err_crc                 A plane corrupts a cell toward a FIC.
+err_mem_write           The memory answers a write with SLVERR.
+err_mem_read            The memory answers a read with SLVERR.
+err_runt, err_oversize  The line sends a runt or a packet over 9,216 bytes.
+adm_drop_voq, _pool,    A packet starts that the model finds certain to be
+_reserve                dropped by the VOQ limit, the class pool or the reserve.
+err_reseq_timeout       A hole becomes visible at its card, so its timeout runs.
+reset_mid_traffic       A FIC is reset with data cells in flight or a packet open
+                        on its line.
+======================  ==========================================================

@@ -57,8 +57,16 @@ awk -v minimum="$minimum" -F'[:,]' '
     }
 ' "$out/coverage.info" || verdict=1
 
+# Cover points of the test plan and the tests that hit them
+covers=0
+dv/cover_table.sh build/suite/logs || covers=1
+
 if [ "$suite" -ne 0 ]; then
     echo "the suite failed, so coverage is incomplete"
+    exit 1
+fi
+if [ "$covers" -ne 0 ]; then
+    echo "no cover point tally in the suite logs"
     exit 1
 fi
 if [ "$verdict" -ne 0 ]; then

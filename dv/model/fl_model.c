@@ -881,6 +881,13 @@ static void fl_cell_touch(fl_cellrec_t *c, long long n) {
   if (c->lost && n >= 0) fl_remove(c->flow, n, "a lost cell carried its bytes");
 }
 
+/* A lost cell in which no record starts, inside a packet of 39 cells */
+static void fl_note_middle(fl_cellrec_t *c) {
+  if (!c->lost || !c->walked || c->void_cell || c->first_off != FL_NO_RECORD || c->ntouch != 1 || c->touch[0] < 0)
+    return;
+  if (c->flow->pkt[c->touch[0]].len > 38 * FL_WORDS * 8) fl_count_add(c->dst_fic, FL_CNT_JUMBO_MIDDLE, 0, 1);
+}
+
 static void fl_cell_free(fl_cellrec_t *c) {
   if (c->id > 0 && c->id < g_ncells) g_cells[c->id] = NULL;
   free(c);
@@ -1102,6 +1109,7 @@ static void fl_walk_cell(fl_flow_t *f, fl_cellrec_t *c) {
       fl_error("flow %d>%d p%d c%d fcc %d: word %d beyond fill %d is not zero", f->src, f->dst, f->port,
                f->cls, c->fcc, w, c->fill);
   c->walked = 1;
+  fl_note_middle(c);
 }
 
 static void fl_active_add(fl_flow_t *f) {
@@ -1296,6 +1304,7 @@ void fl_model_cell_lost(int id, int reason, long long now) {
   c->lost = 1;
   c->done = 1;
   g_lost[id] = 1;
+  fl_note_middle(c);
   fl_count_add(c->dst_fic, FL_CNT_LOST_DATA, reason, 1);
   fl_seq_loss(c->flow->src, c->flow->dst, c->seq);
   for (i = 0; i < c->ntouch; i++)
@@ -1626,15 +1635,6 @@ int fl_model_count(int fic, int what, int index) {
     return (int)s;
   }
   return (int)g_counts[fic][what][index & 7];
-}
-
-/* Length of the one packet a walked cell lies inside when no record starts
-   in it, else 0 */
-int fl_model_cell_packet_len(int id) {
-  fl_cellrec_t *c;
-  if (id <= 0 || id >= g_ncells || !(c = g_cells[id])) return 0;
-  if (!c->walked || c->void_cell || c->first_off != FL_NO_RECORD || c->ntouch != 1 || c->touch[0] < 0) return 0;
-  return (int)c->flow->pkt[c->touch[0]].len;
 }
 
 int fl_model_errors(void) { return g_errors; }

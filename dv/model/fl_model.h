@@ -80,7 +80,8 @@ enum fl_count {
   FL_CNT_ADM_CERTAIN    = 16, /* by source, per class, dropped at the offer */
   FL_CNT_ADM_MAYBE      = 17, /* by source, per class, uncertain at the offer */
   FL_CNT_ADM_REASON     = 18, /* by source: VOQ, pool, reserve of certain drops */
-  FL_CNT_LAST           = 19
+  FL_CNT_JUMBO_MIDDLE   = 19, /* by destination, cells lost inside a 39-cell packet */
+  FL_CNT_LAST           = 20
 };
 
 /* ==========================================================================
@@ -110,7 +111,6 @@ int       fl_model_adm_last(void);
 int       fl_model_ctrl_in(int src_fic, const svBitVecVal *cell, long long now);
 void      fl_model_ctrl_out(int dst_fic, const svBitVecVal *cell, long long now);
 void      fl_model_cell_cut(int src_fic, const svBitVecVal *cell);
-int       fl_model_cell_packet_len(int id);
 int       fl_model_finish(int drained);
 int       fl_model_count(int fic, int what, int index);
 int       fl_model_errors(void);

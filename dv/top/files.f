@@ -1,4 +1,5 @@
 dv/top/fl_tb_pkg.sv
+dv/top/fl_tb_cover.sv
 dv/top/fl_tb_fabric.sv
 dv/top/fl_tb_axi_mem.sv
 dv/top/fl_tb_source.sv

@@ -56,6 +56,7 @@ module fl_tb_axi_mem #(
   typedef struct {
     int     id;
     int     addr;
+    int     order;
     longint due;
     bit     err;
   } rd_t;
@@ -94,6 +95,12 @@ module fl_tb_axi_mem #(
   int            peak_reads;
   int            reverse_seen;
   int            since_reset;
+
+  // Reads returned in reverse order of issue, four in a row
+  localparam int ReverseRun = 4;
+  int            last_order [Ports];
+  int            reverse_run[Ports];
+  int            cov_reverse;
 
   function automatic int latency();
     return $urandom_range(fl_tb_cfg::mem_lat_max, fl_tb_cfg::mem_lat_min);
@@ -207,6 +214,7 @@ module fl_tb_axi_mem #(
       if (id_busy[p][id]) fl_tb_cfg::fail($sformatf("FIC %0d mem %0d: read ID %0d reused while outstanding", FIC, p, id));
       id_busy[p][id] = 1'b1;
       r.id   = id;
+      r.order = reads;
       r.addr = int'(mem_araddr[p] >> 8);
       r.due  = fl_tb_cfg::now + latency();
       r.err  = fl_tb_cfg::mem_rd_err > 0.0 && fl_tb_cfg::urand() < fl_tb_cfg::mem_rd_err;
@@ -235,6 +243,9 @@ module fl_tb_axi_mem #(
           if (fl_tb_cfg::axi_reverse != 0 && i > 0) reverse_seen++;
           r_cur[p] = rd_q[p][i];
           rd_q[p].delete(i);
+          reverse_run[p] = r_cur[p].order < last_order[p] ? reverse_run[p] + 1 : 1;
+          last_order[p] = r_cur[p].order;
+          if (reverse_run[p] == ReverseRun) cov_reverse++;
           r_active[p] = 1'b1;
           r_beat[p] = 0;
         end
@@ -272,7 +283,12 @@ module fl_tb_axi_mem #(
     peak_reads   = 0;
     reverse_seen = 0;
     since_reset  = 0;
-    for (int p = 0; p < Ports; p++) r_active[p] = 1'b0;
+    cov_reverse  = 0;
+    for (int p = 0; p < Ports; p++) begin
+      r_active[p]    = 1'b0;
+      last_order[p]  = 0;
+      reverse_run[p] = 0;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -308,5 +324,13 @@ module fl_tb_axi_mem #(
       if (since_reset < 1000) since_reset++;
     end
   end
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  fl_tb_cover_event #(.NAME("axi_reverse")) u_cov_reverse (.clk(clk), .count(cov_reverse));
+  fl_tb_cover_event #(.NAME("err_mem_write")) u_cov_wr_err (.clk(clk), .count(wr_errors));
+  fl_tb_cover_event #(.NAME("err_mem_read")) u_cov_rd_err (.clk(clk), .count(rd_errors));
 
 endmodule

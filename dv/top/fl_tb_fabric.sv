@@ -85,6 +85,20 @@ module fl_tb_fabric #(
   longint      last_data_out;
   longint      last_visible;
 
+  // Newest hole shown per card pair, until its timeout
+  int          shown_seq    [FICS][FICS];
+  longint      shown_at     [FICS][FICS];
+
+  // Cover point events
+  int          cov_link_down_busy;
+  int          cov_seq_wrap_hole;
+  int          cov_voq_empty_credit;
+  int          cov_jumbo_middle;
+  int          cov_reach_change;
+  int          cov_crc;
+  int          cov_fc;
+  int          cov_hole_shown;
+
   // ==========================================================================
   // Set-up
   // ==========================================================================
@@ -163,8 +177,27 @@ module fl_tb_fabric #(
     if (s < 0 || (ctype != 1 && ctype != 2) || hole_seq[s][g] < 0) return;
     ahead = seq_ahead(int'(cell_bits[29:16]), hole_seq[s][g]);
     if (ahead >= 1 && ahead < 8192) begin
+      shown_seq[s][g] = hole_seq[s][g];
+      shown_at[s][g]  = fl_tb_cfg::now;
       hole_seq[s][g] = -1;
       last_visible = fl_tb_cfg::now;
+      cov_hole_shown++;
+    end
+  endfunction
+
+  // A data cell whose sequence number has wrapped past a hole that is still
+  // waiting for its timeout
+  function automatic void wrap_check(int g, bit [2047:0] cell_bits);
+    int s = fl_tb_cfg::card_fic(int'(cell_bits[8:2]));
+    int seq = int'(cell_bits[29:16]);
+    if (s < 0 || cell_bits[1:0] != 2'd1 || shown_seq[s][g] < 0) return;
+    if (fl_tb_cfg::now > shown_at[s][g] + fl_tb_cfg::hole_timeout + 16) begin
+      shown_seq[s][g] = -1;
+      return;
+    end
+    if (seq < shown_seq[s][g] && seq_ahead(seq, shown_seq[s][g]) < 1024) begin
+      cov_seq_wrap_hole++;
+      shown_seq[s][g] = -1;
     end
   endfunction
 
@@ -278,7 +311,7 @@ module fl_tb_fabric #(
     h.id    = 0;
     if (ctype == 2) begin
       ctrl_cells_from[f]++;
-      void'(fl_model_ctrl_in(f, cell_bits, fl_tb_cfg::now));
+      if (fl_model_ctrl_in(f, cell_bits, fl_tb_cfg::now) != 0) cov_voq_empty_credit++;
     end
     if (ctype == 1) begin
       if (trace_cells)
@@ -378,6 +411,7 @@ module fl_tb_fabric #(
     out_good[l][g] = found;
 
     cell_bits[72] = held_from[l][g] > fl_tb_cfg::fc_threshold;
+    if (cell_bits[72]) cov_fc++;
     fl_tb_cell_seal(cell_bits);
 
     // a requested CRC error goes into a payload bit of an idle cell
@@ -388,6 +422,7 @@ module fl_tb_fabric #(
       cell_bits[1500] = ~cell_bits[1500];
       corrupt_sent[g][l]++;
       lost_cells[LossCorrupt]++;
+      cov_crc++;
       return cell_bits;
     end
 
@@ -397,6 +432,7 @@ module fl_tb_fabric #(
       cell_bits[bit_index] = ~cell_bits[bit_index];
       corrupt_sent[g][l]++;
       lost_cells[LossCorrupt]++;
+      cov_crc++;
       out_good[l][g] = 1'b0;
       if (ctype == 1) fl_model_cell_lost(id, LossCorrupt, fl_tb_cfg::now);
     end else if (ctype == 1) begin
@@ -438,6 +474,9 @@ module fl_tb_fabric #(
   endfunction
 
   task automatic plane_down(int l);
+    int held = 0;
+    for (int g = 0; g < FICS; g++) held += queue_q[l][g].size();
+    if (held > 0) cov_link_down_busy++;
     plane_up[l] = 1'b0;
     for (int g = 0; g < FICS; g++) begin
       while (queue_q[l][g].size() > 0) begin
@@ -488,15 +527,34 @@ module fl_tb_fabric #(
     for (int r = 0; r < 5; r++) lost_cells[r] = 0;
     for (int s = 0; s < FICS; s++)
       for (int g = 0; g < FICS; g++) begin
-        hole_seq[s][g] = -1;
-        hole_at[s][g]  = -1;
+        hole_seq[s][g]  = -1;
+        hole_at[s][g]   = -1;
+        shown_seq[s][g] = -1;
+        shown_at[s][g]  = -1;
       end
+    cov_link_down_busy   = 0;
+    cov_seq_wrap_hole    = 0;
+    cov_voq_empty_credit = 0;
+    cov_jumbo_middle     = 0;
+    cov_reach_change     = 0;
+    cov_crc              = 0;
+    cov_fc               = 0;
+    cov_hole_shown       = 0;
     last_data_out = 0;
     last_visible  = 0;
     for (int c = 0; c < 128; c++) data_cells_to[c] = 0;
     data_cells_in = 0;
     peak_held     = 0;
   end
+
+  // The model finds a lost middle cell once it has walked the cell's flow
+  always @(posedge clk)
+    if (fl_tb_cfg::now % 256 == 0) begin
+      int sum;
+      sum = 0;
+      for (int f = 0; f < fl_tb_cfg::fics; f++) sum += fl_model_count(f, CntJumboMiddle, 0);
+      cov_jumbo_middle <= sum;
+    end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -506,11 +564,13 @@ module fl_tb_fabric #(
       if (fl_tb_cfg::reach_card >= 0 && fl_tb_cfg::link >= 0) begin
         if (fl_tb_cfg::now == fl_tb_cfg::at) begin
           reach_map[fl_tb_cfg::link][fl_tb_cfg::reach_card] = 1'b0;
+          if (data_in_flight() > 0) cov_reach_change++;
           $display("[%0d] fabric: plane %0d stops reaching card %0d", fl_tb_cfg::now, fl_tb_cfg::link,
                    fl_tb_cfg::reach_card);
         end
         if (fl_tb_cfg::now == fl_tb_cfg::reach_until) begin
           reach_map[fl_tb_cfg::link][fl_tb_cfg::reach_card] = 1'b1;
+          if (data_in_flight() > 0) cov_reach_change++;
           $display("[%0d] fabric: plane %0d reaches card %0d again", fl_tb_cfg::now, fl_tb_cfg::link,
                    fl_tb_cfg::reach_card);
         end
@@ -559,7 +619,10 @@ module fl_tb_fabric #(
                        out_cell[l][f][8:2], out_cell[l][f][29:16], out_cell[l][f][43:36], out_cell[l][f][32:30],
                        out_cell[l][f][35:33]);
             if (out_id[l][f] != 0) fl_model_cell_out(out_id[l][f]);
-            if (out_good[l][f]) pass_hole(f, out_cell[l][f]);
+            if (out_good[l][f]) begin
+              wrap_check(f, out_cell[l][f]);
+              pass_hole(f, out_cell[l][f]);
+            end
             out_id[l][f] = 0;
             pair_watch(out_cell[l][f]);
             if (marked[l][f]) begin
@@ -576,5 +639,18 @@ module fl_tb_fabric #(
       end
     end
   end
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  fl_tb_cover_event #(.NAME("link_down_busy")) u_cov_link_down (.clk(clk), .count(cov_link_down_busy));
+  fl_tb_cover_event #(.NAME("seq_wrap_hole")) u_cov_seq_wrap (.clk(clk), .count(cov_seq_wrap_hole));
+  fl_tb_cover_event #(.NAME("voq_empty_credit")) u_cov_voq_empty (.clk(clk), .count(cov_voq_empty_credit));
+  fl_tb_cover_event #(.NAME("jumbo_middle_drop")) u_cov_jumbo (.clk(clk), .count(cov_jumbo_middle));
+  fl_tb_cover_event #(.NAME("reach_change")) u_cov_reach (.clk(clk), .count(cov_reach_change));
+  fl_tb_cover_event #(.NAME("bp_link_rx_fc")) u_cov_fc (.clk(clk), .count(cov_fc));
+  fl_tb_cover_event #(.NAME("err_crc")) u_cov_crc (.clk(clk), .count(cov_crc));
+  fl_tb_cover_event #(.NAME("err_reseq_timeout")) u_cov_timeout (.clk(clk), .count(cov_hole_shown));
 
 endmodule

@@ -87,7 +87,6 @@ package fl_tb_pkg;
     input int src_fic,
     input bit [2047:0] cell_bits
   );
-  import "DPI-C" function int fl_model_cell_packet_len(input int id);
   import "DPI-C" function int fl_model_finish(input int drained);
   import "DPI-C" function int fl_model_count(
     input int fic,
@@ -145,6 +144,7 @@ package fl_tb_pkg;
   localparam int CntAdmCertain   = 16;
   localparam int CntAdmMaybe     = 17;
   localparam int CntAdmReason    = 18;
+  localparam int CntJumboMiddle  = 19;
 
   // ==========================================================================
   // Register map
@@ -310,6 +310,34 @@ package fl_tb_pkg;
 
     static function real urand();
       return real'($urandom) / 4294967296.0;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Cover point tallies, printed at the end of a run
+  // ==========================================================================
+
+  class fl_tb_cover;
+    static int    hits[string];
+    static string names[$];
+
+    static function void declare(string name);
+      if (hits.exists(name)) return;
+      hits[name] = 0;
+      names.push_back(name);
+    endfunction
+
+    static function void hit(string name, int count = 1);
+      if (!hits.exists(name)) declare(name);
+      hits[name] += count;
+    endfunction
+
+    // One line a cover point; dv/cover_table.sh reads them from the logs
+    static function void report();
+      int covered = 0;
+      foreach (names[i]) if (hits[names[i]] > 0) covered++;
+      $display("Cover points hit: %0d of %0d", covered, names.size());
+      foreach (names[i]) $display("  cover %-28s %8d%s", names[i], hits[names[i]], hits[names[i]] > 0 ? "" : "  (not hit)");
     endfunction
   endclass
 

@@ -34,6 +34,7 @@ module fl_tb_source #(
   int             oversize_sent;
   int             gen_count;
   bit             reset_held;
+  int             adm_drops[3];
 
   // ==========================================================================
   // Packet choice
@@ -84,6 +85,7 @@ module fl_tb_source #(
     int cls;
     int kind;
     int number;
+    int adm;
     int src_card = fl_tb_cfg::cards[FIC];
     longint word;
 
@@ -109,6 +111,9 @@ module fl_tb_source #(
       script_step++;
     end
     number = fl_model_offer(FIC, card, port, cls, pkt_len, kind, fl_tb_cfg::now);
+    adm = fl_model_adm_last();
+    if (adm >= 0 && (adm & 15) == AdmDrop)
+      for (int r = 0; r < 3; r++) if (adm[4+r]) adm_drops[r]++;
     pkt_bytes = new[pkt_len];
     for (int k = 0; 8 * k < pkt_len; k++) begin
       word = fl_model_word(src_card, card, port, cls, number, k);
@@ -184,6 +189,19 @@ module fl_tb_source #(
     offered_bytes = 0;
     gen_count     = 0;
     reset_held    = 1'b0;
+    runts_sent    = 0;
+    oversize_sent = 0;
+    for (int r = 0; r < 3; r++) adm_drops[r] = 0;
   end
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  fl_tb_cover_event #(.NAME("err_runt")) u_cov_runt (.clk(clk), .count(runts_sent));
+  fl_tb_cover_event #(.NAME("err_oversize")) u_cov_oversize (.clk(clk), .count(oversize_sent));
+  fl_tb_cover_event #(.NAME("adm_drop_voq")) u_cov_adm_voq (.clk(clk), .count(adm_drops[0]));
+  fl_tb_cover_event #(.NAME("adm_drop_pool")) u_cov_adm_pool (.clk(clk), .count(adm_drops[1]));
+  fl_tb_cover_event #(.NAME("adm_drop_reserve")) u_cov_adm_reserve (.clk(clk), .count(adm_drops[2]));
 
 endmodule

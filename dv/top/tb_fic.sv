@@ -283,6 +283,68 @@ module tb_fic #(
     a_rx_ready_fourth_edge : assert property (@(posedge fic_clk[f]) fic_rst_n[f] && edges_since[f] == 3 |-> line_rx_ready[f])
     else fl_tb_cfg::fail($sformatf("FIC %0d: line_rx_ready low at the fourth edge after reset", f));
 
+    // ========================================================================
+    // Cover points on the ports
+    // ========================================================================
+
+    wire out_of_reset = fic_rst_n[f] && edges_since[f] >= 3;
+
+    fl_tb_cover_point #(.NAME("bp_line_rx")) u_cov_line_rx (
+      .clk (fic_clk[f]),
+      .cond(out_of_reset && line_rx_valid[f] && !line_rx_ready[f])
+    );
+    fl_tb_cover_point #(.NAME("bp_line_tx")) u_cov_line_tx (
+      .clk (fic_clk[f]),
+      .cond(out_of_reset && line_tx_valid[f] && !line_tx_ready[f])
+    );
+    fl_tb_cover_point #(.NAME("bp_tx_port")) u_cov_tx_port (
+      .clk (fic_clk[f]),
+      .cond(out_of_reset && line_tx_valid[f] && tx_port_ready[f] != '1)
+    );
+    fl_tb_cover_point #(.NAME("bp_apb")) u_cov_apb (
+      .clk (fic_clk[f]),
+      .cond(out_of_reset && psel[f] && penable[f] && !pready[f])
+    );
+    for (genvar l = 0; l < Links; l++) begin : g_cov_link
+      fl_tb_cover_point #(
+        .NAME ("bp_link_tx"),
+        .INDEX(l)
+      ) u_cov_link_tx (
+        .clk (fic_clk[f]),
+        .cond(out_of_reset && link_up[f][l] && link_tx_valid[f][l] && !link_tx_ready[f][l])
+      );
+    end
+    for (genvar p = 0; p < 2; p++) begin : g_cov_mem
+      fl_tb_cover_point #(
+        .NAME ("bp_mem_aw"),
+        .INDEX(p)
+      ) u_cov_aw (
+        .clk (fic_clk[f]),
+        .cond(out_of_reset && mem_awvalid[f][p] && !mem_awready[f][p])
+      );
+      fl_tb_cover_point #(
+        .NAME ("bp_mem_w"),
+        .INDEX(p)
+      ) u_cov_w (
+        .clk (fic_clk[f]),
+        .cond(out_of_reset && mem_wvalid[f][p] && !mem_wready[f][p])
+      );
+      fl_tb_cover_point #(
+        .NAME ("bp_mem_ar"),
+        .INDEX(p)
+      ) u_cov_ar (
+        .clk (fic_clk[f]),
+        .cond(out_of_reset && mem_arvalid[f][p] && !mem_arready[f][p])
+      );
+      fl_tb_cover_point #(
+        .NAME ("bp_mem_b"),
+        .INDEX(p)
+      ) u_cov_b (
+        .clk (fic_clk[f]),
+        .cond(out_of_reset && mem_bvalid[f][p] && !mem_bready[f][p])
+      );
+    end
+
     a_link_rx_ready : assert property (@(posedge fic_clk[f]) fic_rst_n[f] && edges_since[f] >= 3 |-> link_rx_ready[f] == '1)
     else fl_tb_cfg::fail($sformatf("FIC %0d: link_rx_ready low out of reset", f));
 
@@ -1062,8 +1124,13 @@ module tb_fic #(
     penable[f] = 1'b0;
   endtask
 
+  int cov_reset_busy = 0;
+
+  fl_tb_cover_event #(.NAME("reset_mid_traffic")) u_cov_reset (.clk(clk), .count(cov_reset_busy));
+
   task automatic reset_one(int f, int cycles);
     $display("[%0d] resetting FIC %0d for %0d cycles", fl_tb_cfg::now, f, cycles);
+    if (u_fabric.data_in_flight() > 0 || source_open_a[f]) cov_reset_busy++;
     @(negedge clk);
     fic_rst_n[f] = 1'b0;
     fl_model_reset_fic(f, fl_tb_cfg::now);
@@ -1207,6 +1274,7 @@ module tb_fic #(
     if (fl_tb_cfg::irq_trials > 0) irq_sweep(fl_tb_cfg::fics - 1);
     if (fl_tb_cfg::bringup_check != 0) check_bringup();
     if (fl_model_errors() > 0) fl_tb_cfg::fail($sformatf("scoreboard: %s", fl_model_first_error()));
+    fl_tb_cover::report();
     $display("Scoreboard: %0d packets delivered, %0d removed (%0d more ambiguous), %0d pending at the end",
              total_delivered(), sum_count(CntRemoved), sum_count(CntRemovedAmbig), sum_count(CntPending));
     if (fl_tb_cfg::failed != 0) begin
