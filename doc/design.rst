@@ -1594,11 +1594,17 @@ registers and the card number are registered once for the whole unit.
 A flow with outstanding credit ``out`` (``granted - sent - returned``) and
 need ``want`` (``demand - granted + returned``) is granted
 ``min(8 - out, want)`` cells, never fewer to fit an open packet. Each
-(port, class) has one source pointer for grants to active flows and one for
-the entry of inactive flows. An inactive flow is picked ahead of the active
-ones, and a grant advances the pointer of the set its flow was in, so grants
-to active flows never move the entry order back. An assertion checks
-after each grant that the flow is at the 8-cell cap or has no need left.
+(port, class) has two source arbiters. The round arbiter takes every
+eligible flow, active or not, and every grant of the class moves its
+pointer past the granted source, so an entering flow has no precedence
+over the flows already waiting. The entry arbiter takes the inactive flows only,
+and only grants to inactive flows move its pointer. A registered
+entry-first flag per (port, class) is set while the class has a shut-out
+flow and held while an inactive flow of the class still requests, because
+the limit and shut-out flags drop in the very cycle a place frees. While it
+is set, the entry arbiter's choice goes ahead of the round arbiter's. An
+assertion checks after each grant that the flow is at the 8-cell cap or has
+no need left.
 Coverage is ``granted - returned - received`` and a flow is active while it
 has an open packet or coverage above zero.
 
@@ -1626,7 +1632,7 @@ and it is granted only while its open packet needs credit. ``used`` counts
 the cells granted since the flow became active, and a grant to an inactive
 flow sets it to the grant. A flow that gave way and leaves the active set is
 already behind the entry pointer, which passed it at its own entry, so the
-next flow in the scheduler's order takes the freed place.
+next flow in the order of entry takes the freed place.
 
 A refused pick changes nothing and the port picks again. The picks are
 masked so that a refusal is rare: a source needs a reservation of at most

@@ -451,3 +451,14 @@ the design or in the benches, beyond the review findings above.
      - Top-level incast seeds 11 and 12
      - Passed on order; both still miss their share target (known issue)
 
+   * - V5
+     - A flow entering the active set was picked ahead of the active flows
+       of its class, so a flow whose coverage drained between grants
+       re-entered ahead of flows that waited, and one flow had up to 36
+       grants while another of its class waited.
+     - One round-robin pointer per (port, class) takes entering and active
+       flows alike. Entering flows go first only while the class has a
+       shut-out flow, in their own order of entry.
+     - fl_credit_spec rounds test (seeds 30 to 33), which counts grants to
+       every other flow of the class; fl_credit_spec seeds 20 and 25
+     - Passed

@@ -318,7 +318,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 7 +test=random``
      - left the table
    * - m028
-     - ``fl_credit/fl_credit_pick.sv:457``
+     - ``fl_credit/fl_credit_pick.sv:469``
      - control
      - ``if (k_sum >= 4'(DrrClasses)) begin``
      - ``if (!(k_sum >= 4'(DrrClasses))) begin``
@@ -354,7 +354,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 7 +test=random``
      - killed
    * - m033
-     - ``fl_credit/fl_credit_pick.sv:569``
+     - ``fl_credit/fl_credit_pick.sv:581``
      - data
      - ``+ DeficitW'(regs.class_quantum[k]) - DeficitW'(commit_cells);``
      - ``+ DeficitW'(regs.class_quantum[k]) + DeficitW'(commit_cells);``
@@ -394,6 +394,10 @@ The page after next moved the lines of m003 (fl_adm page tables) and m010
 (fl_deq slots), and the split of the resequencer window moved those of m020
 and m022. Each row names its line's new place with the same text. m003,
 m010 and m020 were run again there and killed, and m022 stays waived.
+
+The single round robin of the credit scheduler's pick moved the lines of
+m028 and m033 in ``fl_credit_pick.sv``. Both rows name the new lines with
+the same text and were run again there and killed.
 
 4 Survivors
 ===========

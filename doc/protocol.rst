@@ -265,8 +265,8 @@ Giving way
    remaining cells than its coverage. Its VOQ stops at the next page that
    ends a packet, its coverage drains, and it leaves the active set once its
    coverage is zero and no packet of it is open. A flow that leaves after
-   giving way moves its class's source pointer past itself, so it cannot
-   take its own place back ahead of a waiting flow.
+   giving way cannot take its own place back ahead of a waiting flow (see
+   Order below).
 
 Loop budget
    A port is served by at most ``ACTIVE_FLOW_LIMIT`` flows with 8 cells of
@@ -280,14 +280,28 @@ Loop budget
    control wait must fit this budget for a port to reach its rate.
 
 Order
-   Shut-out flows take the places freed in the scheduler's own order:
-   classes 7 and 6 in strict priority, deficit round robin over classes 0 to
-   5, and round robin among sources with a pointer that advances only on a
-   grant. Every backlogged flow of a port is served in turn, up to the 1,024
-   flows a port can have in the full chassis, while classes 7 and 6 leave
-   the port time. Round robin among sources gives each source equal cells,
-   so incast shares land within 5 % of equal in bytes when the sources send
-   the same mix of packet sizes.
+   A port serves classes 7 and 6 in strict priority and classes 0 to 5 by
+   deficit round robin. Within a class, flows are served by round robin
+   among sources, with a pointer that advances past a source only on a
+   grant to it. A flow that enters the active set takes its turn on that
+   pointer as any other flow does, with no precedence over the flows
+   already waiting. While a flow needs credit and every gate passes for it,
+   no other flow of its class on the port is granted twice. One grant may
+   already be decided when the flow starts to wait, so at most two grants
+   to any other flow of the class are seen while one waits. Round robin
+   among sources gives each source equal cells, so incast shares land
+   within 5 % of equal in bytes when the sources send the same mix of
+   packet sizes.
+
+   The active limit changes only the order of entry. While a class has a
+   shut-out flow, the places freed go to inactive flows of the class first,
+   one place to each in a round robin of their own, whose pointer advances
+   only on a grant to an inactive flow. A flow that left after giving way
+   had that pointer pass it when it entered, so every flow that waited
+   enters before it. This order holds until no inactive flow of the class
+   needs credit. Every backlogged flow of a port is served in turn, up to the
+   1,024 flows a port can have in the full chassis, while classes 7 and 6
+   leave the port time.
 
 The credit loop cannot deadlock, for the following reasons.
 
@@ -597,6 +611,10 @@ The model leaves the following out, each covered elsewhere or argued here:
   at any time or never.
 * Data runs from A to B only. The flows of B toward A stay empty, so the
   model exercises B's VOQs only through their control entries.
+* The model keeps one pointer per class and moves it past a flow that
+  leaves after giving way. The order of entry of section 8.4, with its own
+  pointer for inactive flows, is checked by the credit scheduler bench
+  (pointer return case and incast test), not by the model.
 * Up to three flows share one port and one class, and there is one port.
   The order of classes (strict priority and deficit round robin) is not
   modelled, only round robin among sources.
@@ -729,7 +747,8 @@ Giving way to a lower class
 Pointer left at a flow that gave way
    A flow that gave way and left just after a grant to the flow before it
    found the pointer on itself and was granted again ahead of the shut-out
-   flow. It now moves the pointer past itself (``protocol_pointer_return``).
+   flow. Freed places now go to inactive flows in an order of entry that
+   passed the flow when it entered (section 8.4, ``protocol_pointer_return``).
    With the earlier wording give_way_pair did not fail within its depth
    (82,508 states).
 

@@ -253,15 +253,29 @@ module fl_credit_pick #(
   // Source arbiters per (port, class)
   // ===========================================================================
 
+  // A class with a shut-out flow hands its freed places to entering flows
+  // in their own order. The flag holds while inactive flows still request,
+  // because the limit and the shut-out flags drop in the cycle a place
+  // frees.
+  logic [Ports-1:0][Classes-1:0]           entry_first_q;
+  logic [Ports-1:0][Classes-1:0]           entry_waiting;
   logic [Ports-1:0][Classes-1:0]           class_any_q;
   logic [Ports-1:0][Classes-1:0][SrcW-1:0] class_src_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_first_q <= '0;
+    end else begin
+      entry_first_q <= shut_q | (entry_first_q & entry_waiting);
+    end
+  end
 
   for (genvar p = 0; p < Ports; p++) begin : g_port
     for (genvar c = 0; c < Classes; c++) begin : g_class
       src_vec_t            masked;
       src_vec_t            active;
-      logic                active_any;
-      logic     [SrcW-1:0] active_index;
+      logic                round_any;
+      logic     [SrcW-1:0] round_index;
       logic                entry_any;
       logic     [SrcW-1:0] entry_index;
       logic                commit_here;
@@ -271,6 +285,7 @@ module fl_credit_pick #(
       assign leave_here  = update_valid && update_leave && update_port == PortW'(p)
                          && update_cls == ClassW'(c);
       assign active = open_q[p][c] | cover_q[p][c];
+      assign entry_waiting[p][c] = entry_any;
 
       always_comb begin
         masked = eligible_q[p][c] & source_ok;
@@ -285,23 +300,20 @@ module fl_credit_pick #(
         end
       end
 
-      // Active flows share grants in turn, and inactive flows take free
-      // places in turn, each with its own pointer. A grant moves the pointer
-      // of the set its flow was in, so grants to active flows never move the
-      // order of entry back over flows that have already had their turn. A
-      // flow that leaves after giving way is behind the entry pointer since
-      // its own entry, so it cannot take its place back ahead of a waiting
-      // flow.
+      // Every flow of the class, active or entering, takes its turn on one
+      // pointer that each grant moves. The entry pointer moves only on
+      // grants to inactive flows and orders the entry of shut-out flows, so
+      // a flow that gave way and left is behind every flow that waited.
       fl_credit_arb #(
           .N(Cards)
-      ) u_active_arb (
+      ) u_round_arb (
           .clk        (clk),
           .rst_n      (rst_n),
-          .req        (masked & active),
-          .move       (commit_here && commit_active),
+          .req        (masked),
+          .move       (commit_here),
           .move_index (commit_src),
-          .any        (active_any),
-          .grant_index(active_index)
+          .any        (round_any),
+          .grant_index(round_index)
       );
 
       fl_credit_arb #(
@@ -321,8 +333,8 @@ module fl_credit_pick #(
           class_any_q[p][c] <= 1'b0;
           class_src_q[p][c] <= '0;
         end else begin
-          class_any_q[p][c] <= !commit_here && !leave_here && (active_any || entry_any);
-          class_src_q[p][c] <= entry_any ? entry_index : active_index;
+          class_any_q[p][c] <= !commit_here && !leave_here && round_any;
+          class_src_q[p][c] <= (entry_first_q[p][c] && entry_any) ? entry_index : round_index;
         end
       end
     end

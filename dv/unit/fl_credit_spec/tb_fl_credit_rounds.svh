@@ -13,7 +13,6 @@
   int     round_skips[int][int];  // waiting flow, other flow: grants to the other
   longint round_since[int];  // waiting flow eligible since, or -1
   longint round_total[int];  // grants_total at the last sample
-  bit     round_active[int];  // active at the last sample
   int     round_worst = 0;
   longint round_counted = 0;
 
@@ -31,21 +30,16 @@
     // grants since the last sample
     foreach (port_flows[round_port][i]) begin
       int k = port_flows[round_port][i];
-      if (!round_total.exists(k)) begin
-        round_total[k]  = flows[k].grants_total;
-        round_active[k] = active(flows[k]);
-      end
+      if (!round_total.exists(k)) round_total[k] = flows[k].grants_total;
       if (flows[k].grants_total != round_total[k]) granted[k] = 1;
       round_total[k] = flows[k].grants_total;
     end
 
-    // Each grant skips the eligible flows of its class. An inactive flow
-    // enters ahead of the active ones, so its grant skips only inactive ones.
+    // Each grant skips the eligible flows of its class, active or not
     foreach (granted[o]) begin
       foreach (port_flows[round_port][i]) begin
         int k = port_flows[round_port][i];
         if (k == o || flows[k].cls != flows[o].cls || granted.exists(k)) continue;
-        if (!round_active[o] && round_active[k]) continue;
         if (!round_since.exists(k) || round_since[k] < 0 || cycle - round_since[k] < GrantLag)
           continue;
         round_skips[k][o] = round_skips[k].exists(o) ? round_skips[k][o] + 1 : 1;
@@ -66,13 +60,10 @@
       end
     end
 
-    // a grant, a lapse or a change of set starts the count again
+    // a grant or a lapse starts the count again
     foreach (port_flows[round_port][i]) begin
       int k = port_flows[round_port][i];
       bit eligible = round_eligible(flows[k]);
-      bit now_active = active(flows[k]);
-      if (round_active.exists(k) && round_active[k] != now_active) eligible = 1'b0;
-      round_active[k] = now_active;
       if (granted.exists(k) || !eligible) begin
         round_skips.delete(k);
         round_since[k] = -1;
