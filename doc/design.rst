@@ -1702,7 +1702,10 @@ and a window of two lifetimes and one refresh interval after an
 acknowledgement, which a repeated request restarts. The quarantine timer
 ends 64 cycles early, the length of the card clear, so the clear completes
 as the quarantine ends. A phase sets its
-deadline when it is entered. A sweep checks the deadlines of eight peers a
+deadline when it is entered. A restart event is decoded to one bit per
+peer, and each peer's update reads its own phase, so no phase or deadline is
+selected by the event's card number on the way from the restart slice to the
+deadline registers. A sweep checks the deadlines of eight peers a
 cycle, so a wait ends between its register value and one round of 16
 cycles (2 in the reduced build) later. The decisions taken here are these.
 

@@ -196,6 +196,19 @@ module fl_credit_peer #(
   assign restart_slice_ready = live_q && !(clear_done && clear_done_card == event_card);
   assign event_take = restart_slice_valid && restart_slice_ready && event_in_range && !event_own;
 
+  // The event is decoded per card, so each card's update reads its own
+  // phase and never a phase selected by the event's card number
+  logic [Cards-1:0] event_request;
+  logic [Cards-1:0] event_ack;
+
+  always_comb begin
+    for (int s = 0; s < Cards; s++) begin
+      event_request[s] = event_take && event_card == SrcW'(s)
+                       && restart_slice.code == RESTART_REQUEST;
+      event_ack[s] = event_take && event_card == SrcW'(s) && restart_slice.code == RESTART_ACK;
+    end
+  end
+
   // Timers are checked for one group of peers a cycle, so a wait ends at
   // most one round of Cards / Lanes cycles after its deadline. A group is
   // read in one cycle and acted on in the next, so the read compares the
@@ -211,9 +224,15 @@ module fl_credit_peer #(
   logic   [Lanes-1:0]           lane_event_q;
   logic   [Lanes-1:0]           lane_busy;
 
+  time_t  [Lanes-1:0]           lane_late;
+  card_t  [Lanes-1:0]           lane_wide;
+
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
       lane_card[k] = SrcW'({group_q, LaneW'(k)});
+      lane_late[k] = now_q + time_t'(1) - deadline_q[lane_card[k]];
+      lane_wide[k] = '0;
+      lane_wide[k][SrcW-1:0] = lane_card[k];
       lane_event[k] = (event_take && event_card == lane_card[k])
                     || (clear_done && clear_done_card == lane_card[k]);
       lane_busy[k]  = lane_event_q[k] || (event_take && event_card == lane_card_q[k])
@@ -234,14 +253,9 @@ module fl_credit_peer #(
     end else begin
       group_q <= group_q + GroupW'(1);
       for (int k = 0; k < Lanes; k++) begin
-        time_t late;
-        card_t wide;
-        late = now_q + time_t'(1) - deadline_q[lane_card[k]];
-        wide = '0;
-        wide[SrcW-1:0] = lane_card[k];
         lane_card_q[k]      <= lane_card[k];
-        lane_due_q[k]       <= !late[TimeW-1];
-        lane_reachable_q[k] <= card_reachable[wide];
+        lane_due_q[k]       <= !lane_late[k][TimeW-1];
+        lane_reachable_q[k] <= card_reachable[lane_wide[k]];
         lane_up_q[k]        <= up_q[lane_card[k]];
         lane_phase_q[k]     <= phase_q[lane_card[k]];
         lane_event_q[k]     <= lane_event[k];
@@ -320,29 +334,30 @@ module fl_credit_peer #(
       end
 
       // restart requests and acknowledgements
-      if (event_take && restart_slice.code == RESTART_REQUEST) begin
-        case (phase_q[event_card])
-          PH_QUARANTINE, PH_CLEAR_WAIT, PH_CLEARING: begin
-            answer_q[event_card] <= 1'b1;
+      for (int s = 0; s < Cards; s++) begin
+        if (event_request[s]) begin
+          case (phase_q[s])
+            PH_QUARANTINE, PH_CLEAR_WAIT, PH_CLEARING: begin
+              answer_q[s] <= 1'b1;
+            end
+            PH_GRACE: begin
+              ack_pending_q[s] <= 1'b1;
+              deadline_q[s]    <= grace_end_q;
+            end
+            default: begin
+              phase_q[s]    <= PH_QUARANTINE;
+              deadline_q[s] <= quarantine_end_q;
+              up_q[s]       <= 1'b0;
+              answer_q[s]   <= 1'b1;
+            end
+          endcase
+        end
+        if (event_ack[s] && requesting_q[s] && !holdoff_q) begin
+          requesting_q[s] <= 1'b0;
+          if (phase_q[s] != PH_QUARANTINE && phase_q[s] != PH_CLEAR_WAIT
+              && phase_q[s] != PH_CLEARING) begin
+            up_q[s] <= 1'b1;
           end
-          PH_GRACE: begin
-            ack_pending_q[event_card] <= 1'b1;
-            deadline_q[event_card]    <= grace_end_q;
-          end
-          default: begin
-            phase_q[event_card]    <= PH_QUARANTINE;
-            deadline_q[event_card] <= quarantine_end_q;
-            up_q[event_card]       <= 1'b0;
-            answer_q[event_card]   <= 1'b1;
-          end
-        endcase
-      end
-      if (event_take && restart_slice.code == RESTART_ACK && requesting_q[event_card]
-          && !holdoff_q) begin
-        requesting_q[event_card] <= 1'b0;
-        if (phase_q[event_card] != PH_QUARANTINE && phase_q[event_card] != PH_CLEAR_WAIT
-            && phase_q[event_card] != PH_CLEARING) begin
-          up_q[event_card] <= 1'b1;
         end
       end
 
