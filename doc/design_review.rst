@@ -393,8 +393,9 @@ the findings.
      - fl_egq unit tests
      - Specified
    * - R10
-     - The removed-card time of 20,480 cycles is counted from the last
-       reachability update, not from the peer becoming unreachable.
+     - The removed-card time (20,480 cycles at the reset values of then)
+       is counted from the last reachability update, not from the peer
+       becoming unreachable.
      - Minor
      - Both times are given.
      - fl_credit_spec removed-card case
@@ -462,3 +463,13 @@ the design or in the benches, beyond the review findings above.
      - fl_credit_spec rounds test (seeds 30 to 33), which counts grants to
        every other flow of the class; fl_credit_spec seeds 20 and 25
      - Passed
+   * - V6
+     - With every VOQ of a 128-card chassis backlogged, a refresh interval
+       of 4,096 cycles offered each credit scheduler two status entries a
+       cycle against at most one taken, so the receive side's status queue
+       stayed full and dropped event statuses with the refresh entries.
+     - ``REFRESH_INTERVAL`` resets to 32,768, and the status load, the
+       queue bound and the wait bounds are stated in the protocol section.
+     - fl_credit_spec chassis test (seed 40)
+     - Fails: with the sources' sweeps at random phases up to 409 statuses
+       wait against 120 (known issue)

@@ -27,7 +27,7 @@ Offset   Name                    Acc   Reset         Description
 0x0144   SEAL_WAIT               RW    32            [15:0] cycles.
 0x0148   CTRL_WAIT               RW    64            [15:0] cycles a control
                                                      entry may wait for more.
-0x014C   REFRESH_INTERVAL        RW    4,096         [19:0] cycles per sweep.
+0x014C   REFRESH_INTERVAL        RW    32,768        [19:0] cycles per sweep.
 0x0150   LINK_MASK               RW    0xFF          [7:0] links enabled.
 0x0154   REACH_AGING             RW    8,192         [19:0] cycles.
 0x0158   CELL_LIFETIME           RW    4,096         [19:0] cycles, the

@@ -228,6 +228,45 @@ Rate and framing
    A larger margin only fills the buffer sooner, and the port gate bounds it
    either way.
 
+Status load
+   Every card is a source toward every card. With every VOQ of a 128-card
+   chassis backlogged, the refresh sweeps send each credit scheduler one
+   status entry for each of its 8,192 flows every ``REFRESH_INTERVAL``, and
+   each card sends 8,192 refresh entries into its links in the same time.
+   A source sends at most one entry a cycle, in control cells of up to 30
+   entries for one card, so the 64 entries toward one card leave as three
+   cells (384 cells a sweep). The links carry 0.69 cells a cycle. The table
+   below gives the refresh load at the reset value of 32,768 cycles and at
+   the earlier 4,096.
+
+   ==========================================  ===========  ==============
+   Refresh load                                T = 4,096    T = 32,768
+   ==========================================  ===========  ==============
+   Entries offered to one credit scheduler     2.0 a cycle  0.25 a cycle
+   Control cells sent by one card              0.094        0.012 a cycle
+   Share of the links' cells                   13.6 %       1.7 %
+   ==========================================  ===========  ==============
+
+   Event entries come on top: the answer to each grant entry and the other
+   triggers of section 8.2. A credit scheduler grants at most the ports'
+   token rate, 0.37 cells a cycle at the reset ``PORT_RATE``, so answers to
+   full grants add about 0.05 entries a cycle. The credit scheduler takes at
+   most one status entry a cycle, and less while reassembly steps and
+   grants share its flow pipeline. Entries that arrive faster wait in the
+   receive side's queue of 60 entries and two control cells (120 entries),
+   and an entry that finds it full is dropped and counted in
+   ``ENTRY_DROP``. At 4,096 the refresh alone is twice the most the intake
+   can take, and the queue would stay full. At the reset value of 32,768
+   the offered load is about 0.30 entries a cycle. A smaller chassis may
+   program ``REFRESH_INTERVAL`` down in proportion to its flows.
+
+   With every VOQ of a 128-card chassis backlogged at the reset settings
+   and the sources' sweeps at independent phases, at most 120 status
+   entries wait for the credit scheduler, every entry is taken within 512
+   cycles of its arrival, and the status that answers a grant entry is
+   taken within 512 cycles plus the transit of the grant entry and of the
+   status.
+
 8.4 Open packets and active flows
 ---------------------------------
 
@@ -402,9 +441,9 @@ Removed card
    the quarantine ends, ``L + T`` later, as for a restart. The card also
    enters Requesting toward the peer, so a card put back is brought up by
    the normal handshake. At the reset values the state is cleared ``2L + T``
-   (12,288 cycles) after the peer became unreachable, which happens
+   (40,960 cycles) after the peer became unreachable, which happens
    ``REACH_AGING`` (8,192 cycles) after the last reachability update that
-   named it, so 20,480 cycles after that update.
+   named it, so 49,152 cycles after that update.
 
 Bring-up
    After reset the only waits are the silent period and the handshake. The
@@ -415,15 +454,16 @@ Bring-up
    other's request in the same time, so the bound is the same. With ``d``
    the transit time of a control cell (at most ``L``), a card is up with
    each peer ``3L + 2T + d + (L + T) + d`` after reset. At the reset values
-   (``L = T = 4,096`` cycles) this is 28,672 cycles plus two transits, at
-   most 36,864 cycles (61 us at 600 MHz), plus the restart controller's
-   rounding of each wait, which is at most 16 cycles a wait. Each lost request or acknowledgement adds ``T``.
-   The reset values are kept. ``CELL_LIFETIME`` must cover the fabric's
-   real lifetime, or every restart bound fails, and a shorter
-   ``REFRESH_INTERVAL`` would only save 2T at the cost of more control
-   traffic, against a bring-up already far shorter than a card's start. A
-   testbench whose fabric has a shorter lifetime may program smaller values
-   before traffic, and the bound scales with them.
+   (``L`` = 4,096 and ``T`` = 32,768 cycles) this is 114,688 cycles plus two
+   transits, at most 122,880 cycles (205 us at 600 MHz), plus the restart
+   controller's rounding of each wait, which is at most 16 cycles a wait.
+   Each lost request or acknowledgement adds ``T``. ``CELL_LIFETIME`` must
+   cover the fabric's real lifetime, or every restart bound fails.
+   ``REFRESH_INTERVAL`` is set by the status load of a full chassis
+   (section 8.3), and a shorter one would only save 2T of a bring-up already
+   far shorter than a card's start. A testbench whose fabric has a shorter
+   lifetime, or a smaller chassis, may program smaller values before
+   traffic, and the bounds scale with them.
 
 8.6 Model check
 ---------------

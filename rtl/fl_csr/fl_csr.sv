@@ -102,7 +102,7 @@ module fl_csr #(
     end else if (index == CfgCtrlWait) begin
       e = '{16'h0148, 32'h0000_FFFF, 32'd64};
     end else if (index == CfgRefresh) begin
-      e = '{16'h014C, 32'h000F_FFFF, 32'd4096};
+      e = '{16'h014C, 32'h000F_FFFF, 32'd32768};
     end else if (index == CfgLinkMask) begin
       e = '{16'h0150, 32'h0000_00FF, 32'h0000_00FF};
     end else if (index == CfgReachAging) begin

@@ -60,7 +60,7 @@
 
 #define FL_REFRESH_INTERVAL            0x014Cu
 #define FL_REFRESH_INTERVAL_MASK       0x000FFFFFu
-#define FL_REFRESH_INTERVAL_RESET      4096u
+#define FL_REFRESH_INTERVAL_RESET      32768u
 
 #define FL_LINK_MASK                   0x0150u
 #define FL_LINK_MASK_MASK              0x000000FFu

@@ -9,7 +9,7 @@ module tb_fl_credit_spec;
   import fl_pkg::*;
 
   localparam fl_cfg_t CFG = FL_CFG;
-  localparam longint WatchdogCycles = 400000;
+  longint watchdog_cycles = 400000;
   localparam int OwnCard = 9;
   localparam int Lifetime = 256;
   localparam int Refresh = 256;
@@ -39,7 +39,7 @@ module tb_fl_credit_spec;
 
   always @(negedge clk) begin
     cycle++;
-    if (cycle > WatchdogCycles) begin
+    if (cycle > watchdog_cycles) begin
       $display("FAIL: watchdog expired at cycle %0d", cycle);
       $fatal(1, "watchdog");
     end
@@ -269,7 +269,7 @@ module tb_fl_credit_spec;
 
   // Status entry of a VOQ toward the design; one still in the fabric is
   // replaced by the newer counts, as a control cell would carry them
-  function automatic void owe_status(Flow f);
+  function automatic void owe_status(Flow f, longint hold = 0);
     Entry e;
     if (!peer.up[f.card] || lost()) return;
     foreach (status_pool[i])
@@ -281,7 +281,7 @@ module tb_fl_credit_spec;
         return;
       end
     e             = new;
-    e.due         = fabric_delay();
+    e.due         = fabric_delay() + hold;
     e.card        = f.card;
     e.st.card     = card_t'(f.card);
     e.st.port     = f.port;
@@ -548,7 +548,7 @@ module tb_fl_credit_spec;
     int   dst = int'(cc.dst);
     Entry e;
     if (cc.count > CtrlEntries) fail($sformatf("credit cell with %0d entries", cc.count));
-    if (dst == OwnCard) begin
+    if (dst == OwnCard && !own_source) begin
       violation("credit cell addressed to the own card");
       return;
     end
@@ -559,7 +559,7 @@ module tb_fl_credit_spec;
 
     // restart codes
     if (cc.restart == RESTART_REQUEST) begin
-      if (cycle < reset_release + 3 * Lifetime + Refresh - 8)
+      if (cycle < reset_release + 3 * life() + interval() - 8)
         fail($sformatf("restart request to card %0d while silent after reset", dst));
       if (peer.up[dst]) fail($sformatf("restart request to card %0d while it is up", dst));
       if (!request_seen.exists(dst)) request_seen[dst] = cycle;
@@ -625,6 +625,7 @@ module tb_fl_credit_spec;
         end
         check_grant(f, g);
         check_giving_way(f, used_before, close);
+        if (chassis_mode && !answer_since.exists(key)) answer_since[key] = cycle;
         if (close && drop_closing > 0 && !repair_due.exists(key)) begin
           drop_closing--;
           repair_due[key] = cycle;
@@ -695,6 +696,7 @@ module tb_fl_credit_spec;
         f.recv  = int'(en.a);
         f.close = en.b[0];
       end
+      if (answer_since.exists(key)) answer_delivered[key] = 1'b1;
       owe_status(f);
     end
   endfunction
@@ -862,6 +864,7 @@ module tb_fl_credit_spec;
           take_snap(f);
           f.status_at = cycle;
         end
+        if (chassis_mode) chassis_taken(cur_status);
         cur_status = null;
       end
       if (restart_valid && restart_ready) begin
@@ -902,12 +905,12 @@ module tb_fl_credit_spec;
         if (flow_known_card(card)) begin
           if (!expect_clear.exists(card) || !expect_clear[card])
             fail($sformatf("card %0d cleared without a request or a loss of reach", card));
-          if (restart_asked.exists(card) && cycle - restart_asked[card] < Lifetime + Refresh - 8)
+          if (restart_asked.exists(card) && cycle - restart_asked[card] < life() + interval() - 8)
             fail($sformatf(
                  "card %0d cleared %0d cycles after its request, quarantine is %0d",
                  card,
                  cycle - restart_asked[card],
-                 Lifetime + Refresh
+                 life() + interval()
                  ));
           expect_clear[card] = 1'b0;
         end
@@ -944,7 +947,8 @@ module tb_fl_credit_spec;
       end
 
       // source refresh sweep over backlogged VOQs
-      if (regs.refresh_interval != 0 && cycle % regs.refresh_interval == 0)
+      if (chassis_mode) chassis_refresh();
+      else if (regs.refresh_interval != 0 && cycle % regs.refresh_interval == 0)
         foreach (flows[i]) if (flows[i].backlog > 0) owe_status(flows[i]);
 
       for (int p = 0; p < NumPorts; p++) occ_port_hist[p][cycle%GateHistory] = port_pages[p];
@@ -1102,6 +1106,14 @@ module tb_fl_credit_spec;
     return r;
   endfunction
 
+  function automatic int life();
+    return int'(regs.cell_lifetime);
+  endfunction
+
+  function automatic int interval();
+    return int'(regs.refresh_interval);
+  endfunction
+
   // Bring every peer up through the handshake the design starts
   task automatic bring_up(int served_card);
     longint start = cycle;
@@ -1110,7 +1122,7 @@ module tb_fl_credit_spec;
       @(posedge clk);
       all_up = 1'b1;
       foreach (peers[i]) if (!peer.up[peers[i]]) all_up = 1'b0;
-      if (cycle - start > 3 * Lifetime + 6 * Refresh + bring_up_extra) begin
+      if (cycle - start > 3 * life() + 6 * interval() + bring_up_extra) begin
         foreach (peers[i])
         if (!peer.up[peers[i]])
           fail($sformatf(
@@ -1124,7 +1136,7 @@ module tb_fl_credit_spec;
         fail($sformatf("card %0d up without a request", peers[i]));
       // Requests go to every reachable card when the silent period ends, one
       // control cell a cycle, so the last may leave MaxCards cycles later.
-      if (request_seen[peers[i]] > reset_release + 3 * Lifetime + 2 * Refresh + MaxCards + RestartSlack)
+      if (request_seen[peers[i]] > reset_release + 3 * life() + 2 * interval() + MaxCards + RestartSlack)
         violation($sformatf(
                   "first request to card %0d at %0d cycles after reset",
                   peers[i],
@@ -1204,6 +1216,11 @@ module tb_fl_credit_spec;
     peers = '{0, 127};
     if (test_name == "many")
       for (int card = 1; card < 127; card++) if (card != OwnCard) peers.push_back(card);
+    if (test_name == "chassis") begin
+      for (int card = 1; card < 127; card++) peers.push_back(card);
+      regs       = reset_regs();
+      own_source = 1'b1;
+    end
     while (peers.size() < 10) begin
       automatic int card = $urandom_range(126, 1);
       automatic bit dup = (card == OwnCard);
@@ -1220,7 +1237,7 @@ module tb_fl_credit_spec;
     // ------------------------------------------------------------------------
     // Restart handshake after reset
     // ------------------------------------------------------------------------
-    bring_up(-1);
+    bring_up(own_source ? OwnCard : -1);
 
     if ($value$plusargs("case=%s", case_name)) begin
       replay_case();
@@ -1238,6 +1255,9 @@ module tb_fl_credit_spec;
       finish_run();
     end else if (test_name == "rounds") begin
       rounds();
+      finish_run();
+    end else if (test_name == "chassis") begin
+      chassis();
       finish_run();
     end else if (test_name != "") fail($sformatf("unknown test %s", test_name));
 
@@ -1667,10 +1687,10 @@ module tb_fl_credit_spec;
     int     port = 5;
     longint start;
     longint last_first = 0;
-    // REFRESH_INTERVAL stays at its reset value here. Swept every 256
-    // cycles, 1,016 backlogged VOQs offer four statuses a cycle against at
-    // most one taken, and the queued statuses stretch the credit loop past
-    // a thousand cycles.
+    // REFRESH_INTERVAL is 4,096 here. Swept every 256 cycles, 1,016
+    // backlogged VOQs offer four statuses a cycle against at most one
+    // taken, and the queued statuses stretch the credit loop past a
+    // thousand cycles.
     regs.active_quantum   = 16'd16;
     regs.port_rate[port]  = 24'(200 << 16);
     regs.refresh_interval = 20'd4096;
@@ -2114,5 +2134,6 @@ module tb_fl_credit_spec;
   endtask
 
   `include "dv/unit/fl_credit_spec/tb_fl_credit_rounds.svh"
+  `include "dv/unit/fl_credit_spec/tb_fl_credit_chassis.svh"
 
 endmodule

@@ -129,7 +129,7 @@ module tb_fl_csr;
     add("ADM_RESERVE", 'h0140, 'h1FFFF, 80, K_RW);
     add("SEAL_WAIT", 'h0144, 'hFFFF, 32, K_RW);
     add("CTRL_WAIT", 'h0148, 'hFFFF, 64, K_RW);
-    add("REFRESH_INTERVAL", 'h014C, 'hFFFFF, 4096, K_RW);
+    add("REFRESH_INTERVAL", 'h014C, 'hFFFFF, 32768, K_RW);
     add("LINK_MASK", 'h0150, 'hFF, 'hFF, K_RW);
     add("REACH_AGING", 'h0154, 'hFFFFF, 8192, K_RW);
     add("CELL_LIFETIME", 'h0158, 'hFFFFF, 4096, K_RW);
