@@ -318,7 +318,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 7 +test=random``
      - left the table
    * - m028
-     - ``fl_credit/fl_credit_pick.sv:469``
+     - ``fl_credit/fl_credit_pick.sv:486``
      - control
      - ``if (k_sum >= 4'(DrrClasses)) begin``
      - ``if (!(k_sum >= 4'(DrrClasses))) begin``
@@ -354,7 +354,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 7 +test=random``
      - killed
    * - m033
-     - ``fl_credit/fl_credit_pick.sv:581``
+     - ``fl_credit/fl_credit_pick.sv:598``
      - data
      - ``+ DeficitW'(regs.class_quantum[k]) - DeficitW'(commit_cells);``
      - ``+ DeficitW'(regs.class_quantum[k]) + DeficitW'(commit_cells);``
@@ -396,8 +396,10 @@ and m022. Each row names its line's new place with the same text. m003,
 m010 and m020 were run again there and killed, and m022 stays waived.
 
 The single round robin of the credit scheduler's pick moved the lines of
-m028 and m033 in ``fl_credit_pick.sv``. Both rows name the new lines with
-the same text and were run again there and killed.
+m028 and m033 in ``fl_credit_pick.sv``, and moving the pick's port
+conditions, token sums and rate terms out of its sequential blocks moved
+them again. Both rows name the new lines with the same text and were run
+again there and killed.
 
 4 Survivors
 ===========

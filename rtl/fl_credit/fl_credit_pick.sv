@@ -218,9 +218,23 @@ module fl_credit_pick #(
   // A flow is shut out when it needs credit and is not active while its
   // port is at the limit. An active flow past its quantum gives way to a
   // shut-out flow of its own class, or when both are deficit classes.
+  logic [Ports-1:0]              limit_now;
+  logic [Ports-1:0][Classes-1:0] shut_now;
+  logic [Ports-1:0]              drr_shut;
   logic [Ports-1:0]              limit_reached_q;
   logic [Ports-1:0][Classes-1:0] shut_q;
   logic [Ports-1:0][Classes-1:0] give_way_q;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      limit_now[p] = !(active_q[p] < regs.active_flow_limit);
+      drr_shut[p]  = shut_q[p][DrrClasses-1:0] != '0;
+      for (int c = 0; c < Classes; c++) begin
+        shut_now[p][c] = limit_now[p]
+                       && |(eligible_q[p][c] & ~open_q[p][c] & ~cover_q[p][c] & source_ok);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,20 +242,11 @@ module fl_credit_pick #(
       shut_q          <= '0;
       give_way_q      <= '0;
     end else begin
+      limit_reached_q <= limit_now;
+      shut_q          <= shut_now;
       for (int p = 0; p < Ports; p++) begin
-        logic limit;
-        logic drr_shut;
-        limit = !(active_q[p] < regs.active_flow_limit);
-        limit_reached_q[p] <= limit;
-        drr_shut = 1'b0;
         for (int c = 0; c < Classes; c++) begin
-          shut_q[p][c] <= limit && |(eligible_q[p][c] & ~open_q[p][c] & ~cover_q[p][c] & source_ok);
-          if (c < DrrClasses) begin
-            drr_shut |= shut_q[p][c];
-          end
-        end
-        for (int c = 0; c < Classes; c++) begin
-          give_way_q[p][c] <= shut_q[p][c] || (c < DrrClasses && drr_shut);
+          give_way_q[p][c] <= shut_q[p][c] || (c < DrrClasses && drr_shut[p]);
         end
       end
     end
@@ -354,6 +359,14 @@ module fl_credit_pick #(
   logic [ Ports-1:0]               tokens_ready;
   logic [TokenW-1:0]               charge_q;
 
+  logic [ Ports-1:0][ProductW-1:0] rate;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      rate[p] = ProductW'(regs.port_rate[p]);
+    end
+  end
+
   // The rate and margin are static, so the product is summed from two bits
   // of the margin at a time, one adder a cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -366,21 +379,18 @@ module fl_credit_pick #(
       fill_q        <= '0;
     end else begin
       for (int p = 0; p < Ports; p++) begin
-        logic [ProductW-1:0] rate;
-        rate = ProductW'(regs.port_rate[p]);
-        margin_low_q[p]  <= (regs.credit_margin[0] ? rate : '0)
-                          + (regs.credit_margin[1] ? rate << 1 : '0);
-        margin_mid_q[p]  <= (regs.credit_margin[2] ? rate << 2 : '0)
-                          + (regs.credit_margin[3] ? rate << 3 : '0);
-        margin_high_q[p] <= (regs.credit_margin[4] ? rate << 4 : '0)
-                          + (regs.credit_margin[5] ? rate << 5 : '0);
+        margin_low_q[p]  <= (regs.credit_margin[0] ? rate[p] : '0)
+                          + (regs.credit_margin[1] ? rate[p] << 1 : '0);
+        margin_mid_q[p]  <= (regs.credit_margin[2] ? rate[p] << 2 : '0)
+                          + (regs.credit_margin[3] ? rate[p] << 3 : '0);
+        margin_high_q[p] <= (regs.credit_margin[4] ? rate[p] << 4 : '0)
+                          + (regs.credit_margin[5] ? rate[p] << 5 : '0);
         margin_part_q[p] <= margin_low_q[p] + margin_mid_q[p];
         margin_sum_q[p] <= margin_part_q[p] + margin_high_q[p];
         fill_q[p] <= FillW'(regs.port_rate[p]) + FillW'(margin_sum_q[p] >> 6);
       end
     end
   end
-
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,17 +400,24 @@ module fl_credit_pick #(
     end
   end
 
+  logic [Ports-1:0][TokenW:0] tokens_next;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      tokens_next[p] = {1'b0, tokens_q[p]} + (TokenW + 1)'(fill_q[p]);
+      if (commit_valid && commit_port == PortW'(p)) begin
+        tokens_next[p] = tokens_next[p] - (TokenW + 1)'(charge_q);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tokens_q <= '0;
     end else begin
       for (int p = 0; p < Ports; p++) begin
-        logic [TokenW:0] next;
-        next = {1'b0, tokens_q[p]} + (TokenW + 1)'(fill_q[p]);
-        if (commit_valid && commit_port == PortW'(p)) begin
-          next = next - (TokenW + 1)'(charge_q);
-        end
-        tokens_q[p] <= (next > (TokenW + 1)'(TokenCap)) ? TokenCap : next[TokenW-1:0];
+        tokens_q[p] <= (tokens_next[p] > (TokenW + 1)'(TokenCap)) ? TokenCap
+                                                                 : tokens_next[p][TokenW-1:0];
       end
     end
   end
@@ -610,7 +627,8 @@ module fl_credit_pick #(
 
   a_commit_tokens :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid |-> tokens_q[commit_port] >= (TokenW'(commit_cells) * TokenW'(CellPayload)) << FracBits)
+      commit_valid |->
+      tokens_q[commit_port] >= (TokenW'(commit_cells) * TokenW'(CellPayload)) << FracBits)
   else $error("grant without the tokens for it");
 
   a_leave_not_commit :
