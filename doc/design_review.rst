@@ -393,8 +393,9 @@ the findings.
      - fl_egq unit tests
      - Specified
    * - R10
-     - The removed-card time of 20,480 cycles is counted from the last
-       reachability update, not from the peer becoming unreachable.
+     - The removed-card time (20,480 cycles at the reset values of then)
+       is counted from the last reachability update, not from the peer
+       becoming unreachable.
      - Minor
      - Both times are given.
      - fl_credit_spec removed-card case
@@ -472,3 +473,24 @@ the design or in the benches, beyond the review findings above.
      - Top-level smoke seed 1 with one FIC in four-state simulation; fl_spray
        unit bench seeds 1 to 3
      - Passed
+   * - V7
+     - A flow entering the active set was picked ahead of the active flows
+       of its class, so a flow whose coverage drained between grants
+       re-entered ahead of flows that waited, and one flow had up to 36
+       grants while another of its class waited.
+     - One round-robin pointer per (port, class) takes entering and active
+       flows alike. Entering flows go first only while the class has a
+       shut-out flow, in their own order of entry.
+     - fl_credit_spec rounds test (seeds 30 to 33), which counts grants to
+       every other flow of the class; fl_credit_spec seeds 20 and 25
+     - Passed
+   * - V8
+     - With every VOQ of a 128-card chassis backlogged, a refresh interval
+       of 4,096 cycles offered each credit scheduler two status entries a
+       cycle against at most one taken, so the receive side's status queue
+       stayed full and dropped event statuses with the refresh entries.
+     - ``REFRESH_INTERVAL`` resets to 32,768, and the status load, the
+       queue bound and the wait bounds are stated in the protocol section.
+     - fl_credit_spec chassis test (seed 40)
+     - Fails: with the sources' sweeps at random phases up to 409 statuses
+       wait against 120 (known issue)

@@ -233,6 +233,45 @@ Rate and framing
    A larger margin only fills the buffer sooner, and the port gate bounds it
    either way.
 
+Status load
+   Every card is a source toward every card. With every VOQ of a 128-card
+   chassis backlogged, the refresh sweeps send each credit scheduler one
+   status entry for each of its 8,192 flows every ``REFRESH_INTERVAL``, and
+   each card sends 8,192 refresh entries into its links in the same time.
+   A source sends at most one entry a cycle, in control cells of up to 30
+   entries for one card, so the 64 entries toward one card leave as three
+   cells (384 cells a sweep). The links carry 0.69 cells a cycle. The table
+   below gives the refresh load at the reset value of 32,768 cycles and at
+   the earlier 4,096.
+
+   ==========================================  ===========  ==============
+   Refresh load                                T = 4,096    T = 32,768
+   ==========================================  ===========  ==============
+   Entries offered to one credit scheduler     2.0 a cycle  0.25 a cycle
+   Control cells sent by one card              0.094        0.012 a cycle
+   Share of the links' cells                   13.6 %       1.7 %
+   ==========================================  ===========  ==============
+
+   Event entries come on top: the answer to each grant entry and the other
+   triggers of section 8.2. A credit scheduler grants at most the ports'
+   token rate, 0.37 cells a cycle at the reset ``PORT_RATE``, so answers to
+   full grants add about 0.05 entries a cycle. The credit scheduler takes at
+   most one status entry a cycle, and less while reassembly steps and
+   grants share its flow pipeline. Entries that arrive faster wait in the
+   receive side's queue of 60 entries and two control cells (120 entries),
+   and an entry that finds it full is dropped and counted in
+   ``ENTRY_DROP``. At 4,096 the refresh alone is twice the most the intake
+   can take, and the queue would stay full. At the reset value of 32,768
+   the offered load is about 0.30 entries a cycle. A smaller chassis may
+   program ``REFRESH_INTERVAL`` down in proportion to its flows.
+
+   With every VOQ of a 128-card chassis backlogged at the reset settings
+   and the sources' sweeps at independent phases, at most 120 status
+   entries wait for the credit scheduler, every entry is taken within 512
+   cycles of its arrival, and the status that answers a grant entry is
+   taken within 512 cycles plus the transit of the grant entry and of the
+   status.
+
 8.4 Open packets and active flows
 ---------------------------------
 
@@ -270,8 +309,8 @@ Giving way
    remaining cells than its coverage. Its VOQ stops at the next page that
    ends a packet, its coverage drains, and it leaves the active set once its
    coverage is zero and no packet of it is open. A flow that leaves after
-   giving way moves its class's source pointer past itself, so it cannot
-   take its own place back ahead of a waiting flow.
+   giving way cannot take its own place back ahead of a waiting flow (see
+   Order below).
 
 Loop budget
    A port is served by at most ``ACTIVE_FLOW_LIMIT`` flows with 8 cells of
@@ -285,14 +324,28 @@ Loop budget
    control wait must fit this budget for a port to reach its rate.
 
 Order
-   Shut-out flows take the places freed in the scheduler's own order:
-   classes 7 and 6 in strict priority, deficit round robin over classes 0 to
-   5, and round robin among sources with a pointer that advances only on a
-   grant. Every backlogged flow of a port is served in turn, up to the 1,024
-   flows a port can have in the full chassis, while classes 7 and 6 leave
-   the port time. Round robin among sources gives each source equal cells,
-   so incast shares land within 5 % of equal in bytes when the sources send
-   the same mix of packet sizes.
+   A port serves classes 7 and 6 in strict priority and classes 0 to 5 by
+   deficit round robin. Within a class, flows are served by round robin
+   among sources, with a pointer that advances past a source only on a
+   grant to it. A flow that enters the active set takes its turn on that
+   pointer as any other flow does, with no precedence over the flows
+   already waiting. While a flow needs credit and every gate passes for it,
+   no other flow of its class on the port is granted twice. One grant may
+   already be decided when the flow starts to wait, so at most two grants
+   to any other flow of the class are seen while one waits. Round robin
+   among sources gives each source equal cells, so incast shares land
+   within 5 % of equal in bytes when the sources send the same mix of
+   packet sizes.
+
+   The active limit changes only the order of entry. While a class has a
+   shut-out flow, the places freed go to inactive flows of the class first,
+   one place to each in a round robin of their own, whose pointer advances
+   only on a grant to an inactive flow. A flow that left after giving way
+   had that pointer pass it when it entered, so every flow that waited
+   enters before it. This order holds until no inactive flow of the class
+   needs credit. Every backlogged flow of a port is served in turn, up to the
+   1,024 flows a port can have in the full chassis, while classes 7 and 6
+   leave the port time.
 
 The credit loop cannot deadlock, for the following reasons.
 
@@ -393,9 +446,9 @@ Removed card
    the quarantine ends, ``L + T`` later, as for a restart. The card also
    enters Requesting toward the peer, so a card put back is brought up by
    the normal handshake. At the reset values the state is cleared ``2L + T``
-   (12,288 cycles) after the peer became unreachable, which happens
+   (40,960 cycles) after the peer became unreachable, which happens
    ``REACH_AGING`` (8,192 cycles) after the last reachability update that
-   named it, so 20,480 cycles after that update.
+   named it, so 49,152 cycles after that update.
 
 Bring-up
    After reset the only waits are the silent period and the handshake. The
@@ -406,15 +459,16 @@ Bring-up
    other's request in the same time, so the bound is the same. With ``d``
    the transit time of a control cell (at most ``L``), a card is up with
    each peer ``3L + 2T + d + (L + T) + d`` after reset. At the reset values
-   (``L = T = 4,096`` cycles) this is 28,672 cycles plus two transits, at
-   most 36,864 cycles (61 us at 600 MHz), plus the restart controller's
-   rounding of each wait, which is at most 16 cycles a wait. Each lost request or acknowledgement adds ``T``.
-   The reset values are kept. ``CELL_LIFETIME`` must cover the fabric's
-   real lifetime, or every restart bound fails, and a shorter
-   ``REFRESH_INTERVAL`` would only save 2T at the cost of more control
-   traffic, against a bring-up already far shorter than a card's start. A
-   testbench whose fabric has a shorter lifetime may program smaller values
-   before traffic, and the bound scales with them.
+   (``L`` = 4,096 and ``T`` = 32,768 cycles) this is 114,688 cycles plus two
+   transits, at most 122,880 cycles (205 us at 600 MHz), plus the restart
+   controller's rounding of each wait, which is at most 16 cycles a wait.
+   Each lost request or acknowledgement adds ``T``. ``CELL_LIFETIME`` must
+   cover the fabric's real lifetime, or every restart bound fails.
+   ``REFRESH_INTERVAL`` is set by the status load of a full chassis
+   (section 8.3), and a shorter one would only save 2T of a bring-up already
+   far shorter than a card's start. A testbench whose fabric has a shorter
+   lifetime, or a smaller chassis, may program smaller values before
+   traffic, and the bounds scale with them.
 
 8.6 Model check
 ---------------
@@ -602,6 +656,10 @@ The model leaves the following out, each covered elsewhere or argued here:
   at any time or never.
 * Data runs from A to B only. The flows of B toward A stay empty, so the
   model exercises B's VOQs only through their control entries.
+* The model keeps one pointer per class and moves it past a flow that
+  leaves after giving way. The order of entry of section 8.4, with its own
+  pointer for inactive flows, is checked by the credit scheduler bench
+  (pointer return case and incast test), not by the model.
 * Up to three flows share one port and one class, and there is one port.
   The order of classes (strict priority and deficit round robin) is not
   modelled, only round robin among sources.
@@ -734,7 +792,8 @@ Giving way to a lower class
 Pointer left at a flow that gave way
    A flow that gave way and left just after a grant to the flow before it
    found the pointer on itself and was granted again ahead of the shut-out
-   flow. It now moves the pointer past itself (``protocol_pointer_return``).
+   flow. Freed places now go to inactive flows in an order of entry that
+   passed the flow when it entered (section 8.4, ``protocol_pointer_return``).
    With the earlier wording give_way_pair did not fail within its depth
    (82,508 states).
 
