@@ -1345,6 +1345,18 @@ flow instead of dropping it. A flow that leaves at the end of a visit clears
 its membership bit a cycle later, and a step of that flow in between sees the
 leave from a register.
 
+A step is registered as it arrives, and its membership bit is looked up in
+the next cycle, because the 8,192-way select does not fit behind the input
+delay of ``ev``. The flow's old tail is read once the membership is
+registered, and the batch link is written a cycle later. When the step one
+ahead belongs to the same flow, its batch is the old tail and comes from a
+register, so the tail word, which a newly appended flow does not have yet, is
+not read. A flow back from a visit is chosen among the ports a cycle before
+its append and waits in a register, because the choice and the lookup of its
+list's tail do not fit one cycle. A newly backlogged flow is appended first,
+and the port stays in its append state until its flow is appended, so it
+never looks idle while its flow is in no list.
+
 The following table lists the queue arrays.
 
 =================  ======  =======  =======================================

@@ -11,27 +11,27 @@ module fl_egq_queue #(
     localparam int FlowW = SrcW + fl_pkg::PortW + fl_pkg::ClassW,
     localparam int Flows = 1 << FlowW
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // The scheduler reads the rate and quantum registers only
-    input  fl_pkg::fl_regs_t                               regs,
+    input  fl_pkg::fl_regs_t                                    regs,
     // verilator lint_on UNUSEDSIGNAL
     // completed packets of one reassembly step
-    input  logic                                           enq_valid,
-    input  logic                [               FlowW-1:0] enq_flow,
-    input  fl_pkg::egq_page_t                              enq_batch,
-    input  logic                [                     2:0] enq_count,
-    input  fl_pkg::fl_egq_pkt_t [fl_pkg::EgqBatchPkts-1:0] enq_pkts,
+    input  logic                                                enq_valid,
+    input  logic                [               FlowW-1:0]      enq_flow,
+    input  fl_pkg::egq_page_t                                   enq_batch,
+    input  logic                [                     2:0]      enq_count,
+    input  fl_pkg::fl_egq_pkt_t [fl_pkg::EgqBatchPkts-1:0]      enq_pkts,
     // packets toward transmission
-    output logic                                           job_valid,
-    input  logic                                           job_ready,
-    output job_t                                           job,
-    input  logic                [    fl_pkg::NumPorts-1:0] tx_port_ready,
-    output logic                [    fl_pkg::NumPorts-1:0] port_busy,
+    output logic                                                job_valid,
+    input  logic                                                job_ready,
+    output job_t                                                job,
+    input  logic                [    fl_pkg::NumPorts-1:0]      tx_port_ready,
+    output logic                [    fl_pkg::NumPorts-1:0]      port_busy,
     // line bytes sent, per segment lane
-    input  logic                [                     1:0] sent_valid,
-    input  fl_pkg::port_t       [                     1:0] sent_port,
+    input  logic                [                     1:0]      sent_valid,
+    input  fl_pkg::port_t       [                     1:0]      sent_port,
     input  logic                [                     1:0][6:0] sent_bytes
 );
 
@@ -74,148 +74,186 @@ module fl_egq_queue #(
   // Declarations
   // --------------------------------------------------------------------------
 
-  logic         [   Flows-1:0]                 member_q;
+  logic         [   Flows-1:0]             member_q;
 
-  logic                                        e1_valid_q;
-  logic         [   FlowW-1:0]                 e1_flow_q;
-  egq_page_t                                   e1_batch_q;
-  batch_t                                      e1_data_q;
-  logic                                        last_valid_q;
-  logic         [   FlowW-1:0]                 last_flow_q;
-  egq_page_t                                   last_batch_q;
-  egq_page_t                                   tail_a_rdata;
+  logic                                    e0_valid_q;
+  logic         [   FlowW-1:0]             e0_flow_q;
+  egq_page_t                               e0_batch_q;
+  batch_t                                  e0_data_q;
+  logic                                    e1_valid_q;
+  logic         [   FlowW-1:0]             e1_flow_q;
+  egq_page_t                               e1_batch_q;
+  batch_t                                  e1_data_q;
+  logic                                    e1_member;
+  logic                                    e1_member_q;
+  logic                                    e1_link;
+  logic                                    e1_append;
+  logic                                    e2_valid_q;
+  logic                                    e2_link_q;
+  logic         [   FlowW-1:0]             e2_flow_q;
+  egq_page_t                               e2_batch_q;
+  logic                                    last_valid_q;
+  logic         [   FlowW-1:0]             last_flow_q;
+  egq_page_t                               last_batch_q;
+  logic                                    tail_read;
+  egq_page_t                               tail_a_rdata;
   // verilator lint_off UNUSEDSIGNAL
   // Page numbers keep their full width in the reduced build
-  egq_page_t                                   e1_tail;
+  egq_page_t                               e2_tail;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                        e1_member;
-  logic                                        e1_member_q;
-  logic                                        e1_link;
-  logic                                        e1_append;
 
-  logic         [   Lists-1:0]                 list_nonempty_q;
-  logic                                        pending_head_q;
-  logic         [   ListW-1:0]                 pending_list_q;
+  logic         [   Lists-1:0]             list_nonempty_q;
+  logic                                    pending_head_q;
+  logic         [   ListW-1:0]             pending_list_q;
 
-  logic                                        append_valid;
-  logic         [   FlowW-1:0]                 append_flow;
-  head_t                                       append_head;
+  logic                                    append_valid;
+  logic         [   FlowW-1:0]             append_flow;
+  head_t                                   append_head;
 
-  logic                                        pop_valid;
-  logic         [NumPorts-1:0]                 pop_req;
-  logic         [NumPorts-1:0]                 pop_grant;
-  logic         [   FlowW-1:0]                 pop_flow;
-  head_t                                       head_rdata;
-  egq_page_t                                   tail_b_rdata;
+  logic                                    pop_valid;
+  logic         [NumPorts-1:0]             pop_req;
+  logic         [NumPorts-1:0]             pop_grant;
+  logic         [   FlowW-1:0]             pop_flow;
+  head_t                                   head_rdata;
+  egq_page_t                               tail_b_rdata;
 
-  logic         [NumPorts-1:0]                 batch_req;
-  logic         [NumPorts-1:0]                 batch_grant;
-  logic         [   PortW-1:0]                 batch_port;
-  logic                                        batch_read;
-  batch_t                                      batch_rdata;
-  logic         [NumPorts-1:0]                 link_req;
-  logic         [NumPorts-1:0]                 link_grant;
-  logic         [   PortW-1:0]                 link_port;
-  logic                                        link_read;
-  egq_page_t                                   link_rdata;
-  logic         [NumPorts-1:0]                 reappend_req;
-  logic         [NumPorts-1:0]                 reappend_grant;
-  logic         [   PortW-1:0]                 reappend_port;
+  logic         [NumPorts-1:0]             batch_req;
+  logic         [NumPorts-1:0]             batch_grant;
+  logic         [   PortW-1:0]             batch_port;
+  logic                                    batch_read;
+  batch_t                                  batch_rdata;
+  logic         [NumPorts-1:0]             link_req;
+  logic         [NumPorts-1:0]             link_grant;
+  logic         [   PortW-1:0]             link_port;
+  logic                                    link_read;
+  egq_page_t                               link_rdata;
+  logic         [NumPorts-1:0]             reappend_req;
+  logic         [   PortW-1:0]             reappend_port;
+  logic                                    reappend_load;
+  logic                                    reappend_done;
+  logic                                    reappend_valid_q;
+  logic         [   PortW-1:0]             reappend_port_q;
+  logic         [   FlowW-1:0]             reappend_flow_q;
+  head_t                                   reappend_head_q;
 
-  port_state_e  [NumPorts-1:0]                 state_q;
-  logic         [NumPorts-1:0][     FlowW-1:0] flow_q;
-  egq_page_t    [NumPorts-1:0]                 batch_q;
-  logic         [NumPorts-1:0][           2:0] index_q;
-  batch_t       [NumPorts-1:0]                 data_q;
-  egq_page_t    [NumPorts-1:0]                 tail_q;
-  logic         [NumPorts-1:0]                 snooped_q;
-  logic         [NumPorts-1:0][          16:0] bytes_q;
-  logic         [NumPorts-1:0]                 append_after_q;
-  fetch_state_e [NumPorts-1:0]                 fetch_q;
-  egq_page_t    [NumPorts-1:0]                 next_batch_q;
-  batch_t       [NumPorts-1:0]                 next_data_q;
-  logic         [NumPorts-1:0]                 swap;
+  port_state_e  [NumPorts-1:0]             state_q;
+  logic         [NumPorts-1:0][ FlowW-1:0] flow_q;
+  egq_page_t    [NumPorts-1:0]             batch_q;
+  logic         [NumPorts-1:0][       2:0] index_q;
+  batch_t       [NumPorts-1:0]             data_q;
+  egq_page_t    [NumPorts-1:0]             tail_q;
+  logic         [NumPorts-1:0]             snooped_q;
+  logic         [NumPorts-1:0][      16:0] bytes_q;
+  logic         [NumPorts-1:0]             append_after_q;
+  fetch_state_e [NumPorts-1:0]             fetch_q;
+  egq_page_t    [NumPorts-1:0]             next_batch_q;
+  batch_t       [NumPorts-1:0]             next_data_q;
+  logic         [NumPorts-1:0]             swap;
   // verilator lint_off UNUSEDSIGNAL
   // Page numbers keep their full width in the reduced build
-  egq_page_t                                   batch_addr;
+  egq_page_t                               batch_addr;
   // verilator lint_on UNUSEDSIGNAL
-  logic         [NumPorts-1:0]                 snoop;
-  logic         [NumPorts-1:0]                 snoop_serving;
+  logic         [NumPorts-1:0]             snoop;
+  logic         [NumPorts-1:0]             snoop_serving;
 
-  logic         [NumPorts-1:0]                 class_pick_valid;
-  logic         [NumPorts-1:0][    ClassW-1:0] class_pick;
-  logic         [NumPorts-1:0]                 port_idle;
-  logic         [NumPorts-1:0]                 port_ready;
-  logic         [NumPorts-1:0][    ClassW-1:0] visit_class;
-  logic         [   PortW-1:0]                 pick_port;
-  logic                                        pick;
-  logic         [NumPorts-1:0]                 class_spent;
-  fl_egq_pkt_t  [NumPorts-1:0]                 port_pkt;
-  len_t         [NumPorts-1:0]                 port_len;
-  logic                                        leave_valid;
-  logic         [NumPorts-1:0]                 port_open_q;
-  logic         [        15:0]                 flow_quantum_q;
-  logic         [   FlowW-1:0]                 leave_flow;
-  logic                                        leave_q;
-  logic         [   FlowW-1:0]                 leave_flow_q;
-  fl_egq_pkt_t                                 pick_pkt;
+  logic         [NumPorts-1:0]             class_pick_valid;
+  logic         [NumPorts-1:0][ClassW-1:0] class_pick;
+  logic         [NumPorts-1:0]             port_idle;
+  logic         [NumPorts-1:0]             port_ready;
+  logic         [NumPorts-1:0][ClassW-1:0] visit_class;
+  logic         [   PortW-1:0]             pick_port;
+  logic                                    pick;
+  logic         [NumPorts-1:0]             class_spent;
+  fl_egq_pkt_t  [NumPorts-1:0]             port_pkt;
+  len_t         [NumPorts-1:0]             port_len;
+  logic                                    leave_valid;
+  logic         [NumPorts-1:0]             port_open_q;
+  logic         [        15:0]             flow_quantum_q;
+  logic         [   FlowW-1:0]             leave_flow;
+  logic                                    leave_q;
+  logic         [   FlowW-1:0]             leave_flow_q;
+  fl_egq_pkt_t                             pick_pkt;
 
   // ==========================================================================
   // Intake: completed packets join their flow's batch chain
   // ==========================================================================
+
+  // A step is registered before its membership lookup, as the 8,192-way
+  // select does not fit behind the port's input delay. The flow's old tail is
+  // read once the lookup is registered and links the batch a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e0_valid_q   <= 1'b0;
+      e1_valid_q   <= 1'b0;
+      e2_valid_q   <= 1'b0;
+      e2_link_q    <= 1'b0;
+      last_valid_q <= 1'b0;
+    end else begin
+      e0_valid_q   <= enq_valid;
+      e1_valid_q   <= e0_valid_q;
+      e2_valid_q   <= e1_valid_q;
+      e2_link_q    <= e1_link;
+      last_valid_q <= e2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enq_valid) begin
+      e0_flow_q       <= enq_flow;
+      e0_batch_q      <= enq_batch;
+      e0_data_q.count <= enq_count;
+      e0_data_q.pkts  <= enq_pkts;
+    end
+  end
+
+  // Membership of the step's flow as it will stand in the next cycle
+  always_ff @(posedge clk) begin
+    if (e0_valid_q) begin
+      if (e1_append && e1_flow_q == e0_flow_q) begin
+        e1_member_q <= 1'b1;
+      end else if (leave_valid && leave_flow == e0_flow_q) begin
+        e1_member_q <= 1'b0;
+      end else if (leave_q && leave_flow_q == e0_flow_q) begin
+        e1_member_q <= 1'b0;
+      end else begin
+        e1_member_q <= member_q[e0_flow_q];
+      end
+      e1_flow_q  <= e0_flow_q;
+      e1_batch_q <= e0_batch_q;
+      e1_data_q  <= e0_data_q;
+    end
+    if (e1_valid_q) begin
+      e2_flow_q  <= e1_flow_q;
+      e2_batch_q <= e1_batch_q;
+    end
+    if (e2_valid_q) begin
+      last_flow_q  <= e2_flow_q;
+      last_batch_q <= e2_batch_q;
+    end
+  end
+
+  assign e1_member = e1_member_q;
+  assign e1_link   = e1_valid_q && e1_member;
+  assign e1_append = e1_valid_q && !e1_member;
+
+  // A tail that the step one ahead is writing comes from the bypass below,
+  // so the word is not read, as a newly appended flow has none yet
+  assign tail_read = e1_link && !(e2_valid_q && e2_flow_q == e1_flow_q);
 
   fl_ram_1r1w #(
       .Depth(Flows),
       .Width(EgqPageW)
   ) u_tail_a (
       .clk  (clk),
-      .we   (e1_valid_q),
-      .waddr(e1_flow_q),
-      .wdata(e1_batch_q),
-      .re   (enq_valid && member_q[enq_flow]),
-      .raddr(enq_flow),
+      .we   (e2_valid_q),
+      .waddr(e2_flow_q),
+      .wdata(e2_batch_q),
+      .re   (tail_read),
+      .raddr(e1_flow_q),
       .rdata(tail_a_rdata)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e1_valid_q   <= 1'b0;
-      last_valid_q <= 1'b0;
-    end else begin
-      e1_valid_q   <= enq_valid;
-      last_valid_q <= e1_valid_q;
-    end
-  end
-
-  // Membership of the step's flow as it will stand in the next cycle, so the
-  // next stage does not index the 8,192 bits
-  always_ff @(posedge clk) begin
-    if (enq_valid) begin
-      if (e1_append && e1_flow_q == enq_flow) begin
-        e1_member_q <= 1'b1;
-      end else if (leave_valid && leave_flow == enq_flow) begin
-        e1_member_q <= 1'b0;
-      end else if (leave_q && leave_flow_q == enq_flow) begin
-        e1_member_q <= 1'b0;
-      end else begin
-        e1_member_q <= member_q[enq_flow];
-      end
-      e1_flow_q       <= enq_flow;
-      e1_batch_q      <= enq_batch;
-      e1_data_q.count <= enq_count;
-      e1_data_q.pkts  <= enq_pkts;
-    end
-    if (e1_valid_q) begin
-      last_flow_q  <= e1_flow_q;
-      last_batch_q <= e1_batch_q;
-    end
-  end
-
-  // The tail read in the cycle before missed the previous write
-  assign e1_tail   = (last_valid_q && last_flow_q == e1_flow_q) ? last_batch_q : tail_a_rdata;
-  assign e1_member = e1_member_q;
-  assign e1_link   = e1_valid_q && e1_member;
-  assign e1_append = e1_valid_q && !e1_member;
+  assign e2_tail = (last_valid_q && last_flow_q == e2_flow_q) ? last_batch_q : tail_a_rdata;
 
   fl_ram_1r1w #(
       .Depth(Pages),
@@ -235,9 +273,9 @@ module fl_egq_queue #(
       .Width(EgqPageW)
   ) u_batch_link (
       .clk  (clk),
-      .we   (e1_link),
-      .waddr(PageIdxW'(e1_tail)),
-      .wdata(e1_batch_q),
+      .we   (e2_link_q),
+      .waddr(PageIdxW'(e2_tail)),
+      .wdata(e2_batch_q),
       .re   (link_read),
       .raddr(PageIdxW'(batch_q[link_port])),
       .rdata(link_rdata)
@@ -247,16 +285,19 @@ module fl_egq_queue #(
   // Flow lists per (port, class)
   // ==========================================================================
 
-  // Appends: a newly backlogged flow first, else a flow back from its visit
+  // Appends: a newly backlogged flow first, else a flow back from its visit.
+  // A returning flow is chosen a cycle ahead and held in a register, as the
+  // choice among the ports does not fit before the list tail lookup. Its
+  // port stays in the append state until the append is made, so the port
+  // never looks idle with its flow in no list.
   always_comb begin
-    append_valid = e1_append || (reappend_req != '0);
-    append_flow  = e1_flow_q;
-    append_head  = '{batch: e1_batch_q, index: '0};
-    if (!e1_append) begin
-      append_flow = flow_q[reappend_port];
-      append_head = '{batch: batch_q[reappend_port], index: SlotW'(index_q[reappend_port])};
-    end
+    append_valid = e1_append || reappend_valid_q;
+    append_flow  = e1_append ? e1_flow_q : reappend_flow_q;
+    append_head  = e1_append ? '{batch: e1_batch_q, index: '0} : reappend_head_q;
   end
+
+  assign reappend_done = reappend_valid_q && !e1_append;
+  assign reappend_load = (reappend_req != '0) && (!reappend_valid_q || reappend_done);
 
   fl_rr_arb #(
       .N(NumPorts)
@@ -264,10 +305,26 @@ module fl_egq_queue #(
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (reappend_req),
-      .accept     (!e1_append),
-      .grant      (reappend_grant),
+      .accept     (reappend_load),
+      .grant      (),
       .grant_index(reappend_port)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reappend_valid_q <= 1'b0;
+    end else begin
+      reappend_valid_q <= reappend_load || (reappend_valid_q && !reappend_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reappend_load) begin
+      reappend_port_q <= reappend_port;
+      reappend_flow_q <= flow_q[reappend_port];
+      reappend_head_q <= '{batch: batch_q[reappend_port], index: SlotW'(index_q[reappend_port])};
+    end
+  end
 
   fl_ram_1r1w #(
       .Depth(Flows),
@@ -369,8 +426,7 @@ module fl_egq_queue #(
     for (int p = 0; p < NumPorts; p++) begin
       port_idle[p]   = state_q[p] == P_IDLE;
       pop_req[p]     = port_idle[p] && class_pick_valid[p];
-      port_ready[p]  = state_q[p] == P_ACTIVE && index_q[p] < data_q[p].count &&
-          port_open_q[p];
+      port_ready[p]  = state_q[p] == P_ACTIVE && index_q[p] < data_q[p].count && port_open_q[p];
       visit_class[p] = ClassW'(flow_q[p]);
     end
   end
@@ -411,7 +467,7 @@ module fl_egq_queue #(
     end
   end
 
-  assign pick_pkt = port_pkt[pick_port];
+  assign pick_pkt  = port_pkt[pick_port];
 
   assign job_valid = pick;
   assign job.src   = card_t'(flow_q[pick_port] >> (PortW + ClassW));
@@ -425,9 +481,10 @@ module fl_egq_queue #(
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      batch_req[p]    = state_q[p] == P_BATCH_REQ || fetch_q[p] == F_BATCH;
-      link_req[p]     = fetch_q[p] == F_LINK;
-      reappend_req[p] = state_q[p] == P_APPEND;
+      batch_req[p] = state_q[p] == P_BATCH_REQ || fetch_q[p] == F_BATCH;
+      link_req[p] = fetch_q[p] == F_LINK;
+      reappend_req[p] = state_q[p] == P_APPEND &&
+          !(reappend_valid_q && reappend_port_q == PortW'(p));
     end
   end
 
@@ -483,9 +540,9 @@ module fl_egq_queue #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q         <= '{default: P_IDLE};
-      fetch_q         <= '{default: F_IDLE};
-      snooped_q       <= '0;
+      state_q   <= '{default: P_IDLE};
+      fetch_q   <= '{default: F_IDLE};
+      snooped_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         if (snoop[p]) begin
@@ -509,8 +566,7 @@ module fl_egq_queue #(
               logic quantum_done;
               more_in_batch = index_q[p] + 1'b1 < data_q[p].count;
               at_tail = batch_q[p] == (snoop_serving[p] ? e1_batch_q : tail_q[p]);
-              quantum_done  = bytes_q[p] + 17'(port_len[p]) >= 17'(flow_quantum_q) ||
-                  class_spent[p];
+              quantum_done = bytes_q[p] + 17'(port_len[p]) >= 17'(flow_quantum_q) || class_spent[p];
               if (!more_in_batch && at_tail) begin
                 state_q[p] <= P_IDLE;
               end else if (quantum_done && (more_in_batch || swap[p])) begin
@@ -527,7 +583,7 @@ module fl_egq_queue #(
             end
           end
           P_APPEND: begin
-            if (reappend_grant[p] && !e1_append) begin
+            if (reappend_done && reappend_port_q == PortW'(p)) begin
               state_q[p] <= P_IDLE;
             end
           end
