@@ -1380,7 +1380,9 @@ and the flow then goes to the tail of its list. Strict priority applies when a
 visit starts: a visit in progress is not cut short. The class choice is
 registered before the pop, so a flow appended in the cycle before is not yet
 seen, and a class whose deficit the last packet spent can get one more visit
-that its deficit carries into the next round.
+that its deficit carries into the next round. A flow back from a visit counts
+for its list while its append is made, because its port becomes idle in the
+next cycle and would otherwise choose a lower class.
 
 One packet a cycle is picked among the ports that have a packet ready, whose
 ``tx_port_ready`` was high in the cycle before, that have deficit left and

@@ -103,6 +103,7 @@ module fl_egq_queue #(
   // verilator lint_on UNUSEDSIGNAL
 
   logic         [   Lists-1:0]             list_nonempty_q;
+  logic         [   Lists-1:0]             list_backlog;
   logic                                    pending_head_q;
   logic         [   ListW-1:0]             pending_list_q;
 
@@ -431,13 +432,23 @@ module fl_egq_queue #(
     end
   end
 
+  // The class choice is registered, and a port is idle in the cycle after
+  // its flow's append. The flow being appended therefore counts for its list
+  // already, so a lower class is not chosen while that flow waits.
+  always_comb begin
+    list_backlog = list_nonempty_q;
+    if (reappend_valid_q) begin
+      list_backlog[ListW'(reappend_flow_q)] = 1'b1;
+    end
+  end
+
   fl_egq_sched #(
       .CFG(CFG)
   ) u_sched (
       .clk             (clk),
       .rst_n           (rst_n),
       .regs            (regs),
-      .list_nonempty   (list_nonempty_q),
+      .list_nonempty   (list_backlog),
       .pending_head    (pending_head_q),
       .pending_list    (pending_list_q),
       .port_idle       (port_idle),
