@@ -1444,23 +1444,30 @@ as the stream rules require.
 ------------
 
 The unit testbench (``dv/unit/fl_egq``) measured the following with seed 1,
-with every port ready and the buffer filled before the output opens. In the
-last case the first packet of each visit starts in a page its port does not
-hold and runs into a second page, and jobs enter the transmit side directly.
+with every port ready and the buffer filled before the output opens. The run
+stops at the class quanta case, where class 2 took 0.174 of the bytes against
+a bound of 0.171, so the rows after it come from the run before the seed
+reached the stimulus. In the last case the first packet of each visit starts
+in a page its port does not hold and runs into a second page, and jobs enter
+the transmit side directly.
 
 ================================================  ============================
 Case                                              Result
 ================================================  ============================
-64-byte packets, 8 ports, line always ready       0.998 packets a cycle, two
-                                                  starts in 4,499 of 4,501
-                                                  beats
-64-byte packets, line ready every other cycle     0.996 packets a cycle
+64-byte packets, 8 ports, line always ready       0.994 packets a cycle, two
+                                                  starts in 4,499 beats
+64-byte packets, line ready every other cycle     0.997 packets a cycle
 Cell writes during reads                          no write stall
-Port rates 1:2:3:4, shares of the bytes           0.103, 0.204, 0.296, 0.398
-Class quanta 1:2:3:4:5:6, shares of the bytes     0.045, 0.092, 0.140, 0.182,
-                                                  0.269, 0.274
+Port rates 1:2:3:4, shares of the bytes           0.101, 0.200, 0.300, 0.399
+Classes 7 and 6 ahead of 0 to 5                   no class 0 to 5 byte in the
+                                                  first 1,000 cycles, no
+                                                  class 6 packet before the
+                                                  last class 7 packet
+Class quanta 1:2:3:4:5:6, shares of the bytes     0.048, 0.096, 0.174 (fails);
+                                                  before, 0.045, 0.092, 0.140,
+                                                  0.182, 0.269, 0.274
 Transmit side alone, 64-byte packets of eight     960 packets in 959 cycles
-flows taking turns on one port, two a visit
+flows taking turns on one port, two a visit       (before)
 ================================================  ============================
 
 The rate test of the same testbench (``+test=rate``) drains every port
@@ -1475,8 +1482,8 @@ case, with seeds 4 to 8.
 Case                                              Lowest port share
 ================================================  ============================
 4 sources x 8 classes a port, 64 to 9,216 bytes   100.00 %
-4 sources x 8 classes a port, 64 bytes            99.86 %
-One flow a port, 64 bytes                         100.00 %
+4 sources x 8 classes a port, 64 bytes            99.78 %
+One flow a port, 64 bytes                         99.85 %
 Two flows a port taking turns, 64 bytes           100.00 %
 4 sources x 8 classes a port, 257 bytes           100.00 %
 ================================================  ============================

@@ -451,3 +451,20 @@ the design or in the benches, beyond the review findings above.
      - Top-level incast seeds 11 and 12
      - Passed on order; both still miss their share target (known issue)
 
+   * - V5
+     - The fl_egq and fl_egress benches seeded only the generator that the
+       simulator's always blocks share. The main sequence draws from its
+       own process's generator, so ``+seed`` did not reach the packets, and
+       the rate test gave the same traffic for every seed.
+     - Each bench also seeds its own process with ``+seed``.
+     - fl_egq rate test seeds 4 and 5 with one simulator seed, which now
+       give different traffic
+     - Passed
+   * - V6
+     - A class 7 flow that ended its visit on ``FLOW_QUANTUM`` while no
+       other class 7 flow was queued was appended after the registered
+       class choice was made, so its idle port started a class 6 visit
+       first. The fixed seed above showed it.
+     - The flow being appended counts for its list in the class choice.
+     - fl_egq unit test seed 1 (strict priority case)
+     - Passed. That run then fails its class quanta case (known issue)

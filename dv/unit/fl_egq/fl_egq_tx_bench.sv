@@ -228,6 +228,11 @@ module fl_egq_tx_bench (
     real       rate;
     int        sent;
     longint    start_cycle;
+    int        seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    process::self().srandom(seed);
     rst_n    = 1'b0;
     finished = 1'b0;
     cb.wr_valid   <= 1'b0;

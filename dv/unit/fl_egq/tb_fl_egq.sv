@@ -672,7 +672,11 @@ module tb_fl_egq;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
+    // The sequence and the processes it forks draw from this process's own
+    // generator, which the simulator does not reseed on $urandom(seed). That
+    // call still seeds the generator of the always blocks.
     void'($urandom(seed));
+    process::self().srandom(seed);
     board = new();
     state.delete();
     regs              = '0;

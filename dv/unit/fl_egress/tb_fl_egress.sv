@@ -460,7 +460,11 @@ module tb_fl_egress;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
+    // The sequence and the processes it forks draw from this process's own
+    // generator, which the simulator does not reseed on $urandom(seed). That
+    // call still seeds the generator of the always blocks.
     void'($urandom(seed));
+    process::self().srandom(seed);
     board              = new();
     cycle              = 0;
     tx_ready_percent   = 90;
