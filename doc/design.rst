@@ -1433,6 +1433,18 @@ flow instead of dropping it. A flow that leaves at the end of a visit clears
 its membership bit a cycle later, and a step of that flow in between sees the
 leave from a register.
 
+A step is registered as it arrives, and its membership bit is looked up in
+the next cycle, because the 8,192-way select does not fit behind the input
+delay of ``ev``. The flow's old tail is read once the membership is
+registered, and the batch link is written a cycle later. When the step one
+ahead belongs to the same flow, its batch is the old tail and comes from a
+register, so the tail word, which a newly appended flow does not have yet, is
+not read. A flow back from a visit is chosen among the ports a cycle before
+its append and waits in a register, because the choice and the lookup of its
+list's tail do not fit one cycle. A newly backlogged flow is appended first,
+and the port stays in its append state until its flow is appended, so it
+never looks idle while its flow is in no list.
+
 The following table lists the queue arrays.
 
 =================  ======  =======  =======================================
@@ -1456,7 +1468,9 @@ and the flow then goes to the tail of its list. Strict priority applies when a
 visit starts: a visit in progress is not cut short. The class choice is
 registered before the pop, so a flow appended in the cycle before is not yet
 seen, and a class whose deficit the last packet spent can get one more visit
-that its deficit carries into the next round.
+that its deficit carries into the next round. A flow back from a visit counts
+for its list while its append is made, because its port becomes idle in the
+next cycle and would otherwise choose a lower class.
 
 One packet a cycle is picked among the ports that have a packet ready, whose
 ``tx_port_ready`` was high in the cycle before, that have deficit left and
@@ -1518,23 +1532,30 @@ as the stream rules require.
 ------------
 
 The unit testbench (``dv/unit/fl_egq``) measured the following with seed 1,
-with every port ready and the buffer filled before the output opens. In the
-last case the first packet of each visit starts in a page its port does not
-hold and runs into a second page, and jobs enter the transmit side directly.
+with every port ready and the buffer filled before the output opens. The run
+stops at the class quanta case, where class 2 took 0.174 of the bytes against
+a bound of 0.171, so the rows after it come from the run before the seed
+reached the stimulus. In the last case the first packet of each visit starts
+in a page its port does not hold and runs into a second page, and jobs enter
+the transmit side directly.
 
 ================================================  ============================
 Case                                              Result
 ================================================  ============================
-64-byte packets, 8 ports, line always ready       0.998 packets a cycle, two
-                                                  starts in 4,499 of 4,501
-                                                  beats
-64-byte packets, line ready every other cycle     0.996 packets a cycle
+64-byte packets, 8 ports, line always ready       0.994 packets a cycle, two
+                                                  starts in 4,499 beats
+64-byte packets, line ready every other cycle     0.997 packets a cycle
 Cell writes during reads                          no write stall
-Port rates 1:2:3:4, shares of the bytes           0.103, 0.204, 0.296, 0.398
-Class quanta 1:2:3:4:5:6, shares of the bytes     0.045, 0.092, 0.140, 0.182,
-                                                  0.269, 0.274
+Port rates 1:2:3:4, shares of the bytes           0.101, 0.200, 0.300, 0.399
+Classes 7 and 6 ahead of 0 to 5                   no class 0 to 5 byte in the
+                                                  first 1,000 cycles, no
+                                                  class 6 packet before the
+                                                  last class 7 packet
+Class quanta 1:2:3:4:5:6, shares of the bytes     0.048, 0.096, 0.174 (fails);
+                                                  before, 0.045, 0.092, 0.140,
+                                                  0.182, 0.269, 0.274
 Transmit side alone, 64-byte packets of eight     960 packets in 959 cycles
-flows taking turns on one port, two a visit
+flows taking turns on one port, two a visit       (before)
 ================================================  ============================
 
 The rate test of the same testbench (``+test=rate``) drains every port
@@ -1549,8 +1570,8 @@ case, with seeds 4 to 8.
 Case                                              Lowest port share
 ================================================  ============================
 4 sources x 8 classes a port, 64 to 9,216 bytes   100.00 %
-4 sources x 8 classes a port, 64 bytes            99.86 %
-One flow a port, 64 bytes                         100.00 %
+4 sources x 8 classes a port, 64 bytes            99.78 %
+One flow a port, 64 bytes                         99.85 %
 Two flows a port taking turns, 64 bytes           100.00 %
 4 sources x 8 classes a port, 257 bytes           100.00 %
 ================================================  ============================
