@@ -247,6 +247,11 @@ package fl_tb_pkg;
     static longint   words_in      [8];
     static longint   words_out     [8];
     static int       line_packets  [8];
+
+    // Line bytes per egress port (FIC, port), before and inside the window
+    static longint   offered_early [8][8];
+    static longint   offered_window[8][8];
+    static longint   sent_early    [8][8];
     static int       cards[8];
     static int       drained_end   = 1;
     static int       sources_stop  = 0;

@@ -55,6 +55,7 @@ module fl_tb_sink #(
     if (fl_tb_cfg::first_at[FIC][pkt_src] < 0) fl_tb_cfg::first_at[FIC][pkt_src] = fl_tb_cfg::now;
     fl_tb_cfg::words_out[FIC] += 1 + (len + 7) / 8;
     delivered++;
+    if (fl_tb_cfg::now < fl_tb_cfg::window_start) fl_tb_cfg::sent_early[FIC][pkt_port] += len + Overhead;
     if (fl_tb_cfg::now >= fl_tb_cfg::window_start && fl_tb_cfg::now < fl_tb_cfg::window_end) begin
       window_bits[pkt_port] += 8 * (len + Overhead);
       window_src[pkt_port][pkt_src] += len + Overhead;

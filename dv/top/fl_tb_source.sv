@@ -120,6 +120,12 @@ module fl_tb_source #(
     pkt_off  = 0;
     pkt_open = 1'b1;
     tokens -= real'(pkt_len + Overhead);
+    if (fl_tb_cfg::card_fic(card) >= 0) begin
+      if (fl_tb_cfg::now < fl_tb_cfg::window_start)
+        fl_tb_cfg::offered_early[fl_tb_cfg::card_fic(card)][port] += pkt_len + Overhead;
+      else if (fl_tb_cfg::now < fl_tb_cfg::window_end)
+        fl_tb_cfg::offered_window[fl_tb_cfg::card_fic(card)][port] += pkt_len + Overhead;
+    end
     offered++;
     gen_count++;
     offered_bytes += pkt_len;

@@ -699,6 +699,23 @@ module tb_fic #(
       $display("%s", line);
     end
 
+    // The most a port can deliver in the window is what its sources offered
+    // in it plus what was still on its way at the start
+    if (fl_tb_cfg::test == "uniform" && window > 0.0) begin
+      real window_bytes = rate_bits / 8.0 * window;
+      $display("Offered line bytes per egress port in the window, and those still on their way at its start:");
+      for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+        string line = $sformatf("  FIC %0d", f);
+        for (int p = 0; p < Ports; p++) begin
+          longint backlog = fl_tb_cfg::offered_early[f][p] - fl_tb_cfg::sent_early[f][p];
+          line = {line, $sformatf("  p%0d %6.2f%% +%5.2f%%", p,
+                                  100.0 * real'(fl_tb_cfg::offered_window[f][p]) / window_bytes,
+                                  100.0 * real'(backlog) / window_bytes)};
+        end
+        $display("%s", line);
+      end
+    end
+
     if (fl_tb_cfg::test == "uniform" && fl_tb_cfg::load >= 1.0 && window > 0.0) begin
       bit any_adm = 1'b0;
       for (int f = 0; f < fl_tb_cfg::fics; f++) for (int c = 0; c < 8; c++) if (adm_drops(f, c) != 0) any_adm = 1'b1;
