@@ -393,8 +393,8 @@ the findings.
      - fl_egq unit tests
      - Specified
    * - R10
-     - The removed-card time (20,480 cycles at the reset values of then)
-       is counted from the last reachability update, not from the peer
+     - The removed-card time (20,480 cycles at the reset values the plan
+       had) is counted from the last reachability update, not from the peer
        becoming unreachable.
      - Minor
      - Both times are given.
@@ -511,3 +511,13 @@ the design or in the benches, beyond the review findings above.
      - The flow being appended counts for its list in the class choice.
      - fl_egq unit test seed 1 (strict priority case)
      - Passed. That run then fails its class quanta case (known issue)
+   * - V11
+     - With ``SEAL_WAIT`` at 65,535 a partial tail page was sealed about
+       600 cycles after its VOQ's last packet. The seal timers stamped the
+       due time in 16 bits and compared in serial-number order, so every
+       wait over 32,767 cycles counted as already due. The VOQ then held
+       one page more than the page rules give, and a packet was dropped at
+       its limit.
+     - The timer stamps carry 17 bits, one more than the register field.
+     - Top-level admission test seed 28
+     - Passed

@@ -38,24 +38,29 @@ module fl_deq_seal #(
   localparam int Outstanding = 8;
   localparam int OutW = $clog2(Outstanding + 1);
 
+  // Stamps carry one bit more than SEAL_WAIT, because the due check compares
+  // in serial-number order and a 16-bit stamp took every wait over 32,767
+  // cycles as already due
+  localparam int StampW = 17;
+
   typedef struct packed {
     fl_pkg::fl_voq_t voq;
-    fl_pkg::page_t   page;
-    logic [15:0]     due;
+    fl_pkg::page_t page;
+    logic [StampW-1:0] due;
   } timer_t;
 
-  logic      [    15:0] now_q;
-  timer_t               timer_in;
-  timer_t               timer_head;
-  logic                 timer_valid;
-  logic                 timer_pop;
-  logic                 due;
-  logic                 req_in_ready;
-  logic                 issue;
-  logic      [OutW-1:0] outstanding_q;
-  logic                 rsp_in_ready;
-  seal_req_t            req_in;
-  logic      [    15:0] wait_left;
+  logic      [StampW-1:0] now_q;
+  timer_t                 timer_in;
+  timer_t                 timer_head;
+  logic                   timer_valid;
+  logic                   timer_pop;
+  logic                   due;
+  logic                   req_in_ready;
+  logic                   issue;
+  logic      [  OutW-1:0] outstanding_q;
+  logic                   rsp_in_ready;
+  seal_req_t              req_in;
+  logic      [StampW-1:0] wait_left;
 
   // ==========================================================================
   // Timers, in the order they were started
@@ -71,7 +76,7 @@ module fl_deq_seal #(
 
   assign timer_in.voq  = park_voq;
   assign timer_in.page = park_page;
-  assign timer_in.due  = now_q + seal_wait;
+  assign timer_in.due  = now_q + StampW'(seal_wait);
 
   fl_fifo #(
       .T    (timer_t),
@@ -96,7 +101,7 @@ module fl_deq_seal #(
   logic            parked_q;
   fl_pkg::fl_voq_t check_voq_q;
 
-  assign wait_left = timer_head.due - now_q - 16'd1;
+  assign wait_left = timer_head.due - now_q - StampW'(1);
   assign due       = due_q;
   assign check_voq = check_voq_q;
 
@@ -105,7 +110,7 @@ module fl_deq_seal #(
       due_q    <= 1'b0;
       parked_q <= 1'b0;
     end else begin
-      due_q    <= (wait_left == '0) || wait_left[15];
+      due_q    <= (wait_left == '0) || wait_left[StampW-1];
       parked_q <= check_parked;
     end
   end
