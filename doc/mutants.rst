@@ -297,7 +297,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_egq 3``
      - killed
    * - m025
-     - ``fl_egq/fl_egq_tx.sv:458``
+     - ``fl_egq/fl_egq_tx.sv:457``
      - data
      - ``words_left_q <= run_words - 11'(take);``
      - ``words_left_q <= run_words + 11'(take);``

@@ -9,31 +9,31 @@ module fl_egq_fetch #(
     localparam int Pages = CFG.egq_pages,
     localparam int PageIdxW = $clog2(Pages)
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
     // packets from the scheduler
-    input  logic                                  job_valid,
-    output logic                                  job_ready,
-    input  job_t                                  job,
+    input  logic                                     job_valid,
+    output logic                                     job_ready,
+    input  job_t                                     job,
     input  logic              [fl_pkg::NumPorts-1:0] port_busy,
     // page links, written by intake
-    input  logic                                  link_valid,
+    input  logic                                     link_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Page numbers keep their full width in the reduced build
-    input  fl_pkg::egq_page_t                     link_prev,
+    input  fl_pkg::egq_page_t                        link_prev,
     // verilator lint_on UNUSEDSIGNAL
-    input  fl_pkg::egq_page_t                     link_page,
+    input  fl_pkg::egq_page_t                        link_page,
     // buffer read port, data arrives with data_valid
-    output logic                                  rd_valid,
-    output fl_pkg::egq_page_t                     rd_page,
-    output logic                                  data_valid,
-    output fl_pkg::egq_page_t                     data_page,
-    input  logic              [                2:0] page_count,
-    input  logic              [                1:0] page_pop,
+    output logic                                     rd_valid,
+    output fl_pkg::egq_page_t                        rd_page,
+    output logic                                     data_valid,
+    output fl_pkg::egq_page_t                        data_page,
+    input  logic              [                 2:0] page_count,
+    input  logic              [                 1:0] page_pop,
     // commands toward assembly, one per packet or held page to give back
-    output logic                                  cmd_valid,
-    input  logic                                  cmd_pop,
-    output cmd_t                                  cmd
+    output logic                                     cmd_valid,
+    input  logic                                     cmd_pop,
+    output cmd_t                                     cmd
 );
 
   import fl_pkg::*;
@@ -42,41 +42,41 @@ module fl_egq_fetch #(
   localparam int CmdDepth = 4;
   localparam int PageSlots = 4;
 
-  logic                                     fifo_job_valid;
-  logic                                     fifo_job_pop;
-  job_t                                     fifo_job;
+  logic                      fifo_job_valid;
+  logic                      fifo_job_pop;
+  job_t                      fifo_job;
 
-  logic                                     cmd_push;
-  logic                                     cmd_ready;
-  cmd_t                                     cmd_in;
+  logic                      cmd_push;
+  logic                      cmd_ready;
+  cmd_t                      cmd_in;
 
-  logic                                     fetch_active_q;
-  job_t                                     fetch_job_q;
-  logic              [EgqPagesW-1:0]        fetch_index_q;
-  egq_page_t                                fetch_page_q;
-  logic                                     fetch_link_q;
-  egq_page_t                                fetch_page;
-  egq_page_t                                link_rdata;
-  logic                                     fetch_step;
-  logic                                     fetch_read;
-  logic                                     fetch_last;
-  logic                                     fetch_start;
-  logic                                     fetch_flush;
-  job_t                                     fetch_job;
-  logic              [EgqPagesW-1:0]        fetch_index;
-  logic                                     fetch_hit;
-  logic                                     fetch_free;
-  logic                                     fetch_link;
-  logic              [    PortW-1:0]        flush_port;
+  logic                      fetch_active_q;
+  job_t                      fetch_job_q;
+  logic      [EgqPagesW-1:0] fetch_index_q;
+  egq_page_t                 fetch_page_q;
+  logic                      fetch_link_q;
+  egq_page_t                 fetch_page;
+  egq_page_t                 link_rdata;
+  logic                      fetch_step;
+  logic                      fetch_read;
+  logic                      fetch_last;
+  logic                      fetch_start;
+  logic                      fetch_flush;
+  job_t                      fetch_job;
+  logic      [EgqPagesW-1:0] fetch_index;
+  logic                      fetch_hit;
+  logic                      fetch_free;
+  logic                      fetch_link;
+  logic      [    PortW-1:0] flush_port;
 
-  logic              [ NumPorts-1:0]        tag_valid_q;
-  egq_page_t         [ NumPorts-1:0]        tag_page_q;
+  logic      [ NumPorts-1:0] tag_valid_q;
+  egq_page_t [ NumPorts-1:0] tag_page_q;
 
-  logic                                     read_q;
-  egq_page_t                                read_page_q;
-  logic                                     data_q;
-  egq_page_t                                data_page_q;
-  logic              [            2:0]      in_flight;
+  logic                      read_q;
+  egq_page_t                 read_page_q;
+  logic                      data_q;
+  egq_page_t                 data_page_q;
+  logic      [          2:0] in_flight;
 
   // ==========================================================================
   // Job queue

@@ -7,44 +7,44 @@ module fl_egq_free #(
     localparam int Pages = CFG.egq_pages,
     localparam int PageIdxW = $clog2(Pages)
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
+    input  logic                                                              clk,
+    input  logic                                                              rst_n,
     // reference count of a page once reassembly has seen it
-    input  logic                                        init_valid,
-    input  fl_pkg::egq_page_t                           init_page,
-    input  logic                [ fl_pkg::EgqRefsW-1:0] init_refs,
+    input  logic                                                              init_valid,
+    input  fl_pkg::egq_page_t                                                 init_page,
+    input  logic                [ fl_pkg::EgqRefsW-1:0]                       init_refs,
     // page that no record keeps
-    input  logic                                        drop_valid,
-    output logic                                        drop_ready,
-    input  fl_pkg::egq_page_t                           drop_page,
+    input  logic                                                              drop_valid,
+    output logic                                                              drop_ready,
+    input  fl_pkg::egq_page_t                                                 drop_page,
     // discarded packet: release a run of linked pages
-    input  logic                                        walk_valid,
-    output logic                                        walk_ready,
-    input  fl_pkg::egq_page_t                           walk_page,
-    input  logic                [fl_pkg::EgqPagesW-1:0] walk_pages,
+    input  logic                                                              walk_valid,
+    output logic                                                              walk_ready,
+    input  fl_pkg::egq_page_t                                                 walk_page,
+    input  logic                [fl_pkg::EgqPagesW-1:0]                       walk_pages,
     // page link, written by intake
-    input  logic                                        link_valid,
+    input  logic                                                              link_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Page numbers keep their full width in the reduced build
-    input  fl_pkg::egq_page_t                           link_prev,
+    input  fl_pkg::egq_page_t                                                 link_prev,
     // verilator lint_on UNUSEDSIGNAL
-    input  fl_pkg::egq_page_t                           link_page,
+    input  fl_pkg::egq_page_t                                                 link_page,
     // releases of sent records, up to two pages a cycle
-    input  logic                [                   1:0] rel_valid,
-    output logic                                         rel_ready,
-    input  fl_pkg::egq_page_t   [                   1:0] rel_page,
-    input  logic                [1:0][fl_pkg::EgqRefsW-1:0] rel_count,
+    input  logic                [                  1:0]                       rel_valid,
+    output logic                                                              rel_ready,
+    input  fl_pkg::egq_page_t   [                  1:0]                       rel_page,
+    input  logic                [                  1:0][fl_pkg::EgqRefsW-1:0] rel_count,
     // page allocations
-    input  logic                                        alloc_valid,
+    input  logic                                                              alloc_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Page numbers keep their full width in the reduced build
-    input  fl_pkg::egq_page_t                           alloc_page,
+    input  fl_pkg::egq_page_t                                                 alloc_page,
     // verilator lint_on UNUSEDSIGNAL
-    input  fl_pkg::port_t                               alloc_port,
+    input  fl_pkg::port_t                                                     alloc_port,
     // pages back to the free lists
-    output logic                                        free_valid,
-    output fl_pkg::egq_page_t                           free_page,
-    output fl_pkg::fl_egq_occ_t                         occ
+    output logic                                                              free_valid,
+    output fl_pkg::egq_page_t                                                 free_page,
+    output fl_pkg::fl_egq_occ_t                                               occ
 );
 
   import fl_pkg::*;
@@ -115,7 +115,7 @@ module fl_egq_free #(
   egq_page_t                               last_b_page_q;
   logic      [ EgqRefsW-1:0]               last_b_left_q;
 
-  egq_page_t                               free_slot_q [FreeDepth];
+  egq_page_t                               free_slot_q     [FreeDepth];
   logic      [ FreePtrW-1:0]               free_head_q;
   logic      [ FreePtrW-1:0]               free_tail_q;
   logic      [   FreePtrW:0]               free_count_q;
@@ -221,12 +221,12 @@ module fl_egq_free #(
   // ==========================================================================
 
   // Drops and walks wait for room in the free queue, sent records never do
-  assign spare      = free_count_q <= (FreePtrW + 1)'(SpareLevel);
+  assign spare = free_count_q <= (FreePtrW + 1)'(SpareLevel);
   assign grant_drop = !rel_valid[0] && drop_out_valid && spare;
   assign grant_walk = !rel_valid[0] && !drop_out_valid && walker_active_q && !walker_link_q &&
                       spare;
-  assign drop_pop   = grant_drop;
-  assign rel_ready  = rel_ready_q;
+  assign drop_pop = grant_drop;
+  assign rel_ready = rel_ready_q;
 
   always_comb begin
     a_update  = rel_valid[0] || grant_walk;
@@ -317,7 +317,7 @@ module fl_egq_free #(
   // Free queue, two pushes and one pop a cycle
   // ==========================================================================
 
-  assign free_pop        = free_count_q != '0;
+  assign free_pop = free_count_q != '0;
   assign free_count_next = free_count_q + (FreePtrW + 1)'(a_free) + (FreePtrW + 1)'(b_free) -
                            (FreePtrW + 1)'(free_pop);
 

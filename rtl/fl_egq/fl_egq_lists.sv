@@ -32,13 +32,13 @@ module fl_egq_lists #(
 
   import fl_pkg::*;
 
-  logic [Lists-1:0][FlowW-1:0] list_head_q;
-  logic [Lists-1:0][FlowW-1:0] list_tail_q;
-  logic [ListW-1:0]            append_list;
-  logic [PortW-1:0]            pop_port;
-  logic [ListW-1:0]            pop_list;
-  logic                        pop_last;
-  logic [FlowW-1:0]            next_flow_rdata;
+  logic [   Lists-1:0][FlowW-1:0] list_head_q;
+  logic [   Lists-1:0][FlowW-1:0] list_tail_q;
+  logic [   ListW-1:0]            append_list;
+  logic [   PortW-1:0]            pop_port;
+  logic [   ListW-1:0]            pop_list;
+  logic                           pop_last;
+  logic [   FlowW-1:0]            next_flow_rdata;
   logic [NumPorts-1:0][FlowW-1:0] head_flow;
   logic [NumPorts-1:0]            head_last;
 

@@ -4,24 +4,24 @@
 
 module fl_egq_pack #(
     parameter type seg_t = logic,
-    parameter type tx_t = fl_pkg::fl_line_beat_t
+    parameter type tx_t  = fl_pkg::fl_line_beat_t
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
     // segments from assembly, up to two a cycle
-    input  logic                 [                1:0] push_count,
-    input  seg_t                 [                1:0] push_seg,
-    output logic                                       room,
+    input  logic                 [                 1:0]      push_count,
+    input  seg_t                 [                 1:0]      push_seg,
+    output logic                                             room,
     // line transmit
-    output logic                                       tx_valid,
-    input  logic                                       tx_ready,
-    output tx_t                                        tx,
-    input  logic                 [fl_pkg::NumPorts-1:0] tx_port_ready,
-    output fl_pkg::fl_tx_event_t [                1:0] tx_events,
+    output logic                                             tx_valid,
+    input  logic                                             tx_ready,
+    output tx_t                                              tx,
+    input  logic                 [fl_pkg::NumPorts-1:0]      tx_port_ready,
+    output fl_pkg::fl_tx_event_t [                 1:0]      tx_events,
     // line bytes sent per segment lane, a cycle late
-    output logic                 [                1:0] sent_valid,
-    output fl_pkg::port_t        [                1:0] sent_port,
-    output logic                 [                1:0][6:0] sent_bytes
+    output logic                 [                 1:0]      sent_valid,
+    output fl_pkg::port_t        [                 1:0]      sent_port,
+    output logic                 [                 1:0][6:0] sent_bytes
 );
 
   import fl_pkg::*;
@@ -48,28 +48,28 @@ module fl_egq_pack #(
   // Declarations
   // --------------------------------------------------------------------------
 
-  seg_ctrl_t                   ctrl_q       [SegSlots];
-  logic      [ SegSlotW-1:0]   head_q;
-  logic      [ SegSlotW-1:0]   tail_q;
-  logic      [   SegSlotW:0]   count_q;
-  logic      [   SegSlotW:0]   visible_q;
-  logic      [ SegSlotW-1:0]   head_next;
-  logic      [   SegSlotW:0]   visible_next;
+  seg_ctrl_t                 ctrl_q       [SegSlots];
+  logic      [ SegSlotW-1:0] head_q;
+  logic      [ SegSlotW-1:0] tail_q;
+  logic      [   SegSlotW:0] count_q;
+  logic      [   SegSlotW:0] visible_q;
+  logic      [ SegSlotW-1:0] head_next;
+  logic      [   SegSlotW:0] visible_next;
 
-  logic      [          1:0]   bank_write;
-  logic      [          1:0]   bank_read;
-  logic      [BankAddrW-1:0]   bank_waddr   [       2];
-  logic      [BankAddrW-1:0]   bank_raddr   [       2];
-  seg_data_t [          1:0]   bank_wdata;
-  seg_data_t [          1:0]   bank_rdata;
+  logic      [          1:0] bank_write;
+  logic      [          1:0] bank_read;
+  logic      [BankAddrW-1:0] bank_waddr   [       2];
+  logic      [BankAddrW-1:0] bank_raddr   [       2];
+  seg_data_t [          1:0] bank_wdata;
+  seg_data_t [          1:0] bank_rdata;
 
-  logic      [          1:0]   send;
-  logic      [          1:0]   offer;
-  logic                        hold_q;
-  logic      [          1:0]   pushed_q;
-  logic      [          1:0]   hold_count_q;
-  seg_ctrl_t [          1:0]   pick_ctrl;
-  seg_data_t [          1:0]   pick_data;
+  logic      [          1:0] send;
+  logic      [          1:0] offer;
+  logic                      hold_q;
+  logic      [          1:0] pushed_q;
+  logic      [          1:0] hold_count_q;
+  seg_ctrl_t [          1:0] pick_ctrl;
+  seg_data_t [          1:0] pick_data;
 
   // ==========================================================================
   // Queue pointers
@@ -216,7 +216,7 @@ module fl_egq_pack #(
   // A start also carries the 20 bytes of preamble and gap the port spends
   always_ff @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin
-      sent_port[k]  <= pick_ctrl[k].port;
+      sent_port[k] <= pick_ctrl[k].port;
       sent_bytes[k] <= 7'(pick_ctrl[k].eop ? SegBytes - int'(pick_ctrl[k].empty) : SegBytes) +
           (pick_ctrl[k].sop ? 7'(WireOverhead) : 7'd0);
     end

@@ -7,35 +7,35 @@ module fl_egq_sched #(
     localparam int Lists = fl_pkg::NumPorts * fl_pkg::NumClasses,
     localparam int ListW = fl_pkg::PortW + fl_pkg::ClassW
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // The scheduler reads the rate and quantum registers only
-    input  fl_pkg::fl_regs_t                                 regs,
+    input  fl_pkg::fl_regs_t                                            regs,
     // verilator lint_on UNUSEDSIGNAL
     // list state
-    input  logic                 [               Lists-1:0] list_nonempty,
-    input  logic                                            pending_head,
-    input  logic                 [               ListW-1:0] pending_list,
+    input  logic             [           Lists-1:0]                     list_nonempty,
+    input  logic                                                        pending_head,
+    input  logic             [           ListW-1:0]                     pending_list,
     // class of the next visit per port
-    input  logic                 [    fl_pkg::NumPorts-1:0] port_idle,
-    input  logic                 [    fl_pkg::NumPorts-1:0] pop_grant,
-    output logic                 [    fl_pkg::NumPorts-1:0] class_pick_valid,
-    output logic                 [    fl_pkg::NumPorts-1:0][fl_pkg::ClassW-1:0] class_pick,
+    input  logic             [fl_pkg::NumPorts-1:0]                     port_idle,
+    input  logic             [fl_pkg::NumPorts-1:0]                     pop_grant,
+    output logic             [fl_pkg::NumPorts-1:0]                     class_pick_valid,
+    output logic             [fl_pkg::NumPorts-1:0][fl_pkg::ClassW-1:0] class_pick,
     // one packet a cycle among the ports in a visit
-    input  logic                 [    fl_pkg::NumPorts-1:0] port_ready,
-    input  logic                 [    fl_pkg::NumPorts-1:0] port_busy,
-    input  logic                 [    fl_pkg::NumPorts-1:0] tx_port_ready,
-    input  logic                                            job_ready,
-    input  logic                 [    fl_pkg::NumPorts-1:0][fl_pkg::ClassW-1:0] visit_class,
-    input  fl_pkg::len_t         [    fl_pkg::NumPorts-1:0] port_len,
-    output logic                                            pick,
-    output fl_pkg::port_t                                   pick_port,
-    output logic                 [    fl_pkg::NumPorts-1:0] class_spent,
+    input  logic             [fl_pkg::NumPorts-1:0]                     port_ready,
+    input  logic             [fl_pkg::NumPorts-1:0]                     port_busy,
+    input  logic             [fl_pkg::NumPorts-1:0]                     tx_port_ready,
+    input  logic                                                        job_ready,
+    input  logic             [fl_pkg::NumPorts-1:0][fl_pkg::ClassW-1:0] visit_class,
+    input  fl_pkg::len_t     [fl_pkg::NumPorts-1:0]                     port_len,
+    output logic                                                        pick,
+    output fl_pkg::port_t                                               pick_port,
+    output logic             [fl_pkg::NumPorts-1:0]                     class_spent,
     // line bytes sent, per segment lane
-    input  logic                 [                     1:0] sent_valid,
-    input  fl_pkg::port_t        [                     1:0] sent_port,
-    input  logic                 [                     1:0][6:0] sent_bytes
+    input  logic             [                 1:0]                     sent_valid,
+    input  fl_pkg::port_t    [                 1:0]                     sent_port,
+    input  logic             [                 1:0][               6:0] sent_bytes
 );
 
   import fl_pkg::*;
@@ -50,20 +50,20 @@ module fl_egq_sched #(
 
   // Classes 6 and 7 keep no deficit. Their entries stay at zero so a 3-bit
   // class indexes the array without reading past its end.
-  deficit_t [NumPorts-1:0][NumClasses-1:0] class_deficit_q;
-  logic     [NumPorts-1:0][           2:0] class_pointer_q;
-  logic     [NumPorts-1:0]                 class_round;
-  logic     [NumPorts-1:0]                 choice_valid;
-  logic     [NumPorts-1:0][    ClassW-1:0] choice;
+  deficit_t [  NumPorts-1:0][NumClasses-1:0] class_deficit_q;
+  logic     [  NumPorts-1:0][           2:0] class_pointer_q;
+  logic     [  NumPorts-1:0]                 class_round;
+  logic     [  NumPorts-1:0]                 choice_valid;
+  logic     [  NumPorts-1:0][    ClassW-1:0] choice;
 
-  deficit_t [NumPorts-1:0]                 port_deficit_q;
-  deficit_t [DrrClasses-1:0]               class_refill_q;
-  deficit_t [NumPorts-1:0]                 port_quantum_q;
-  deficit_t [NumPorts-1:0]                 port_bound_q;
-  logic     [NumPorts-1:0]                 port_eligible;
-  logic                                    port_round;
-  logic     [NumPorts-1:0][  PendingW-1:0] pending_q;
-  logic     [NumPorts-1:0]                 port_room;
+  deficit_t [  NumPorts-1:0]                 port_deficit_q;
+  deficit_t [DrrClasses-1:0]                 class_refill_q;
+  deficit_t [  NumPorts-1:0]                 port_quantum_q;
+  deficit_t [  NumPorts-1:0]                 port_bound_q;
+  logic     [  NumPorts-1:0]                 port_eligible;
+  logic                                      port_round;
+  logic     [  NumPorts-1:0][  PendingW-1:0] pending_q;
+  logic     [  NumPorts-1:0]                 port_room;
 
   // ==========================================================================
   // Quanta from the registers, a cycle late
@@ -204,7 +204,7 @@ module fl_egq_sched #(
         logic [PendingW-1:0] sent;
         added = (pick && pick_port == PortW'(p)) ?
             PendingW'(port_len[p]) + PendingW'(WireOverhead) : '0;
-        sent  = '0;
+        sent = '0;
         for (int k = 0; k < 2; k++) begin
           if (sent_valid[k] && sent_port[k] == PortW'(p)) begin
             sent += PendingW'(sent_bytes[k]);

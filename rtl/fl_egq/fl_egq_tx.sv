@@ -7,35 +7,35 @@ module fl_egq_tx #(
     parameter type job_t = fl_pkg::fl_egq_job_t,
     parameter type tx_t = fl_pkg::fl_line_beat_t
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
+    input  logic                                                                 clk,
+    input  logic                                                                 rst_n,
     // packets from the scheduler
-    input  logic                                                  job_valid,
-    output logic                                                  job_ready,
-    input  job_t                                                  job,
-    input  logic                 [          fl_pkg::NumPorts-1:0] port_busy,
+    input  logic                                                                 job_valid,
+    output logic                                                                 job_ready,
+    input  job_t                                                                 job,
+    input  logic                 [   fl_pkg::NumPorts-1:0]                       port_busy,
     // page links, written by intake
-    input  logic                                                  link_valid,
-    input  fl_pkg::egq_page_t                                     link_prev,
-    input  fl_pkg::egq_page_t                                     link_page,
+    input  logic                                                                 link_valid,
+    input  fl_pkg::egq_page_t                                                    link_prev,
+    input  fl_pkg::egq_page_t                                                    link_page,
     // buffer read port
-    output logic                                                  rd_valid,
-    output fl_pkg::egq_page_t                                     rd_page,
-    input  logic                 [       fl_pkg::PayloadBits-1:0] rd_data,
+    output logic                                                                 rd_valid,
+    output fl_pkg::egq_page_t                                                    rd_page,
+    input  logic                 [fl_pkg::PayloadBits-1:0]                       rd_data,
     // page releases: a port's held page and a page left behind
-    output logic                 [                           1:0] rel_valid,
-    input  logic                                                  rel_ready,
-    output fl_pkg::egq_page_t    [                           1:0] rel_page,
-    output logic                 [1:0][      fl_pkg::EgqRefsW-1:0] rel_count,
+    output logic                 [                    1:0]                       rel_valid,
+    input  logic                                                                 rel_ready,
+    output fl_pkg::egq_page_t    [                    1:0]                       rel_page,
+    output logic                 [                    1:0][fl_pkg::EgqRefsW-1:0] rel_count,
     // line transmit
-    output logic                                                  tx_valid,
-    input  logic                                                  tx_ready,
-    output tx_t                                                   tx,
-    input  logic                 [          fl_pkg::NumPorts-1:0] tx_port_ready,
-    output fl_pkg::fl_tx_event_t [                           1:0] tx_events,
-    output logic                 [                           1:0] sent_valid,
-    output fl_pkg::port_t        [                           1:0] sent_port,
-    output logic                 [                           1:0][6:0] sent_bytes
+    output logic                                                                 tx_valid,
+    input  logic                                                                 tx_ready,
+    output tx_t                                                                  tx,
+    input  logic                 [   fl_pkg::NumPorts-1:0]                       tx_port_ready,
+    output fl_pkg::fl_tx_event_t [                    1:0]                       tx_events,
+    output logic                 [                    1:0]                       sent_valid,
+    output fl_pkg::port_t        [                    1:0]                       sent_port,
+    output logic                 [                    1:0][                 6:0] sent_bytes
 );
 
   import fl_pkg::*;
@@ -82,7 +82,7 @@ module fl_egq_tx #(
   logic       [                     1:0]               lane_bypass_q;
   page_data_t                                          bypass_data_q;
   page_data_t [                     1:0]               lane_data;
-  egq_page_t                                           page_id_q      [PageSlots];
+  egq_page_t                                           page_id_q        [PageSlots];
   logic       [           PageSlotW-1:0]               page_head_q;
   logic       [           PageSlotW-1:0]               page_tail_q;
   logic       [             PageSlotW:0]               page_count_q;
@@ -365,8 +365,7 @@ module fl_egq_tx #(
     logic                 page_ok;
     logic [EgqPagesW-1:0] lead;
     logic [EgqPagesW-1:0] queued;
-    lead = (stage_q.job.pkt.pages > EgqPagesW'(2)) ? EgqPagesW'(2) :
-                                                     stage_q.job.pkt.pages - 1'b1;
+    lead = (stage_q.job.pkt.pages > EgqPagesW'(2)) ? EgqPagesW'(2) : stage_q.job.pkt.pages - 1'b1;
     queued = EgqPagesW'(page_count_q) - EgqPagesW'(!stage_q.hit);
     page_ok = (active_q || (page_count_q >= (PageSlotW + 1)'(!stage_q.hit) && queued >= lead)) &&
               (!need_b || b_valid);
@@ -522,8 +521,7 @@ module fl_egq_tx #(
   else $error("page queue overflow");
 
   a_page_pop_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (PageSlotW + 1)'(page_pop) <= page_count_q)
+  assert property (@(posedge clk) disable iff (!rst_n) (PageSlotW + 1)'(page_pop) <= page_count_q)
   else $error("page queue underflow");
 
   a_releases_apart :

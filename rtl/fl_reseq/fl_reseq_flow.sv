@@ -565,7 +565,7 @@ module fl_reseq_flow #(
       open_valid     <= 1'b0;
       packet_discard <= '0;
     end else begin
-      o1_valid_q     <= f1_valid_q;
+      o1_valid_q <= f1_valid_q;
       open_valid     <= o1_valid_q && (o1_event_q || o1_was_open_q != o1_is_open_q ||
                                        o1_was_cells != o1_is_cells);
       packet_discard <= f1_valid_q ? discards : '0;
@@ -601,8 +601,7 @@ module fl_reseq_flow #(
 
 `ifndef SYNTHESIS
   a_ev_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      f2_valid_q |-> 32'(ev_count) < EvDepth)
+  assert property (@(posedge clk) disable iff (!rst_n) f2_valid_q |-> 32'(ev_count) < EvDepth)
   else $error("reassembly step queue overflow");
 
   a_op_source :

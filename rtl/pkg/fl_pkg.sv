@@ -25,35 +25,35 @@ package fl_pkg;
   } fl_cfg_t;
 
   localparam fl_cfg_t FL_CFG_FULL = '{
-      cards:          128,
-      ports:          8,
-      classes:        8,
-      links:          8,
-      voqs:           8192,
-      ext_pages:      65536,
-      egq_pages:      4096,
-      egq_banks:      4,
-      reseq_window:   1024,
+      cards: 128,
+      ports: 8,
+      classes: 8,
+      links: 8,
+      voqs: 8192,
+      ext_pages: 65536,
+      egq_pages: 4096,
+      egq_banks: 4,
+      reseq_window: 1024,
       reads_per_port: 128,
-      credit_cells:   8,
-      min_packet:     64,
-      max_packet:     9216
+      credit_cells: 8,
+      min_packet: 64,
+      max_packet: 9216
   };
 
   localparam fl_cfg_t FL_CFG_REDUCED = '{
-      cards:          16,
-      ports:          8,
-      classes:        8,
-      links:          8,
-      voqs:           1024,
-      ext_pages:      4096,
-      egq_pages:      1024,
-      egq_banks:      4,
-      reseq_window:   1024,
+      cards: 16,
+      ports: 8,
+      classes: 8,
+      links: 8,
+      voqs: 1024,
+      ext_pages: 4096,
+      egq_pages: 1024,
+      egq_banks: 4,
+      reseq_window: 1024,
       reads_per_port: 128,
-      credit_cells:   8,
-      min_packet:     64,
-      max_packet:     9216
+      credit_cells: 8,
+      min_packet: 64,
+      max_packet: 9216
   };
 
 `ifdef FL_BUILD_REDUCED
@@ -66,46 +66,46 @@ package fl_pkg;
   // Field widths (fixed by the cell format, the same in every build)
   // ==========================================================================
 
-  localparam int CardW     = 7;
-  localparam int PortW     = 3;
-  localparam int ClassW    = 3;
-  localparam int SeqW      = 14;
-  localparam int FccW      = 8;
-  localparam int WordIdxW  = 5;
-  localparam int LenW      = 14;
-  localparam int CountW    = 18;
-  localparam int PageW     = 16;
-  localparam int EgqPageW  = 12;
-  localparam int VoqW      = CardW + PortW + ClassW;
-  localparam int LinkIdxW  = 3;
+  localparam int CardW = 7;
+  localparam int PortW = 3;
+  localparam int ClassW = 3;
+  localparam int SeqW = 14;
+  localparam int FccW = 8;
+  localparam int WordIdxW = 5;
+  localparam int LenW = 14;
+  localparam int CountW = 18;
+  localparam int PageW = 16;
+  localparam int EgqPageW = 12;
+  localparam int VoqW = CardW + PortW + ClassW;
+  localparam int LinkIdxW = 3;
   localparam int CommitTagW = 6;
-  localparam int MaxCards  = 1 << CardW;
+  localparam int MaxCards = 1 << CardW;
 
-  localparam int NumPorts   = 8;
+  localparam int NumPorts = 8;
   localparam int NumClasses = 8;
-  localparam int NumLinks   = 8;
+  localparam int NumLinks = 8;
 
-  localparam int CellBytes     = 256;
-  localparam int CellBits      = CellBytes * 8;
-  localparam int HeaderBytes   = 12;
-  localparam int HeaderBits    = HeaderBytes * 8;
-  localparam int WordBits      = 64;
-  localparam int PayloadWords  = 30;
-  localparam int PayloadBits   = PayloadWords * WordBits;
-  localparam int CrcBytes      = 4;
-  localparam int LinkBits      = 256;
-  localparam int BeatsPerCell  = CellBits / LinkBits;
-  localparam int SegBits       = 512;
-  localparam int SegBytes      = SegBits / 8;
-  localparam int LineBits      = 2 * SegBits;
-  localparam int MemBits       = 1024;
-  localparam int MemBytes      = MemBits / 8;
-  localparam int PageBytes     = 256;
-  localparam int MaxRecStarts  = 4;
-  localparam int CtrlEntries   = 30;
-  localparam int AxiIdW        = 7;
-  localparam int AxiAddrW      = 32;
-  localparam int GrantCells    = 8;
+  localparam int CellBytes = 256;
+  localparam int CellBits = CellBytes * 8;
+  localparam int HeaderBytes = 12;
+  localparam int HeaderBits = HeaderBytes * 8;
+  localparam int WordBits = 64;
+  localparam int PayloadWords = 30;
+  localparam int PayloadBits = PayloadWords * WordBits;
+  localparam int CrcBytes = 4;
+  localparam int LinkBits = 256;
+  localparam int BeatsPerCell = CellBits / LinkBits;
+  localparam int SegBits = 512;
+  localparam int SegBytes = SegBits / 8;
+  localparam int LineBits = 2 * SegBits;
+  localparam int MemBits = 1024;
+  localparam int MemBytes = MemBits / 8;
+  localparam int PageBytes = 256;
+  localparam int MaxRecStarts = 4;
+  localparam int CtrlEntries = 30;
+  localparam int AxiIdW = 7;
+  localparam int AxiAddrW = 32;
+  localparam int GrantCells = 8;
 
   // External memory and register port signals
   localparam int MemPorts = 2;
@@ -202,9 +202,9 @@ package fl_pkg;
   } entry_type_e;
 
   typedef struct packed {
-    count_t      c;         // status: returned
-    count_t      b;         // status: sent
-    count_t      a;         // status: demand, grant: granted
+    count_t      c;      // status: returned
+    count_t      b;      // status: sent
+    count_t      a;      // status: demand, grant: granted
     class_t      cls;
     port_t       port;
     entry_type_e etype;
@@ -229,9 +229,7 @@ package fl_pkg;
     logic               valid;
   } fl_seg_t;
 
-  typedef struct packed {
-    fl_seg_t [1:0] seg;
-  } fl_line_beat_t;
+  typedef struct packed {fl_seg_t [1:0] seg;} fl_line_beat_t;
 
   // ==========================================================================
   // fl_rx to fl_adm
@@ -247,9 +245,7 @@ package fl_pkg;
     logic               valid;
   } fl_rx_seg_t;
 
-  typedef struct packed {
-    fl_rx_seg_t [1:0] seg;
-  } fl_rx_beat_t;
+  typedef struct packed {fl_rx_seg_t [1:0] seg;} fl_rx_beat_t;
 
   // ==========================================================================
   // fl_adm, fl_mem and fl_deq
@@ -380,9 +376,9 @@ package fl_pkg;
   } fl_rec_start_t;
 
   typedef struct packed {
-    logic [PayloadBits-1:0]            payload;
-    fl_rec_start_t [MaxRecStarts-1:0]  recs;
-    fl_hdr_t                           hdr;
+    logic [PayloadBits-1:0]           payload;
+    fl_rec_start_t [MaxRecStarts-1:0] recs;
+    fl_hdr_t                          hdr;
   } fl_rcell_t;
 
   typedef struct packed {
@@ -424,8 +420,8 @@ package fl_pkg;
   // ==========================================================================
 
   localparam int EgqBatchPkts = 4;
-  localparam int EgqPagesW    = 6;
-  localparam int EgqRefsW     = 3;
+  localparam int EgqPagesW = 6;
+  localparam int EgqRefsW = 3;
 
   // Cell payload written into a buffer page on arrival
   typedef struct packed {
@@ -436,28 +432,28 @@ package fl_pkg;
   // One completed packet: its record starts at word `word` of `page`, and
   // `next` is its second page when it has one
   typedef struct packed {
-    egq_page_t              page;
-    egq_page_t              next;
-    word_idx_t              word;
-    len_t                   len;
-    logic [EgqPagesW-1:0]   pages;
+    egq_page_t            page;
+    egq_page_t            next;
+    word_idx_t            word;
+    len_t                 len;
+    logic [EgqPagesW-1:0] pages;
   } fl_egq_pkt_t;
 
   // One reassembly step of one flow, in flow order
   typedef struct packed {
-    card_t                                src;
-    port_t                                port;
-    class_t                               cls;
-    logic                                 page_valid;
-    egq_page_t                            page;
-    logic [EgqRefsW-1:0]                  refs;
-    logic                                 link_valid;
-    egq_page_t                            link_prev;
-    logic [2:0]                           count;
-    fl_egq_pkt_t [EgqBatchPkts-1:0]       pkts;
-    logic                                 discard_valid;
-    egq_page_t                            discard_page;
-    logic [EgqPagesW-1:0]                 discard_pages;
+    card_t                          src;
+    port_t                          port;
+    class_t                         cls;
+    logic                           page_valid;
+    egq_page_t                      page;
+    logic [EgqRefsW-1:0]            refs;
+    logic                           link_valid;
+    egq_page_t                      link_prev;
+    logic [2:0]                     count;
+    fl_egq_pkt_t [EgqBatchPkts-1:0] pkts;
+    logic                           discard_valid;
+    egq_page_t                      discard_page;
+    logic [EgqPagesW-1:0]           discard_pages;
   } fl_egq_ev_t;
 
   // Cell header fields that reassembly needs, kept per page in fl_reseq
@@ -546,10 +542,10 @@ package fl_pkg;
   } fl_rx_stat_t;
 
   typedef struct packed {
-    logic [1:0]          admit;
-    logic [1:0]          drop;
-    logic [1:0][2:0]     drop_cls;
-    logic [PageW:0]      pages_used;
+    logic [1:0]      admit;
+    logic [1:0]      drop;
+    logic [1:0][2:0] drop_cls;
+    logic [PageW:0]  pages_used;
   } fl_adm_stat_t;
 
   typedef struct packed {
