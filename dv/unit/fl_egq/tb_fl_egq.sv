@@ -871,6 +871,11 @@ module tb_fl_egq;
     clear_counts();
     tx_port_ready = '1;
     repeat (2000) @(cb);
+    // The window holds about six rounds. At its edges a class can be one
+    // quantum ahead of or behind the others, and every class can overshoot
+    // its deficit by under one packet, which moves the total as well. Class c
+    // with share w and quantum Q therefore stays within (1 - w) Q + (1 + 4 w)
+    // P bytes of w times the total, with P the largest packet.
     begin
       longint total;
       total = 0;
@@ -880,11 +885,18 @@ module tb_fl_egq;
       for (int c = 0; c < 6; c++) begin
         real share;
         real want;
-        share = real'(class_bytes[c]) / real'(total);
-        want  = real'(c + 1) / 21.0;
-        $display("class %0d: %0.3f of the bytes, quantum share %0.3f", c, share, want);
-        if (share < want * 0.8 || share > want * 1.2) begin
-          fail($sformatf("class %0d share %0.3f against %0.3f", c, share, want));
+        real quantum;
+        real error;
+        real limit;
+        share   = real'(class_bytes[c]) / real'(total);
+        want    = real'(c + 1) / 21.0;
+        quantum = real'(regs.class_quantum[c]) * 240.0;
+        error   = real'(class_bytes[c]) - want * real'(total);
+        limit   = (1.0 - want) * quantum + (1.0 + 4.0 * want) * 1500.0;
+        $display("class %0d: %0.3f of the bytes, quantum share %0.3f, %0.0f bytes off, limit %0.0f",
+                 c, share, want, error, limit);
+        if (error > limit || error < -limit) begin
+          fail($sformatf("class %0d %0.0f bytes off its share, limit %0.0f", c, error, limit));
         end
       end
     end
