@@ -194,21 +194,12 @@ module fl_reseq_expo #(
         head_time_q[move_src] <= newest_q[move_src];
       end
 
-      // Each source tests the move and the step against its own flags, so the
-      // counts do not wait for the lookup by the move's source
       for (int s = 0; s < Sources; s++) begin
-        logic moved;
-        logic up;
-        logic down;
-        moved = move_valid && move_src == src_t'(s);
-        up = moved && !mergeable[s];
-        down  = step_valid && step_src == src_t'(s) && at_end[s] &&
-            !(moved && mergeable[s] && count_q[s] == (SlotW + 1)'(1));
-        if (up && !down) begin
-          count_q[s] <= count_q[s] + 1'b1;
-        end else if (down && !up) begin
-          count_q[s] <= count_q[s] - 1'b1;
-        end
+        logic [SlotW:0] up;
+        logic [SlotW:0] down;
+        up   = (push && move_src == src_t'(s)) ? (SlotW + 1)'(1) : '0;
+        down = (pop && step_src == src_t'(s)) ? (SlotW + 1)'(1) : '0;
+        count_q[s] <= count_q[s] + up - down;
       end
 
       if (clear_valid) begin

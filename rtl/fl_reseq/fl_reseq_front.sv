@@ -37,8 +37,6 @@ module fl_reseq_front #(
     // sources held from release, holes due and expired
     output logic         [Sources-1:0] busy,
     output logic         [Sources-1:0] moving,
-    output logic                       move_valid,
-    output logic         [   SrcW-1:0] move_src,
     output logic         [Sources-1:0] due,
     output logic         [Sources-1:0] expired
 );
@@ -145,9 +143,6 @@ module fl_reseq_front #(
       moving[s] = move_valid_q && move_src_q == src_t'(s) && force_on[s];
     end
   end
-
-  assign move_valid = move_valid_q;
-  assign move_src   = move_src_q;
 
   fl_reseq_expo #(
       .Sources(Sources),
