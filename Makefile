@@ -134,7 +134,8 @@ lint-style:
 	    $(VERIBLE_FORMAT) --verify "$$file" > /dev/null 2>&1 || unformatted="$$unformatted $$file"; \
 	done; \
 	if [ -n "$$unformatted" ]; then echo "not in formatter output:$$unformatted"; exit 1; fi
-	$(VERIBLE_LINT) --rules_config $(STYLE_RULES) $(RTL_FILES)
+	@echo "style lint of $(words $(RTL_FILES)) RTL files with $(STYLE_RULES)"
+	@$(VERIBLE_LINT) --rules_config $(STYLE_RULES) $(RTL_FILES)
 
 # ----------------------------------------------------------------------------
 # Coverage of the suite
