@@ -466,6 +466,17 @@ static void fl_voq_replay(fl_voq_t *v) {
   }
 }
 
+/* Records and the counts taken over them */
+static void fl_voq_forget_records(fl_voq_t *v) {
+  v->nrec        = 0;
+  v->seals       = 0;
+  v->floor_alloc = 0;
+  v->ceiled      = 0;
+  v->words_lo    = 0;
+  v->words_hi    = 0;
+  v->words_sent  = 0;
+}
+
 /* A VOQ whose admitted words have all left holds just its tail page, so its
    layout restarts there and the records before are forgotten */
 static void fl_voq_try_sync(fl_flow_t *f) {
@@ -476,13 +487,7 @@ static void fl_voq_try_sync(fl_flow_t *f) {
   v->sync.filled = 0;
   v->lo          = v->sync;
   v->hi          = v->sync;
-  v->nrec        = 0;
-  v->seals       = 0;
-  v->floor_alloc = 0;
-  v->ceiled      = 0;
-  v->words_lo    = 0;
-  v->words_hi    = 0;
-  v->words_sent  = 0;
+  fl_voq_forget_records(v);
   fl_voq_refresh(f);
 }
 
@@ -543,15 +548,9 @@ static void fl_voq_clear(fl_flow_t *f, int all) {
     memset(&v->sync, 0, sizeof v->sync);
     memset(&v->lo, 0, sizeof v->lo);
     memset(&v->hi, 0, sizeof v->hi);
-    v->nrec        = 0;
-    v->maybes      = 0;
-    v->seals       = 0;
-    v->floor_alloc = 0;
-    v->ceiled      = 0;
-    v->words_lo   = 0;
-    v->words_hi   = 0;
-    v->words_sent = 0;
-    v->on_link    = 0;
+    fl_voq_forget_records(v);
+    v->maybes  = 0;
+    v->on_link = 0;
   }
   fl_voq_refresh(f);
 }
