@@ -41,7 +41,7 @@ module fl_deq_seal #(
   // Stamps carry one bit more than SEAL_WAIT, because the due check compares
   // in serial-number order and a 16-bit stamp took every wait over 32,767
   // cycles as already due
-  localparam int StampW = 17;
+  localparam int StampW = $bits(seal_wait) + 1;
 
   typedef struct packed {
     fl_pkg::fl_voq_t voq;
