@@ -120,12 +120,16 @@ top-run: top_run
 # Lint of both shipped builds, and the format and style of every RTL file
 # ----------------------------------------------------------------------------
 
+# The top-level bench's SystemVerilog, for slang's stricter rules
+TB_SV_FILES := $(filter %.sv,$(shell cat dv/top/files.f))
+
 .PHONY: lint lint-style
 lint: lint-style
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(FULL_LIST) --top $(TOP)
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(REDUCED_LIST) --top $(TOP)
 	$(SLANG) -q -Werror -f $(FULL_LIST) --top $(TOP)
 	$(SLANG) -q -Werror -f $(REDUCED_LIST) --top $(TOP)
+	$(SLANG) -q -Werror $(TB_SV_FILES) -f $(FULL_LIST) --top tb_fic
 
 # The formatter takes one file at a time in its check mode
 lint-style:

@@ -277,7 +277,7 @@ module fl_tb_fic_shell
         acct_grants[int'(u_fic.u_credit.u_flow.d2_port)] += int'(u_fic.u_credit.u_flow.u_decide.grant_cells);
       if (u_fic.u_credit.u_flow.d2_q.valid && u_fic.u_credit.u_flow.d2_q.op == fl_credit_pkg::OP_GRANT &&
           !u_fic.u_credit.u_flow.grant_commit) begin
-        int p = int'(u_fic.u_credit.u_flow.d2_port);
+        automatic int p = int'(u_fic.u_credit.u_flow.d2_port);
         if (!u_fic.u_credit.u_flow.u_decide.gate_port) acct_refused_port[p]++;
         if (!u_fic.u_credit.u_flow.u_decide.gate_global) acct_refused_total[p]++;
         if (!u_fic.u_credit.u_flow.u_decide.gate_active) acct_refused_flows[p]++;

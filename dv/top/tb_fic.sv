@@ -33,6 +33,8 @@ module tb_fic #(
   int   edges_since[FICS];
   bit   offer_mode;
   bit   powered = 1'b0;
+  bit   passed = 1'b0;
+  int   adm_seen[FICS][8];
   longint released_at;
 
   // The clock starts after every reset has fallen, so asynchronous resets
@@ -1307,10 +1309,7 @@ module tb_fic #(
   end
 
   // The verdict goes out after the simulator's own finish message
-  bit passed = 1'b0;
   final if (passed) $display("PASS");
-
-  int adm_seen[FICS][8];
 
   // Admission drops: the packets the model found certain to be dropped and
   // the uncertain ones no cell carried, plus at most the uncertain ones
