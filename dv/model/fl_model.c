@@ -990,6 +990,9 @@ static void fl_walk_gap(fl_flow_t *f, int counted) {
     c->awaiting_id  = 0;
     fl_cell_release(c);
   }
+  /* A gap before the first cell leaves the stream unsynced, so the cell
+     after a lost first cell resynchronizes instead of starting fresh */
+  f->started     = 1;
   f->synced      = 0;
   f->ambiguous   = 1;
   f->open_gap    = 1;
