@@ -285,16 +285,28 @@ A port therefore holds at most ``ACTIVE_FLOW_LIMIT`` open packets, each at most
 
 The reset value of ``ACTIVE_FLOW_LIMIT`` is derived per build from the
 configuration struct as ``(egq_pages - egq_pages / 8) / (ports x 40)``, so the
-open packets of all ports fit below ``EGQ_GLOBAL_LIMIT``. The following table
-gives the values per build.
+open packets of all ports fit below ``EGQ_GLOBAL_LIMIT``.
 
-=========  =========  =====  ==========  ==================  ================
-Build      Egress     Ports  Reset       Open pages, port    Open pages, all
-           pages             value       (port limit)        (global limit)
-=========  =========  =====  ==========  ==================  ================
-Full       4,096      8      11          440 (1,024)         3,520 (3,584)
-Reduced    1,024      8      2           80 (256)            640 (896)
-=========  =========  =====  ==========  ==================  ================
+Egress buffer budget
+   The pages of the egress buffer divide as the following table gives, at
+   the reset values of the limits. The open bounds follow from
+   ``ACTIVE_FLOW_LIMIT`` (40 pages for each open packet), and the port and
+   global gates keep the two sums below their limits at every grant. The
+   pages of a port that belong to no open packet hold complete packets
+   waiting for the line, and the free pages are at least ``egq_pages -
+   EGQ_GLOBAL_LIMIT - EGQ_COMPLETE_RESERVE + 1``.
+
+   ==========================================  ========  ========
+   Budget                                      Full      Reduced
+   ==========================================  ========  ========
+   Egress pages                                4,096     1,024
+   ``ACTIVE_FLOW_LIMIT`` at reset              11        2
+   Open packets of one port, pages at most     440       80
+   Open packets of all ports, pages at most    3,520     640
+   Pages and coverage of one port, below       1,024     256
+   Pages and reservations of all ports, below  3,840     960
+   Free pages, at least                        257       65
+   ==========================================  ========  ========
 
 Giving way
    Each active flow counts in ``used`` the cells granted to it since it last

@@ -232,6 +232,8 @@ module tb_fl_credit;
   int cells_lost;
   int port_partial[NumPorts];  // pages of packets not yet complete
   int port_complete[NumPorts];  // pages of complete packets waiting to drain
+  int port_drained[NumPorts];
+  int port_open_peak[NumPorts];
   int drain_credit[NumPorts];
   int retire_backlog[Sources];
   int retire_pointer;
@@ -400,6 +402,8 @@ module tb_fl_credit;
       port_partial[p] = 0;
       port_complete[p] = 0;
       drain_credit[p] = 0;
+      port_drained[p] = 0;
+      port_open_peak[p] = 0;
       port_cells[p] = 0;
       for (int c = 0; c < NumClasses; c++) class_cells[p][c] = 0;
     end
@@ -643,7 +647,9 @@ module tb_fl_credit;
       while (drain_credit[p] >= 100 && port_complete[p] > 0) begin
         drain_credit[p] -= 100;
         port_complete[p]--;
+        port_drained[p]++;
       end
+      if (port_partial[p] > port_open_peak[p]) port_open_peak[p] = port_partial[p];
       if (port_complete[p] == 0 && drain_credit[p] > 100) drain_credit[p] = 100;
     end
 
@@ -1051,6 +1057,55 @@ module tb_fl_credit;
     $display("%0d jumbo packets completed", packets);
   endtask
 
+  // Packets of 1 to 39 cells from seven sources to every class of port 0,
+  // over a credit loop of about 600 cycles. Complete packets drain at the
+  // port's rate, which the port must keep up.
+  task automatic test_mixed();
+    int window;
+    int capacity;
+    int packets;
+    for (int s = 0; s < 7; s++) present[s] = 1;
+    data_delay    = 300;
+    control_delay = 200;
+    bring_up();
+    regs.port_rate[0] = 24'(12 << 16);
+    drain_cells_per_100 = 5;
+    packets = 0;
+    for (int s = 0; s < 7; s++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        int f;
+        f = flow_index(0, c);
+        for (int k = 0; k < 12; k++) begin
+          int size;
+          size = 1 + int'($urandom % 39);
+          packet_sizes[s][f].push_back(size);
+          voq_queued[s][f] += size;
+          voq_demand_total[s][f] += size;
+          packets++;
+        end
+        send_status(s, f);
+      end
+    end
+    run_cycles(40000);
+    window = 100000;
+    port_drained[0] = 0;
+    port_open_peak[0] = 0;
+    run_cycles(window);
+    capacity = window * drain_cells_per_100 / 100;
+    $display("port 0 drained %0d cells of %0d (%.2f%%), open pages at most %0d", port_drained[0],
+             capacity, 100.0 * real'(port_drained[0]) / real'(capacity), port_open_peak[0]);
+    if (port_drained[0] < capacity * 99 / 100) fail("port drained below 99 % of its rate");
+    regs.port_rate[0] = 24'(200 << 16);
+    drain_cells_per_100 = 100;
+    settle_check(400000);
+    for (int s = 0; s < 7; s++) begin
+      for (int f = 0; f < Flows; f++) begin
+        if (flow_open[s][f]) fail($sformatf("flow %0d.%0d left with an open packet", s, f));
+      end
+    end
+    $display("%0d packets completed", packets);
+  endtask
+
   // Packets of 1 to 20 cells to random flows of the first sources
   task automatic random_enqueues(int sources, int cycles);
     for (int i = 0; i < cycles; i++) begin
@@ -1243,6 +1298,19 @@ module tb_fl_credit;
   endtask
 
   // ===========================================================================
+  // Egress buffer budget
+  // ===========================================================================
+
+  // A port has at most ACTIVE_FLOW_LIMIT open packets, each holding at most
+  // 40 pages
+  for (genvar p = 0; p < NumPorts; p++) begin : g_budget
+    a_open_pages :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_partial[p] <= 40 * int'(regs.active_flow_limit))
+    else fail($sformatf("port %0d holds %0d pages of open packets", p, port_partial[p]));
+  end
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1297,6 +1365,7 @@ module tb_fl_credit;
       "fair":     test_fair();
       "priority": test_priority();
       "jumbo":    test_jumbo();
+      "mixed":    test_mixed();
       "loss":     test_loss();
       "restart":  test_restart();
       "removed":  test_removed();
