@@ -152,11 +152,14 @@ The following table lists the findings of the first review.
      - Open-packet control: exhaustive service of an open packet, a last
        grant cut to its remaining cells, a per-port active-flow limit and a
        completion reserve.
-     - Protocol model (scheduler configuration); fl_credit unit test
-       (jumbo, 112 flows with open 39-cell packets); top-level uniform
-       run
-     - Model and unit test passed; the top-level uniform runs deliver
-       every packet but miss the rate (known issue)
+     - Protocol model (scheduler configuration); fl_credit unit tests
+       (jumbo, 112 flows with open 39-cell packets; mixed, 56 flows of 1- to
+       39-cell packets on one port, with the open-page budget asserted);
+       top-level uniform run
+     - Model and unit test passed. With every port offered its rate (V12)
+       the top-level uniform run of mixed sizes keeps every port at 99.25 %
+       or more over 200,000 cycles, with one cell timed out in the
+       resequencer (known issue)
    * - 13
      - The VOQ tail table, the read reorder buffer and the resequencing slots
        need more than one read and one write a cycle.
@@ -521,3 +524,15 @@ the design or in the benches, beyond the review findings above.
      - The timer stamps carry 17 bits, one more than the register field.
      - Top-level admission test seed 28
      - Passed
+   * - V12
+     - The uniform test drew each packet's destination port at random, so
+       over 200,000 cycles the four sources offered single ports from 90 %
+       to 111 % of their rate, and a port offered less could not reach
+       99 % whatever the design did.
+     - Each source of the uniform test sends every destination port the
+       same share of its bytes (the port with the fewest bytes from that
+       source takes the next packet, ties broken at random), so every port
+       is offered its rate at full load.
+     - Top-level uniform test seed 3 over 200,000 cycles
+     - Every port at 99.25 % to 100.45 % of its rate, no admission drop.
+       The run fails on one resequencer timeout (known issue)
