@@ -200,6 +200,7 @@ fl_adm page skips              1      65536x32      512           4096x32      r
 fl_adm last closed pages       1      8192x16       64            1024x16      regfile 128x64, 8
 fl_adm VOQ tails               4      4096x55       32            512x55       regfile 128x64, 4
 fl_credit reassembly steps     1      8192x25       64            1024x25      regfile 128x64, 8
+fl_credit status counts        1      8192x54       64            1024x54      regfile 128x64, 8
 fl_credit flow state           1      8192x157      2 x 80        1024x157     2 banks of fakeram 256x32, 2 x 10
 fl_deq commit counts           1      8192x18       64            1024x18      regfile 128x64, 8
 fl_deq restart marks           1      8192x16       64            1024x16      regfile 128x64, 8
@@ -232,7 +233,7 @@ fl_frx status queue and the fl_egq held pages use fakeregfile 32x46, the
 fl_mem read buffers use fakeregfile 64x64, the egress cell buffer uses
 fakeram 128x64, and the fl_credit flow state uses two one-port banks of
 fakeram 256x32.
-The full build holds 6,486 macros and the reduced build 916. Deep and narrow arrays (the fl_adm error bits, page tables and free page
+The full build holds 6,550 macros and the reduced build 924. Deep and narrow arrays (the fl_adm error bits, page tables and free page
 FIFO, and the fl_reseq window slots) use a small part of each register file,
 and they account for most of the macro count.
 
@@ -1577,7 +1578,9 @@ a flow: the counts ``granted``, ``demand``, ``sent``, ``returned`` and
 ``received``, the open packet and its remaining cells, the expiry mark with
 its time, ``used`` and the close flag of the newest grant. A second RAM of
 25 bits a flow holds the newest reassembly step (``received``, open flag and
-remaining cells) as fl_reseq reported it. Six bitmaps of
+remaining cells) as fl_reseq reported it, and a third RAM of 54 bits a
+flow holds a copy of the record's ``demand``, ``sent`` and ``returned``
+for the status intake. Six bitmaps of
 one bit a flow sit in flops, arranged per (port, class) as one vector of
 sources: eligible, covered (coverage above zero), open, yield (active and
 ``used`` at least ``ACTIVE_QUANTUM``), close need (an open packet with
@@ -1587,8 +1590,8 @@ since reset, and a record not yet written reads as zero, so reset needs no
 sweep of the RAM. An eighth does the same for the step RAM and is cleared
 with the card. The scheduler never searches a RAM.
 It picks from the bitmaps with two round-robin arbiters per (port, class)
-and reads the RAMs only for the flow it picked. The unit is split into ten
-modules, listed below.
+and reads the RAMs only for the flow it picked. The unit is split into
+eleven modules, listed below.
 
 ===================  ========================================================
 Module               Contents
@@ -1597,6 +1600,7 @@ fl_credit_pick       Bitmaps, active-flow counts, shut-out and giving-way
                      flags, source arbiters, class choice, token buckets,
                      the pick register.
 fl_credit_arb        Source round robin whose pointer a grant moves.
+fl_credit_intake     Status intake, repeat filter and status queue.
 fl_credit_issue      Step RAM, visit queue, choice of the operation.
 fl_credit_flow       Flow state RAM, read-modify-write pipeline, grant
                      entry FIFO.
@@ -1665,10 +1669,29 @@ token bucket, deficit counters and arbiter pointers therefore need no
 forwarding, and the pick after it sees the updated bitmaps. A port can take
 one grant every eight cycles, 240 bytes a cycle with full grants.
 
+Statuses enter through the intake (fl_credit_intake), which takes one a
+cycle from the receive side whatever the flow pipeline does. The status is
+registered, the status counts RAM is read for its flow in the next cycle,
+and in the cycle after that its three counts are compared with the copy. A
+status with no count newer than the copy would change nothing in the record
+and is dropped there. One with a newer count, one whose flow has no record
+yet, and one whose read met a write of its flow (which the register file
+leaves undefined) go into a status queue of eight entries, from which R
+chooses it. The copy is written with the counts of every record write in W,
+so it is never ahead of the record and a dropped status is always a repeat.
+A card clear writes zero counts before the card comes up again, so a status
+of a new session never meets the counts of the old one. The intake keeps a
+queue place for every status in its two stages and takes a status only when
+one is free. A grant of a flow with a status in the queue is held in R until
+that status has been chosen, so a grant is decided on every status taken at
+least three cycles before its choice, as when statuses went straight to R. Statuses of a card that is not up are dropped on arrival. With
+every flow backlogged, most refresh statuses repeat the counts of the last
+event status, and the pipeline sees only the few that carry news.
+
 Restart events enter through a register slice, and retire events and
-reassembly steps through a register. A status is chosen in R as it arrives,
-and the RAMs are read from registers in A, so no input of the unit reaches a
-RAM address or the 128 reservations in its own cycle. The configuration
+reassembly steps through a register. The RAMs are read from registers in A,
+so no input of the unit reaches a RAM address or the 128 reservations in its
+own cycle. The configuration
 registers and the card number are registered once for the whole unit.
 
 12.3 Grant decision
