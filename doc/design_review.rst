@@ -492,8 +492,9 @@ the design or in the benches, beyond the review findings above.
      - ``REFRESH_INTERVAL`` resets to 32,768, and the status load, the
        queue bound and the wait bounds are stated in the protocol section.
      - fl_credit_spec chassis test (seed 40)
-     - Fails: with the sources' sweeps at random phases up to 409 statuses
-       wait against 120 (known issue)
+     - Failed: with the sources' sweeps at random phases up to 409 statuses
+       waited against 120, because reassembly visits, grants and statuses
+       shared the flow pipeline's one operation a cycle (see V12)
    * - V9
      - The fl_egq and fl_egress benches seeded only the generator that the
        simulator's always blocks share. The main sequence draws from its
@@ -521,3 +522,16 @@ the design or in the benches, beyond the review findings above.
      - The timer stamps carry 17 bits, one more than the register field.
      - Top-level admission test seed 28
      - Passed
+   * - V12
+     - With every VOQ of a 128-card chassis backlogged, statuses were taken
+       only when the flow pipeline chose them, beside reassembly visits and
+       grants, and fell behind where several sources' sweeps met.
+     - The credit scheduler takes a status every cycle and drops one that
+       carries no count newer than a copy of the record's counts. Only the
+       others wait for the pipeline, and a grant of their flow waits for
+       them.
+     - fl_credit_spec chassis test (seed 40)
+     - Passed with at most 116 statuses waiting against 120, the longest
+       wait 116 cycles against 512 and the longest credit loop 175 cycles
+       against 592. The sweeps of four sources that meet within about 100
+       cycles still bring more than 120 entries at one a cycle.
