@@ -1683,16 +1683,17 @@ A card clear writes zero counts before the card comes up again, so a status
 of a new session never meets the counts of the old one. The intake keeps a
 queue place for every status in its two stages and takes a status only when
 one is free. A grant of a flow with a status in the queue is held in R until
-that status has been chosen, so a grant is decided on every status taken at
-least three cycles before its choice, as when statuses went straight to R. Statuses of a card that is not up are dropped on arrival. With
-every flow backlogged, most refresh statuses repeat the counts of the last
-event status, and the pipeline sees only the few that carry news.
+that status has been chosen, so a grant sees every status taken at least
+three cycles before its choice. Statuses of a card that is not up are
+dropped on arrival. With every flow backlogged, most refresh statuses repeat
+the counts of the last event status, and the pipeline sees only the few
+that carry news.
 
 Restart events enter through a register slice, and retire events and
 reassembly steps through a register. The RAMs are read from registers in A,
 so no input of the unit reaches a RAM address or the 128 reservations in its
-own cycle. The configuration
-registers and the card number are registered once for the whole unit.
+own cycle. The configuration registers and the card number are registered
+once for the whole unit.
 
 12.3 Grant decision
 -------------------
