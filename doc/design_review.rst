@@ -156,7 +156,7 @@ The following table lists the findings of the first review.
        (jumbo, 112 flows with open 39-cell packets; mixed, 56 flows of 1- to
        39-cell packets on one port, with the open-page budget asserted);
        top-level uniform run
-     - Model and unit test passed. With every port offered its rate (V12)
+     - Model and unit test passed. With every port offered its rate (V13)
        the top-level uniform run of mixed sizes keeps every port at 99.25 %
        or more over 200,000 cycles, with one cell timed out in the
        resequencer (known issue)
@@ -495,8 +495,9 @@ the design or in the benches, beyond the review findings above.
      - ``REFRESH_INTERVAL`` resets to 32,768, and the status load, the
        queue bound and the wait bounds are stated in the protocol section.
      - fl_credit_spec chassis test (seed 40)
-     - Fails: with the sources' sweeps at random phases up to 409 statuses
-       wait against 120 (known issue)
+     - Failed: with the sources' sweeps at random phases up to 409 statuses
+       waited against 120, because reassembly visits, grants and statuses
+       shared the flow pipeline's one operation a cycle (see V12)
    * - V9
      - The fl_egq and fl_egress benches seeded only the generator that the
        simulator's always blocks share. The main sequence draws from its
@@ -525,6 +526,19 @@ the design or in the benches, beyond the review findings above.
      - Top-level admission test seed 28
      - Passed
    * - V12
+     - With every VOQ of a 128-card chassis backlogged, statuses were taken
+       only when the flow pipeline chose them, beside reassembly visits and
+       grants, and fell behind where several sources' sweeps met.
+     - The credit scheduler takes a status every cycle and drops one that
+       carries no count newer than a copy of the record's counts. Only the
+       others wait for the pipeline, and a grant of their flow waits for
+       them.
+     - fl_credit_spec chassis test (seed 40)
+     - Passed with at most 116 statuses waiting against 120, the longest
+       wait 116 cycles against 512 and the longest credit loop 175 cycles
+       against 592. The sweeps of four sources that meet within about 100
+       cycles still bring more than 120 entries at one a cycle.
+   * - V13
      - The uniform test drew each packet's destination port at random, so
        over 200,000 cycles the four sources offered single ports from 90 %
        to 111 % of their rate, and a port offered less could not reach
