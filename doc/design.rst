@@ -1439,12 +1439,17 @@ first, then class 6, then classes 0 to 5 by deficit round robin with
 ``CLASS_QUANTUM[c]`` x 240 bytes a round. A visit sends whole packets until
 ``FLOW_QUANTUM`` bytes or its class's deficit are spent, at least one packet,
 and the flow then goes to the tail of its list. Strict priority applies when a
-visit starts: a visit in progress is not cut short. The class choice is
-registered before the pop, so a flow appended in the cycle before is not yet
-seen, and a class whose deficit the last packet spent can get one more visit
-that its deficit carries into the next round. A flow back from a visit counts
-for its list while its append is made, because its port becomes idle in the
-next cycle and would otherwise choose a lower class.
+visit starts: a visit in progress is not cut short. A round refills the
+deficit of every backlogged class once none has deficit left, and the search
+then starts at the class after the one visited last, so each class takes one
+turn a round. The round is taken as soon as the port's visit is over, while
+its flow is still being appended, so that the next choice is ready when the
+port turns idle. The class choice is registered before the pop, so a flow
+appended in the cycle before is not yet seen. A choice made beside the pick
+that spends its class's deficit is dropped, because the port can be idle in
+the next cycle and would give that class another visit. A flow back from a
+visit counts for its list while its append is made, because its port becomes
+idle in the next cycle and would otherwise choose a lower class.
 
 One packet a cycle is picked among the ports that have a packet ready, whose
 ``tx_port_ready`` was high in the cycle before, that have deficit left and
@@ -1506,17 +1511,15 @@ as the stream rules require.
 ------------
 
 The unit testbench (``dv/unit/fl_egq``) measured the following with seed 1,
-with every port ready and the buffer filled before the output opens. The run
-stops at the class quanta case, where class 2 took 0.174 of the bytes against
-a bound of 0.171, so the rows after it come from the run before the seed
-reached the stimulus. In the last case the first packet of each visit starts
-in a page its port does not hold and runs into a second page, and jobs enter
-the transmit side directly.
+with every port ready and the buffer filled before the output opens. In the
+last case the first packet of each visit starts in a page its port does not
+hold and runs into a second page, and jobs enter the transmit side directly.
+Seeds 1 to 10 gave 0.994 to 0.998 packets a cycle in the first case.
 
 ================================================  ============================
 Case                                              Result
 ================================================  ============================
-64-byte packets, 8 ports, line always ready       0.994 packets a cycle, two
+64-byte packets, 8 ports, line always ready       0.998 packets a cycle, two
                                                   starts in 4,499 beats
 64-byte packets, line ready every other cycle     0.997 packets a cycle
 Cell writes during reads                          no write stall
@@ -1525,11 +1528,10 @@ Classes 7 and 6 ahead of 0 to 5                   no class 0 to 5 byte in the
                                                   first 1,000 cycles, no
                                                   class 6 packet before the
                                                   last class 7 packet
-Class quanta 1:2:3:4:5:6, shares of the bytes     0.048, 0.096, 0.174 (fails);
-                                                  before, 0.045, 0.092, 0.140,
-                                                  0.182, 0.269, 0.274
+Class quanta 1:2:3:4:5:6, shares of the bytes     0.049, 0.097, 0.157, 0.195,
+                                                  0.230, 0.272
 Transmit side alone, 64-byte packets of eight     960 packets in 959 cycles
-flows taking turns on one port, two a visit       (before)
+flows taking turns on one port, two a visit
 ================================================  ============================
 
 The rate test of the same testbench (``+test=rate``) drains every port
@@ -1544,8 +1546,8 @@ case, with seeds 4 to 8.
 Case                                              Lowest port share
 ================================================  ============================
 4 sources x 8 classes a port, 64 to 9,216 bytes   100.00 %
-4 sources x 8 classes a port, 64 bytes            99.78 %
-One flow a port, 64 bytes                         99.85 %
+4 sources x 8 classes a port, 64 bytes            100.00 %
+One flow a port, 64 bytes                         100.00 %
 Two flows a port taking turns, 64 bytes           100.00 %
 4 sources x 8 classes a port, 257 bytes           100.00 %
 ================================================  ============================

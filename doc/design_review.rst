@@ -510,7 +510,7 @@ the design or in the benches, beyond the review findings above.
        first. The fixed seed above showed it.
      - The flow being appended counts for its list in the class choice.
      - fl_egq unit test seed 1 (strict priority case)
-     - Passed. That run then fails its class quanta case (known issue)
+     - Passed
    * - V11
      - With ``SEAL_WAIT`` at 65,535 a partial tail page was sealed about
        600 cycles after its VOQ's last packet. The seal timers stamped the
@@ -520,4 +520,22 @@ the design or in the benches, beyond the review findings above.
        its limit.
      - The timer stamps carry 17 bits, one more than the register field.
      - Top-level admission test seed 28
+     - Passed
+   * - V12
+     - After a class round refilled the deficits, the class search of a port
+       started at the class visited last, which had just spent its turn and
+       took a second one at once. A choice made beside the pick that spent a
+       class could also give that class one more visit. Class 2 of the
+       class quanta case came out 116 bytes past its limit.
+     - A round moves the search one class on, and a choice of the class
+       that the pick beside it spends is dropped.
+     - fl_egq unit test seed 5
+     - Passed
+   * - V13
+     - Eight ports of 64-byte packets left 0.990 packets a cycle. The class
+       rounds of all ports fell together, so every port was between visits
+       in one cycle of each round.
+     - A port takes its class round while its flow is appended, a cycle
+       before it turns idle.
+     - fl_egq unit test seeds 4 and 9
      - Passed

@@ -56,7 +56,9 @@ because after a memory error it can hold stale or corrupted delimiters.
 Complete packets wait in the egress buffer in a queue per (port, class) of
 flows. Within a port, class 7 is served first, then class 6, then classes 0 to
 5 by deficit round robin with ``CLASS_QUANTUM[c]`` cells of 240 bytes per
-round. Within a (port, class), flows are served round robin, each visit
+round. Each backlogged class of 0 to 5 takes one turn a round, in cyclic class
+order, and a turn ends once its deficit is spent or its queue is empty.
+Within a (port, class), flows are served round robin, each visit
 sending whole packets up to ``FLOW_QUANTUM`` bytes (at least one packet).
 Ports share the transmit stream by deficit round robin weighted by
 ``PORT_RATE``. A packet starts only on a port whose ``tx_port_ready`` is high.

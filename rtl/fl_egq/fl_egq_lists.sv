@@ -41,6 +41,7 @@ module fl_egq_lists #(
   logic [   FlowW-1:0]            next_flow_rdata;
   logic [NumPorts-1:0][FlowW-1:0] head_flow;
   logic [NumPorts-1:0]            head_last;
+  logic                           append_emptied;
 
   assign append_list = ListW'(append_flow);
 
@@ -66,8 +67,7 @@ module fl_egq_lists #(
       .Width(FlowW)
   ) u_flow_next (
       .clk(clk),
-      .we   (append_valid && list_nonempty[append_list] &&
-             !(pop_valid && pop_list == append_list && pop_last)),
+      .we   (append_valid && list_nonempty[append_list] && !append_emptied),
       .waddr(list_tail_q[append_list]),
       .wdata(append_flow),
       .re(pop_valid && !pop_last),
@@ -104,14 +104,24 @@ module fl_egq_lists #(
   assign pop_flow  = head_flow[pop_port];
   assign pop_last  = head_last[pop_port];
 
+  // A pop that takes the last flow of the list being appended to. The port
+  // of the append is known ahead of the grant, so the grant only selects.
+  always_comb begin
+    logic [PortW-1:0] port;
+    port = PortW'(append_list >> ClassW);
+    append_emptied = pop_grant[port] && class_pick[port] == ClassW'(append_list) && head_last[port];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_nonempty <= '0;
       pending_head  <= 1'b0;
     end else begin
       pending_head <= pop_valid && !pop_last;
-      if (pop_valid && pop_last) begin
-        list_nonempty[pop_list] <= 1'b0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (pop_grant[p] && head_last[p]) begin
+          list_nonempty[{PortW'(p), class_pick[p]}] <= 1'b0;
+        end
       end
       if (append_valid) begin
         list_nonempty[append_list] <= 1'b1;
@@ -128,7 +138,7 @@ module fl_egq_lists #(
     end
     if (append_valid) begin
       list_tail_q[append_list] <= append_flow;
-      if (!list_nonempty[append_list] || (pop_valid && pop_list == append_list && pop_last)) begin
+      if (!list_nonempty[append_list] || append_emptied) begin
         list_head_q[append_list] <= append_flow;
       end
     end

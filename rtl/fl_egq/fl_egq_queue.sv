@@ -160,6 +160,7 @@ module fl_egq_queue #(
   logic         [NumPorts-1:0]             class_pick_valid;
   logic         [NumPorts-1:0][ClassW-1:0] class_pick;
   logic         [NumPorts-1:0]             port_idle;
+  logic         [NumPorts-1:0]             visit_over;
   logic         [NumPorts-1:0]             port_ready;
   logic         [NumPorts-1:0][ClassW-1:0] visit_class;
   logic         [   PortW-1:0]             pick_port;
@@ -425,9 +426,11 @@ module fl_egq_queue #(
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      port_idle[p]   = state_q[p] == P_IDLE;
-      pop_req[p]     = port_idle[p] && class_pick_valid[p];
-      port_ready[p]  = state_q[p] == P_ACTIVE && index_q[p] < data_q[p].count && port_open_q[p];
+      port_idle[p] = state_q[p] == P_IDLE;
+      visit_over[p]  = port_idle[p] ||
+          (state_q[p] == P_APPEND && reappend_valid_q && reappend_port_q == PortW'(p));
+      pop_req[p] = port_idle[p] && class_pick_valid[p];
+      port_ready[p] = state_q[p] == P_ACTIVE && index_q[p] < data_q[p].count && port_open_q[p];
       visit_class[p] = ClassW'(flow_q[p]);
     end
   end
@@ -452,6 +455,7 @@ module fl_egq_queue #(
       .pending_head    (pending_head_q),
       .pending_list    (pending_list_q),
       .port_idle       (port_idle),
+      .visit_over      (visit_over),
       .pop_grant       (pop_grant),
       .class_pick_valid(class_pick_valid),
       .class_pick      (class_pick),

@@ -19,6 +19,7 @@ module fl_egq_sched #(
     input  logic             [           ListW-1:0]                     pending_list,
     // class of the next visit per port
     input  logic             [fl_pkg::NumPorts-1:0]                     port_idle,
+    input  logic             [fl_pkg::NumPorts-1:0]                     visit_over,
     input  logic             [fl_pkg::NumPorts-1:0]                     pop_grant,
     output logic             [fl_pkg::NumPorts-1:0]                     class_pick_valid,
     output logic             [fl_pkg::NumPorts-1:0][fl_pkg::ClassW-1:0] class_pick,
@@ -55,8 +56,10 @@ module fl_egq_sched #(
   logic     [  NumPorts-1:0]                 class_round;
   logic     [  NumPorts-1:0]                 choice_valid;
   logic     [  NumPorts-1:0][    ClassW-1:0] choice;
+  logic     [  NumPorts-1:0]                 choice_spent;
 
   deficit_t [  NumPorts-1:0]                 port_deficit_q;
+  logic     [  NumPorts-1:0]                 port_grant;
   deficit_t [DrrClasses-1:0]                 class_refill_q;
   deficit_t [  NumPorts-1:0]                 port_quantum_q;
   deficit_t [  NumPorts-1:0]                 port_bound_q;
@@ -94,8 +97,7 @@ module fl_egq_sched #(
   // The choice is registered before the pop uses it. Only the port itself
   // pops its lists, and it is not idle in the cycle after a pop, so the list
   // it names is still backlogged. A flow appended meanwhile is seen a cycle
-  // late, and a class whose deficit a last pick spent may get one more visit,
-  // which its deficit carries into the next round.
+  // late.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       logic [NumClasses-1:0] ready;
@@ -140,25 +142,41 @@ module fl_egq_sched #(
     end
   end
 
+  // A pick that spends its class's deficit also ends the visit, and the port
+  // can be idle in the next cycle. A choice of that class made beside the
+  // pick is dropped, as it would give the class another visit on a spent
+  // deficit.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      choice_spent[p] = port_grant[p] && class_spent[p] && visit_class[p] == choice[p];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_pick_valid <= '0;
       class_pick       <= '0;
     end else begin
-      class_pick_valid <= choice_valid;
+      class_pick_valid <= choice_valid & ~choice_spent;
       class_pick       <= choice;
     end
   end
 
-  // Rounds refill every backlogged class and clear the idle ones, a pick
-  // charges its class, and a visit moves the pointer to its class
+  // Rounds refill every backlogged class and clear the idle ones, and a pick
+  // charges its class. A round is taken as soon as the visit is over, while
+  // its flow is still being appended, so the next choice is ready when the
+  // port turns idle. A visit moves the pointer to its class, and a round
+  // moves it one class on, as the class visited last has had its turn. The
+  // charged deficit is worked out beside the port pick, which only selects it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_deficit_q <= '0;
       class_pointer_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (port_idle[p] && class_round[p]) begin
+        deficit_t charged;
+        charged = class_deficit_q[p][visit_class[p]] - deficit_t'(port_len[p]);
+        if (visit_over[p] && class_round[p]) begin
           for (int c = 0; c < DrrClasses; c++) begin
             if (list_nonempty[p*NumClasses+c]) begin
               class_deficit_q[p][c] <= class_deficit_q[p][c] + class_refill_q[c];
@@ -167,12 +185,14 @@ module fl_egq_sched #(
             end
           end
         end
-        if (pick && pick_port == PortW'(p) && visit_class[p] < 3'(DrrClasses)) begin
-          class_deficit_q[p][visit_class[p]] <=
-              class_deficit_q[p][visit_class[p]] - deficit_t'(port_len[p]);
+        if (port_grant[p] && visit_class[p] < 3'(DrrClasses)) begin
+          class_deficit_q[p][visit_class[p]] <= charged;
         end
         if (port_idle[p] && pop_grant[p] && class_pick[p] < 3'(DrrClasses)) begin
           class_pointer_q[p] <= class_pick[p];
+        end else if (visit_over[p] && class_round[p]) begin
+          class_pointer_q[p] <= (class_pointer_q[p] == 3'(DrrClasses - 1)) ? '0 :
+                                                                              class_pointer_q[p] + 1'b1;
         end
       end
     end
@@ -200,17 +220,18 @@ module fl_egq_sched #(
       pending_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        logic [PendingW-1:0] added;
         logic [PendingW-1:0] sent;
-        added = (pick && pick_port == PortW'(p)) ?
-            PendingW'(port_len[p]) + PendingW'(WireOverhead) : '0;
+        logic [PendingW-1:0] left;
+        logic [PendingW-1:0] added;
         sent = '0;
         for (int k = 0; k < 2; k++) begin
           if (sent_valid[k] && sent_port[k] == PortW'(p)) begin
             sent += PendingW'(sent_bytes[k]);
           end
         end
-        pending_q[p] <= pending_q[p] + added - sent;
+        left  = pending_q[p] - sent;
+        added = left + PendingW'(port_len[p]) + PendingW'(WireOverhead);
+        pending_q[p] <= port_grant[p] ? added : left;
       end
     end
   end
@@ -238,7 +259,7 @@ module fl_egq_sched #(
       .rst_n      (rst_n),
       .req        (port_eligible),
       .accept     (1'b1),
-      .grant      (),
+      .grant      (port_grant),
       .grant_index(pick_port)
   );
 
@@ -254,25 +275,27 @@ module fl_egq_sched #(
     port_round = !pick && !waiting && (port_ready != '0) && job_ready;
   end
 
+  // The charged and refilled deficits are worked out beside the pick, so the
+  // grant only selects
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_deficit_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        deficit_t quantum;
-        deficit_t bound;
-        quantum = port_quantum_q[p];
-        bound   = port_bound_q[p];
+        deficit_t charged;
+        deficit_t summed;
+        deficit_t refilled;
+        charged  = port_deficit_q[p] - deficit_t'(port_len[p]) - deficit_t'(WireOverhead);
+        summed   = port_deficit_q[p] + port_quantum_q[p];
+        refilled = (summed > port_bound_q[p]) ? port_bound_q[p] : summed;
         // A port with nothing queued drops its deficit at once, so credit
         // left from an earlier backlog does not carry into the next one
-        if (pick && pick_port == PortW'(p)) begin
-          port_deficit_q[p] <= port_deficit_q[p] - deficit_t'(port_len[p]) -
-              deficit_t'(WireOverhead);
+        if (port_grant[p]) begin
+          port_deficit_q[p] <= charged;
         end else if (!port_busy[p]) begin
           port_deficit_q[p] <= '0;
         end else if (port_round && tx_port_ready[p]) begin
-          port_deficit_q[p] <= (port_deficit_q[p] + quantum > bound) ? bound :
-                                                                       port_deficit_q[p] + quantum;
+          port_deficit_q[p] <= refilled;
         end
       end
     end
