@@ -514,7 +514,7 @@ the design or in the benches, beyond the review findings above.
        first. The fixed seed above showed it.
      - The flow being appended counts for its list in the class choice.
      - fl_egq unit test seed 1 (strict priority case)
-     - Passed. That run then fails its class quanta case (known issue)
+     - Passed
    * - V11
      - With ``SEAL_WAIT`` at 65,535 a partial tail page was sealed about
        600 cycles after its VOQ's last packet. The seal timers stamped the
@@ -550,3 +550,21 @@ the design or in the benches, beyond the review findings above.
      - Top-level uniform test seed 3 over 200,000 cycles
      - Every port at 99.25 % to 100.45 % of its rate, no admission drop.
        The run fails on one resequencer timeout (known issue)
+   * - V14
+     - After a class round refilled the deficits, the class search of a port
+       started at the class visited last, which had just spent its turn and
+       took a second one at once. A choice made beside the pick that spent a
+       class could also give that class one more visit. Class 2 of the
+       class quanta case came out 116 bytes past its limit.
+     - A round moves the search one class on, and a choice of the class
+       that the pick beside it spends is dropped.
+     - fl_egq unit test seed 5
+     - Passed
+   * - V15
+     - Eight ports of 64-byte packets left 0.990 packets a cycle. The class
+       rounds of all ports fell together, so every port was between visits
+       in one cycle of each round.
+     - A port takes its class round while its flow is appended, a cycle
+       before it turns idle.
+     - fl_egq unit test seeds 4 and 9
+     - Passed
