@@ -46,15 +46,17 @@ SIM_FLAGS := --binary --assert --timing --timescale 1ns/1ps -Wno-fatal -Wno-lint
              -MAKEFLAGS OPT_FAST=-O2 $(WAIVERS)
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-# Coverage builds count lines, branches and cover points of every run
-COVERAGE  ?=
+# Coverage builds count lines, branches and cover points of every run, and
+# write their data also when a run stops on an error
+COVERAGE      ?=
+COVERAGE_STOP := -CFLAGS -DVL_USER_STOP dv/sim/coverage_stop.cpp
 ifneq ($(COVERAGE),)
-SIM_FLAGS += --coverage-line --coverage-user
+SIM_FLAGS += --coverage-line --coverage-user $(COVERAGE_STOP)
 RUN_FLAGS += +verilator+coverage+file+$(if $(LOG),$(LOG),$(BUILD)/seed$(SEED)).dat
 endif
 
 # Every simulation source; a change anywhere rebuilds the benches
-SIM_SOURCES := $(shell find rtl dv/unit dv/top dv/model -type f 2>/dev/null) Makefile
+SIM_SOURCES := $(shell find rtl dv/unit dv/top dv/model dv/sim -type f 2>/dev/null) Makefile
 
 # ----------------------------------------------------------------------------
 # Unit testbenches

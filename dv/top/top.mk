@@ -11,8 +11,8 @@ TOP_RTL     ?= rtl/fl_fic.f
 TOP_THREADS ?= 1
 TOP_FICS    := 8
 TOP_JOBS    := $(if $(filter-out 0,$(VJOBS)),$(VJOBS),$(shell nproc))
-TOP_DEPS    := $(shell find rtl dv/top dv/model -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \
-                 -o -name '*.c' -o -name '*.h' 2>/dev/null)
+TOP_DEPS    := $(shell find rtl dv/top dv/model dv/sim -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \
+                 -o -name '*.c' -o -name '*.cpp' -o -name '*.h' 2>/dev/null)
 
 TOP_VFLAGS  := --main --exe --timing --assert -O2 -j $(TOP_JOBS) --threads $(TOP_THREADS) \
                --hierarchical dv/top/tb_fic.vlt \
@@ -25,7 +25,8 @@ TOP_VFLAGS  := --main --exe --timing --assert -O2 -j $(TOP_JOBS) --threads $(TOP
 # because the coverage points of a hierarchy block crash the coverage write
 # at the end of the run.
 ifneq ($(COVERAGE),)
-TOP_VFLAGS  := $(filter-out --hierarchical dv/top/tb_fic.vlt,$(TOP_VFLAGS)) --coverage-line --coverage-user
+TOP_VFLAGS  := $(filter-out --hierarchical dv/top/tb_fic.vlt,$(TOP_VFLAGS)) --coverage-line --coverage-user \
+               $(COVERAGE_STOP)
 endif
 
 # Code that runs once at start-up is compiled without optimisation to
