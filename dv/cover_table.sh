@@ -7,7 +7,7 @@
 #
 # Reads the "cover NAME COUNT" lines that every top-level run prints and
 # lists, per cover point, the tests that hit it. A cover point no test hits
-# is listed as such.
+# is listed as such and fails the script.
 
 set -euo pipefail
 cd "$(dirname "$0")/.."
@@ -40,5 +40,6 @@ awk '
             else printf "%-24s %s\n", name, hits[name]
         }
         printf "%d of %d cover points hit\n", points - missed, points
+        exit (missed > 0 || points == 0)
     }
 ' "${logs[@]}"

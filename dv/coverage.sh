@@ -2,19 +2,32 @@
 # ============================================================================
 # coverage.sh : line and branch coverage of the RTL over the suite
 # ============================================================================
+#
+# Usage: dv/coverage.sh [LIST]    (default dv/tests.list)
+#
+# Runs the suite once on coverage builds, merges the data of every run
+# (failing runs included), and fails when lines or branches of rtl/ are under
+# 90 %, when a cover point of the top-level testbench is not hit, or when an
+# exclusion has no reason.
 
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
+list=${1:-dv/tests.list}
 out=build/coverage
-minimum=${COVERAGE_MIN:-90}
+exclusions=dv/coverage_exclusions.list
+minimum=90
 
 rm -rf "$out"
 mkdir -p "$out"
 
-# The suite runs on builds of its own, so the plain benches stay as they are
+# ----------------------------------------------------------------------------
+# Suite on coverage builds
+# ----------------------------------------------------------------------------
+
+# The coverage builds sit apart, so the plain benches stay as they are
 suite=0
-make --no-print-directory test BUILD="$out/build" COVERAGE=1 || suite=$?
+BUILD="$out/build" COVERAGE=1 dv/run_suite.sh "$list" || suite=$?
 
 shopt -s nullglob
 data=(build/suite/logs/*.dat)
@@ -22,54 +35,102 @@ if [ "${#data[@]}" -eq 0 ]; then
     echo "no coverage data written"
     exit 1
 fi
+echo "merging ${#data[@]} coverage files"
 verilator_coverage --write "$out/merged.dat" "${data[@]}"
 verilator_coverage --write-info "$out/coverage.info" "$out/merged.dat"
 
-# Only the files under rtl/ count, and each unit folder gets its own line
+# ----------------------------------------------------------------------------
+# Lines and branches of rtl/, per unit folder
+# ----------------------------------------------------------------------------
+
+# An exclusion line is "FILE[:FIRST[-LAST]] REASON", FILE relative to rtl/
 verdict=0
-awk -v minimum="$minimum" -F'[:,]' '
+awk -v minimum="$minimum" -v out="$out" '
+    FILENAME == ARGV[1] {
+        sub(/#.*/, "")
+        if ($0 ~ /^[[:space:]]*$/) next
+        if (NF < 2) { printf "exclusion without a reason: %s\n", $1; bad = 1; next }
+        spec = $1
+        file = spec; first = 0; last = 1e9
+        if (index(spec, ":")) {
+            file = substr(spec, 1, index(spec, ":") - 1)
+            range = substr(spec, index(spec, ":") + 1)
+            first = range + 0
+            last = index(range, "-") ? substr(range, index(range, "-") + 1) + 0 : first
+        }
+        excluded[++exclusions] = file SUBSEP first SUBSEP last
+        next
+    }
+    function skipped(path, line,    i, parts) {
+        for (i = 1; i <= exclusions; i++) {
+            split(excluded[i], parts, SUBSEP)
+            if (path == parts[1] && line >= parts[2] && line <= parts[3]) { dropped[i]++; return 1 }
+        }
+        return 0
+    }
     /^SF:/ {
         path = substr($0, 4)
         counted = (path ~ /(^|\/)rtl\//)
+        sub(/^.*rtl\//, "", path)
         unit = path
-        sub(/^.*rtl\//, "", unit)
         sub(/\/.*$/, "", unit)
         if (counted && !(unit in seen)) { seen[unit] = 1; order[++units] = unit }
+        next
     }
-    counted && /^DA:/ { lines++; unit_lines[unit]++; if ($3 > 0) { lines_hit++; unit_lines_hit[unit]++ } }
+    counted && /^DA:/ {
+        split(substr($0, 4), field, ",")
+        if (skipped(path, field[1] + 0)) next
+        lines++; unit_lines[unit]++
+        if (field[2] > 0) { lines_hit++; unit_lines_hit[unit]++ }
+        else print path ":" field[1] > (out "/missed_lines.txt")
+        next
+    }
     counted && /^BRDA:/ {
+        split(substr($0, 6), field, ",")
+        if (skipped(path, field[1] + 0)) next
         branches++; unit_branches[unit]++
-        if ($5 != "-" && $5 > 0) { branches_hit++; unit_branches_hit[unit]++ }
+        if (field[4] != "-" && field[4] > 0) { branches_hit++; unit_branches_hit[unit]++ }
+        else print path ":" field[1] " branch " field[3] > (out "/missed_branches.txt")
+        next
     }
     END {
         for (i = 1; i <= units; i++) {
             u = order[i]
-            printf "  %-12s lines %6d of %6d (%5.1f%%)  branches %6d of %6d (%5.1f%%)\n", u,
+            printf "  %-16s lines %6d of %6d (%5.1f%%)  branches %6d of %6d (%5.1f%%)\n", u,
                    unit_lines_hit[u], unit_lines[u], unit_lines[u] ? 100 * unit_lines_hit[u] / unit_lines[u] : 0,
                    unit_branches_hit[u], unit_branches[u],
                    unit_branches[u] ? 100 * unit_branches_hit[u] / unit_branches[u] : 0
         }
+        for (i = 1; i <= exclusions; i++) {
+            split(excluded[i], parts, SUBSEP)
+            if (!dropped[i]) { printf "exclusion matches no coverage point: %s\n", parts[1]; bad = 1 }
+        }
         line_pct = lines ? 100 * lines_hit / lines : 0
         branch_pct = branches ? 100 * branches_hit / branches : 0
-        printf "lines %d of %d (%.1f%%), branches %d of %d (%.1f%%)\n",
-               lines_hit, lines, line_pct, branches_hit, branches, branch_pct
-        exit (line_pct < minimum || branch_pct < minimum)
+        printf "lines %d of %d (%.1f%%), branches %d of %d (%.1f%%), %d exclusions\n",
+               lines_hit, lines, line_pct, branches_hit, branches, branch_pct, exclusions
+        exit (bad || lines == 0 || branches == 0 || line_pct < minimum || branch_pct < minimum)
     }
-' "$out/coverage.info" || verdict=1
+' "$exclusions" "$out/coverage.info" | tee "$out/summary.txt" || verdict=1
 
-# Cover points of the test plan and the tests that hit them
+# ----------------------------------------------------------------------------
+# Cover points of the top-level testbench
+# ----------------------------------------------------------------------------
+
 covers=0
-dv/cover_table.sh build/suite/logs || covers=1
+dv/cover_table.sh build/suite/logs | tee "$out/cover_points.txt" || covers=1
+
+# ----------------------------------------------------------------------------
+# Verdict
+# ----------------------------------------------------------------------------
 
 if [ "$suite" -ne 0 ]; then
-    echo "the suite failed, so coverage is incomplete"
-    exit 1
+    echo "the suite failed"
 fi
 if [ "$covers" -ne 0 ]; then
-    echo "no cover point tally in the suite logs"
-    exit 1
+    echo "a cover point is not hit, or no top-level run printed its tally"
 fi
 if [ "$verdict" -ne 0 ]; then
-    echo "coverage under $minimum%"
-    exit 1
+    echo "lines or branches under $minimum %, or a bad exclusion"
 fi
+[ "$suite" -eq 0 ] && [ "$covers" -eq 0 ] && [ "$verdict" -eq 0 ]
