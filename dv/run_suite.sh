@@ -102,9 +102,11 @@ run_one() {
             top) target=(top-run TEST="$name") ;;
             *) target=() ;;
         esac
+        # CPU seconds of the run go beside its log for the tally
+        local TIMEFORMAT='%U %S'
         if [ "${#target[@]}" -gt 0 ] &&
-            timeout "$limit" make --no-print-directory "${target[@]}" SEED="$seed" \
-                ARGS="$args" LOG="$log.run" > "$log" 2>&1; then
+            { time timeout "$limit" make --no-print-directory "${target[@]}" SEED="$seed" \
+                ARGS="$args" LOG="$log.run" > "$log" 2>&1; } 2> "$log.cpu"; then
             verdict=PASS
         fi
     fi
@@ -113,7 +115,9 @@ run_one() {
         <(sed -e 's/#.*//' "$known"); then
         [ "$verdict" = PASS ] && verdict=XPASS || verdict=KNOWN
     fi
-    printf '%-5s %-4s %-28s %4ds  %s\n' "$verdict" "$kind" "$id $args" $((SECONDS - start)) "$log"
+    local cpu
+    cpu=$(awk '{ printf "%d", $1 + $2 }' "$log.cpu" 2>/dev/null || true)
+    printf '%-5s %-4s %-28s %4ds %5ss CPU  %s\n' "$verdict" "$kind" "$id $args" $((SECONDS - start)) "${cpu:-0}" "$log"
     echo "$verdict" > "$out/results/$(printf '%03d' "$index")"
 }
 export -f run_one
@@ -121,9 +125,28 @@ export out limit known
 BROKEN_KEYS=$(printf '%s\n' "${!broken[@]}")
 export BROKEN_KEYS
 
+# The longest runs start first, so that none of them is left to run alone at
+# the end. dv/test_times.list gives the seconds of the long runs, and the
+# others follow in list order.
 for i in "${!tests[@]}"; do
     echo "$i ${tests[$i]}"
-done | xargs -d '\n' -n 1 -P "$jobs" bash -c 'run_one $1' _
+done | awk -v times=dv/test_times.list '
+    BEGIN {
+        while ((getline line < times) > 0) {
+            sub(/#.*/, "", line)
+            count = split(line, field)
+            if (count < 2) continue
+            key = field[2]
+            for (i = 3; i <= count; i++) key = key " " field[i]
+            seconds[key] = field[1] + 0
+        }
+    }
+    {
+        key = $3 "/" $4
+        for (i = 5; i <= NF; i++) key = key " " $i
+        printf "%d\t%d\t%s\n", (key in seconds) ? seconds[key] : 0, NR, $0
+    }
+' | sort -t $'\t' -k1,1nr -k2,2n | cut -f 3 | xargs -d '\n' -n 1 -P "$jobs" bash -c 'run_one $1' _
 
 # ----------------------------------------------------------------------------
 # Tally
@@ -141,5 +164,7 @@ fi
 if [ "$known_failures" -gt 0 ]; then
     echo "$known_failures known failures (listed in $known)"
 fi
+cpu=$(cat "$out"/logs/*.cpu 2>/dev/null | awk '{ total += $1 + $2 } END { printf "%.1f", total / 60 }')
+echo "the runs took $cpu CPU-minutes, builds not counted"
 echo "$passed passed, $failed failed" | tee "$out/summary.txt"
 [ "$failed" -eq 0 ]
