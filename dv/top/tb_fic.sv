@@ -653,6 +653,21 @@ module tb_fic #(
         fl_tb_cfg::cycles = 40000;
         parse_sizes("64:1500");
       end
+      "line_stall": begin
+        fl_tb_cfg::tx_stall = 0.3;
+        fl_tb_cfg::load = 0.5;
+        fl_tb_cfg::cycles = 36000;
+        parse_sizes("64:9216");
+      end
+      // Write responses come back within two cycles of the last beat, ahead
+      // of the write's own record in the memory port
+      "mem_fast": begin
+        fl_tb_cfg::mem_lat_min = 1;
+        fl_tb_cfg::mem_lat_max = 8;
+        fl_tb_cfg::load = 0.6;
+        fl_tb_cfg::cycles = 36000;
+        parse_sizes("64:9216");
+      end
       "bringup": begin
         fl_tb_cfg::bringup_check = 1;
         fl_tb_cfg::load = 0.2;
