@@ -1905,3 +1905,18 @@ err_reseq_timeout       A hole becomes visible at its card, so its timeout runs.
 reset_mid_traffic       A FIC is reset with data cells in flight or a packet open
                         on its line.
 ======================  ==========================================================
+
+``make coverage`` fails when a cover point is not hit by any run of the
+suite, unless ``dv/coverage_exclusions.list`` gives it as unreachable with
+its reason. The line stall test (``line_stall``) holds ``line_tx_ready`` low
+on 30 % of cycles for ``bp_line_tx``, and the fast memory test
+(``mem_fast``) answers writes within three cycles of their last beat, before
+``fl_mem`` has its record of the burst, for ``bp_mem_b``.
+
+``voq_empty_credit`` is excluded as unreachable. A flow is granted only
+while its merged ``demand`` plus ``returned`` exceeds ``granted``, and a VOQ
+never sends past ``recv - returned``. Every status built up to the first one
+that reports the VOQ empty therefore shows ``demand`` plus ``returned`` at
+most ``granted``, and control cells enter the fabric in the order they are
+built, so no grant newer than ``recv`` can be in the fabric when that status
+enters it.

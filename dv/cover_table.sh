@@ -7,7 +7,9 @@
 #
 # Reads the "cover NAME COUNT" lines that every top-level run prints and
 # lists, per cover point, the tests that hit it. A cover point no test hits
-# is listed as such and fails the script.
+# fails the script, unless dv/coverage_exclusions.list gives it as
+# unreachable ("cover NAME REASON"), and an excluded point that is hit fails
+# it too.
 
 set -euo pipefail
 cd "$(dirname "$0")/.."
@@ -25,6 +27,11 @@ if [ "${#logs[@]}" -eq 0 ]; then
 fi
 
 awk '
+    FILENAME == ARGV[1] {
+        sub(/#.*/, "")
+        if ($1 == "cover" && NF >= 3) excluded[$2] = 1
+        next
+    }
     FNR == 1 { test = "" }
     /^test [a-z_]+ seed [0-9]+/ && test == "" { test = $2 "/" $4 }
     $1 == "cover" && NF >= 3 {
@@ -36,10 +43,14 @@ awk '
         missed = 0
         for (i = 1; i <= points; i++) {
             name = order[i]
-            if (hits[name] == "") { missed++; printf "%-24s  not hit\n", name }
+            if (hits[name] != "") hit++
+            if (name in excluded) {
+                if (hits[name] != "") { stale++; printf "%-24s %s  (excluded as unreachable)\n", name, hits[name] }
+                else printf "%-24s  not hit, excluded as unreachable\n", name
+            } else if (hits[name] == "") { missed++; printf "%-24s  not hit\n", name }
             else printf "%-24s %s\n", name, hits[name]
         }
-        printf "%d of %d cover points hit\n", points - missed, points
-        exit (missed > 0 || points == 0)
+        printf "%d of %d cover points hit\n", hit, points
+        exit (missed > 0 || stale > 0 || points == 0)
     }
-' "${logs[@]}"
+' dv/coverage_exclusions.list "${logs[@]}"

@@ -43,12 +43,13 @@ verilator_coverage --write-info "$out/coverage.info" "$out/merged.dat"
 # Lines and branches of rtl/, per unit folder
 # ----------------------------------------------------------------------------
 
-# An exclusion line is "FILE[:FIRST[-LAST]] REASON", FILE relative to rtl/
+# An exclusion line is "FILE[:FIRST[-LAST]] REASON", FILE relative to rtl/.
+# Lines that start with "cover" name cover points (dv/cover_table.sh).
 verdict=0
 awk -v minimum="$minimum" -v out="$out" '
     FILENAME == ARGV[1] {
         sub(/#.*/, "")
-        if ($0 ~ /^[[:space:]]*$/) next
+        if ($0 ~ /^[[:space:]]*$/ || $1 == "cover") next
         if (NF < 2) { printf "exclusion without a reason: %s\n", $1; bad = 1; next }
         spec = $1
         file = spec; first = 0; last = 1e9
