@@ -43,7 +43,10 @@ verilator_coverage --write-info "$out/coverage.info" "$out/merged.dat"
 # Lines and branches of rtl/, per unit folder
 # ----------------------------------------------------------------------------
 
-# An exclusion line is "FILE[:FIRST[-LAST]] REASON", FILE relative to rtl/.
+# Lines and branches count once per source line, taken when any instance
+# takes them. A branch is an arm of an if, case or conditional operator, and
+# the simulator's block points are left to the line figure. An exclusion
+# line is "FILE[:FIRST[-LAST]] REASON", FILE relative to rtl/.
 # Lines that start with "cover" name cover points (dv/cover_table.sh).
 verdict=0
 awk -v minimum="$minimum" -v out="$out" '
@@ -88,13 +91,19 @@ awk -v minimum="$minimum" -v out="$out" '
     }
     counted && /^BRDA:/ {
         split(substr($0, 6), field, ",")
-        if (skipped(path, field[1] + 0)) next
-        branches++; unit_branches[unit]++
-        if (field[4] != "-" && field[4] > 0) { branches_hit++; unit_branches_hit[unit]++ }
-        else print path ":" field[1] " branch " field[3] > (out "/missed_branches.txt")
+        if (field[3] == "block" || skipped(path, field[1] + 0)) next
+        arm = path SUBSEP field[1] SUBSEP field[3]
+        if (!(arm in arm_unit)) { arm_unit[arm] = unit; arm_taken[arm] = 0 }
+        if (field[4] != "-" && field[4] > 0) arm_taken[arm] = 1
         next
     }
     END {
+        for (arm in arm_unit) {
+            u = arm_unit[arm]
+            branches++; unit_branches[u]++
+            if (arm_taken[arm]) { branches_hit++; unit_branches_hit[u]++ }
+            else { split(arm, parts, SUBSEP); print parts[1] ":" parts[2] " " parts[3] > (out "/missed_branches.txt") }
+        }
         for (i = 1; i <= units; i++) {
             u = order[i]
             printf "  %-16s lines %6d of %6d (%5.1f%%)  branches %6d of %6d (%5.1f%%)\n", u,
