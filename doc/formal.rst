@@ -30,6 +30,14 @@ only. A timeout, an undecided engine or an unreached cover point fails. Every
 proof has a cover task besides its proof task, so that a property cannot pass
 because the event it checks is unreachable within the depth.
 
+CI runs ``make formal`` as a step of its own after the suite, so that the
+proofs do not share the machine with simulations. The proofs run one after
+another and the two tasks of a proof side by side, so the step keeps two
+cores busy. Its wall time is about the sum over the proofs of the longer
+task, 13 minutes at the times in the table below, and the task limits bound
+it at 43 minutes (240, 280, 1,800 and 280 seconds). The limits are wall
+time, so a proof can time out on a machine that other jobs load heavily.
+
 The table below lists each proof with its depth and the result of one whole
 ``make formal`` run on the shared build machine, made while other builds ran
 beside it (load between 9 and 23 on 8 cores). The run took 788 seconds of
@@ -70,6 +78,30 @@ the times are the wall time of each task.
      - 2 cards (128 flows), 16-cell window
      - 14 cycles
      - passes, bounded (61 s); cover passes (16 s)
+
+A later whole run was made beside simulations and builds that loaded the
+machine to between 25 and 39 on 8 cores. It took 2,367 seconds of wall time
+and 4.5 CPU-minutes (263 s user, 8 s system, measured with the shell's
+``time`` around ``make formal``). Two tasks hit their wall-time limits
+there, so that run failed. The bounded check of ``credit`` had 68 seconds of
+process time when its 280-second limit ran out, and the cover task of
+``deq_credit`` reached ``c_send`` at step 20 after 795 seconds and was still
+writing the trace when its 1,800-second limit ran out. The following table
+gives the wall and process times that the proof tool reported for each task
+of that run.
+
+=============  ==========  =========  ==========  ============
+Proof          Task        Result     Wall time   Process time
+=============  ==========  =========  ==========  ============
+free_list      prove       passes     157 s       32 s
+free_list      cover       passes     12 s        2 s
+reseq          bmc         passes     119 s       34 s
+reseq          cover       passes     36 s        11 s
+deq_credit     bmc         passes     698 s       132 s
+deq_credit     cover       timeout    1,801 s     132 s
+credit         bmc         timeout    281 s       68 s
+credit         cover       passes     106 s       23 s
+=============  ==========  =========  ==========  ============
 
 2 Free list
 ===========
