@@ -1906,9 +1906,14 @@ reset_mid_traffic       A FIC is reset with data cells in flight or a packet ope
                         on its line.
 ======================  ==========================================================
 
-``make coverage`` fails when a cover point is not hit by any run of the
-suite, unless ``dv/coverage_exclusions.list`` gives it as unreachable with
-its reason. The line stall test (``line_stall``) holds ``line_tx_ready`` low
+``make coverage`` runs the suite once on coverage builds and merges the data
+of every run, failing runs included. It fails when the suite fails, when
+fewer than 90 % of the lines or of the branches of ``rtl/`` are covered, or
+when a cover point is not hit by any run. Lines and branches count once per
+source line, as covered when any instance covers them, and a branch is an
+arm of an ``if``, a ``case`` or a conditional operator.
+``dv/coverage_exclusions.list`` lists the lines and cover points left out,
+each with its reason. The line stall test (``line_stall``) holds ``line_tx_ready`` low
 on 30 % of cycles for ``bp_line_tx``, and the fast memory test
 (``mem_fast``) answers writes within three cycles of their last beat, before
 ``fl_mem`` has its record of the burst, for ``bp_mem_b``.
