@@ -659,7 +659,7 @@ module tb_fic #(
         fl_tb_cfg::cycles = 36000;
         parse_sizes("64:9216");
       end
-      // Write responses come back within two cycles of the last beat, ahead
+      // Write responses come back within three cycles of the last beat, ahead
       // of the write's own record in the memory port
       "mem_fast": begin
         fl_tb_cfg::mem_lat_min = 1;
