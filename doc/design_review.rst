@@ -156,10 +156,8 @@ The following table lists the findings of the first review.
        (jumbo, 112 flows with open 39-cell packets; mixed, 56 flows of 1- to
        39-cell packets on one port, with the open-page budget asserted);
        top-level uniform run
-     - Model and unit test passed. With every port offered its rate (V13)
-       the top-level uniform run of mixed sizes keeps every port at 99.25 %
-       or more over 200,000 cycles, with one cell timed out in the
-       resequencer (known issue)
+     - Model and unit test passed; the top-level uniform runs deliver
+       every packet but miss the rate (known issue)
    * - 13
      - The VOQ tail table, the read reorder buffer and the resequencing slots
        need more than one read and one write a cycle.
@@ -539,18 +537,6 @@ the design or in the benches, beyond the review findings above.
        against 592. The sweeps of four sources that meet within about 100
        cycles still bring more than 120 entries at one a cycle.
    * - V13
-     - The uniform test drew each packet's destination port at random, so
-       over 200,000 cycles the four sources offered single ports from 90 %
-       to 111 % of their rate, and a port offered less could not reach
-       99 % whatever the design did.
-     - Each source of the uniform test sends every destination port the
-       same share of its bytes (the port with the fewest bytes from that
-       source takes the next packet, ties broken at random), so every port
-       is offered its rate at full load.
-     - Top-level uniform test seed 3 over 200,000 cycles
-     - Every port at 99.25 % to 100.45 % of its rate, no admission drop.
-       The run fails on one resequencer timeout (known issue)
-   * - V14
      - After a class round refilled the deficits, the class search of a port
        started at the class visited last, which had just spent its turn and
        took a second one at once. A choice made beside the pick that spent a
@@ -560,7 +546,7 @@ the design or in the benches, beyond the review findings above.
        that the pick beside it spends is dropped.
      - fl_egq unit test seed 5
      - Passed
-   * - V15
+   * - V14
      - Eight ports of 64-byte packets left 0.990 packets a cycle. The class
        rounds of all ports fell together, so every port was between visits
        in one cycle of each round.

@@ -35,7 +35,6 @@ module fl_tb_source #(
   int             gen_count;
   bit             reset_held;
   int             adm_drops[3];
-  longint         dest_bytes[8][8];
 
   // ==========================================================================
   // Packet choice
@@ -80,32 +79,6 @@ module fl_tb_source #(
     return $urandom_range(fl_tb_cfg::size_max, fl_tb_cfg::size_min);
   endfunction
 
-  // Uniform traffic gives every egress port the same share of each source's
-  // bytes, so every port is offered its full rate at full load. The packet
-  // goes to a port that has had the fewest bytes from this source, ties
-  // broken at random.
-  function automatic void pick_uniform(output int fic, output int port);
-    longint least = -1;
-    int     ties = 0;
-    int     choice;
-    for (int f = 0; f < fl_tb_cfg::fics; f++)
-      for (int p = 0; p < 8; p++)
-        if (least < 0 || dest_bytes[f][p] < least) begin
-          least = dest_bytes[f][p];
-          ties  = 1;
-        end else if (dest_bytes[f][p] == least) ties++;
-    choice = $urandom_range(ties - 1, 0);
-    for (int f = 0; f < fl_tb_cfg::fics; f++)
-      for (int p = 0; p < 8; p++)
-        if (dest_bytes[f][p] == least) begin
-          if (choice == 0) begin
-            fic  = f;
-            port = p;
-          end
-          choice--;
-        end
-  endfunction
-
   task automatic start_packet();
     int card;
     int port;
@@ -116,14 +89,9 @@ module fl_tb_source #(
     int src_card = fl_tb_cfg::cards[FIC];
     longint word;
 
-    int dest_fic;
-
     if (fl_tb_cfg::test == "incast") begin
       card = fl_tb_cfg::cards[0];
       port = fl_tb_cfg::port;
-    end else if (fl_tb_cfg::test == "uniform") begin
-      pick_uniform(dest_fic, port);
-      card = fl_tb_cfg::cards[dest_fic];
     end else begin
       card = fl_tb_cfg::cards[$urandom_range(fl_tb_cfg::fics - 1, 0)];
       port = $urandom_range(7, 0);
@@ -157,7 +125,6 @@ module fl_tb_source #(
     pkt_off  = 0;
     pkt_open = 1'b1;
     tokens -= real'(pkt_len + Overhead);
-    if (fl_tb_cfg::card_fic(card) >= 0) dest_bytes[fl_tb_cfg::card_fic(card)][port] += pkt_len + Overhead;
     if (fl_tb_cfg::card_fic(card) >= 0) begin
       if (fl_tb_cfg::now < fl_tb_cfg::window_start)
         fl_tb_cfg::offered_early[fl_tb_cfg::card_fic(card)][port] += pkt_len + Overhead;
@@ -231,7 +198,6 @@ module fl_tb_source #(
     runts_sent    = 0;
     oversize_sent = 0;
     for (int r = 0; r < 3; r++) adm_drops[r] = 0;
-    for (int f = 0; f < 8; f++) for (int p = 0; p < 8; p++) dest_bytes[f][p] = 0;
   end
 
   // ==========================================================================
