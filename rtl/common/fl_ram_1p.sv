@@ -3,8 +3,9 @@
 // ============================================================================
 
 module fl_ram_1p #(
-    parameter  int Depth,
-    parameter  int Width,
+    parameter int Depth,
+    parameter int Width,
+    parameter int MacroMaxDepth = 64,
     localparam int AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk,
@@ -32,27 +33,33 @@ module fl_ram_1p #(
   localparam int MacroDepths[MacroTypes] = '{256, 64, 2048, 128, 256};
   localparam int MacroWidths[MacroTypes] = '{256, 256, 39, 64, 32};
 
-  // Least macro area that covers the array, then fewest macros. The function
-  // runs at elaboration only, so coverage does not count it.
+  // Fewest total bits that cover the array, then fewest macros, among the
+  // macros no deeper than MacroMaxDepth. The default of 64 keeps only the
+  // 64x256 macro, as the power rails of the others sit too close to their
+  // pins for the router. The function runs at elaboration only, so coverage
+  // does not count it.
   /* verilator coverage_off */
   function automatic int pick_macro();
     int best;
     longint best_bits;
     int best_tiles;
-    best       = 0;
+    best       = 1;
     best_bits  = 0;
     best_tiles = 0;
     for (int m = 0; m < MacroTypes; m++) begin
       int     rows;
       int     cols;
       longint bits;
-      rows = (Depth + MacroDepths[m] - 1) / MacroDepths[m];
-      cols = (Width + MacroWidths[m] - 1) / MacroWidths[m];
-      bits = longint'(rows) * cols * MacroDepths[m] * MacroWidths[m];
-      if (m == 0 || bits < best_bits || (bits == best_bits && rows * cols < best_tiles)) begin
-        best       = m;
-        best_bits  = bits;
-        best_tiles = rows * cols;
+      if (MacroDepths[m] <= MacroMaxDepth) begin
+        rows = (Depth + MacroDepths[m] - 1) / MacroDepths[m];
+        cols = (Width + MacroWidths[m] - 1) / MacroWidths[m];
+        bits = longint'(rows) * cols * MacroDepths[m] * MacroWidths[m];
+        if (best_bits == 0 || bits < best_bits ||
+            (bits == best_bits && rows * cols < best_tiles)) begin
+          best       = m;
+          best_bits  = bits;
+          best_tiles = rows * cols;
+        end
       end
     end
     return best;

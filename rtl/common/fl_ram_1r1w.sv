@@ -6,7 +6,7 @@ module fl_ram_1r1w #(
     parameter int Depth,
     parameter int Width,
     parameter bit EvenOddBanks = 1'b0,
-    parameter int RegfileMaxDepth = 128,
+    parameter int RegfileMaxDepth = 64,
     localparam int AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                clk,
@@ -28,8 +28,10 @@ module fl_ram_1r1w #(
   localparam int RegfileAreas[RegfileTypes] = '{275188, 229324, 82413};
 
   // Least macro area that covers the array, then fewest macros, among the
-  // register files no deeper than RegfileMaxDepth. The function runs at
-  // elaboration only, so coverage does not count it.
+  // register files no deeper than RegfileMaxDepth. The default of 64 leaves
+  // out the 128x64 register file, whose power rails sit too close to its pins
+  // for the router. The function runs at elaboration only, so coverage does
+  // not count it.
   /* verilator coverage_off */
   function automatic int pick_regfile();
     int best;

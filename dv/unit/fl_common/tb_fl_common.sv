@@ -292,7 +292,7 @@ module tb_fl_common;
         $bits(g_ram2p[4].u_check.u_dut.g_regfiles.g_row[1].g_col[3].g_32x46.u_macro.rdata_out),
         $bits(g_ram2p[6].u_check.u_dut.g_regfiles.g_row[15].g_col[0].g_128x64.u_macro.rdata_out),
         $bits(
-            g_ram2p[8].u_check.u_dut.g_banks.g_bank[1].u_bank.g_macros.g_row[3].g_col[0].g_128x64.u_macro.rd_out),
+            g_ram2p[8].u_check.u_dut.g_banks.g_bank[1].u_bank.g_macros.g_row[7].g_col[0].g_64x256.u_macro.rd_out),
         $bits(g_ram2p[9].u_check.u_dut.g_regfiles.g_row[0].g_col[1].g_64x64.u_macro.rdata_out));
   end
 `endif

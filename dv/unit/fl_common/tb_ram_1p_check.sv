@@ -4,7 +4,8 @@
 
 module tb_ram_1p_check #(
     parameter int Depth = 64,
-    parameter int Width = 32
+    parameter int Width = 32,
+    parameter int MacroMaxDepth = 2048
 ) (
     input  logic clk,
     output int   operations
@@ -27,8 +28,9 @@ module tb_ram_1p_check #(
   initial operations = 0;
 
   fl_ram_1p #(
-      .Depth(Depth),
-      .Width(Width)
+      .Depth        (Depth),
+      .Width        (Width),
+      .MacroMaxDepth(MacroMaxDepth)
   ) u_dut (
       .clk  (clk),
       .en   (en),

@@ -12,16 +12,21 @@ module tb_fl_common_macros;
 
   // Each size is chosen so the wrapper picks one mapping. The references to
   // the macro instances below fail the build when the wrapper picks another.
-  localparam int OnePortCount = 8;
-  localparam int OnePortDepths[OnePortCount] = '{512, 64, 4000, 128, 300, 600, 64, 100};
-  localparam int OnePortWidths[OnePortCount] = '{256, 512, 39, 64, 32, 32, 32, 32};
+  localparam int OnePortCount = 9;
+  localparam int OnePortDepths[OnePortCount] = '{512, 64, 4000, 128, 300, 600, 64, 100, 300};
+  localparam int OnePortWidths[OnePortCount] = '{256, 512, 39, 64, 32, 32, 32, 32, 32};
+
+  // The last one-port RAM keeps the default limit of 64 words
+  localparam int OnePortMaxDepths[OnePortCount] = '{
+      2048, 2048, 2048, 2048, 2048, 2048, 2048, 2048, 64
+  };
 
   localparam int TwoPortCount = 11;
   localparam int TwoPortDepths[TwoPortCount] = '{4096, 64, 32, 96, 8192, 1024, 60, 160, 2048, 60, 128};
   localparam int TwoPortWidths[TwoPortCount] = '{64, 100, 140, 46, 1, 64, 8, 30, 64, 67, 100};
   localparam bit TwoPortBanks[TwoPortCount] = '{0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0};
 
-  // The last RAM is limited to register files of 64 words
+  // The last RAM keeps the default limit of register files of 64 words
   localparam int TwoPortMaxDepths[TwoPortCount] = '{
       128, 128, 128, 128, 128, 128, 128, 128, 128, 128, 64
   };
@@ -32,8 +37,9 @@ module tb_fl_common_macros;
 
   for (genvar k = 0; k < OnePortCount; k++) begin : g_one_port
     tb_ram_1p_check #(
-        .Depth(OnePortDepths[k]),
-        .Width(OnePortWidths[k])
+        .Depth        (OnePortDepths[k]),
+        .Width        (OnePortWidths[k]),
+        .MacroMaxDepth(OnePortMaxDepths[k])
     ) u_check (
         .clk       (u_tb.clk),
         .operations(one_port_operations[k])
@@ -66,6 +72,7 @@ module tb_fl_common_macros;
   wire one_port_spare_row = g_one_port[5].u_check.u_dut.g_macros.g_row[2].g_col[0].g_256x32.u_macro.ce_in;
   wire [31:0] one_port_flops = g_one_port[6].u_check.u_dut.g_array.mem[63];
   wire [31:0] one_port_padded = g_one_port[7].u_check.u_dut.g_array.mem[127];
+  wire one_port_shallow = g_one_port[8].u_check.u_dut.g_macros.g_row[4].g_col[0].g_64x256.u_macro.ce_in;
 
   // Register files, one-port banks, flops for small arrays
   wire two_port_128x64 = g_two_port[0].u_check.u_dut.g_regfiles.g_row[31].g_col[0].g_128x64.u_macro.wen_in;
@@ -74,7 +81,7 @@ module tb_fl_common_macros;
   wire two_port_spare_row = g_two_port[3].u_check.u_dut.g_regfiles.g_row[2].g_col[0].g_32x46.u_macro.wen_in;
   wire two_port_deep = g_two_port[4].u_check.u_dut.g_regfiles.g_row[63].g_col[0].g_128x64.u_macro.wen_in;
   wire two_port_banks =
-      g_two_port[5].u_check.u_dut.g_banks.g_bank[1].u_bank.g_macros.g_row[3].g_col[0].g_128x64.u_macro.ce_in;
+      g_two_port[5].u_check.u_dut.g_banks.g_bank[1].u_bank.g_macros.g_row[7].g_col[0].g_64x256.u_macro.ce_in;
   wire [7:0] two_port_flops = g_two_port[6].u_check.u_dut.g_array.mem[63];
   wire two_port_five_rows = g_two_port[7].u_check.u_dut.g_regfiles.g_row[4].g_col[0].g_32x46.u_macro.wen_in;
   wire two_port_sixteen = g_two_port[8].u_check.u_dut.g_regfiles.g_row[15].g_col[0].g_128x64.u_macro.wen_in;
