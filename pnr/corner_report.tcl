@@ -20,6 +20,25 @@ foreach corner $::env(CORNERS) {
 }
 
 # ----------------------------------------------------------------------------
+# Worst paths and clock latency
+# ----------------------------------------------------------------------------
+
+# Kept apart from the slack report, which the reader parses
+set paths [file join $::env(REPORTS_DIR) 6_worst_paths.rpt]
+set chan [open $paths w]
+close $chan
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set chan [open $paths a]
+    puts $chan "corner $corner $check"
+    close $chan
+    report_checks -path_delay $delay -scenes $corner -format full_clock_expanded \
+      -fields {fanout cap slew} -digits 1 >> $paths
+  }
+}
+report_clock_skew -digits 1 >> $paths
+
+# ----------------------------------------------------------------------------
 # Nets without wires
 # ----------------------------------------------------------------------------
 
