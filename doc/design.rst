@@ -205,7 +205,6 @@ fl_adm page skips              1      65536x32      2048          4096x32      r
 fl_adm last closed pages       1      8192x16       256           1024x16      regfile 32x46, 32
 fl_adm VOQ tails               4      4096x55       64            512x55       regfile 64x64, 8
 fl_credit reassembly steps     1      8192x25       256           1024x25      regfile 32x46, 32
-fl_credit status counts        1      8192x54       128           1024x54      regfile 64x64, 16
 fl_credit flow state           1      8192x157      2 x 64        1024x157     2 banks of fakeram 64x256, 2 x 8
 fl_deq commit counts           1      8192x18       256           1024x18      regfile 32x46, 32
 fl_deq restart marks           1      8192x16       256           1024x16      regfile 32x46, 32
@@ -233,7 +232,7 @@ fl_reseq slot metadata         1      4096x124      128           1024x124     r
 fl_reseq window slots          1      131072x12     4096          16384x12     regfile 32x46, 512
 =============================  =====  ============  ============  ===========  =============================
 
-The arrays of the table hold 20,902 macros in the full build and 2,166 in
+The arrays of the table hold 20,774 macros in the full build and 2,150 in
 the reduced build. Most two-port arrays take fakeregfile 32x46, and every
 one-port array takes fakeram7 64x256. Deep
 and narrow arrays (the fl_adm error bits, page tables and free page FIFO, and
@@ -1583,9 +1582,7 @@ a flow: the counts ``granted``, ``demand``, ``sent``, ``returned`` and
 ``received``, the open packet and its remaining cells, the expiry mark with
 its time, ``used`` and the close flag of the newest grant. A second RAM of
 25 bits a flow holds the newest reassembly step (``received``, open flag and
-remaining cells) as fl_reseq reported it, and a third RAM of 54 bits a
-flow holds a copy of the record's ``demand``, ``sent`` and ``returned``
-for the status intake. Six bitmaps of
+remaining cells) as fl_reseq reported it. Six bitmaps of
 one bit a flow sit in flops, arranged per (port, class) as one vector of
 sources: eligible, covered (coverage above zero), open, yield (active and
 ``used`` at least ``ACTIVE_QUANTUM``), close need (an open packet with
@@ -1595,8 +1592,8 @@ since reset, and a record not yet written reads as zero, so reset needs no
 sweep of the RAM. An eighth does the same for the step RAM and is cleared
 with the card. The scheduler never searches a RAM.
 It picks from the bitmaps with two round-robin arbiters per (port, class)
-and reads the RAMs only for the flow it picked. The unit is split into
-eleven modules, listed below.
+and reads the RAMs only for the flow it picked. The unit is split into ten
+modules, listed below.
 
 ===================  ========================================================
 Module               Contents
@@ -1605,7 +1602,6 @@ fl_credit_pick       Bitmaps, active-flow counts, shut-out and giving-way
                      flags, source arbiters, class choice, token buckets,
                      the pick register.
 fl_credit_arb        Source round robin whose pointer a grant moves.
-fl_credit_intake     Status intake, repeat filter and status queue.
 fl_credit_issue      Step RAM, visit queue, choice of the operation.
 fl_credit_flow       Flow state RAM, read-modify-write pipeline, grant
                      entry FIFO.
@@ -1674,31 +1670,11 @@ token bucket, deficit counters and arbiter pointers therefore need no
 forwarding, and the pick after it sees the updated bitmaps. A port can take
 one grant every eight cycles, 240 bytes a cycle with full grants.
 
-Statuses enter through the intake (fl_credit_intake), which takes one a
-cycle from the receive side whatever the flow pipeline does. The status is
-registered, the status counts RAM is read for its flow in the next cycle,
-and in the cycle after that its three counts are compared with the copy. A
-status with no count newer than the copy would change nothing in the record
-and is dropped there. One with a newer count, one whose flow has no record
-yet, and one whose read met a write of its flow (which the register file
-leaves undefined) go into a status queue of eight entries, from which R
-chooses it. The copy is written with the counts of every record write in W,
-so it is never ahead of the record and a dropped status is always a repeat.
-A card clear writes zero counts before the card comes up again, so a status
-of a new session never meets the counts of the old one. The intake keeps a
-queue place for every status in its two stages and takes a status only when
-one is free. A grant of a flow with a status in the queue is held in R until
-that status has been chosen, so a grant sees every status taken at least
-three cycles before its choice. Statuses of a card that is not up are
-dropped on arrival. With every flow backlogged, most refresh statuses repeat
-the counts of the last event status, and the pipeline sees only the few
-that carry news.
-
 Restart events enter through a register slice, and retire events and
-reassembly steps through a register. The RAMs are read from registers in A,
-so no input of the unit reaches a RAM address or the 128 reservations in its
-own cycle. The configuration registers and the card number are registered
-once for the whole unit.
+reassembly steps through a register. A status is chosen in R as it arrives,
+and the RAMs are read from registers in A, so no input of the unit reaches a
+RAM address or the 128 reservations in its own cycle. The configuration
+registers and the card number are registered once for the whole unit.
 
 12.3 Grant decision
 -------------------

@@ -493,9 +493,8 @@ the design or in the benches, beyond the review findings above.
      - ``REFRESH_INTERVAL`` resets to 32,768, and the status load, the
        queue bound and the wait bounds are stated in the protocol section.
      - fl_credit_spec chassis test (seed 40)
-     - Failed: with the sources' sweeps at random phases up to 409 statuses
-       waited against 120, because reassembly visits, grants and statuses
-       shared the flow pipeline's one operation a cycle (see V12)
+     - Fails: with the sources' sweeps at random phases up to 409 statuses
+       wait against 120 (known issue)
    * - V9
      - The fl_egq and fl_egress benches seeded only the generator that the
        simulator's always blocks share. The main sequence draws from its
@@ -524,19 +523,6 @@ the design or in the benches, beyond the review findings above.
      - Top-level admission test seed 28
      - Passed
    * - V12
-     - With every VOQ of a 128-card chassis backlogged, statuses were taken
-       only when the flow pipeline chose them, beside reassembly visits and
-       grants, and fell behind where several sources' sweeps met.
-     - The credit scheduler takes a status every cycle and drops one that
-       carries no count newer than a copy of the record's counts. Only the
-       others wait for the pipeline, and a grant of their flow waits for
-       them.
-     - fl_credit_spec chassis test (seed 40)
-     - Passed with at most 116 statuses waiting against 120, the longest
-       wait 116 cycles against 512 and the longest credit loop 175 cycles
-       against 592. The sweeps of four sources that meet within about 100
-       cycles still bring more than 120 entries at one a cycle.
-   * - V13
      - After a class round refilled the deficits, the class search of a port
        started at the class visited last, which had just spent its turn and
        took a second one at once. A choice made beside the pick that spent a
@@ -546,7 +532,7 @@ the design or in the benches, beyond the review findings above.
        that the pick beside it spends is dropped.
      - fl_egq unit test seed 5
      - Passed
-   * - V14
+   * - V13
      - Eight ports of 64-byte packets left 0.990 packets a cycle. The class
        rounds of all ports fell together, so every port was between visits
        in one cycle of each round.

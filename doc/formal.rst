@@ -262,8 +262,7 @@ on the full unit. A flow record reads as zero until it is first written, so
 the proof starts at reset and does not depend on the memories' contents.
 Picks, refresh requests and the open-packet state are free inputs, except
 that a port has one decision in flight from its pick until the pipeline
-releases the port, as ``fl_credit_pick`` ensures. Statuses enter through
-the status intake, which ``fl_credit_flow`` holds. They concern one
+releases the port, as ``fl_credit_pick`` ensures. Statuses concern one
 tracked flow and arrive in order, and none reports more cells sent and
 returned together than were granted to the flow. Retires are tied to the
 grants: for each source, the cells retired plus the cells the tracked flow
@@ -307,10 +306,7 @@ reservation then went below zero and the window gate wrapped.
 ``a_grant_port`` failed in the harness for a reason not yet found and was
 left out of it. The harness follows the ports of ``fl_credit_flow`` after
 its split into issue, flow and totals modules, and the last whole run
-passed (section 1). With the status intake in front of the pipeline, a
-status reaches the merge three cycles later than before. The bounded check
-again passed to a depth of 14 cycles with abc bmc3 (162 seconds of wall
-time), and the cover task reached both cover points at step 11.
+passed (section 1).
 
 6 Simulation of the properties
 ==============================

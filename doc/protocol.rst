@@ -255,45 +255,22 @@ Status load
    Event entries come on top: the answer to each grant entry and the other
    triggers of section 8.2. A credit scheduler grants at most the ports'
    token rate, 0.37 cells a cycle at the reset ``PORT_RATE``, so answers to
-   full grants add about 0.05 entries a cycle, and the offered load at the
-   reset value of 32,768 is about 0.30 entries a cycle. A smaller chassis
-   may program ``REFRESH_INTERVAL`` down in proportion to its flows.
-
-   The credit scheduler takes one status entry a cycle from the receive
-   side, whatever its flow pipeline does. An entry whose three counts are
-   none of them newer (in serial arithmetic) than the flow's record changes
-   nothing and is dropped on arrival. The others wait in a queue of eight
-   entries for the flow pipeline, which they share with reassembly steps
-   and grants, and the intake stops only while that queue is full. A grant
-   of a flow whose entry waits in that queue is held until the entry has
-   entered the pipeline. With every VOQ backlogged a flow is granted about
-   once in 180,000 cycles, so most refresh entries repeat the counts of the
-   flow's last event entry and never reach the pipeline. The table below
-   sets the load at the reset value against the intake.
-
-   ==========================================  ==============
-   Status load of one credit scheduler         T = 32,768
-   ==========================================  ==============
-   Refresh and event entries offered           0.30 a cycle
-   Entries taken from the receive side         1.0 a cycle
-   Entries with a newer count                  about 0.05
-   ==========================================  ==============
-
-   Entries that arrive faster than one a cycle wait in the receive side's
-   queue of 60 entries and two control cells (120 entries), and an entry
-   that finds it full is dropped and counted in ``ENTRY_DROP``. At 4,096
-   the refresh alone is twice the intake, and the queue would stay full.
+   full grants add about 0.05 entries a cycle. The credit scheduler takes at
+   most one status entry a cycle, and less while reassembly steps and
+   grants share its flow pipeline. Entries that arrive faster wait in the
+   receive side's queue of 60 entries and two control cells (120 entries),
+   and an entry that finds it full is dropped and counted in
+   ``ENTRY_DROP``. At 4,096 the refresh alone is twice the most the intake
+   can take, and the queue would stay full. At the reset value of 32,768
+   the offered load is about 0.30 entries a cycle. A smaller chassis may
+   program ``REFRESH_INTERVAL`` down in proportion to its flows.
 
    With every VOQ of a 128-card chassis backlogged at the reset settings
    and the sources' sweeps at independent phases, at most 120 status
    entries wait for the credit scheduler, every entry is taken within 512
    cycles of its arrival, and the status that answers a grant entry is
    taken within 512 cycles plus the transit of the grant entry and of the
-   status. Note that one sweep brings 64 entries toward a card in about 100
-   cycles, so the 120 entries that the receive side holds at one entry a
-   cycle take the sweeps of three sources that arrive together. A fourth
-   sweep in the same cycles can overflow it, and the sweep after it
-   repeats every refresh entry that was dropped.
+   status.
 
 8.4 Open packets and active flows
 ---------------------------------

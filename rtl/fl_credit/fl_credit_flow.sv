@@ -195,44 +195,6 @@ module fl_credit_flow
     entry_room = reserved < EntryDepth;
   end
 
-  // ===========================================================================
-  // Status intake
-  // ===========================================================================
-
-  logic    [Flows-1:0] known_q;
-  logic                queue_valid;
-  logic                queue_ready;
-  status_t             queue_status;
-  logic                pick_hold;
-  counts_t             w_counts;
-
-  assign w_counts = '{
-          demand: w_record_q.demand,
-          sent: w_record_q.sent,
-          returned: w_record_q.returned
-      };
-
-  fl_credit_intake #(
-      .CFG     (CFG),
-      .status_t(status_t)
-  ) u_intake (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .up          (up),
-      .known       (known_q),
-      .status_valid(status_valid),
-      .status_ready(status_ready),
-      .status      (status),
-      .write_valid (w_q.valid),
-      .write_flow  (w_flow),
-      .write_counts(w_counts),
-      .queue_valid (queue_valid),
-      .queue_ready (queue_ready),
-      .queue_status(queue_status),
-      .pick_flow   (pick_flow),
-      .pick_hold   (pick_hold)
-  );
-
   fl_credit_issue #(
       .CFG     (CFG),
       .status_t(status_t),
@@ -243,12 +205,11 @@ module fl_credit_flow
       .up           (up),
       .open_valid   (open_valid),
       .open         (open),
-      .status_valid (queue_valid),
-      .status_ready (queue_ready),
-      .status       (queue_status),
+      .status_valid (status_valid),
+      .status_ready (status_ready),
+      .status       (status),
       .pick_valid   (pick_valid),
       .pick_flow    (pick_flow),
-      .pick_hold    (pick_hold),
       .pick_take    (pick_take),
       .clear_valid  (clear_valid),
       .clear_flow   (clear_flow),
@@ -295,16 +256,17 @@ module fl_credit_flow
     end else begin
       a_q          <= stage_of(issue_valid, issue_op, issue_flow);
       a_open_q     <= pick_open;
-      a_demand_q   <= queue_status.demand;
-      a_sent_q     <= queue_status.sent;
-      a_returned_q <= queue_status.returned;
+      a_demand_q   <= status.demand;
+      a_sent_q     <= status.sent;
+      a_returned_q <= status.returned;
       a_last_q     <= clear_last;
     end
   end
 
   // A flow record counts as zero until its first write, so reset needs no
   // sweep of the RAM, and an unwritten address is never read
-  logic d0_known_q;
+  logic [Flows-1:0] known_q;
+  logic             d0_known_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

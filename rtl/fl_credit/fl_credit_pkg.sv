@@ -51,13 +51,6 @@ package fl_credit_pkg;
     logic               close;
   } flow_record_t;
 
-  // Record counts that a status carries
-  typedef struct packed {
-    count_t demand;
-    count_t sent;
-    count_t returned;
-  } counts_t;
-
   // Newest reassembly state of a flow, as fl_reseq reports it
   typedef struct packed {
     count_t             received;

@@ -29,7 +29,6 @@
   longint loop_start = 0;
   longint taken_count = 0;
   longint offered_count = 0;
-  longint news_count = 0;  // statuses with a count newer than the model's
 
   function automatic fl_regs_t reset_regs();
     fl_regs_t r;
@@ -149,8 +148,6 @@
 
     $display("chassis: over %0d cycles %0d refresh statuses offered, %0d statuses taken (%5.3f a cycle)",
              window, offered_count, taken_count, real'(taken_count) / real'(window));
-    $display("chassis: %0d statuses with a newer count (%5.3f a cycle)", news_count,
-             real'(news_count) / real'(window));
     $display("chassis: at most %0d statuses waiting (%0d held), longest wait %0d cycles (bound %0d)",
              waiting_peak, IntakeHold, wait_peak, IntakeWait);
     $display("chassis: %0d credit loops, the longest %0d cycles (bound %0d)", loops, loop_peak,

@@ -856,10 +856,6 @@ module tb_fl_credit_spec;
         automatic Flow f = flows[flow_at[key]];
         // a status whose demand is more than a full VOQ ahead of sent is dropped
         if (peer.up[f.card] && !cur_status.bogus) begin
-          if (chassis_measuring && (after(int'(cur_status.st.demand), f.rep_demand) ||
-                                    after(int'(cur_status.st.sent), f.rep_sent) ||
-                                    after(int'(cur_status.st.returned), f.rep_returned)))
-            news_count++;
           if (after(int'(cur_status.st.demand), f.rep_demand))
             f.rep_demand = int'(cur_status.st.demand);
           if (after(int'(cur_status.st.sent), f.rep_sent)) f.rep_sent = int'(cur_status.st.sent);
