@@ -890,6 +890,15 @@ module tb_fl_credit;
     if (ratio < 0.95 || ratio > 1.05) fail($sformatf("%s share off by more than 5%%", what));
   endtask
 
+  // After settling, every open packet of the first sources has completed
+  task automatic check_no_open_packet(int sources);
+    for (int s = 0; s < sources; s++) begin
+      for (int f = 0; f < Flows; f++) begin
+        if (flow_open[s][f]) fail($sformatf("flow %0d.%0d left with an open packet", s, f));
+      end
+    end
+  endtask
+
   task automatic settle_check(int budget);
     int done;
     for (int i = 0; i < budget; i++) begin
@@ -1049,11 +1058,7 @@ module tb_fl_credit;
     end
     for (int p = 0; p < NumPorts; p++) regs.port_rate[p] = 24'(200 << 16);
     settle_check(400000);
-    for (int s = 0; s < 7; s++) begin
-      for (int f = 0; f < Flows; f++) begin
-        if (flow_open[s][f]) fail($sformatf("flow %0d.%0d left with an open packet", s, f));
-      end
-    end
+    check_no_open_packet(7);
     $display("%0d jumbo packets completed", packets);
   endtask
 
@@ -1098,11 +1103,7 @@ module tb_fl_credit;
     regs.port_rate[0] = 24'(200 << 16);
     drain_cells_per_100 = 100;
     settle_check(400000);
-    for (int s = 0; s < 7; s++) begin
-      for (int f = 0; f < Flows; f++) begin
-        if (flow_open[s][f]) fail($sformatf("flow %0d.%0d left with an open packet", s, f));
-      end
-    end
+    check_no_open_packet(7);
     $display("%0d packets completed", packets);
   endtask
 
