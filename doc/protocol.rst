@@ -483,6 +483,54 @@ Bring-up
    lifetime, or a smaller chassis, may program smaller values before
    traffic, and the bounds scale with them.
 
+Late grants
+   A grant entry can reach a card after the VOQ it names has lost the state
+   the grant was sized for, or shortly before it does. The entry is dropped
+   when the card that sent it is not up, and is otherwise applied as any
+   grant entry. A dropped entry leaves ``recv``, ``close`` and the balance as
+   they are, owes no status entry and is counted in no register
+   (``ENTRY_DROP`` counts only entries that find the queue full). With A the
+   card of the VOQ and B its destination card, the table below gives the
+   outcome of a grant entry that B sent before the event.
+
+   ========================  ==================================================
+   Event                     Grant entry of B's earlier session arriving at A
+   ========================  ==================================================
+   B unreachable from A      Applied while B is still up at A. The VOQ keeps
+                             the balance but sends nothing toward an
+                             unreachable card, and the clear at the end of
+                             the quarantine sets it to zero. From the time A
+                             marks B down, every grant entry from B is
+                             dropped, before and after the clear, until B
+                             acknowledges a request of A. A card that A cannot
+                             reach may still reach A and resend its grants
+                             with each refresh sweep, so such entries keep
+                             arriving after the clear. B acknowledges only at
+                             the end of its own quarantine of A's request,
+                             ``L + T`` after the request, when no entry B sent
+                             before the request is left in the fabric.
+   B restarts                Arrives within ``L`` of B's reset, while B is
+                             still up at A, and is applied. Cells that the VOQ
+                             sends on it reach B while A is not up there, so B
+                             drops them and their packets are lost. A clears
+                             the VOQ at the end of its quarantine of B's
+                             request, at least ``3L + 2T + L + T`` after B's
+                             reset, when no entry of B's earlier session is
+                             left in the fabric.
+   A resets                  Dropped, because B is not up at A from A's reset
+                             until B acknowledges A's request. As in the
+                             first case, that acknowledgement comes after
+                             every entry B sent before the request had left
+                             the fabric (section 8.7, control entries from a
+                             peer that is down).
+   ========================  ==================================================
+
+   In each case the VOQ sends nothing toward B after its clear until a grant
+   entry of B's new session arrives, its first status after the clear
+   reports ``sent`` and ``returned`` of zero, and its first cell toward B
+   carries flow cell count 0. An entry that outlives ``L`` is outside this
+   specification, as for every restart bound.
+
 8.6 Model check
 ---------------
 
