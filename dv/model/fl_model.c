@@ -1734,6 +1734,27 @@ void fl_model_reset_fic(int fic, long long reset_start) {
   }
 }
 
+/* A card that took a source down brings it back with a new session, neither
+   card having reset. Toward that card the source's cells of the old session,
+   and the VOQ credit counts, are treated as at a reset of the card. */
+void fl_model_session_restart(int src_fic, int dst_fic) {
+  int src = g_card_of[src_fic & 7];
+  int dst = g_card_of[dst_fic & 7];
+  int key;
+  g_old_session[src][dst] = 1;
+  for (key = 0; key < FL_FLOW_KEYS; key++) {
+    fl_flow_t *f = g_flows[key];
+    uint32_t   i;
+    if (!f || f->src != src || f->dst != dst) continue;
+    for (i = 0; i < f->npkt; i++)
+      if (f->pkt[i].fate == FL_FATE_SEEN) f->pkt[i].excused = 1;
+    if (f->patch) f->patch->old_session = 1;
+    for (i = 0; i < 256; i++)
+      if (f->hold[i]) f->hold[i]->old_session = 1;
+    fl_voq_clear(f, 0);
+  }
+}
+
 /* ==========================================================================
  * Scoreboard
  * ========================================================================== */

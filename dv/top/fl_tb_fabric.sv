@@ -31,6 +31,7 @@ module fl_tb_fabric #(
     int          src;
     int          ctype;
     longint      t_in;
+    bit          late;
   } held_t;
 
   // ==========================================================================
@@ -133,6 +134,7 @@ module fl_tb_fabric #(
   int          cov_crc;
   int          cov_fc;
   int          cov_hole_shown;
+  int          cov_late_grant[3];
 
   // ==========================================================================
   // Set-up
@@ -500,6 +502,170 @@ module fl_tb_fabric #(
   endfunction
 
   // ==========================================================================
+  // Grants held across a session event
+  // ==========================================================================
+
+  // Control cells with a grant entry from late_src to late_dst that enter a
+  // plane in [late_from, late_until) wait beside it until late_release. A
+  // grant entry delivered from late_after on counts for cover point
+  // late_form (0 card taken down, 1 card restarted, 2 source reset).
+  typedef struct {
+    held_t h;
+    int    plane;
+  } late_t;
+
+  localparam int LateCells = 4;
+
+  late_t       late_q       [$];
+  int          late_src     = -1;
+  int          late_dst     = -1;
+  int          late_form    = -1;
+  longint      late_from    = -1;
+  longint      late_until   = -1;
+  longint      late_release = -1;
+  longint      late_after   = -1;
+  int          late_taken   = 0;
+  int          late_entries = 0;
+
+  function automatic int grant_entries(bit [2047:0] cell_bits);
+    int count = 0;
+    for (int e = 0; e < int'(cell_bits[53:49]) && e < 30; e++) if (cell_bits[96+64*e+:4] == 4'd2) count++;
+    return count;
+  endfunction
+
+  function automatic void late_hold(int src, int dst, int form, longint take_from, longint take_until,
+                                    longint free_at, longint count_from);
+    if (free_at - take_from >= fl_tb_cfg::lifetime)
+      fl_tb_cfg::fail($sformatf("a grant held from %0d to %0d would outlive the fabric's lifetime", take_from, free_at));
+    late_src     = src;
+    late_dst     = dst;
+    late_form    = form;
+    late_from    = take_from;
+    late_until   = take_until;
+    late_release = free_at;
+    late_after   = count_from;
+    $display("[%0d] fabric: grants from FIC %0d to FIC %0d entering from %0d to %0d are held until %0d",
+             fl_tb_cfg::now, src, dst, take_from, take_until, free_at);
+  endfunction
+
+  function automatic bit late_take(int l, int f, int g, held_t h);
+    late_t entry;
+    if (f != late_src || g != late_dst || fl_tb_cfg::now < late_from || fl_tb_cfg::now >= late_until) return 1'b0;
+    if (late_taken >= LateCells || grant_entries(h.cell_bits) == 0) return 1'b0;
+    h.late      = 1'b1;
+    entry.h     = h;
+    entry.plane = l;
+    late_q.push_back(entry);
+    late_taken++;
+    $display("[%0d] fabric: holding a control cell with %0d grant entries from FIC %0d to FIC %0d on plane %0d",
+             fl_tb_cfg::now, grant_entries(h.cell_bits), f, g, l);
+    return 1'b1;
+  endfunction
+
+  // Held cells go to the head of their plane's queue, still within their
+  // lifetime
+  function automatic void late_free();
+    while (late_q.size() > 0) begin
+      late_t entry = late_q.pop_front();
+      if (!plane_up[entry.plane]) continue;
+      queue_q[entry.plane][late_dst].push_front(entry.h);
+      held_from[entry.plane][entry.h.src]++;
+    end
+    late_release = -1;
+  endfunction
+
+  function automatic void late_out(int g, held_t h);
+    int entries = grant_entries(h.cell_bits);
+    $display("[%0d] fabric: a held control cell with %0d grant entries from FIC %0d reaches FIC %0d (entered at %0d)",
+             fl_tb_cfg::now, entries, h.src, g, h.t_in);
+    if (fl_tb_cfg::now < late_after || late_form < 0) return;
+    late_entries += entries;
+    cov_late_grant[late_form] += entries;
+  endfunction
+
+  // ==========================================================================
+  // Credit of each session
+  // ==========================================================================
+
+  // Per source FIC s, destination FIC d and flow ({class, port}): the newest
+  // granted that d's current session delivered to s, and the data cells s
+  // sent in its current session toward d. A session's grants count from
+  // grant_epoch, or from d's next acknowledgement to s while ack_wait is
+  // set. Its cells count from s's first data cell toward d numbered 0 with
+  // no earlier cell named.
+  bit          credit_check = 1'b0;
+  int          session_granted[FICS][FICS][64];
+  int          session_sent   [FICS][FICS][64];
+  longint      grant_epoch    [FICS][FICS];
+  bit          ack_wait       [FICS][FICS];
+  bit          sent_wait      [FICS][FICS];
+  int          credit_compared = 0;
+  int          credit_spent    = 0;
+
+  function automatic void session_restart(int s, int d, bit wait_ack);
+    for (int k = 0; k < 64; k++) begin
+      session_granted[s][d][k] = 0;
+      session_sent[s][d][k]    = 0;
+    end
+    grant_epoch[s][d] = fl_tb_cfg::now;
+    ack_wait[s][d]    = wait_ack;
+    sent_wait[s][d]   = 1'b1;
+  endfunction
+
+  // A reset of r ends its sessions with every card, itself included. Its
+  // own grants start again at once, those of a peer that keeps running only
+  // with the peer's acknowledgement at the end of its quarantine of r.
+  function automatic void session_reset(int r);
+    session_restart(r, r, 1'b0);
+    for (int x = 0; x < fl_tb_cfg::fics; x++)
+      if (x != r) begin
+        session_restart(x, r, 1'b0);
+        session_restart(r, x, fic_rst_n[x]);
+      end
+  endfunction
+
+  function automatic int session_total(int s, int d);
+    int sum = 0;
+    for (int k = 0; k < 64; k++) sum += session_sent[s][d][k];
+    return sum;
+  endfunction
+
+  function automatic void session_ctrl_in(int d, bit [2047:0] cell_bits);
+    int s = fl_tb_cfg::card_fic(int'(cell_bits[15:9]));
+    if (s < 0 || cell_bits[71:70] != 2'd2 || !ack_wait[s][d]) return;
+    ack_wait[s][d]    = 1'b0;
+    grant_epoch[s][d] = fl_tb_cfg::now;
+  endfunction
+
+  function automatic void session_grants(int s, held_t h);
+    int d = h.src;
+    if (ack_wait[s][d] || h.t_in < grant_epoch[s][d]) return;
+    for (int e = 0; e < int'(h.cell_bits[53:49]) && e < 30; e++) begin
+      bit [63:0] word = h.cell_bits[96+64*e+:64];
+      int        flow = int'(word[9:4]);
+      if (word[3:0] == 4'd2 && int'(word[27:10]) > session_granted[s][d][flow])
+        session_granted[s][d][flow] = int'(word[27:10]);
+    end
+  endfunction
+
+  function automatic void session_data(int s, bit [2047:0] cell_bits);
+    int d = fl_tb_cfg::card_fic(int'(cell_bits[15:9]));
+    int flow = int'(cell_bits[35:30]);
+    if (d < 0) return;
+    if (sent_wait[s][d]) begin
+      if (cell_bits[29:16] != 0 || cell_bits[68] || cell_bits[79]) return;
+      sent_wait[s][d] = 1'b0;
+    end
+    session_sent[s][d][flow]++;
+    if (!credit_check) return;
+    credit_compared++;
+    if (session_sent[s][d][flow] == session_granted[s][d][flow]) credit_spent++;
+    if (session_sent[s][d][flow] > session_granted[s][d][flow])
+      fl_tb_cfg::fail($sformatf("FIC %0d sent cell %0d of flow p%0d c%0d toward FIC %0d of this session, which granted %0d",
+                                s, session_sent[s][d][flow], flow % 8, flow / 8, d, session_granted[s][d][flow]));
+  endfunction
+
+  // ==========================================================================
   // Intake from a FIC
   // ==========================================================================
 
@@ -519,8 +685,10 @@ module fl_tb_fabric #(
     h.ctype = ctype;
     h.t_in  = fl_tb_cfg::now;
     h.id    = 0;
+    h.late  = 1'b0;
     if (ctype == 2) begin
       ctrl_cells_from[f]++;
+      session_ctrl_in(f, cell_bits);
       if (fl_model_ctrl_in(f, cell_bits, fl_tb_cfg::now) != 0) cov_voq_empty_credit++;
     end
     if (ctype == 1) begin
@@ -529,6 +697,7 @@ module fl_tb_fabric #(
                  cell_bits[15:9], cell_bits[29:16], cell_bits[43:36], cell_bits[32:30], cell_bits[35:33],
                  cell_bits[53:49], cell_bits[48:44]);
       h.id = fl_model_cell_in(l, f, cell_bits, fl_tb_cfg::now);
+      session_data(f, cell_bits);
       data_cells_in++;
       data_cells_from[f]++;
       data_cells_to[dst_card]++;
@@ -546,6 +715,7 @@ module fl_tb_fabric #(
       record_loss(h, LossUnreach);
       return;
     end
+    if (ctype == 2 && late_take(l, f, g, h)) return;
     queue_q[l][g].push_back(h);
     held_from[l][f]++;
     if (ctype == 1) data_from[l][f]++;
@@ -614,6 +784,8 @@ module fl_tb_fabric #(
         ctype = h.ctype;
         id    = h.id;
         found = 1'b1;
+        if (ctype == 2) session_grants(g, h);
+        if (h.late) late_out(g, h);
       end
     end
     if (!found) cell_bits = idle_cell(0);
@@ -760,6 +932,17 @@ module fl_tb_fabric #(
     cov_crc              = 0;
     cov_fc               = 0;
     cov_hole_shown       = 0;
+    for (int i = 0; i < 3; i++) cov_late_grant[i] = 0;
+    for (int s = 0; s < FICS; s++)
+      for (int d = 0; d < FICS; d++) begin
+        grant_epoch[s][d] = 0;
+        ack_wait[s][d]    = 1'b0;
+        sent_wait[s][d]   = 1'b1;
+        for (int k = 0; k < 64; k++) begin
+          session_granted[s][d][k] = 0;
+          session_sent[s][d][k]    = 0;
+        end
+      end
     last_data_out = 0;
     last_visible  = 0;
     for (int c = 0; c < 128; c++) data_cells_to[c] = 0;
@@ -777,6 +960,7 @@ module fl_tb_fabric #(
     end
 
   always @(posedge clk) begin
+    if (late_release >= 0 && fl_tb_cfg::now >= late_release) late_free();
     if (rst_n) begin
       if (fl_tb_cfg::link >= 0 && fl_tb_cfg::now == fl_tb_cfg::at &&
           (fl_tb_cfg::test == "link_down" || fl_tb_cfg::test == "link_down_busy"))
@@ -798,7 +982,10 @@ module fl_tb_fabric #(
     end
 
     for (int f = 0; f < fl_tb_cfg::fics; f++) begin
-      if (!fic_rst_n[f] && !in_reset[f]) name_reset(f);
+      if (!fic_rst_n[f] && !in_reset[f]) begin
+        name_reset(f);
+        session_reset(f);
+      end
       in_reset[f] = !fic_rst_n[f];
       for (int l = 0; l < Planes; l++) begin
         // intake
@@ -875,5 +1062,8 @@ module fl_tb_fabric #(
   fl_tb_cover_event #(.NAME("bp_link_rx_fc")) u_cov_fc (.clk(clk), .count(cov_fc));
   fl_tb_cover_event #(.NAME("err_crc")) u_cov_crc (.clk(clk), .count(cov_crc));
   fl_tb_cover_event #(.NAME("err_reseq_timeout")) u_cov_timeout (.clk(clk), .count(cov_hole_shown));
+  fl_tb_cover_event #(.NAME("voq_late_grant_down")) u_cov_late_down (.clk(clk), .count(cov_late_grant[0]));
+  fl_tb_cover_event #(.NAME("voq_late_grant_restart")) u_cov_late_restart (.clk(clk), .count(cov_late_grant[1]));
+  fl_tb_cover_event #(.NAME("voq_late_grant_reset")) u_cov_late_reset (.clk(clk), .count(cov_late_grant[2]));
 
 endmodule

@@ -68,6 +68,10 @@ package fl_tb_pkg;
     input int fic,
     input longint reset_start
   );
+  import "DPI-C" function void fl_model_session_restart(
+    input int src_fic,
+    input int dst_fic
+  );
   import "DPI-C" function void fl_model_flush();
   import "DPI-C" function int fl_model_outstanding();
   import "DPI-C" function void fl_model_set_adm(
@@ -199,6 +203,7 @@ package fl_tb_pkg;
   localparam logic [15:0] RegAdmAdmit      = 16'h10F4;
   localparam logic [15:0] RegSyncLost      = 16'h1100;
   localparam logic [15:0] RegGrantCells    = 16'h1140;
+  localparam logic [15:0] RegRestarts      = 16'h1168;
   localparam logic [15:0] RegPeerDown      = 16'h116C;
   localparam logic [15:0] RegCreditCellsTx = 16'h1170;
 

@@ -589,7 +589,7 @@ module tb_fic #(
         fl_tb_cfg::cycles = 60000;
         parse_sizes("64:4000");
       end
-      "reset": begin
+      "reset", "late_grant_restart", "late_grant_reset": begin
         fl_tb_cfg::reset_offer = 1;
         fl_tb_cfg::reset_fic = 1;
         fl_tb_cfg::at = 22000;
@@ -676,6 +676,16 @@ module tb_fic #(
         fl_tb_cfg::load = 0.6;
         fl_tb_cfg::cycles = 36000;
         parse_sizes("64:9216");
+      end
+      // FIC 0 sends to card 1 alone, which no plane reaches from at until
+      // reach_until, while card 1 still reaches FIC 0
+      "late_grant_down": begin
+        fl_tb_cfg::fixed_dst = 1;
+        fl_tb_cfg::at = 25000;
+        fl_tb_cfg::reach_until = 40000;
+        fl_tb_cfg::load = 0.2;
+        fl_tb_cfg::cycles = 56000;
+        parse_sizes("64:1500");
       end
       "bringup": begin
         fl_tb_cfg::bringup_check = 1;
@@ -774,7 +784,7 @@ module tb_fic #(
     logic [31:0] value;
     real         window = real'(fl_tb_cfg::window_end - fl_tb_cfg::window_start);
     real         rate_bits = real'(fl_tb_cfg::port_rate) / 65536.0 * 8.0;
-    bit          exact = fl_tb_cfg::reset_fic < 0;
+    bit          exact = fl_tb_cfg::reset_fic < 0 && fl_tb_cfg::test != "late_grant_down";
     bit          holes_exact = exact && fl_tb_cfg::test != "link_down" && fl_tb_cfg::test != "reach" &&
                                fl_tb_cfg::mem_rd_err == 0.0 && fl_tb_cfg::mem_wr_err == 0.0;
 
@@ -1280,6 +1290,10 @@ module tb_fic #(
     if (fl_tb_cfg::adm_sweep != 0) fork
       admission_sweep();
     join_none
+    if (fl_tb_cfg::test == "late_grant_down") fork
+      late_grant_down();
+    join_none
+    if (fl_tb_cfg::test == "late_grant_restart" || fl_tb_cfg::test == "late_grant_reset") late_grant_reset();
 
     // traffic
     while (fl_tb_cfg::now < fl_tb_cfg::cycles) begin
@@ -1327,6 +1341,7 @@ module tb_fic #(
     if (fl_tb_cfg::adm_sweep != 0) check_sweep();
     if (fl_tb_cfg::irq_trials > 0) irq_sweep(fl_tb_cfg::fics - 1);
     if (fl_tb_cfg::bringup_check != 0) check_bringup();
+    if (u_fabric.late_form >= 0) check_late();
     if (fl_model_errors() > 0) fl_tb_cfg::fail($sformatf("scoreboard: %s", fl_model_first_error()));
     fl_tb_cover::report();
     $display("Scoreboard: %0d packets delivered, %0d removed (%0d more ambiguous), %0d pending at the end",
@@ -1662,6 +1677,79 @@ module tb_fic #(
         fl_tb_cfg::fail($sformatf("FIC %0d: CRC_DROP[0] went from %0d to %0d for one bad cell", f, crc_before, crc_after));
     end
     $display("[%0d] FIC %0d: %0d clears of IRQ_STATUS around a CRC event", fl_tb_cfg::now, f, fl_tb_cfg::irq_trials);
+  endtask
+
+  // ==========================================================================
+  // Grants in the fabric while their VOQ is cleared
+  // ==========================================================================
+
+  // Restart requests FIC 1 had handled when card 1 was taken down
+  logic [31:0] late_restarts;
+
+  // FIC 1's grants to FIC 0 are held across the reset of FIC 1 (form 1) or
+  // of FIC 0 (form 2) and arrive 400 cycles after it
+  function automatic void late_grant_reset();
+    int form = fl_tb_cfg::reset_fic == 1 ? 1 : 2;
+    if (fl_tb_cfg::fics != 2 || fl_tb_cfg::reset_fic < 0 || fl_tb_cfg::reset_fic > 1)
+      fl_tb_cfg::fail("late grant tests run with two FICs and reset FIC 0 or 1");
+    u_fabric.credit_check = 1'b1;
+    u_fabric.late_hold(1, 0, form, fl_tb_cfg::at - 600, fl_tb_cfg::at, fl_tb_cfg::at + 400, fl_tb_cfg::at + 20);
+  endfunction
+
+  // FIC 0 takes card 1 down a lifetime after its maps lose it and clears its
+  // VOQs toward it a quarantine later. Card 1 keeps refreshing its grants,
+  // and those that enter around the clear are held past it.
+  task automatic late_grant_down();
+    logic [31:0] value;
+    logic [31:0] earlier;
+    int          card = fl_tb_cfg::cards[1];
+    longint      down_at = -1;
+    longint      clear_at;
+    if (fl_tb_cfg::fics != 2) fl_tb_cfg::fail("late_grant_down runs with two FICs");
+    u_fabric.credit_check = 1'b1;
+    while (fl_tb_cfg::now < fl_tb_cfg::at) @(negedge clk);
+    apb_read(0, RegPeerDown, earlier);
+    apb_read(1, RegRestarts, late_restarts);
+    for (int l = 0; l < Links; l++) u_fabric.reach_map[l][card] = 1'b0;
+    u_fabric.session_restart(0, 1, 1'b1);
+    $display("[%0d] fabric: no plane reaches card %0d", fl_tb_cfg::now, card);
+
+    while (down_at < 0 && fl_tb_cfg::now < fl_tb_cfg::at + 20000) begin
+      apb_read(0, RegPeerDown, value);
+      if (value != earlier) down_at = fl_tb_cfg::now;
+      else repeat (16) @(negedge clk);
+    end
+    if (down_at < 0) begin
+      fl_tb_cfg::fail($sformatf("FIC 0 never took card %0d down", card));
+      return;
+    end
+    clear_at = down_at + lifetime_cycles() + refresh_cycles() + 16;
+    $display("[%0d] FIC 0 took card %0d down, its VOQs toward it are cleared by %0d", fl_tb_cfg::now, card, clear_at);
+    u_fabric.late_hold(1, 0, 0, clear_at - 1200, clear_at + 200, clear_at + 400, clear_at + 32);
+
+    while (fl_tb_cfg::now < fl_tb_cfg::reach_until) @(negedge clk);
+    fl_model_session_restart(0, 1);
+    for (int l = 0; l < Links; l++) u_fabric.reach_map[l][card] = 1'b1;
+    $display("[%0d] fabric: every plane reaches card %0d again", fl_tb_cfg::now, card);
+  endtask
+
+  // Each held grant must have reached FIC 0 after the event, and FIC 0 must
+  // have sent toward FIC 1 in the session that followed, within its grants
+  task automatic check_late();
+    logic [31:0] value;
+    int          form = u_fabric.late_form;
+    $display("Late grants: %0d control cells held, %0d grant entries delivered after the event", u_fabric.late_taken,
+             u_fabric.late_entries);
+    $display("Session credit: %0d data cells checked against their session's grants, %0d of them spent the last cell granted, %0d from FIC 0 toward FIC 1 after the event",
+             u_fabric.credit_compared, u_fabric.credit_spent, u_fabric.session_total(0, 1));
+    if (u_fabric.cov_late_grant[form] == 0) fl_tb_cfg::fail("no held grant entry reached FIC 0 after the event");
+    if (u_fabric.sent_wait[0][1] || u_fabric.session_total(0, 1) == 0)
+      fl_tb_cfg::fail("FIC 0 sent no data cell toward FIC 1 in the session after the event");
+    if (fl_tb_cfg::test == "late_grant_down") begin
+      apb_read(1, RegRestarts, value);
+      $display("  FIC 1 %-22s %10d, %0d before card 1 was taken down", "CREDIT_RESTARTS", value, late_restarts);
+      if (value == late_restarts) fl_tb_cfg::fail("FIC 1 handled no restart request of card 0 after it was taken down");
+    end
   endtask
 
   // ==========================================================================
