@@ -1985,6 +1985,12 @@ seq_wrap_hole           A data cell whose sequence number wrapped past 16,383 is
                         timeout.
 voq_empty_credit        A status entry reports its VOQ empty while a newer grant
                         for it is in the fabric.
+voq_late_grant_down     A grant entry held in a plane reaches a FIC after the
+                        FIC cleared its VOQs toward a card it took down.
+voq_late_grant_restart  A grant entry held in a plane reaches a FIC after the
+                        card that sent it was reset.
+voq_late_grant_reset    A grant entry held in a plane reaches a FIC after that
+                        FIC was reset.
 jumbo_middle_drop       A cell is lost in which no record starts, inside a packet
                         of more than 9,120 bytes (39 cells).
 reach_change            A plane's reachability map changes with data cells in
@@ -2029,7 +2035,12 @@ never sends past ``recv - returned``. Every status built up to the first one
 that reports the VOQ empty therefore shows ``demand`` plus ``returned`` at
 most ``granted``, and control cells enter the fabric in the order they are
 built, so no grant newer than ``recv`` can be in the fabric when that status
-enters it.
+enters it. A VOQ meets a grant that its state no longer expects only when
+the state is cleared or the grant's sender is not up. The late grant tests
+hold such a grant in a plane across the event (``late_grant_down``,
+``late_grant_restart`` and ``late_grant_reset``, one for each case of the
+protocol section on late grants) and check that the FIC sends no cell in
+the following session beyond that session's grants.
 
 Coverage builds count lines, branches and the testbench's cover points, and
 no toggles. The top-level coverage build keeps the FIC as one hierarchy
