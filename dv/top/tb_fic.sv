@@ -678,13 +678,14 @@ module tb_fic #(
         parse_sizes("64:9216");
       end
       // FIC 0 sends to card 1 alone, which no plane reaches from at until
-      // reach_until, while card 1 still reaches FIC 0
+      // reach_until, while card 1 still reaches FIC 0. The removal comes
+      // after the window of 2L + T that follows the bring-up handshake.
       "late_grant_down": begin
         fl_tb_cfg::fixed_dst = 1;
-        fl_tb_cfg::at = 25000;
-        fl_tb_cfg::reach_until = 40000;
+        fl_tb_cfg::at = 30000;
+        fl_tb_cfg::reach_until = 45000;
         fl_tb_cfg::load = 0.2;
-        fl_tb_cfg::cycles = 56000;
+        fl_tb_cfg::cycles = 61000;
         parse_sizes("64:1500");
       end
       "bringup": begin
@@ -1686,6 +1687,11 @@ module tb_fic #(
   // Restart requests FIC 1 had handled when card 1 was taken down
   logic [31:0] late_restarts;
 
+  // The last reachability cell takes about 12 cycles, the restart
+  // controller rounds a wait up by up to 16 and the poll of CREDIT_PEER_DOWN
+  // sees the count up to 24 cycles late
+  localparam int DownSlack = 64;
+
   // FIC 1's grants to FIC 0 are held across the reset of FIC 1 (form 1) or
   // of FIC 0 (form 2) and arrive 400 cycles after it
   function automatic void late_grant_reset();
@@ -1704,13 +1710,18 @@ module tb_fic #(
     logic [31:0] earlier;
     int          card = fl_tb_cfg::cards[1];
     longint      down_at = -1;
+    longint      lost_at = -1;
     longint      clear_at;
     if (fl_tb_cfg::fics != 2) fl_tb_cfg::fail("late_grant_down runs with two FICs");
     u_fabric.credit_check = 1'b1;
     while (fl_tb_cfg::now < fl_tb_cfg::at) @(negedge clk);
     apb_read(0, RegPeerDown, earlier);
     apb_read(1, RegRestarts, late_restarts);
-    for (int l = 0; l < Links; l++) u_fabric.reach_map[l][card] = 1'b0;
+    for (int l = 0; l < Links; l++) begin
+      u_fabric.reach_map[l][card] = 1'b0;
+      if (u_fabric.last_reach[l][0] + fl_tb_cfg::reach_period > lost_at)
+        lost_at = u_fabric.last_reach[l][0] + fl_tb_cfg::reach_period;
+    end
     u_fabric.session_restart(0, 1, 1'b1);
     $display("[%0d] fabric: no plane reaches card %0d", fl_tb_cfg::now, card);
 
@@ -1723,8 +1734,12 @@ module tb_fic #(
       fl_tb_cfg::fail($sformatf("FIC 0 never took card %0d down", card));
       return;
     end
+    if (down_at < lost_at + lifetime_cycles() || down_at > lost_at + lifetime_cycles() + DownSlack)
+      fl_tb_cfg::fail($sformatf("FIC 0 took card %0d down by %0d, its maps lost the card from %0d", card, down_at,
+                                lost_at));
     clear_at = down_at + lifetime_cycles() + refresh_cycles() + 16;
-    $display("[%0d] FIC 0 took card %0d down, its VOQs toward it are cleared by %0d", fl_tb_cfg::now, card, clear_at);
+    $display("[%0d] FIC 0 took card %0d down, its maps lost the card from %0d, its VOQs toward it are cleared by %0d",
+             fl_tb_cfg::now, card, lost_at, clear_at);
     u_fabric.late_hold(1, 0, 0, clear_at - 1200, clear_at + 200, clear_at + 400, clear_at + 32);
 
     while (fl_tb_cfg::now < fl_tb_cfg::reach_until) @(negedge clk);
