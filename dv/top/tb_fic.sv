@@ -1760,6 +1760,11 @@ module tb_fic #(
     if (u_fabric.cov_late_grant[form] == 0) fl_tb_cfg::fail("no held grant entry reached FIC 0 after the event");
     if (u_fabric.sent_wait[0][1] || u_fabric.session_total(0, 1) == 0)
       fl_tb_cfg::fail("FIC 0 sent no data cell toward FIC 1 in the session after the event");
+
+    // a late grant entry that is dropped is not counted
+    apb_read(0, RegEntryDrop, value);
+    $display("  FIC 0 %-22s %10d", "ENTRY_DROP", value);
+    if (value != 0) fl_tb_cfg::fail($sformatf("FIC 0 ENTRY_DROP is %0d with no control queue full", value));
     if (fl_tb_cfg::test == "late_grant_down") begin
       apb_read(1, RegRestarts, value);
       $display("  FIC 1 %-22s %10d, %0d before card 1 was taken down", "CREDIT_RESTARTS", value, late_restarts);
