@@ -147,12 +147,13 @@ fl_ram_1r1w   rdata      Word of the last read.
 Without the define ``FL_MACROS`` both wrappers hold a behavioral array. With
 it, each wrapper picks its build from its size as the following table shows.
 Macros are tiled by depth and by width. A one-port array takes the fakeram
-macro with the fewest total bits, then the fewest instances, among the
-macros no deeper than the parameter ``MacroMaxDepth`` (64 unless set). A
-one-read-one-write array takes the register file with the least total macro
-area, then the fewest instances, among the register files no deeper than the
-parameter ``RegfileMaxDepth`` (64 unless set). Simulation models of the
-macros are in ``rtl/common/macros/`` (``rtl/common/macros.f``).
+macro that needs the fewest instances, then the least total macro area, among
+the macros no deeper than the parameter ``MacroMaxDepth`` (64 unless set). A
+one-read-one-write array takes the register file by the same rule among the
+register files no deeper than the parameter ``RegfileMaxDepth`` (64 unless
+set). Both wrappers take the choice and the macro sizes from one function
+and table of ``fl_pkg`` (``ram_macro_pick``). Simulation models of the macros
+are in ``rtl/common/macros/`` (``rtl/common/macros.f``).
 
 Both limits default to 64 words because of the macros' pin geometry. The M4
 power rails of fakeregfile 128x64 and of fakeram7 256x256, 2048x39, 128x64
@@ -161,8 +162,9 @@ wide metal, so the router cannot reach the pins beside a rail without a
 spacing violation. This was seen in the layout of the fl_mem read buffers on
 fakeregfile 128x64, and the fakeram7 macros have the same rail and pin
 offsets in their LEF views. fakeregfile 64x64 and 32x46 and fakeram7 64x256
-keep 72 nm there. With these limits the narrow arrays take fakeregfile
-32x46, which needs four times as many macros as fakeregfile 128x64 did.
+keep 72 nm there. With these limits every array over 4,096 bits takes
+fakeregfile 64x64 or fakeram7 64x256. fakeregfile 32x46 never needs fewer
+macros than 64x64 at that size, so it is only taken under a limit of 32.
 
 ==============  ===============================  =============================
 Wrapper         Array                            Build
@@ -174,8 +176,9 @@ fl_ram_1p       larger                           fakeram7 64x256 (256x256,
 fl_ram_1r1w     up to 4,096 bits                 Flops
 fl_ram_1r1w     larger, with ``EvenOddBanks``    Two ``fl_ram_1p`` banks by
                                                  address bit 0
-fl_ram_1r1w     larger                           fakeregfile 64x64 or 32x46
-                                                 (128x64 with a larger limit)
+fl_ram_1r1w     larger                           fakeregfile 64x64 (128x64
+                                                 with a larger limit, 32x46
+                                                 with a limit of 32)
 ==============  ===============================  =============================
 
 The size that decides is that of the flop array, whose depth is rounded up to
@@ -196,48 +199,50 @@ wrapper. A dash marks an array of 4,096 bits or less in that build.
 =============================  =====  ============  ============  ===========  =============================
 Array                          Count  Full build    Tiles (full)  Reduced      Macro, tiles (reduced)
 =============================  =====  ============  ============  ===========  =============================
-fl_adm freed pages             3      8192x17       256           1024x17      regfile 32x46, 32
-fl_adm error bits              1      65536x1       2048          \-           \-
-fl_adm free page FIFO          1      65536x16      2048          4096x16      regfile 32x46, 128
-fl_adm page links              1      65536x27      2048          4096x27      regfile 32x46, 128
-fl_adm page owners             1      65536x13      2048          4096x13      regfile 32x46, 128
-fl_adm page skips              1      65536x32      2048          4096x32      regfile 32x46, 128
-fl_adm last closed pages       1      8192x16       256           1024x16      regfile 32x46, 32
+fl_adm freed pages             3      8192x17       128           1024x17      regfile 64x64, 16
+fl_adm error bits              1      65536x1       1024          \-           \-
+fl_adm free page FIFO          1      65536x16      1024          4096x16      regfile 64x64, 64
+fl_adm page links              1      65536x27      1024          4096x27      regfile 64x64, 64
+fl_adm page owners             1      65536x13      1024          4096x13      regfile 64x64, 64
+fl_adm page skips              1      65536x32      1024          4096x32      regfile 64x64, 64
+fl_adm last closed pages       1      8192x16       128           1024x12      regfile 64x64, 16
 fl_adm VOQ tails               4      4096x55       64            512x55       regfile 64x64, 8
-fl_credit reassembly steps     1      8192x25       256           1024x25      regfile 32x46, 32
+fl_credit reassembly steps     1      8192x25       128           1024x25      regfile 64x64, 16
 fl_credit flow state           1      8192x157      2 x 64        1024x157     2 banks of fakeram 64x256, 2 x 8
-fl_deq commit counts           1      8192x18       256           1024x18      regfile 32x46, 32
-fl_deq restart marks           1      8192x16       256           1024x16      regfile 32x46, 32
-fl_deq commit tails            1      8192x39       256           1024x39      regfile 32x46, 32
-fl_deq parked entries          1      8192x16       256           1024x16      regfile 32x46, 32
+fl_deq commit counts           1      8192x18       128           1024x18      regfile 64x64, 16
+fl_deq restart marks           1      8192x16       128           1024x16      regfile 64x64, 16
+fl_deq commit tails            1      8192x39       128           1024x39      regfile 64x64, 16
+fl_deq parked entries          1      8192x16       128           1024x16      regfile 64x64, 16
 fl_deq VOQ heads               1      8192x115      256           1024x115     regfile 64x64, 32
 fl_egq cell buffer banks       4      1024x1920     128           256x1920     fakeram 64x256, 32
-fl_egq bank free lists         4      1024x10       32            \-           \-
-fl_egq page links              1      4096x12       128           1024x12      regfile 32x46, 32
-fl_egq page ports              1      4096x3        128           \-           \-
-fl_egq batches                 1      4096x199      640           1024x199     regfile 32x46, 160
-fl_egq batch links             1      4096x12       128           1024x12      regfile 32x46, 32
-fl_egq flow heads              1      8192x14       256           1024x14      regfile 32x46, 32
-fl_egq flow links              1      8192x13       256           1024x10      regfile 32x46, 32
-fl_egq flow tails (two)        2      8192x12       256           1024x12      regfile 32x46, 32
-fl_egq held pages              1      8x1920        42            8x1920       regfile 32x46, 42
-fl_egq transmit links          1      4096x12       128           1024x12      regfile 32x46, 32
-fl_frx status queue            1      60x67         4             60x67        regfile 32x46, 4
+fl_egq bank free lists         4      1024x10       16            \-           \-
+fl_egq page links              1      4096x12       64            1024x12      regfile 64x64, 16
+fl_egq page ports              1      4096x3        64            \-           \-
+fl_egq batches                 1      4096x199      256           1024x199     regfile 64x64, 64
+fl_egq batch links             1      4096x12       64            1024x12      regfile 64x64, 16
+fl_egq flow heads              1      8192x14       128           1024x14      regfile 64x64, 16
+fl_egq flow links              1      8192x13       128           1024x10      regfile 64x64, 16
+fl_egq flow tails (two)        2      8192x12       128           1024x12      regfile 64x64, 16
+fl_egq held pages              1      8x1920        30            8x1920       regfile 64x64, 30
+fl_egq transmit links          1      4096x12       64            1024x12      regfile 64x64, 16
+fl_frx cell queue              1      32x1867       30            32x1867      regfile 64x64, 30
+fl_frx status queue            1      128x67        4             128x67       regfile 64x64, 4
 fl_mem read buffer, lower      2      128x1024      32            128x1024     regfile 64x64, 32
 fl_mem read buffer, upper      2      128x896       28            128x896      regfile 64x64, 28
 fl_reseq flow state            1      8192x100      256           1024x100     regfile 64x64, 32
-fl_reseq expiry records        1      2048x31       64            256x31       regfile 32x46, 8
+fl_reseq expiry records        1      2048x31       32            256x31       regfile 64x64, 4
 fl_reseq slot maps (two)       2      2048x64       32            256x64       regfile 64x64, 4
-fl_reseq slot metadata         1      4096x124      128           1024x124     regfile 64x64, 32
-fl_reseq window slots          1      131072x12     4096          16384x12     regfile 32x46, 512
+fl_reseq slot metadata         1      4096x131      192           1024x131     regfile 64x64, 48
+fl_reseq source names          1      128x36        2             \-           \-
+fl_reseq window slots          1      131072x12     2048          16384x12     regfile 64x64, 256
 =============================  =====  ============  ============  ===========  =============================
 
-The arrays of the table hold 20,774 macros in the full build and 2,150 in
-the reduced build. Most two-port arrays take fakeregfile 32x46, and every
-one-port array takes fakeram7 64x256. Deep
-and narrow arrays (the fl_adm error bits, page tables and free page FIFO, and
-the fl_reseq window slots) use a small part of each macro, and they account
-for most of the macro count.
+The arrays of the table hold 11,290 macros in the full build and 1,316 in
+the reduced build. Every array on register files takes fakeregfile 64x64,
+and every one-port array and bank takes fakeram7 64x256. Deep and narrow
+arrays (the fl_adm error bits, page tables and free page FIFO, and the
+fl_reseq window slots) use a small part of each macro, and they account for
+most of the macro count.
 
 4 Line receive (fl_rx)
 ======================

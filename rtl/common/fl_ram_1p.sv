@@ -25,46 +25,10 @@ module fl_ram_1p #(
   localparam bit MacrosEnabled = 1'b0;
 `endif
 
-  // ---------------------------------------------------------------------------
-  // Macro catalogue
-  // ---------------------------------------------------------------------------
-
-  localparam int MacroTypes = 5;
-  localparam int MacroDepths[MacroTypes] = '{256, 64, 2048, 128, 256};
-  localparam int MacroWidths[MacroTypes] = '{256, 256, 39, 64, 32};
-
-  // Fewest total bits that cover the array, then fewest macros, among the
-  // macros no deeper than MacroMaxDepth. The default of 64 keeps only the
-  // 64x256 macro, as the power rails of the others sit too close to their
-  // pins for the router. The function runs at elaboration only, so coverage
-  // does not count it.
-  /* verilator coverage_off */
-  function automatic int pick_macro();
-    int best;
-    longint best_bits;
-    int best_tiles;
-    best       = 1;
-    best_bits  = 0;
-    best_tiles = 0;
-    for (int m = 0; m < MacroTypes; m++) begin
-      int     rows;
-      int     cols;
-      longint bits;
-      if (MacroDepths[m] <= MacroMaxDepth) begin
-        rows = (Depth + MacroDepths[m] - 1) / MacroDepths[m];
-        cols = (Width + MacroWidths[m] - 1) / MacroWidths[m];
-        bits = longint'(rows) * cols * MacroDepths[m] * MacroWidths[m];
-        if (best_bits == 0 || bits < best_bits ||
-            (bits == best_bits && rows * cols < best_tiles)) begin
-          best       = m;
-          best_bits  = bits;
-          best_tiles = rows * cols;
-        end
-      end
-    end
-    return best;
-  endfunction
-  /* verilator coverage_on */
+  // Fewest macros, then least area, among the macros no deeper than
+  // MacroMaxDepth. The default of 64 keeps only the 64x256 macro, as the
+  // power rails of the others sit too close to their pins for the router.
+  localparam int Choice = fl_pkg::ram_macro_pick(1'b0, Depth, Width, MacroMaxDepth);
 
   // The flop array is rounded up to a power of two in depth, and that size
   // decides
@@ -73,9 +37,8 @@ module fl_ram_1p #(
 
   if (UseMacros) begin : g_macros
 
-    localparam int Choice = pick_macro();
-    localparam int MacroDepth = MacroDepths[Choice];
-    localparam int MacroWidth = MacroWidths[Choice];
+    localparam int MacroDepth = fl_pkg::RamMacroDepths[Choice];
+    localparam int MacroWidth = fl_pkg::RamMacroWidths[Choice];
     localparam int MacroAddrBits = $clog2(MacroDepth);
     localparam int Rows = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int Cols = (Width + MacroWidth - 1) / MacroWidth;

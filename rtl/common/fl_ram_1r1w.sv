@@ -21,48 +21,13 @@ module fl_ram_1r1w #(
   // Arrays up to this size stay in flops, as the flow refuses larger ones
   localparam int FlopMaxBits = 4096;
 
-  // Register-file macros, with their areas in thousandths of a square micron
-  localparam int RegfileTypes = 3;
-  localparam int RegfileDepths[RegfileTypes] = '{128, 64, 32};
-  localparam int RegfileWidths[RegfileTypes] = '{64, 64, 46};
-  localparam int RegfileAreas[RegfileTypes] = '{275188, 229324, 82413};
-
-  // Least macro area that covers the array, then fewest macros, among the
-  // register files no deeper than RegfileMaxDepth. The default of 64 leaves
-  // out the 128x64 register file, whose power rails sit too close to its pins
-  // for the router. The function runs at elaboration only, so coverage does
-  // not count it.
-  /* verilator coverage_off */
-  function automatic int pick_regfile();
-    int best;
-    longint best_area;
-    int best_tiles;
-    best       = RegfileTypes - 1;
-    best_area  = 0;
-    best_tiles = 0;
-    for (int m = 0; m < RegfileTypes; m++) begin
-      int     rows;
-      int     cols;
-      longint area;
-      if (RegfileDepths[m] <= RegfileMaxDepth) begin
-        rows = (Depth + RegfileDepths[m] - 1) / RegfileDepths[m];
-        cols = (Width + RegfileWidths[m] - 1) / RegfileWidths[m];
-        area = longint'(rows) * cols * RegfileAreas[m];
-        if (best_area == 0 || area < best_area ||
-            (area == best_area && rows * cols < best_tiles)) begin
-          best       = m;
-          best_area  = area;
-          best_tiles = rows * cols;
-        end
-      end
-    end
-    return best;
-  endfunction
-  /* verilator coverage_on */
-
-  localparam int Choice = pick_regfile();
-  localparam int MacroDepth = RegfileDepths[Choice];
-  localparam int MacroWidth = RegfileWidths[Choice];
+  // Fewest register files, then least area, among those no deeper than
+  // RegfileMaxDepth. The default of 64 leaves out the 128x64 register file,
+  // whose power rails sit too close to its pins for the router.
+  localparam int Pick = fl_pkg::ram_macro_pick(1'b1, Depth, Width, RegfileMaxDepth);
+  localparam int Choice = Pick - fl_pkg::RamFirstRegfile;
+  localparam int MacroDepth = fl_pkg::RamMacroDepths[Pick];
+  localparam int MacroWidth = fl_pkg::RamMacroWidths[Pick];
   localparam int Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int Cols = (Width + MacroWidth - 1) / MacroWidth;
 

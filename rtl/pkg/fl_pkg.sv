@@ -608,6 +608,70 @@ package fl_pkg;
   } fl_credit_stat_t;
 
   // ==========================================================================
+  // RAM macros
+  // ==========================================================================
+
+  // One-port macros first, then the register files. Areas are the Liberty
+  // areas in thousandths of a square micron.
+  localparam int RamMacros = 8;
+  localparam int RamFirstRegfile = 5;
+  localparam int RamMacroDepths[RamMacros] = '{256, 64, 2048, 128, 256, 128, 64, 32};
+  localparam int RamMacroWidths[RamMacros] = '{256, 256, 39, 64, 32, 64, 64, 46};
+  localparam int RamMacroAreas[RamMacros] = '{
+      2751883,
+      1517411,
+      3353857,
+      343985,
+      343985,
+      275188,
+      229324,
+      82413
+  };
+
+  // Fewest macros that tile the array, then least area, among the one-port
+  // macros or the register files no deeper than max_depth. With a limit
+  // below every depth of the kind the shallowest macro is taken. The result
+  // indexes the tables above. It runs at elaboration only, so coverage does
+  // not count it.
+  /* verilator coverage_off */
+  function automatic int ram_macro_pick(bit regfile, int depth, int width, int max_depth);
+    int first;
+    int last;
+    int shallowest;
+    int best;
+    int best_tiles;
+    longint best_area;
+    first      = regfile ? RamFirstRegfile : 0;
+    last       = regfile ? RamMacros : RamFirstRegfile;
+    shallowest = RamMacroDepths[first];
+    for (int m = first; m < last; m++) begin
+      if (RamMacroDepths[m] < shallowest) begin
+        shallowest = RamMacroDepths[m];
+      end
+    end
+
+    best       = first;
+    best_tiles = 0;
+    best_area  = 0;
+    for (int m = first; m < last; m++) begin
+      int     tiles;
+      longint area;
+      if (RamMacroDepths[m] <= max_depth || RamMacroDepths[m] == shallowest) begin
+        tiles = ((depth + RamMacroDepths[m] - 1) / RamMacroDepths[m]) *
+            ((width + RamMacroWidths[m] - 1) / RamMacroWidths[m]);
+        area = longint'(tiles) * RamMacroAreas[m];
+        if (best_tiles == 0 || tiles < best_tiles || (tiles == best_tiles && area < best_area)) begin
+          best       = m;
+          best_tiles = tiles;
+          best_area  = area;
+        end
+      end
+    end
+    return best;
+  endfunction
+  /* verilator coverage_on */
+
+  // ==========================================================================
   // Helpers
   // ==========================================================================
 

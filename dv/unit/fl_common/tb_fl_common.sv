@@ -242,7 +242,9 @@ module tb_fl_common;
   // RAM wrappers
   // ==========================================================================
 
-  // Sizes reach every macro of the catalogue when macros are built
+  // Sizes reach most macros of the catalogue when macros are built. The
+  // one-port 128x64 and 256x32 and the 32x46 register file need a lower
+  // depth limit, which tb_fl_common_macros sets.
   localparam int Ram1pCount = 7;
   localparam int Ram1pDepths[Ram1pCount] = '{64, 512, 256, 4000, 64, 300, 100};
   localparam int Ram1pWidths[Ram1pCount] = '{32, 64, 256, 39, 512, 32, 300};
@@ -283,13 +285,13 @@ module tb_fl_common;
   initial begin
     $display(
         "macro widths: %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
-        $bits(g_ram1p[1].u_check.u_dut.g_macros.g_row[3].g_col[0].g_128x64.u_macro.rd_out),
+        $bits(g_ram1p[1].u_check.u_dut.g_macros.g_row[1].g_col[0].g_256x256.u_macro.rd_out),
         $bits(g_ram1p[2].u_check.u_dut.g_macros.g_row[0].g_col[0].g_256x256.u_macro.rd_out),
         $bits(g_ram1p[3].u_check.u_dut.g_macros.g_row[1].g_col[0].g_2048x39.u_macro.rd_out),
         $bits(g_ram1p[4].u_check.u_dut.g_macros.g_row[0].g_col[1].g_64x256.u_macro.rd_out),
-        $bits(g_ram1p[5].u_check.u_dut.g_macros.g_row[1].g_col[0].g_256x32.u_macro.rd_out),
+        $bits(g_ram1p[5].u_check.u_dut.g_macros.g_row[0].g_col[0].g_2048x39.u_macro.rd_out),
         $bits(g_ram2p[1].u_check.u_dut.g_regfiles.g_row[0].g_col[0].g_128x64.u_macro.rdata_out),
-        $bits(g_ram2p[4].u_check.u_dut.g_regfiles.g_row[1].g_col[3].g_32x46.u_macro.rdata_out),
+        $bits(g_ram2p[4].u_check.u_dut.g_regfiles.g_row[0].g_col[2].g_64x64.u_macro.rdata_out),
         $bits(g_ram2p[6].u_check.u_dut.g_regfiles.g_row[15].g_col[0].g_128x64.u_macro.rdata_out),
         $bits(
             g_ram2p[8].u_check.u_dut.g_banks.g_bank[1].u_bank.g_macros.g_row[7].g_col[0].g_64x256.u_macro.rd_out),

@@ -12,23 +12,29 @@ module tb_fl_common_macros;
 
   // Each size is chosen so the wrapper picks one mapping. The references to
   // the macro instances below fail the build when the wrapper picks another.
-  localparam int OnePortCount = 9;
-  localparam int OnePortDepths[OnePortCount] = '{512, 64, 4000, 128, 300, 600, 64, 100, 300};
-  localparam int OnePortWidths[OnePortCount] = '{256, 512, 39, 64, 32, 32, 32, 32, 32};
+  localparam int OnePortCount = 10;
+  localparam int OnePortDepths[OnePortCount] = '{512, 64, 4000, 128, 300, 600, 64, 100, 300, 300};
+  localparam int OnePortWidths[OnePortCount] = '{256, 512, 39, 64, 32, 32, 32, 32, 32, 32};
 
-  // The last one-port RAM keeps the default limit of 64 words
+  // The 256x32 macro only wins below the depth of the 2048x39 one, which
+  // covers those arrays in one macro. The ninth RAM keeps the default limit
+  // of 64 words.
   localparam int OnePortMaxDepths[OnePortCount] = '{
-      2048, 2048, 2048, 2048, 2048, 2048, 2048, 2048, 64
+      2048, 2048, 2048, 2048, 256, 256, 2048, 2048, 64, 2048
   };
 
-  localparam int TwoPortCount = 11;
-  localparam int TwoPortDepths[TwoPortCount] = '{4096, 64, 32, 96, 8192, 1024, 60, 160, 2048, 60, 128};
-  localparam int TwoPortWidths[TwoPortCount] = '{64, 100, 140, 46, 1, 64, 8, 30, 64, 67, 100};
-  localparam bit TwoPortBanks[TwoPortCount] = '{0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0};
+  localparam int TwoPortCount = 12;
+  localparam int TwoPortDepths[TwoPortCount] = '{
+      4096, 64, 32, 96, 8192, 1024, 60, 160, 2048, 60, 128, 1024
+  };
+  localparam int TwoPortWidths[TwoPortCount] = '{64, 100, 140, 46, 1, 64, 8, 30, 64, 67, 100, 17};
+  localparam bit TwoPortBanks[TwoPortCount] = '{0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0};
 
-  // The last RAM keeps the default limit of register files of 64 words
+  // The 32x46 register file never needs fewer macros than the 64x64 one
+  // over 4,096 bits, so its RAMs are limited to 32 words. The last two keep
+  // the default limit of 64 words.
   localparam int TwoPortMaxDepths[TwoPortCount] = '{
-      128, 128, 128, 128, 128, 128, 128, 128, 128, 128, 64
+      128, 128, 32, 32, 128, 128, 128, 32, 128, 32, 64, 64
   };
 
   int one_port_operations[OnePortCount];
@@ -73,6 +79,7 @@ module tb_fl_common_macros;
   wire [31:0] one_port_flops = g_one_port[6].u_check.u_dut.g_array.mem[63];
   wire [31:0] one_port_padded = g_one_port[7].u_check.u_dut.g_array.mem[127];
   wire one_port_shallow = g_one_port[8].u_check.u_dut.g_macros.g_row[4].g_col[0].g_64x256.u_macro.ce_in;
+  wire one_port_fewest = g_one_port[9].u_check.u_dut.g_macros.g_row[0].g_col[0].g_2048x39.u_macro.ce_in;
 
   // Register files, one-port banks, flops for small arrays
   wire two_port_128x64 = g_two_port[0].u_check.u_dut.g_regfiles.g_row[31].g_col[0].g_128x64.u_macro.wen_in;
@@ -87,6 +94,7 @@ module tb_fl_common_macros;
   wire two_port_sixteen = g_two_port[8].u_check.u_dut.g_regfiles.g_row[15].g_col[0].g_128x64.u_macro.wen_in;
   wire two_port_rounded = g_two_port[9].u_check.u_dut.g_regfiles.g_row[1].g_col[1].g_32x46.u_macro.wen_in;
   wire two_port_shallow = g_two_port[10].u_check.u_dut.g_regfiles.g_row[1].g_col[1].g_64x64.u_macro.wen_in;
+  wire two_port_fewest = g_two_port[11].u_check.u_dut.g_regfiles.g_row[15].g_col[0].g_64x64.u_macro.wen_in;
 
   // ---------------------------------------------------------------------------
   // Traffic check
