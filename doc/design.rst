@@ -160,11 +160,14 @@ power rails of fakeregfile 128x64 and of fakeram7 256x256, 2048x39, 128x64
 and 256x32 start 24 nm from their pin column, against a spacing of 72 nm from
 wide metal, so the router cannot reach the pins beside a rail without a
 spacing violation. This was seen in the layout of the fl_mem read buffers on
-fakeregfile 128x64, and the fakeram7 macros have the same rail and pin
-offsets in their LEF views. fakeregfile 64x64 and 32x46 and fakeram7 64x256
-keep 72 nm there. With these limits every array over 4,096 bits takes
-fakeregfile 64x64 or fakeram7 64x256. fakeregfile 32x46 never needs fewer
-macros than 64x64 at that size, so it is only taken under a limit of 32.
+fakeregfile 128x64. A second layout of them with the wider halo of fl_mem's
+layout settings still held about 5,300 M4 spacing violations to fixed shapes
+after five passes of detailed routing, and was stopped there. The fakeram7
+macros have the same rail and pin offsets in their LEF views. fakeregfile
+64x64 and 32x46 and fakeram7 64x256 keep 72 nm there. With these limits
+every array over 4,096 bits takes fakeregfile 64x64 or fakeram7 64x256.
+fakeregfile 32x46 never needs fewer macros than 64x64 at that size, so it is
+only taken under a limit of 32.
 
 ==============  ===============================  =============================
 Wrapper         Array                            Build
