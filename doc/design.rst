@@ -1355,6 +1355,14 @@ operation of a hole opens no packet, so a hole named by a control cell may
 run ahead of an older hole that still waits. Every cell of the source runs
 after all of them.
 
+A hole named by the control cell's ``prev2_*`` fields runs its ``prev2_*``
+loss at once, but the next number may still be a cell whose ``prev_*``
+fields name the same hole, and such a name counts the lost cell. A third
+flag per source, ``uncounted``, marks the number before the current one as
+such a hole. When the next release is a cell, its ``prev_*`` loss runs
+before the cell's own operation and counts the hole. When it is a hole, the
+flag is dropped and the count is left to the gap at the flow's next cell.
+
 A ``prev_*`` loss whose flow cell count is 128 or more ahead of the expected
 one is stale and changes nothing. Otherwise it discards the flow's open
 packet, counts the lost cells and makes the next cell enter at

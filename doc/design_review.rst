@@ -569,6 +569,21 @@ the design or in the benches, beyond the review findings above.
      - Top-level uniform test seed 14 with equal port shares (bench change
        not in this revision)
      - Open
+   * - V16
+     - A hole whose next number was a cell, while the last control cell of
+       its source lay two numbers past it, took its name from that control
+       cell's ``prev2_*`` fields. Its open packet was removed but the lost
+       cell was not counted, although the cell after the hole names it
+       through its ``prev_*`` fields. A flow that sent nothing more then
+       reported one cell fewer received than the protocol gives, and kept
+       that cell in its coverage until the credit scheduler's expiry raise.
+       The severity is moderate, because expiry repairs the count.
+     - Such a hole is marked per source. When the next release of the
+       source is a cell, the cell's ``prev_*`` loss runs before its own step
+       and counts the hole.
+     - fl_reseq_spec seeds 8, 12, 13, 15, 18 and 20, which failed before;
+       fl_reseq seeds 1 to 4 and 7
+     - Passed
 
 6 Review of exact removal
 =========================

@@ -72,8 +72,10 @@ module fl_reseq_flow #(
 
   logic         [          Sources-1:0] unnamed1_q;
   logic         [          Sources-1:0] unnamed2_q;
+  logic         [          Sources-1:0] uncounted_q;
   logic                                 wait1;
   logic                                 wait2;
+  logic                                 recount;
   logic                                 nameless;
   logic         [                  5:0] clear_index_q;
   logic                                 source_open;
@@ -157,6 +159,13 @@ module fl_reseq_flow #(
   // they may pass each other but never a later cell of the source.
   assign wait1 = unnamed1_q[rel.src[SrcW-1:0]];
   assign wait2 = unnamed2_q[rel.src[SrcW-1:0]];
+
+  // A hole named only by the prev2 fields of the last control cell has its
+  // open packet removed at once. When the number after it is a cell, that
+  // cell's prev name counts the hole too, so uncounted marks the number just
+  // before the head until the cell's step has run.
+  assign recount = uncounted_q[rel.src[SrcW-1:0]];
+
   assign nameless = rel_valid && (wait2 ? (rel.kind == REL_HOLE ||
       (rel.kind == REL_CELL && !rel.meta.prev2_valid)) :
       (wait1 && rel.kind == REL_CELL && !rel.meta.prev_valid));
@@ -200,6 +209,12 @@ module fl_reseq_flow #(
             op.flow  = flow_of(rel.src, rel.meta.prev2_port, rel.meta.prev2_cls);
           end else if (wait1) begin
             // the hole just before this cell
+            op_valid = rel.meta.prev_valid;
+            op.kind  = OP_LOSS;
+            op.flow  = flow_of(rel.src, rel.meta.prev_port, rel.meta.prev_cls);
+            op.fcc   = rel.meta.prev_fcc;
+          end else if (recount) begin
+            // the hole just before this cell, already removed
             op_valid = rel.meta.prev_valid;
             op.kind  = OP_LOSS;
             op.flow  = flow_of(rel.src, rel.meta.prev_port, rel.meta.prev_cls);
@@ -257,6 +272,7 @@ module fl_reseq_flow #(
     if (!rst_n) begin
       unnamed1_q    <= '0;
       unnamed2_q    <= '0;
+      uncounted_q   <= '0;
       clear_index_q <= '0;
     end else if (sweep_done) begin
       if (wait2) begin
@@ -269,19 +285,23 @@ module fl_reseq_flow #(
         REL_CELL: begin
           if (wait2) begin
             unnamed2_q[rel.src[SrcW-1:0]] <= 1'b0;
-          end else begin
+          end else if (wait1) begin
             unnamed1_q[rel.src[SrcW-1:0]] <= 1'b0;
+          end else begin
+            uncounted_q[rel.src[SrcW-1:0]] <= 1'b0;
           end
         end
         // an older hole left unnamed with nothing open needs no step
         REL_HOLE: begin
-          unnamed2_q[rel.src[SrcW-1:0]] <= wait1;
-          unnamed1_q[rel.src[SrcW-1:0]] <= !rel.name_valid;
+          unnamed2_q[rel.src[SrcW-1:0]]  <= wait1;
+          unnamed1_q[rel.src[SrcW-1:0]]  <= !rel.name_valid;
+          uncounted_q[rel.src[SrcW-1:0]] <= rel.name_valid && rel.name_second;
         end
         REL_CLEAR: begin
           clear_index_q <= op_pop ? '0 : clear_index_q + 1'b1;
           unnamed1_q[rel.src[SrcW-1:0]] <= 1'b0;
           unnamed2_q[rel.src[SrcW-1:0]] <= 1'b0;
+          uncounted_q[rel.src[SrcW-1:0]] <= 1'b0;
         end
         default: ;
       endcase
@@ -659,6 +679,10 @@ module fl_reseq_flow #(
   a_refs_bound :
   assert property (@(posedge clk) disable iff (!rst_n) f1_valid_q |-> step.refs <= 3'd5)
   else $error("page referenced by more records than fit");
+
+  a_uncounted_named :
+  assert property (@(posedge clk) disable iff (!rst_n) (uncounted_q & unnamed1_q) == '0)
+  else $error("hole both named and waiting for a name");
 
   a_open_pages :
   assert property (@(posedge clk) disable iff (!rst_n)
