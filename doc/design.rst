@@ -1048,7 +1048,12 @@ by flow control stays in its queue.
 When a link goes down while a cell is partly sent, that cell is abandoned and
 the link continues with idle cells from beat 0. The beat already in the
 output register keeps its handshake and leaves whenever the PCS takes it. The
-cells behind it are taken back and placed on other links.
+cells behind it are taken back and placed on other links. A cell counts as
+partly sent once the PCS has taken its first beat. When the first beat is
+still held in the output register, the cell stays at the head of its queue
+and is taken back and placed again with its sequence number like the cells
+behind it. The held beat then leaves alone, and no receiver accepts it as a
+cell because the beats that follow belong to an idle cell.
 
 8.5 Reachability
 ----------------

@@ -584,6 +584,23 @@ the design or in the benches, beyond the review findings above.
      - fl_reseq_spec seeds 8, 12, 13, 15, 18 and 20, which failed before;
        fl_reseq seeds 1 to 4 and 7
      - Passed
+   * - V17
+     - fl_spray abandoned a data cell when its link fell while the cell's
+       first beat waited in the output register and the PCS had taken no
+       beat of it. The cell kept a sequence number that no plane saw and
+       was not placed again, so the egress declared a hole for it. The
+       top-level link_down run (seed 9) was listed as showing such a number
+       from FIC 0 toward FIC 3. On this revision the only data cell that run
+       cuts off at the link had five of its beats taken, so the fault was
+       shown with the fl_spray bench case below. The severity is moderate,
+       because one cell a link failure is lost where the specification
+       places it again.
+     - A cell with no beat taken stays at the head of its queue at link
+       down and is placed again with its number. The held beat leaves alone
+       and no receiver accepts it as a cell.
+     - fl_spray unit bench seeds 1 to 3 (first beat held case, which failed
+       on each seed before); top-level link_down seed 9
+     - Passed
 
 6 Review of exact removal
 =========================

@@ -234,7 +234,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_spray 3``
      - killed
    * - m016
-     - ``fl_spray/fl_spray_link.sv:126``
+     - ``fl_spray/fl_spray_link.sv:133``
      - data
      - ``body = {((s == 1) ? head_cell.payload : '0), hdr};``
      - ``body = {((s != 1) ? head_cell.payload : '0), hdr};``

@@ -46,6 +46,7 @@ module fl_spray_link #(
   logic                               current_real;
   logic                               load;
   logic                               abort;
+  logic                               untaken;
 
   beat_t                              beat_q;
   logic                               real_q;
@@ -93,10 +94,16 @@ module fl_spray_link #(
 
   assign load = !out_valid_q || tx_ready;
   assign abort = !link_up && sending_head;
+
+  // A cell whose first beat the PCS has not taken when its link falls stays
+  // queued, so it is placed again with its number. The held beat still
+  // leaves as a lone header, which no receiver accepts as a cell.
+  assign untaken = (beat_q == beat_t'(1)) && !tx_ready;
+
   assign start_head = (beat_q == '0) && head_valid && head_sendable && !link_fc;
   assign current_real = (beat_q == '0) ? start_head : real_q;
 
-  assign head_pop = (abort) || (load && sending_head && (beat_q == beat_t'(LastBeat))) ||
+  assign head_pop = (abort && !untaken) || (load && sending_head && (beat_q == beat_t'(LastBeat))) ||
       respray_pop;
 
   // ---------------------------------------------------------------------------
@@ -221,6 +228,13 @@ module fl_spray_link #(
   a_head_not_split :
   assert property (@(posedge clk) disable iff (!rst_n) respray_pop |-> !start_head && !sending_head)
   else $error("head taken back while the serializer uses it");
+
+  a_untaken_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort && untaken |=> head_valid && !sending_head && $stable(
+      head_cell
+  ))
+  else $error("cell with no beat taken left its queue at link down");
 
   a_sending_has_head :
   assert property (@(posedge clk) disable iff (!rst_n) sending_head |-> head_valid)

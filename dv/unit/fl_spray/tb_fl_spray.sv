@@ -800,6 +800,49 @@ module tb_fl_spray;
     account("link down");
 
     // ---------------------------------------------------------------------
+    // Link down while a data cell's first beat waits for the PCS: no beat
+    // of it was taken, so it is placed again with its number
+    // ---------------------------------------------------------------------
+    begin : b_first_beat_held
+      int held_key;
+      int held_seq;
+      held_key = -1;
+      held_seq = -1;
+      data_percent = 100;
+      ctrl_percent = 0;
+      for (int tries = 0; tries < 20000 && held_key < 0; tries++) begin
+        @(negedge clk);
+        if (dut.g_link[2].u_link.beat_q == 3'd1 && dut.g_link[2].u_link.real_q &&
+            !link_tx_ready[2] && dut.g_link[2].u_link.head_cell.hdr.ctype == CELL_DATA) begin
+          ready_hold_low[2] = 1'b1;
+          held_seq = int'(dut.g_link[2].u_link.head_cell.hdr.seq);
+          held_key = data_key(int'(dut.g_link[2].u_link.head_cell.hdr.dst), held_seq);
+        end
+      end
+      if (held_key < 0) begin
+        fail("no data cell found with its first beat held on link 2");
+      end
+      link_up[2]   = 1'b0;
+      bench_map[2] = '0;
+      stop_offers();
+      wait_cycles(300);
+      if (expect_data.exists(held_key)) begin
+        fail($sformatf(
+             "data cell seq %0d, held at its first beat when link 2 fell, was not placed again",
+             held_seq
+             ));
+      end
+      ready_hold_low[2] = 1'b0;
+      link_up[2]        = 1'b1;
+      bench_map[2]      = '1;
+      send_reach();
+      data_percent = 60;
+      ctrl_percent = 50;
+      wait_cycles(300);
+      account("first beat held");
+    end
+
+    // ---------------------------------------------------------------------
     // One cell a cycle offered: all links busy, numbers wrap past 16,383
     // ---------------------------------------------------------------------
     dst_low = 2;
