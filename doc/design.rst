@@ -1056,7 +1056,12 @@ by flow control stays in its queue.
 When a link goes down while a cell is partly sent, that cell is abandoned and
 the link continues with idle cells from beat 0. The beat already in the
 output register keeps its handshake and leaves whenever the PCS takes it. The
-cells behind it are taken back and placed on other links.
+cells behind it are taken back and placed on other links. A cell counts as
+partly sent once the PCS has taken its first beat. When the first beat is
+still held in the output register, the cell stays at the head of its queue
+and is taken back and placed again with its sequence number like the cells
+behind it. The held beat then leaves alone, and no receiver accepts it as a
+cell because the beats that follow belong to an idle cell.
 
 8.5 Reachability
 ----------------
@@ -1362,6 +1367,14 @@ run first, the older one first, one a cycle, before the cell's own. An
 operation of a hole opens no packet, so a hole named by a control cell may
 run ahead of an older hole that still waits. Every cell of the source runs
 after all of them.
+
+A hole named by the control cell's ``prev2_*`` fields runs its ``prev2_*``
+loss at once, but the next number may still be a cell whose ``prev_*``
+fields name the same hole, and such a name counts the lost cell. A third
+flag per source, ``uncounted``, marks the number before the current one as
+such a hole. When the next release is a cell, its ``prev_*`` loss runs
+before the cell's own operation and counts the hole. When it is a hole, the
+flag is dropped and the count is left to the gap at the flow's next cell.
 
 A ``prev_*`` loss whose flow cell count is 128 or more ahead of the expected
 one is stale and changes nothing. Otherwise it discards the flow's open

@@ -569,6 +569,38 @@ the design or in the benches, beyond the review findings above.
      - Top-level uniform test seed 14 with equal port shares (bench change
        not in this revision)
      - Open
+   * - V16
+     - A hole whose next number was a cell, while the last control cell of
+       its source lay two numbers past it, took its name from that control
+       cell's ``prev2_*`` fields. Its open packet was removed but the lost
+       cell was not counted, although the cell after the hole names it
+       through its ``prev_*`` fields. A flow that sent nothing more then
+       reported one cell fewer received than the protocol gives, and kept
+       that cell in its coverage until the credit scheduler's expiry raise.
+       The severity is moderate, because expiry repairs the count.
+     - Such a hole is marked per source. When the next release of the
+       source is a cell, the cell's ``prev_*`` loss runs before its own step
+       and counts the hole.
+     - fl_reseq_spec seeds 8, 12, 13, 15, 18 and 20, which failed before;
+       fl_reseq seeds 1 to 4 and 7
+     - Passed
+   * - V17
+     - fl_spray abandoned a data cell when its link fell while the cell's
+       first beat waited in the output register and the PCS had taken no
+       beat of it. The cell kept a sequence number that no plane saw and
+       was not placed again, so the egress declared a hole for it. The
+       top-level link_down run (seed 9) was listed as showing such a number
+       from FIC 0 toward FIC 3. On this revision the only data cell that run
+       cuts off at the link had five of its beats taken, so the fault was
+       shown with the fl_spray bench case below. The severity is moderate,
+       because one cell a link failure is lost where the specification
+       places it again.
+     - A cell with no beat taken stays at the head of its queue at link
+       down and is placed again with its number. The held beat leaves alone
+       and no receiver accepts it as a cell.
+     - fl_spray unit bench seeds 1 to 3 (first beat held case, which failed
+       on each seed before); top-level link_down seed 9
+     - Passed
 
 6 Review of exact removal
 =========================
