@@ -165,7 +165,7 @@ module fl_csr #(
     end
   end
 
-  assign pready = wait_q && access;
+  assign pready = wait_q;
 
   // ===========================================================================
   // Configuration registers
