@@ -2055,7 +2055,10 @@ lint        ``make lint``        A lint or style message on either build, or
 elab        ``make elab``        A latch, combinational loop, undriven or
                                  multiply driven net in synthesis.
 test        ``make test``        A failed test that ``dv/known_failing.list``
-                                 does not name.
+                                 does not name, a unit run that passes
+                                 without printing its stimulus digest, or a
+                                 unit testbench whose seeds all print one
+                                 digest (``dv/check_digests.sh``).
 mutants     ``make mutants-ci``  A mutant of a landed unit that its test does
                                  not kill and that is not waived.
 formal      ``make formal``      A proof or cover task that fails, times out

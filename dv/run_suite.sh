@@ -152,6 +152,10 @@ done | awk -v times=dv/test_times.list '
 # Tally
 # ----------------------------------------------------------------------------
 
+# Every unit bench must print its stimulus digest, and seeds must differ
+digest_failed=0
+dv/check_digests.sh "$list" "$out" || digest_failed=1
+
 passed=$(cat "$out"/results/* | grep -cx 'PASS\|XPASS' || true)
 failed=$(cat "$out"/results/* | grep -cx 'FAIL' || true)
 known_failures=$(cat "$out"/results/* | grep -cx 'KNOWN' || true)
@@ -167,4 +171,7 @@ fi
 cpu=$(cat "$out"/logs/*.cpu 2>/dev/null | awk '{ total += $1 + $2 } END { printf "%.1f", total / 60 }')
 echo "the runs took $cpu CPU-minutes, builds not counted"
 echo "$passed passed, $failed failed" | tee "$out/summary.txt"
-[ "$failed" -eq 0 ]
+if [ "$digest_failed" -ne 0 ]; then
+    echo "stimulus digest check failed" | tee -a "$out/summary.txt"
+fi
+[ "$failed" -eq 0 ] && [ "$digest_failed" -eq 0 ]

@@ -1085,6 +1085,7 @@ module tb_fl_adm;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    process::self().srandom(seed);
     void'($value$plusargs("rate=%d", rate_size));
     void'($value$plusargs("voqs=%d", rate_voqs));
     line_paced = $test$plusargs("line");
@@ -1125,6 +1126,7 @@ module tb_fl_adm;
       $display("packets %0d, pages read %0d of %0d", starts_accepted, pages_consumed, Pages);
       if (next2_unknown == 0) fail("no stale page-after-next entry reached a read");
       report_next2(1'b1);
+      fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
     end
@@ -1134,6 +1136,7 @@ module tb_fl_adm;
       $display("packets %0d, commits %0d, pages read %0d", starts_accepted, commits_seen,
                pages_consumed);
       report_next2(1'b0);
+      fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
     end
@@ -1204,8 +1207,29 @@ module tb_fl_adm;
     if (seals_ok == 0 || seals_refused == 0) fail("seal race did not exercise both outcomes");
     if (errors_injected == 0) fail("no write error was injected");
     report_next2(1'b1);
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(regs)
+    `FL_DIGEST(rx_valid)
+    `FL_DIGEST(rx)
+    `FL_DIGEST(wr_req_ready)
+    `FL_DIGEST(wr_rsp_valid)
+    `FL_DIGEST(wr_rsp)
+    `FL_DIGEST(free_valid)
+    `FL_DIGEST(free_page)
+    `FL_DIGEST(meta_rd_valid)
+    `FL_DIGEST(meta_rd_page)
+    `FL_DIGEST(seal_req_valid)
+    `FL_DIGEST(seal_req)
   end
 
 endmodule

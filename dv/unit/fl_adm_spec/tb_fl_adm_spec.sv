@@ -1331,6 +1331,7 @@ module tb_fl_adm_spec;
     longint start_cycle;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    process::self().srandom(seed);
     if ($test$plusargs("trace")) trace = 1'b1;
     if ($test$plusargs("padding")) check_padding = 1'b1;
     default_regs();
@@ -1468,8 +1469,29 @@ module tb_fl_adm_spec;
            max_refusal_gap,
            bad_refusal_text
            ));
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(regs)
+    `FL_DIGEST(rx_valid)
+    `FL_DIGEST(rx)
+    `FL_DIGEST(wr_req_ready)
+    `FL_DIGEST(wr_rsp_valid)
+    `FL_DIGEST(wr_rsp)
+    `FL_DIGEST(free_valid)
+    `FL_DIGEST(free_page)
+    `FL_DIGEST(meta_rd_valid)
+    `FL_DIGEST(meta_rd_page)
+    `FL_DIGEST(seal_req_valid)
+    `FL_DIGEST(seal_req)
   end
 
 endmodule

@@ -1,3 +1,4 @@
+dv/sim/fl_tb_digest_pkg.sv
 dv/unit/fl_common/tb_stream_check.sv
 dv/unit/fl_common/tb_ram_1p_check.sv
 dv/unit/fl_common/tb_ram_1r1w_check.sv

@@ -438,6 +438,7 @@ module tb_fl_common;
       for (int k = 0; k < 3; k++) begin
         hcs_hdr[32*k+:32] = (k == 2) ? 32'($urandom & 32'hFFFF) : $urandom;
       end
+      `FL_DIGEST({crc32_in, crc32_data, crc8_in, crc8_data, hcs_hdr})
       #1;
       expected = ~tb_zlib_crc32(~crc32_in, crc32_data, 32);
       if (crc32_out != expected) begin
@@ -481,6 +482,7 @@ module tb_fl_common;
       seed = 1;
     end
     void'($urandom(seed));
+    process::self().srandom(seed);
     $display("tb_fl_common: seed %0d", seed);
 
     fork
@@ -520,8 +522,24 @@ module tb_fl_common;
     require(combinational_done, "CRC checks did not finish");
 
     $display("transfers: fifo %p skid %0d", fifo_transfers, skid_transfers);
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+  end
+
+  for (genvar k = 0; k < ArbCount; k++) begin : g_arb_digest
+    always @(posedge clk) begin
+      `FL_DIGEST(g_arb[k].req)
+      `FL_DIGEST(g_arb[k].accept)
+    end
   end
 
 endmodule

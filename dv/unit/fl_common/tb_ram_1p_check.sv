@@ -89,4 +89,15 @@ module tb_ram_1p_check #(
     we    <= !written[a] || ($urandom_range(99) < 40);
   end
 
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(en)
+    `FL_DIGEST(we)
+    `FL_DIGEST(addr)
+    `FL_DIGEST(wdata)
+  end
+
 endmodule

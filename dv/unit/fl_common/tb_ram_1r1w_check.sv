@@ -122,4 +122,16 @@ module tb_ram_1r1w_check #(
     raddr <= AddrBits'(read_address);
   end
 
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(we)
+    `FL_DIGEST(waddr)
+    `FL_DIGEST(wdata)
+    `FL_DIGEST(re)
+    `FL_DIGEST(raddr)
+  end
+
 endmodule

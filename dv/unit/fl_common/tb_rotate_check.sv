@@ -98,4 +98,15 @@ module tb_rotate_check #(
     in_data  <= random_words();
   end
 
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(in_valid)
+    `FL_DIGEST(amount)
+    `FL_DIGEST(in_data)
+  end
+
 endmodule

@@ -172,4 +172,15 @@ module tb_stream_check #(
     end
   end
 
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(in_valid)
+    `FL_DIGEST(in_data)
+    `FL_DIGEST(out_ready)
+  end
+
 endmodule

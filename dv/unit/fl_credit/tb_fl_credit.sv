@@ -1319,6 +1319,7 @@ module tb_fl_credit;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "fair";
     void'($urandom(seed));
+    process::self().srandom(seed);
     errors              = 0;
     cycle               = 0;
     commits             = 0;
@@ -1378,7 +1379,10 @@ module tb_fl_credit;
       default:    fail({"unknown test ", test_name});
     endcase
     $display("%0d grants committed, %0d cycles", commits, cycle);
-    if (errors == 0) $display("PASS");
+    if (errors == 0) begin
+      fl_tb_digest_pkg::digest_report();
+      $display("PASS");
+    end
     $finish;
   end
 
@@ -1387,6 +1391,26 @@ module tb_fl_credit;
     #(10 * 1500000);
     $display("FAIL: watchdog");
     $fatal(1, "watchdog");
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(regs)
+    `FL_DIGEST(status_valid)
+    `FL_DIGEST(status)
+    `FL_DIGEST(restart_valid)
+    `FL_DIGEST(restart)
+    `FL_DIGEST(retire_valid)
+    `FL_DIGEST(retire)
+    `FL_DIGEST(open_valid)
+    `FL_DIGEST(open)
+    `FL_DIGEST(occ)
+    `FL_DIGEST(card_reachable)
+    `FL_DIGEST(credit_cell_ready)
   end
 
 endmodule

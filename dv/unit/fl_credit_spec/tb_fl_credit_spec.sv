@@ -1202,6 +1202,7 @@ module tb_fl_credit_spec;
     int fair_cards[$];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    process::self().srandom(seed);
     trace = $test$plusargs("trace");
     void'($value$plusargs("bring_up_extra=%d", bring_up_extra));
     regs = default_regs();
@@ -1453,6 +1454,7 @@ module tb_fl_credit_spec;
              closing_grants, cells_arrived);
     if (peak_active > 0) $display("peak active flows on a port %0d", peak_active);
     if (violations > 0) fail($sformatf("%0d findings, first: %s", violations, first_violation));
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
   endtask
@@ -2135,5 +2137,21 @@ module tb_fl_credit_spec;
 
   `include "dv/unit/fl_credit_spec/tb_fl_credit_rounds.svh"
   `include "dv/unit/fl_credit_spec/tb_fl_credit_chassis.svh"
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(regs)
+    `FL_DIGEST({status_valid, restart_valid, retire_valid, open_valid, credit_cell_ready})
+    `FL_DIGEST(status)
+    `FL_DIGEST(restart)
+    `FL_DIGEST(retire)
+    `FL_DIGEST(open)
+    `FL_DIGEST(occ)
+    `FL_DIGEST(card_reachable)
+  end
 
 endmodule

@@ -772,6 +772,7 @@ module tb_fl_csr;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    process::self().srandom(seed);
     checks = 0;
     build_table();
     card_id = 7'h5A;
@@ -815,6 +816,7 @@ module tb_fl_csr;
     check_counters(200);
     check_irq();
     $display("%0d accesses checked", checks);
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
   end
@@ -823,6 +825,30 @@ module tb_fl_csr;
     #(10 * 200000);
     $display("FAIL: watchdog");
     $fatal(1, "watchdog");
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(card_id)
+    `FL_DIGEST(psel)
+    `FL_DIGEST(penable)
+    `FL_DIGEST(pwrite)
+    `FL_DIGEST(paddr)
+    `FL_DIGEST(pwdata)
+    `FL_DIGEST(pstrb)
+    `FL_DIGEST(pprot)
+    `FL_DIGEST(rx_stat)
+    `FL_DIGEST(adm_stat)
+    `FL_DIGEST(mem_stat)
+    `FL_DIGEST(spray_stat)
+    `FL_DIGEST(frx_stat)
+    `FL_DIGEST(reseq_stat)
+    `FL_DIGEST(egq_stat)
+    `FL_DIGEST(credit_stat)
   end
 
 endmodule

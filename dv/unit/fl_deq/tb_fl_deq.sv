@@ -1134,6 +1134,7 @@ module tb_fl_deq;
     int seed_knob;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    process::self().srandom(seed);
     cycle                 = 0;
     card_id               = 7'd3;
     regs                  = '0;
@@ -1174,18 +1175,21 @@ module tb_fl_deq;
       close_pct = 0;
       grant_pct = 60;
       drain("incast");
+      fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
     end
 
     if ($test$plusargs("race")) begin
       race_phase();
+      fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
     end
 
     if ($test$plusargs("regrant")) begin
       regrant_phase();
+      fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
     end
@@ -1197,6 +1201,7 @@ module tb_fl_deq;
     if ($test$plusargs("single_target")) begin
       stale_pct = 0;
       rate_phase("target", 1, 1, 300, 0.95);
+      fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
     end
@@ -1332,8 +1337,31 @@ module tb_fl_deq;
     if (returns_seen == 0) fail("no VOQ returned credit");
     $display("cells %0d status entries %0d returns %0d longest answer %0d cycles %0d", cells,
              entries, returns_seen, max_answer, cycle);
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(card_id)
+    `FL_DIGEST(regs)
+    `FL_DIGEST(peer)
+    `FL_DIGEST(dst_reachable)
+    `FL_DIGEST(commit_valid)
+    `FL_DIGEST(commit)
+    `FL_DIGEST(meta_rd_data)
+    `FL_DIGEST(seal_req_ready)
+    `FL_DIGEST(seal_rsp_valid)
+    `FL_DIGEST(seal_rsp)
+    `FL_DIGEST(grant_valid)
+    `FL_DIGEST(grant)
+    `FL_DIGEST(rd_req_ready)
+    `FL_DIGEST(status_cell_ready)
   end
 
 endmodule

@@ -2091,6 +2091,7 @@ module tb_fl_deq_spec;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    process::self().srandom(seed);
     if ($test$plusargs("trace")) trace = 1'b1;
     void'($value$plusargs("trace_voq=%h", trace_voq));
     void'($value$plusargs("starve=%d", starve_limit));
@@ -2115,6 +2116,7 @@ module tb_fl_deq_spec;
       #2;
       rst_n = 1'b1;
       replay_case();
+      fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
     end
@@ -2134,6 +2136,7 @@ module tb_fl_deq_spec;
         "race":   load_race();
         default:  fail($sformatf("unknown test %s", test_name));
       endcase
+      fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
     end
@@ -2144,6 +2147,7 @@ module tb_fl_deq_spec;
       #2;
       rst_n = 1'b1;
       rate("one VOQ alone", 1, 0.95);
+      fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
     end
@@ -2222,8 +2226,31 @@ module tb_fl_deq_spec;
       drain($sformatf("reset %0d", round));
     end
 
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(card_id)
+    `FL_DIGEST(regs)
+    `FL_DIGEST(peer)
+    `FL_DIGEST(dst_reachable)
+    `FL_DIGEST(commit_valid)
+    `FL_DIGEST(commit)
+    `FL_DIGEST(meta_rd_data)
+    `FL_DIGEST(seal_req_ready)
+    `FL_DIGEST(seal_rsp_valid)
+    `FL_DIGEST(seal_rsp)
+    `FL_DIGEST(grant_valid)
+    `FL_DIGEST(grant)
+    `FL_DIGEST(rd_req_ready)
+    `FL_DIGEST(status_cell_ready)
   end
 
 endmodule

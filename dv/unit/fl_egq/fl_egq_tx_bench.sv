@@ -316,4 +316,20 @@ module fl_egq_tx_bench (
     finished = 1'b1;
   end
 
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(wr_valid)
+    `FL_DIGEST(wr_data)
+    `FL_DIGEST(init_valid)
+    `FL_DIGEST(init_page)
+    `FL_DIGEST(init_refs)
+    `FL_DIGEST(job_valid)
+    `FL_DIGEST(job)
+    `FL_DIGEST(port_busy)
+  end
+
 endmodule

@@ -769,6 +769,7 @@ module tb_fl_egq;
 
     if ($value$plusargs("test=%s", test_name) && test_name == "rate") begin
       rate_test();
+      fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
     end
@@ -973,8 +974,24 @@ module tb_fl_egq;
     tx_bench_start = 1'b1;
     wait (tx_bench_finished);
 
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(regs)
+    `FL_DIGEST(cw_valid)
+    `FL_DIGEST(cw)
+    `FL_DIGEST(ev_valid)
+    `FL_DIGEST(ev)
+    `FL_DIGEST(tx_ready)
+    `FL_DIGEST(tx_port_ready)
   end
 
 endmodule

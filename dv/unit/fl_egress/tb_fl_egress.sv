@@ -546,8 +546,25 @@ module tb_fl_egress;
 
     $display("retired %0d, timeouts %0d, window drops %0d, discards %0d, delivered %0d", retired,
              timeouts, window_drops, discards, board.delivered);
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(regs)
+    `FL_DIGEST(peer)
+    `FL_DIGEST(rcell_valid)
+    `FL_DIGEST(rcell)
+    `FL_DIGEST(seqinfo_valid)
+    `FL_DIGEST(seqinfo)
+    `FL_DIGEST(tx_ready)
+    `FL_DIGEST(tx_port_ready)
   end
 
 endmodule

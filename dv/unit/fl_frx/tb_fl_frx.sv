@@ -927,6 +927,7 @@ module tb_fl_frx;
       seed = 1;
     end
     void'($urandom(seed));
+    process::self().srandom(seed);
     if (fl_tb_check_selftest() == 0) begin
       fail("reference checks fail their known answers");
     end
@@ -1173,8 +1174,25 @@ module tb_fl_frx;
     wait_cycles(100);
     account("loopback");
 
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(link_up)
+    `FL_DIGEST(link_rx_valid)
+    `FL_DIGEST(link_rx_data)
+    `FL_DIGEST(grant_ready)
+    `FL_DIGEST(status_ready)
+    `FL_DIGEST(restart_ready)
+    `FL_DIGEST(seqinfo_ready)
+    `FL_DIGEST(rcell_ready)
   end
 
 endmodule

@@ -633,6 +633,7 @@ module tb_fl_mem;
     int reset_at;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    process::self().srandom(seed);
     cycle = 0;
     cells_out = 0;
     first_out_cycle = -1;
@@ -708,8 +709,35 @@ module tb_fl_mem;
     traffic_phase("random", 3000);
 
     $display("cells %0d frees %0d cycles %0d", cells_out, frees, cycle);
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(wr_req_valid)
+    `FL_DIGEST(wr_req)
+    `FL_DIGEST(wr_rsp_ready)
+    `FL_DIGEST(rd_req_valid)
+    `FL_DIGEST(rd_req)
+    `FL_DIGEST(dcell_ready)
+    `FL_DIGEST(free_ready)
+    `FL_DIGEST(mem_awready)
+    `FL_DIGEST(mem_wready)
+    `FL_DIGEST(mem_bvalid)
+    `FL_DIGEST(mem_bid)
+    `FL_DIGEST(mem_bresp)
+    `FL_DIGEST(mem_arready)
+    `FL_DIGEST(mem_rvalid)
+    `FL_DIGEST(mem_rid)
+    `FL_DIGEST(mem_rdata)
+    `FL_DIGEST(mem_rresp)
+    `FL_DIGEST(mem_rlast)
   end
 
 endmodule

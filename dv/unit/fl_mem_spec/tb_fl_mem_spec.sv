@@ -952,6 +952,7 @@ module tb_fl_mem_spec;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    process::self().srandom(seed);
     if ($test$plusargs("interleave")) r_interleave = 1'b1;
     if ($test$plusargs("trace")) trace = 1'b1;
     void'($value$plusargs("b_delay_min=%d", b_delay_min));
@@ -1045,8 +1046,35 @@ module tb_fl_mem_spec;
     end
 
     $display("%0d bursts and %0d cells checked", bursts_checked, cells_checked);
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(wr_req_valid)
+    `FL_DIGEST(wr_req)
+    `FL_DIGEST(wr_rsp_ready)
+    `FL_DIGEST(rd_req_valid)
+    `FL_DIGEST(rd_req)
+    `FL_DIGEST(dcell_ready)
+    `FL_DIGEST(free_ready)
+    `FL_DIGEST(mem_awready)
+    `FL_DIGEST(mem_wready)
+    `FL_DIGEST(mem_bvalid)
+    `FL_DIGEST(mem_bid)
+    `FL_DIGEST(mem_bresp)
+    `FL_DIGEST(mem_arready)
+    `FL_DIGEST(mem_rvalid)
+    `FL_DIGEST(mem_rid)
+    `FL_DIGEST(mem_rdata)
+    `FL_DIGEST(mem_rresp)
+    `FL_DIGEST(mem_rlast)
   end
 
 endmodule

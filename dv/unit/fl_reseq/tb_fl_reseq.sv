@@ -608,6 +608,7 @@ module tb_fl_reseq;
       seed = 1;
     end
     void'($urandom(seed));
+    process::self().srandom(seed);
     regs              = '0;
     regs.hole_timeout = 16'(HoleTimeout);
     peer              = '0;
@@ -1057,8 +1058,26 @@ module tb_fl_reseq;
 
     $display("delivered %0d packets, %0d removed, %0d window drops, %0d timeouts", delivered,
              total_discards, window_drops, timeouts);
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(regs)
+    `FL_DIGEST(peer)
+    `FL_DIGEST(rcell_valid)
+    `FL_DIGEST(rcell)
+    `FL_DIGEST(seqinfo_valid)
+    `FL_DIGEST(seqinfo)
+    `FL_DIGEST(cw_ready)
+    `FL_DIGEST(cw_page)
+    `FL_DIGEST(ev_ready)
   end
 
 endmodule

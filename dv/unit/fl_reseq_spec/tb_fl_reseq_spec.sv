@@ -1528,6 +1528,7 @@ module tb_fl_reseq_spec;
       if (test_name == "double_loss") double_loss();
       else if (test_name == "stale_name") stale_name();
       else fail($sformatf("unknown test %s", test_name));
+      fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
     end
@@ -1683,6 +1684,7 @@ module tb_fl_reseq_spec;
       fail($sformatf("%0d cycles past a deadline, first: %s", late_count, late_first));
     $display("cells %0d, packets delivered %0d, removed %0d, peak held %0d", cells_sent,
              packets_delivered, packets_removed, peak_held);
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
   end
@@ -1814,5 +1816,21 @@ module tb_fl_reseq_spec;
       fail($sformatf("%0d egress pages in use after the drain", occ.total_pages));
     if (tx_in_packet) fail("transmit stream ended inside a packet");
   endtask
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(regs)
+    `FL_DIGEST(peer)
+    `FL_DIGEST(rcell_valid)
+    `FL_DIGEST(rcell)
+    `FL_DIGEST(seqinfo_valid)
+    `FL_DIGEST(seqinfo)
+    `FL_DIGEST(tx_ready)
+    `FL_DIGEST(tx_port_ready)
+  end
 
 endmodule

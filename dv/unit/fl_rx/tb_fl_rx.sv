@@ -369,6 +369,7 @@ module tb_fl_rx;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    process::self().srandom(seed);
     in_valid  = 1'b0;
     in_beat   = '0;
     out_ready = 1'b0;
@@ -436,8 +437,20 @@ module tb_fl_rx;
     drain("after reset");
 
     $display("%0d packets checked", packets_checked);
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(in_valid)
+    `FL_DIGEST(in_beat)
+    `FL_DIGEST(out_ready)
   end
 
 endmodule

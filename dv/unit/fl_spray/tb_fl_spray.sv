@@ -626,6 +626,7 @@ module tb_fl_spray;
       seed = 1;
     end
     void'($urandom(seed));
+    process::self().srandom(seed);
     if (fl_tb_check_selftest() == 0) begin
       fail("reference checks fail their known answers");
     end
@@ -924,8 +925,30 @@ module tb_fl_spray;
     wait_cycles(2000);
     account("after reset");
 
+    fl_tb_digest_pkg::digest_report();
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Stimulus digest
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    `FL_DIGEST(rst_n)
+    `FL_DIGEST(regs)
+    `FL_DIGEST(peer)
+    `FL_DIGEST(link_up)
+    `FL_DIGEST(dcell_valid)
+    `FL_DIGEST(dcell)
+    `FL_DIGEST(status_cell_valid)
+    `FL_DIGEST(status_cell)
+    `FL_DIGEST(credit_cell_valid)
+    `FL_DIGEST(credit_cell)
+    `FL_DIGEST(link_fc)
+    `FL_DIGEST(reach_valid)
+    `FL_DIGEST(reach)
+    `FL_DIGEST(link_tx_ready)
   end
 
 endmodule
