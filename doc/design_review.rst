@@ -493,8 +493,9 @@ the design or in the benches, beyond the review findings above.
      - ``REFRESH_INTERVAL`` resets to 32,768, and the status load, the
        queue bound and the wait bounds are stated in the protocol section.
      - fl_credit_spec chassis test (seed 40)
-     - Fails: with the sources' sweeps at random phases up to 409 statuses
-       wait against 120 (known issue)
+     - Fails: with the sources' sweeps at random phases and the entries of
+       each control cell arriving together, up to 367 statuses wait against
+       120 (known issue)
    * - V9
      - The fl_egq and fl_egress benches seeded only the generator that the
        simulator's always blocks share. The main sequence draws from its

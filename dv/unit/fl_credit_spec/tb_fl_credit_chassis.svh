@@ -58,16 +58,22 @@
   endfunction
 
   // Each source card sweeps its backlogged VOQs toward the design once an
-  // interval, at a phase of its own, one entry a cycle in cells of 30
+  // interval, at a phase of its own, one entry a cycle in cells of 30. A cell
+  // leaves when its last entry is written and crosses the fabric whole, so
+  // its entries reach the receive side in the same cycle.
   function automatic void chassis_refresh();
     foreach (chassis_phase[card]) begin
-      int sent = 0;
+      int     sent = 0;
+      longint cell_due = 0;
       if ((cycle + chassis_phase[card]) % longint'(regs.refresh_interval) != 0) continue;
       if (!peer.up[card] || !source_sees_up[card]) continue;
       foreach (card_flows[card][i]) begin
         Flow f = flows[card_flows[card][i]];
+        int  pooled = status_pool.size();
         if (f.backlog == 0) continue;
-        owe_status(f, longint'((sent / CellEntries + 1) * CellEntries));
+        if (sent % CellEntries == 0) cell_due = fabric_delay() + longint'(sent + CellEntries);
+        owe_status(f);
+        if (status_pool.size() > pooled) status_pool[$].due = cell_due;
         sent++;
       end
       if (chassis_measuring) offered_count += sent;
