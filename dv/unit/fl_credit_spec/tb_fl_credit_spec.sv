@@ -1260,6 +1260,9 @@ module tb_fl_credit_spec;
     end else if (test_name == "chassis") begin
       chassis();
       finish_run();
+    end else if (test_name == "lag") begin
+      received_lag(peers[2]);
+      finish_run();
     end else if (test_name != "") fail($sformatf("unknown test %s", test_name));
 
     // ------------------------------------------------------------------------
@@ -1937,6 +1940,70 @@ module tb_fl_credit_spec;
     settle("protocol_late_cell", 40000);
     delay_min = 10;
     delay_max = 40;
+  endtask
+
+  // Flow 0 delivers a first batch whole, then loses its next cell, which no
+  // reference names, so its reported received count stays one short. The
+  // cell keeps flow 0 active through its coverage until expiry, and flow 1
+  // of the same port waits at an active limit of 1. The sweep takes the mark
+  // at its first pass after the status that reports the cell sent, and
+  // raises received at the first pass at least E after the mark, so flow 1
+  // is granted no sooner than E and no later than E + 2T after that status.
+  task automatic received_lag(int a);
+    Flow    f0;
+    Flow    f1;
+    longint status_at;
+    longint held;
+    int     missing;
+    int     expiry = 3 * Lifetime;
+    int     batch = 6;
+    regs.active_flow_limit = 11'd1;
+    f0 = add_flow(a, 0, 0);
+    f1 = add_flow(a, 0, 1);
+
+    // a whole batch, then every mark it left has run out
+    add_demand(f0, batch);
+    while (f0.received < batch || f0.rep_sent < batch) @(posedge clk);
+    repeat (expiry + 2 * Refresh + GrantLag) @(posedge clk);
+    if (f0.recv != f0.sent + f0.returned)
+      fail($sformatf("lag: flow 0 holds %0d cells of credit after its batch",
+                     f0.recv - f0.sent - f0.returned));
+
+    // one cell lost, then flow 1 asks for the port
+    lose_next[flow_at[key_of(a, 0, 0)]] = 1;
+    add_demand(f0, 1);
+    while (f0.rep_sent < batch + 1) @(posedge clk);
+    status_at = f0.status_at;
+    add_demand(f1, 1);
+    missing = f0.sent - f0.received;
+    while (f1.first_grant < 0) begin
+      if (cycle - status_at >= expiry) f0.received = f0.sent;
+      if (cycle - status_at > expiry + 2 * Refresh + GrantLag) begin
+        violation($sformatf(
+                  "lag: flow 0 one short still covered %0d cycles after the status of its lost cell, bound E + 2T is %0d",
+                  cycle - status_at,
+                  expiry + 2 * Refresh
+                  ));
+        break;
+      end
+      @(posedge clk);
+    end
+    if (f1.first_grant >= 0) begin
+      held = f1.first_grant - status_at;
+      $display("lag: flow 0 %0d missing of %0d sent, flow 1 granted %0d cycles after the status (E %0d, E + 2T %0d)",
+               missing, f0.sent, held, expiry, expiry + 2 * Refresh);
+      if (held < expiry)
+        violation($sformatf(
+                  "lag: flow 0's lost cell left its coverage %0d cycles after its status, before E of %0d",
+                  held,
+                  expiry
+                  ));
+    end
+    if (missing != 1) fail($sformatf("lag: flow 0 was %0d cells short, not one", missing));
+
+    // expiry has counted the cell
+    f0.received = f0.sent;
+    settle("received lag", 40000);
   endtask
 
   // Every cell of flow 0 is lost and never named, in two batches a refresh
