@@ -203,7 +203,7 @@ final outcome. Line numbers are those of the draw.
      - control
      - ``if (wb_valid && wb_set_owed) begin``
      - ``if (wb_valid || wb_set_owed) begin``
-     - ``fl_deq_spec 2``
+     - ``fl_deq_spec 36 +test=owed``
      - killed
    * - m012
      - ``fl_deq/fl_deq_flags.sv:218``
@@ -393,6 +393,17 @@ that bench no longer kills it either, and of seeds 1 to 3 of
 ``fl_deq_spec`` and six runs of ``fl_deq`` only ``fl_deq_spec 2`` does, so
 the row names that seed. Its kill still rests on a status entry for a stale
 slot VOQ that depends on random initial values.
+
+m011 now names the directed test ``+test=owed`` of the dequeue
+specification bench, which kills it from any initial state. A backlogged VOQ
+owes one status entry when its balance reaches zero and none while it then
+waits for credit (section 8.2 of the protocol specification). The test
+grants a few cells in each of three rounds, lets them leave far apart, and
+counts the VOQ's entries through a quiet window after the spent balance is
+reported. The design sends one entry a round and the mutant two, and the
+mutant's three extra entries exceed the one refresh pass that the run
+allows. The row was run with ``dv/mutants/run.sh m011`` and killed, and the
+same row with seeds 1 and 7 of the test was killed as well.
 
 The page after next moved the lines of m003 (fl_adm page tables) and m010
 (fl_deq slots), and the split of the resequencer window moved those of m020

@@ -386,6 +386,7 @@ module tb_fl_deq_spec;
 
   int        cells = 0;
   int        status_entries = 0;
+  int        status_of          [  int];  // entries per VOQ
   int        status_cells = 0;
   int        seal_requests = 0;
   int        seal_grants = 0;
@@ -872,6 +873,7 @@ module tb_fl_deq_spec;
         fail($sformatf("VOQ %0h returned %0d with %0d sent of %0d granted", voq, e.c, v.sent, v.recv
              ));
       status_entries++;
+      status_of[voq]++;
     end
     status_cells++;
   endfunction
@@ -2085,6 +2087,93 @@ module tb_fl_deq_spec;
   endtask
 
   // ==========================================================================
+  // Status entries only when owed
+  // ==========================================================================
+
+  // A VOQ that stays backlogged owes one status entry when its balance
+  // reaches zero and none while it waits for more credit after that. Each
+  // round grants a few cells and lets them leave far apart, so the answer to
+  // the grant and the entry for the spent balance are owed at separate
+  // times, and then watches the VOQ through a quiet window. The run is far
+  // shorter than REFRESH_INTERVAL, so at most one refresh pass adds an entry.
+  task automatic owed_entries();
+    localparam int Rounds = 3;
+    localparam int Grant = 8;
+    int voq = cards[0] << 6 | 6'h15;
+    int answered;
+    int extra = 0;
+    int waited;
+    // longer than an entry waits for more, so each owed entry leaves alone
+    int spacing = int'(regs.ctrl_wait) + 80;
+    logic [19:0] refresh = regs.refresh_interval;
+    commits_on = 1'b0;
+    grants_on = 1'b0;
+    regs.refresh_interval = 20'hFFFFF;
+    add_voq(voq);
+    commit_packets(voq, 2 * Rounds * Grant, Words);
+    repeat (answer_limit() + 50) @(negedge clk);
+
+    // Cells decided while the read side is held can be reported sent for as
+    // long as the hold, so the limit on such reports is raised by the holds
+    // of the cells queued at once.
+    claim_limit = ClaimLimit + 4 * (spacing + 1);
+    for (int round = 0; round < Rounds; round++) begin
+      int entries;
+
+      // the grant and its answer
+      answered = status_of.exists(voq) ? status_of[voq] : 0;
+      read_hold = 1'b1;
+      voqs[voq].granted += Grant;
+      push_grant(voq, voqs[voq].granted, 1'b0);
+      wait_grants();
+      waited = 0;
+      while ((status_of.exists(voq) ? status_of[voq] : 0) == answered) begin
+        @(negedge clk);
+        if (++waited > answer_limit()) fail($sformatf("owed: grant %0d not answered", round));
+      end
+      repeat (spacing) @(negedge clk);
+      answered = status_of[voq];
+
+      // one cell at a time, then the quiet window
+      waited = 0;
+      while (voqs[voq].sent < voqs[voq].granted) begin
+        read_hold = 1'b0;
+        @(negedge clk);
+        read_hold = 1'b1;
+        repeat (spacing) @(negedge clk);
+        if (++waited > 4 * Grant)
+          fail($sformatf("owed: VOQ %0h sent %0d of %0d cells", voq, voqs[voq].sent,
+                         voqs[voq].granted));
+      end
+      read_hold = 1'b0;
+      waited = 0;
+      while (voqs[voq].rep_sent != voqs[voq].granted) begin
+        @(negedge clk);
+        if (++waited > answer_limit())
+          fail($sformatf("owed: VOQ %0h spent its balance and reported %0d sent of %0d", voq,
+                         voqs[voq].rep_sent, voqs[voq].granted));
+      end
+      repeat (answer_limit() + 50) @(negedge clk);
+      entries = status_of[voq] - answered;
+      $display("owed: round %0d, %0d entries after the answer to %0d granted", round, entries,
+               voqs[voq].granted);
+      extra += entries - 1;
+    end
+    claim_limit = ClaimLimit;
+
+    if (voqs[voq].queue.size() == 0) fail("owed: the VOQ emptied");
+    if (extra > 1)
+      fail($sformatf(
+           "owed: VOQ %0h sent %0d status entries beyond the one owed for each spent balance",
+           voq,
+           extra
+           ));
+    regs.refresh_interval = refresh;
+    grants_on = 1'b1;
+    drain("owed");
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -2134,6 +2223,7 @@ module tb_fl_deq_spec;
         "flags":  grant_flags();
         "pairs":  grant_pairs();
         "race":   load_race();
+        "owed":   owed_entries();
         default:  fail($sformatf("unknown test %s", test_name));
       endcase
       fl_tb_digest_pkg::digest_report();
