@@ -48,6 +48,15 @@ typedef struct {
   long long offered_at;
   uint8_t   adm;
   uint8_t   adm_reasons;
+
+  /* cells at the egress, for the open-page count and the removal check */
+  uint8_t   walk_done;
+  int16_t   cells_touched;
+  int16_t   cells_in;
+  int16_t   open_pages;
+  int       first_seq;
+  int       last_seq;
+  long long ready_at;
 } fl_pkt_t;
 
 /* Page layout of a VOQ: pages taken, words in the tail page and pages
@@ -112,6 +121,7 @@ struct fl_cellrec {
   int           done;
   int           awaiting_id;
   int           ntouch;
+  long long     out_at;
   long long     touch[FL_MAX_TOUCH];
   uint64_t      words[FL_WORDS];
 };
@@ -231,6 +241,12 @@ static int           g_run_trace;
 static int          *g_gap_delims[FL_MAX_FICS];
 static int           g_ngap_delims[FL_MAX_FICS];
 static int           g_gap_delims_cap[FL_MAX_FICS];
+
+/* Pages of open packets per destination FIC and port, and their peaks */
+static long long     g_open_pages[FL_MAX_FICS][8];
+static long long     g_open_all[FL_MAX_FICS];
+static long long     g_open_peak[FL_MAX_FICS][8];
+static long long     g_open_all_peak[FL_MAX_FICS];
 
 /* Sequence numbers seen at the fabric, unwrapped, per source and destination */
 static long long     g_seq_newest[FL_MAX_FICS][FL_MAX_FICS];
@@ -814,6 +830,13 @@ int fl_model_offer(int fic, int dst_card, int port, int cls, int len, int kind, 
   p->offered_at = now;
   p->adm        = FL_ADM_ADMIT;
   p->adm_reasons = 0;
+  p->walk_done     = 0;
+  p->cells_touched = 0;
+  p->cells_in      = 0;
+  p->open_pages    = 0;
+  p->first_seq     = -1;
+  p->last_seq      = -1;
+  p->ready_at      = -1;
   fl_count_add(fic, FL_CNT_OFFERED, cls, 1);
   if (kind == FL_KIND_RUNT) fl_count_add(fic, FL_CNT_RUNTS, 0, 1);
   if (kind == FL_KIND_OVERSIZE) fl_count_add(fic, FL_CNT_OVERSIZE, 0, 1);
@@ -858,6 +881,41 @@ int fl_model_offer(int fic, int dst_card, int port, int cls, int len, int kind, 
 static fl_seqrec_t *fl_seqrec_cell(const fl_cellrec_t *c);
 static void         fl_seq_walked(fl_cellrec_t *c, long long open_after);
 
+/* A packet is open while some of its cells have reached the destination
+   FIC and others have not. It stops counting once its last cell is in, or
+   once it is known to be removed, although the design may free its pages
+   up to the removal bound later. */
+static void fl_open_update(fl_flow_t *f, long long n) {
+  fl_pkt_t *p  = &f->pkt[n];
+  int       df = g_fic_of[f->dst & 127];
+  int       closed = p->fate == FL_FATE_REMOVED || p->fate == FL_FATE_AMBIGUOUS || p->fate == FL_FATE_RESET ||
+                     p->fate == FL_FATE_DELIVERED || (p->walk_done && p->cells_in >= p->cells_touched);
+  int       pages  = closed ? 0 : p->cells_in;
+  int       delta  = pages - p->open_pages;
+  if (df < 0 || delta == 0) return;
+  p->open_pages = (int16_t)pages;
+  g_open_pages[df][f->port] += delta;
+  g_open_all[df] += delta;
+  if (g_open_pages[df][f->port] > g_open_peak[df][f->port]) g_open_peak[df][f->port] = g_open_pages[df][f->port];
+  if (g_open_all[df] > g_open_all_peak[df]) g_open_all_peak[df] = g_open_all[df];
+}
+
+/* Cell c carries bytes of packet n: its numbers and, once c has reached
+   the destination, its arrival */
+static void fl_pkt_cell(fl_cellrec_t *c, long long n, int arrived) {
+  fl_pkt_t *p = &c->flow->pkt[n];
+  if (!arrived) {
+    p->cells_touched++;
+    if (p->first_seq < 0) p->first_seq = c->seq;
+    p->last_seq = c->seq;
+  }
+  if (c->out_at > 0) {
+    p->cells_in++;
+    if (c->out_at > p->ready_at) p->ready_at = c->out_at;
+  }
+  fl_open_update(c->flow, n);
+}
+
 static int fl_lenient(const fl_flow_t *f, long long n) {
   return f->pkt[n].excused || f->pkt[n].either;
 }
@@ -874,6 +932,7 @@ static void fl_remove(fl_flow_t *f, long long n, const char *why) {
     return;
   }
   p->fate = FL_FATE_REMOVED;
+  fl_open_update(f, n);
 }
 
 static void fl_skip_range(fl_flow_t *f, long long from, long long to) {
@@ -914,6 +973,7 @@ static void fl_cell_touch(fl_cellrec_t *c, long long n) {
   for (i = 0; i < c->ntouch; i++)
     if (c->touch[i] == n) return;
   if (c->ntouch < FL_MAX_TOUCH) c->touch[c->ntouch++] = n;
+  if (n >= 0) fl_pkt_cell(c, n, 0);
   if (c->lost && n >= 0) fl_remove(c->flow, n, "a lost cell carried its bytes");
 }
 
@@ -1033,6 +1093,7 @@ static void fl_walk_gap(fl_flow_t *f, int counted) {
     } else if (p->fate != FL_FATE_DELIVERED && p->fate != FL_FATE_REMOVED && p->fate != FL_FATE_RESET) {
       p->fate = FL_FATE_AMBIGUOUS;
       fl_count_add(g_fic_of[f->dst], FL_CNT_REMOVED_AMBIG, 0, 1);
+      fl_open_update(f, f->cur_n);
     }
   }
   if (f->patch) {
@@ -1124,6 +1185,10 @@ static void fl_walk_cell(fl_flow_t *f, fl_cellrec_t *c) {
       fl_cell_touch(c, f->cur_n);
       f->index++;
       f->rem--;
+      if (f->rem == 0) {
+        p->walk_done = 1;
+        fl_open_update(f, f->cur_n);
+      }
     } else {
       uint32_t len   = (uint32_t)(word & 0x3FFF);
       uint32_t err   = (uint32_t)((word >> 14) & 1);
@@ -1616,12 +1681,18 @@ void fl_model_cell_lost(int id, int reason, long long now) {
   fl_cell_release(c);
 }
 
-void fl_model_cell_out(int id) {
+void fl_model_cell_out(int id, long long now) {
   fl_cellrec_t *c;
   fl_seqrec_t  *r;
+  int           i;
   if (id <= 0 || id >= g_ncells || !(c = g_cells[id])) return;
   r = fl_seqrec_cell(c);
   if (r && r->state == FL_SEQ_SENT) r->state = FL_SEQ_ARRIVED;
+  if (c->out_at <= 0) {
+    c->out_at = now > 0 ? now : 1;
+    for (i = 0; i < c->ntouch; i++)
+      if (c->touch[i] >= 0) fl_pkt_cell(c, c->touch[i], 1);
+  }
   c->done = 1;
   fl_cell_release(c);
 }
@@ -1803,6 +1874,7 @@ int fl_model_deliver(int fic, int port, int src_card, int cls, int len, const un
   }
   p->fate           = FL_FATE_DELIVERED;
   f->last_delivered = n;
+  fl_open_update(f, n);
   fl_count_add(fic, FL_CNT_DELIVERED, 0, 1);
   fl_count_add(fic, FL_CNT_DELIVERED_CLS, cls, 1);
   return 0;
@@ -1956,6 +2028,23 @@ int fl_model_count(int fic, int what, int index) {
     return (int)s;
   }
   return (int)g_counts[fic][what][index & 7];
+}
+
+/* Peak pages of open packets at a FIC, on one port or (port -1) in all */
+int fl_model_open_peak(int fic, int port) {
+  if (fic < 0 || fic >= FL_MAX_FICS) return 0;
+  return (int)(port < 0 ? g_open_all_peak[fic] : g_open_peak[fic][port & 7]);
+}
+
+/* Arrival of a packet's last cell at its destination (0), and the sequence
+   numbers of its first (1) and last (2) cells; -1 while unknown */
+long long fl_model_packet_info(int src_card, int dst_card, int port, int cls, int number, int what) {
+  fl_flow_t *f = g_flows[fl_key(src_card, dst_card, port, cls)];
+  fl_pkt_t  *p;
+  if (!f || number < 0 || (uint32_t)number >= f->npkt) return -1;
+  p = &f->pkt[number];
+  if (what == 0) return p->walk_done && p->cells_in >= p->cells_touched ? p->ready_at : -1;
+  return what == 1 ? p->first_seq : p->last_seq;
 }
 
 int fl_model_errors(void) { return g_errors; }

@@ -97,7 +97,7 @@ long long fl_model_word(int src_card, int dst_card, int port, int cls,
 int       fl_model_cell_in(int plane, int src_fic, const svBitVecVal *cell,
                            long long now);
 void      fl_model_cell_lost(int id, int reason, long long now);
-void      fl_model_cell_out(int id);
+void      fl_model_cell_out(int id, long long now);
 void      fl_model_seq_lost(int src_card, int dst_card, int seq);
 void      fl_model_seq_cut(const svBitVecVal *cell);
 int       fl_model_run_watch(int src, int dst, int first, int count, int keep);
@@ -117,6 +117,8 @@ void      fl_model_ctrl_out(int dst_fic, const svBitVecVal *cell, long long now)
 void      fl_model_cell_cut(int src_fic, const svBitVecVal *cell);
 int       fl_model_finish(int drained);
 int       fl_model_count(int fic, int what, int index);
+int       fl_model_open_peak(int fic, int port);
+long long fl_model_packet_info(int src_card, int dst_card, int port, int cls, int number, int what);
 int       fl_model_errors(void);
 const char *fl_model_first_error(void);
 

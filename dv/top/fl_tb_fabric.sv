@@ -197,6 +197,7 @@ module fl_tb_fabric #(
     int g = fl_tb_cfg::card_fic(int'(cell_bits[15:9]));
     int seq = int'(cell_bits[29:16]);
     if (s < 0 || g < 0) return;
+    fl_tb_removal::lost(s, g, seq, int'(cell_bits[32:30]) * 8 + int'(cell_bits[35:33]));
     if (hole_seq[s][g] < 0 || (seq_ahead(seq, hole_seq[s][g]) != 0 && seq_ahead(seq, hole_seq[s][g]) < 8192))
       hole_seq[s][g] = seq;
     hole_at[s][g] = fl_tb_cfg::now;
@@ -257,6 +258,74 @@ module fl_tb_fabric #(
   endfunction
 
   // ==========================================================================
+  // Sequence numbers taken by a link
+  // ==========================================================================
+
+  // Every number a FIC gives toward a card must reach a plane, in a whole
+  // cell or in one cut off inside the plane, unless its cell is counted in
+  // UNREACH_DROP. A number is missing once NumberSpan later numbers have
+  // been seen, or at the end of a drained run. A reset of either card ends
+  // the check for the pair.
+  localparam int NumberSpan = 2048;
+
+  bit          number_seen [FICS][FICS][16384];
+  longint      number_at   [FICS][FICS][16384];
+  longint      number_low  [FICS][FICS];
+  longint      number_top  [FICS][FICS];
+  bit          number_on   [FICS][FICS];
+  int          numbers_missing[FICS][FICS];
+  int          numbers_twice;
+
+  function automatic void number_take(int f, int g, int seq);
+    int ahead;
+    if (!number_on[f][g]) return;
+    ahead = (seq - int'(number_low[f][g] % 16384)) & 16'h3FFF;
+    if (ahead >= 8192 || number_seen[f][g][seq]) begin
+      numbers_twice++;
+      fl_tb_cfg::fail($sformatf("FIC %0d gave number %0d toward FIC %0d to two cells", f, seq, g));
+      return;
+    end
+    number_seen[f][g][seq] = 1'b1;
+    number_at[f][g][seq] = fl_tb_cfg::now;
+    if (number_low[f][g] + ahead + 1 > number_top[f][g]) number_top[f][g] = number_low[f][g] + ahead + 1;
+    number_advance(f, g, NumberSpan);
+  endfunction
+
+  function automatic void number_advance(int f, int g, int span);
+    while (number_low[f][g] < number_top[f][g]) begin
+      int seq = int'(number_low[f][g] % 16384);
+      if (number_seen[f][g][seq]) begin
+        number_seen[f][g][seq] = 1'b0;
+      end else if (number_top[f][g] - number_low[f][g] > span) begin
+        int next = (seq + 1) & 16'h3FFF;
+        numbers_missing[f][g]++;
+        $display("[%0d] fabric: FIC %0d gave number %0d toward FIC %0d to a cell no plane took (number %0d reached the plane at %0d)",
+                 fl_tb_cfg::now, f, seq, g, next, number_seen[f][g][next] ? number_at[f][g][next] : longint'(-1));
+      end else begin
+        break;
+      end
+      number_low[f][g]++;
+    end
+  endfunction
+
+  // Numbers still unseen at the end of a drained run
+  function automatic void numbers_close();
+    for (int f = 0; f < fl_tb_cfg::fics; f++)
+      for (int g = 0; g < fl_tb_cfg::fics; g++) if (number_on[f][g]) number_advance(f, g, 0);
+  endfunction
+
+  function automatic int numbers_missing_from(int f);
+    int sum = 0;
+    for (int g = 0; g < fl_tb_cfg::fics; g++) sum += numbers_missing[f][g];
+    return sum;
+  endfunction
+
+  function automatic bit numbers_checked(int f);
+    for (int g = 0; g < fl_tb_cfg::fics; g++) if (!number_on[f][g]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // ==========================================================================
   // References to earlier data cells
   // ==========================================================================
 
@@ -311,6 +380,7 @@ module fl_tb_fabric #(
     name_expect(f, g, ctype, seq, 2, cell_bits[79], {cell_bits[75:73], cell_bits[78:76], 8'd0});
     if (ctype != 1) return;
 
+    number_take(f, g, seq);
     sent_rec[f][g][seq] = {1'b1, session[f][g], cell_bits[32:30], cell_bits[35:33], cell_bits[43:36]};
     sent_at[f][g][seq]  = fl_tb_cfg::now;
     sent_rec[f][g][(seq+8192)&16'h3FFF] = '0;
@@ -339,6 +409,7 @@ module fl_tb_fabric #(
 
   function automatic void name_session(int f, int g);
     session[f][g]++;
+    if (number_top[f][g] > 0) number_on[f][g] = 1'b0;
     for (int i = name_wait[f].size() - 1; i >= 0; i--) if (name_wait[f][i].dst == g) name_wait[f].delete(i);
   endfunction
 
@@ -678,6 +749,12 @@ module fl_tb_fabric #(
     else if (link_tx_valid[f][l] && link_tx_ready[f][l]) header[255:0] = link_tx_data[f][l];
     else return;
     if (header[1:0] != 2'd1 || fl_tb_hcs(header) == 0) return;
+    if (in_beat[l][f] != 0)
+      $display("[%0d] fabric: FIC %0d data cell seq %0d to card %0d cut off on link %0d after %0d beats", fl_tb_cfg::now,
+               f, header[29:16], header[15:9], l, in_beat[l][f]);
+    else
+      $display("[%0d] fabric: FIC %0d data cell seq %0d to card %0d cut off on link %0d, first beat taken at this edge",
+               fl_tb_cfg::now, f, header[29:16], header[15:9], l);
     name_record(f, {1792'd0, header[255:0]});
     lost_cells[LossLinkDown]++;
     if (page_left) fl_model_cell_cut(f, header);
@@ -740,12 +817,19 @@ module fl_tb_fabric #(
     for (int r = 0; r < 3; r++) names_checked[r] = 0;
     for (int f = 0; f < FICS; f++) in_reset[f] = 1'b0;
     names_expired = 0;
+    numbers_twice = 0;
     for (int s = 0; s < FICS; s++)
       for (int g = 0; g < FICS; g++) begin
         session[s][g]   = '0;
+        number_low[s][g] = 0;
+        number_top[s][g] = 0;
+        number_on[s][g]  = 1'b1;
+        numbers_missing[s][g] = 0;
         for (int q = 0; q < 16384; q++) begin
           sent_rec[s][g][q] = '0;
           sent_at[s][g][q]  = 0;
+          number_seen[s][g][q] = 1'b0;
+          number_at[s][g][q] = -1;
         end
         hole_seq[s][g]  = -1;
         hole_at[s][g]   = -1;
@@ -840,8 +924,10 @@ module fl_tb_fabric #(
               $display("[%0d] out l%0d f%0d from %0d seq %0d fcc %0d p%0d c%0d", fl_tb_cfg::now, l, f,
                        out_cell[l][f][8:2], out_cell[l][f][29:16], out_cell[l][f][43:36], out_cell[l][f][32:30],
                        out_cell[l][f][35:33]);
-            if (out_id[l][f] != 0) fl_model_cell_out(out_id[l][f]);
+            if (out_id[l][f] != 0) fl_model_cell_out(out_id[l][f], fl_tb_cfg::now + 1);
             if (out_good[l][f]) begin
+              fl_tb_removal::arrived(fl_tb_cfg::card_fic(int'(out_cell[l][f][8:2])), f, int'(out_cell[l][f][1:0]),
+                                     int'(out_cell[l][f][29:16]), fl_tb_cfg::now + 1);
               wrap_check(f, out_cell[l][f]);
               pass_hole(f, out_cell[l][f]);
               run_seen(out_cell[l][f]);

@@ -38,7 +38,10 @@ package fl_tb_pkg;
     input int reason,
     input longint now
   );
-  import "DPI-C" function void fl_model_cell_out(input int id);
+  import "DPI-C" function void fl_model_cell_out(
+    input int id,
+    input longint now
+  );
   import "DPI-C" function void fl_model_seq_lost(
     input int src_card,
     input int dst_card,
@@ -102,6 +105,18 @@ package fl_tb_pkg;
     input int fic,
     input int what,
     input int index
+  );
+  import "DPI-C" function int fl_model_open_peak(
+    input int fic,
+    input int port
+  );
+  import "DPI-C" function longint fl_model_packet_info(
+    input int src_card,
+    input int dst_card,
+    input int port,
+    input int cls,
+    input int number,
+    input int what
   );
   import "DPI-C" function int fl_model_errors();
   import "DPI-C" function string fl_model_first_error();
@@ -224,6 +239,15 @@ package fl_tb_pkg;
   localparam int SealWaitReset = 32;
   localparam int AdmVoqLimitReset = 4096;
   localparam int AdmReserveReset  = 80;
+
+  // Egress latency bound: from a packet's release by reassembly to its first
+  // beat on the line while its port and class hold nothing else
+  localparam int EgressLatency = 64;
+
+  // Open packets' pages at the egress, full build (protocol, egress buffer
+  // budget)
+  localparam int OpenPagesPort = 440;
+  localparam int OpenPagesAll  = 3520;
 
   // Line bytes per cycle at 400 Gb/s and 600 MHz
   localparam real LineBytesPerCycle = 400.0e9 / 8.0 / 600.0e6;
@@ -353,6 +377,258 @@ package fl_tb_pkg;
       foreach (names[i]) if (hits[names[i]] > 0) covered++;
       $display("Cover points hit: %0d of %0d", covered, names.size());
       foreach (names[i]) $display("  cover %-28s %8d%s", names[i], hits[names[i]], hits[names[i]] > 0 ? "" : "  (not hit)");
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Removal time: the next packet of a flow after a lost cell
+  // ==========================================================================
+
+  // The fabric reports each lost data cell and each intact arrival, and the
+  // sink each packet's first beat. The first packet of the lost cell's flow
+  // that starts beyond the hole is due by the removal bound after the hole
+  // became visible, taken as the latest bound among the holes of its source
+  // up to its last cell, plus one reassembly step a sequence number from
+  // the hole to that cell. Only a packet whose cells had all arrived by
+  // then is checked. Packets ahead of it in its own port and class are
+  // allowed for by timing from the end of the last of them if it ended
+  // later. A packet of another class of the port that left in that time
+  // shows the port was not otherwise empty, and the packet is not checked.
+  // Otherwise the cycles in which the line was idle with the port ready
+  // must not exceed EgressLatency (the line may carry other ports).
+  class fl_tb_removal;
+    typedef struct {
+      int     seq;
+      int     slot;
+      longint visible;
+      int     bound;
+      bit     long_run;
+      bit     done;
+    } hole_t;
+
+    localparam int SeqMask  = 16383;
+    localparam int Window   = 8192;
+    localparam int RunLook  = 64;
+    localparam int Recent   = 8000;
+    localparam int IdleSpan = 16384;
+    localparam int FlowsPerSource = 64;
+
+    static bit     enabled = 1'b0;
+    static bit     trace = 1'b0;
+    static hole_t  holes     [8][8][$];
+    static int     invisible [8][8];
+    static longint lost_time [8][8][16384];
+    static longint seen_time [8][8][16384];
+    static int     newest    [8][8];
+    static int     idle_total[8][8];
+    static int     idle_hist [8][8][IdleSpan];
+    static longint class_end [8][8][8];
+    static longint port_end  [8][8];
+
+    // Results
+    static int     checked      = 0;
+    static int     not_held     = 0;
+    static int     port_busy    = 0;
+    static int     unknown      = 0;
+    static int     holes_timed  = 0;
+    static longint worst_wait   = -1000000;
+    static int     worst_idle   = 0;
+    static int     late         = 0;
+
+    static function void start();
+      for (int s = 0; s < 8; s++)
+        for (int g = 0; g < 8; g++) begin
+          invisible[s][g] = 0;
+          newest[s][g] = -1;
+          holes[s][g].delete();
+          for (int q = 0; q < 16384; q++) begin
+            lost_time[s][g][q] = -1;
+            seen_time[s][g][q] = -1;
+          end
+        end
+      for (int g = 0; g < 8; g++)
+        for (int p = 0; p < 8; p++) begin
+          idle_total[g][p] = 0;
+          port_end[g][p] = -1;
+          for (int c = 0; c < 8; c++) class_end[g][p][c] = -1;
+        end
+    endfunction
+
+    static function int ahead(int seq, int base);
+      return (seq - base) & SeqMask;
+    endfunction
+
+    // Lost cells in a row around seq, seq itself included
+    static function int run_length(int s, int g, int seq);
+      int count = 1;
+      for (int k = 1; k < RunLook && lost_time[s][g][(seq-k)&SeqMask] >= 0 &&
+           lost_time[s][g][(seq-k)&SeqMask] >= fl_tb_cfg::now - Recent; k++)
+        count++;
+      for (int k = 1; k < RunLook && lost_time[s][g][(seq+k)&SeqMask] >= 0 &&
+           lost_time[s][g][(seq+k)&SeqMask] >= fl_tb_cfg::now - Recent; k++)
+        count++;
+      return count;
+    endfunction
+
+    static function void show(int s, int g, int index, longint at);
+      int n = run_length(s, g, holes[s][g][index].seq);
+      holes[s][g][index].visible  = at;
+      holes[s][g][index].long_run = n > 2;
+      holes[s][g][index].bound    = fl_tb_cfg::hole_timeout + 32 + (n > 2 ? n + FlowsPerSource : 0);
+      invisible[s][g]--;
+      holes_timed++;
+    endfunction
+
+    // A data cell of flow slot (port x 8 + class) lost on its way from FIC
+    // s to FIC g. Cells beyond it that already arrived timed its hole.
+    static function void lost(int s, int g, int seq, int slot);
+      hole_t  h;
+      longint first = -1;
+      if (!enabled || s < 0 || g < 0) return;
+      lost_time[s][g][seq] = fl_tb_cfg::now;
+      h.seq = seq;
+      h.slot = slot;
+      h.visible = -1;
+      h.bound = 0;
+      h.long_run = 1'b0;
+      h.done = 1'b0;
+      holes[s][g].push_back(h);
+      invisible[s][g]++;
+      if (newest[s][g] >= 0 && ahead(newest[s][g], seq) >= 1 && ahead(newest[s][g], seq) < RunLook * 16)
+        for (int k = 1; k <= ahead(newest[s][g], seq); k++) begin
+          longint at = seen_time[s][g][(seq+k)&SeqMask];
+          if (at >= fl_tb_cfg::now - Recent && (first < 0 || at < first)) first = at;
+        end
+      if (first >= 0) show(s, g, holes[s][g].size() - 1, first);
+      prune(s, g);
+    endfunction
+
+    // An intact data (ctype 1) or control (ctype 2) cell from FIC s reaches
+    // FIC g at cycle at
+    static function void arrived(int s, int g, int ctype, int seq, longint at);
+      if (!enabled || s < 0 || g < 0) return;
+      if (ctype == 1) begin
+        seen_time[s][g][seq] = at;
+        lost_time[s][g][seq] = -1;
+        if (newest[s][g] < 0 || (ahead(seq, newest[s][g]) >= 1 && ahead(seq, newest[s][g]) < 8192)) newest[s][g] = seq;
+      end
+      if (invisible[s][g] == 0) return;
+      foreach (holes[s][g][i])
+        if (holes[s][g][i].visible < 0 && ahead(seq, holes[s][g][i].seq) >= 1 && ahead(seq, holes[s][g][i].seq) < 8192)
+          show(s, g, i, at);
+    endfunction
+
+    static function void prune(int s, int g);
+      while (holes[s][g].size() > 512 && holes[s][g][0].visible >= 0) holes[s][g].pop_front();
+    endfunction
+
+    // Line idle with the port ready, sampled by the sink once a cycle
+    static function void sample(int g, int port, bit idle);
+      idle_hist[g][port][fl_tb_cfg::now%IdleSpan] = idle_total[g][port];
+      if (idle) idle_total[g][port]++;
+    endfunction
+
+    static function int idle_since(int g, int port, longint from);
+      longint start = from;
+      if (start <= fl_tb_cfg::now - IdleSpan) start = fl_tb_cfg::now - IdleSpan + 1;
+      return idle_total[g][port] - idle_hist[g][port][start%IdleSpan];
+    endfunction
+
+    // Packet number of flow (src_card, port, cls) started on the line of
+    // FIC g at cycle first_beat
+    static function void left(int g, int src_card, int port, int cls, int number, longint first_beat);
+      int     s = fl_tb_cfg::card_fic(src_card);
+      int     slot = port * 8 + cls;
+      int     first_seq;
+      int     last_seq;
+      int     hole = -1;
+      longint ready;
+      longint due = -1;
+      int     idle;
+      if (!enabled || s < 0) return;
+      first_seq = int'(fl_model_packet_info(src_card, fl_tb_cfg::cards[g], port, cls, number, 1));
+      if (trace)
+        $display("[%0d] removal: FIC %0d p%0d from %0d c%0d packet %0d first beat %0d seq %0d to %0d ready %0d", fl_tb_cfg::now,
+                 g, port, s, cls, number, first_beat, first_seq,
+                 fl_model_packet_info(src_card, fl_tb_cfg::cards[g], port, cls, number, 2),
+                 fl_model_packet_info(src_card, fl_tb_cfg::cards[g], port, cls, number, 0));
+      if (first_seq < 0) return;
+
+      // the earliest unmatched hole of the flow before the packet's start
+      foreach (holes[s][g][i])
+        if (!holes[s][g][i].done && holes[s][g][i].slot == slot && ahead(first_seq, holes[s][g][i].seq) >= 1 &&
+            ahead(first_seq, holes[s][g][i].seq) < Window) begin
+          holes[s][g][i].done = 1'b1;
+          if (hole < 0 || ahead(holes[s][g][hole].seq, holes[s][g][i].seq) < Window) hole = i;
+        end
+      if (hole < 0) return;
+      last_seq = int'(fl_model_packet_info(src_card, fl_tb_cfg::cards[g], port, cls, number, 2));
+      ready = fl_model_packet_info(src_card, fl_tb_cfg::cards[g], port, cls, number, 0);
+      if (ready < 0 || last_seq < 0) begin
+        unknown++;
+        return;
+      end
+
+      // every hole of the source from the first to the packet's last cell
+      foreach (holes[s][g][i]) begin
+        int     from_hole = ahead(holes[s][g][i].seq, holes[s][g][hole].seq);
+        int     to_end = ahead(last_seq, holes[s][g][i].seq);
+        longint hole_due;
+        if (from_hole >= Window || to_end < 1 || to_end >= Window) continue;
+        if (holes[s][g][i].visible < 0) begin
+          unknown++;
+          return;
+        end
+        hole_due = holes[s][g][i].visible + holes[s][g][i].bound;
+        // a hole no reference names is found by the gap at its flow's next
+        // cell, so its bound runs from that cell's arrival at the latest
+        if (holes[s][g][i].long_run && ready + holes[s][g][i].bound > hole_due) hole_due = ready + holes[s][g][i].bound;
+        if (hole_due > due) due = hole_due;
+      end
+      if (ready > due) begin
+        not_held++;
+        return;
+      end
+      due += ahead(last_seq, holes[s][g][hole].seq);
+      if (class_end[g][port][cls] >= due) due = class_end[g][port][cls] + 1;
+      if (port_end[g][port] >= due) begin
+        port_busy++;
+        return;
+      end
+      checked++;
+      if (first_beat - due > worst_wait) worst_wait = first_beat - due;
+      if (first_beat <= due + EgressLatency) return;
+      idle = idle_since(g, port, due);
+      if (idle > worst_idle) worst_idle = idle;
+      if (idle > EgressLatency) begin
+        late++;
+        fl_tb_cfg::fail($sformatf({"FIC %0d port %0d: packet %0d of flow %0d>%0d c%0d, next after lost seq %0d visible at ",
+                                   "%0d, started at %0d, due by %0d, %0d idle cycles after (bound %0d)"}, g, port, number,
+                                  s, g, cls, holes[s][g][hole].seq, holes[s][g][hole].visible, first_beat, due, idle,
+                                  EgressLatency));
+      end
+    endfunction
+
+    // Last beat of a packet of the port and class on the line of FIC g
+    static function void ended(int g, int port, int cls);
+      class_end[g][port][cls] = fl_tb_cfg::now;
+      port_end[g][port] = fl_tb_cfg::now;
+    endfunction
+
+    static function void report();
+      int unmatched = 0;
+      $display("%s", $sformatf({"Removal time: %0d holes timed, %0d next packets checked, %0d late (not checked: ",
+                                "%0d arrived after their bound, %0d with their port busy, %0d unknown)"}, holes_timed,
+                               checked, late, not_held, port_busy, unknown));
+      for (int s = 0; s < 8; s++)
+        for (int g = 0; g < 8; g++)
+          foreach (holes[s][g][i])
+            if (!holes[s][g][i].done && unmatched++ < 8)
+              $display("  hole %0d>%0d seq %0d of p%0d c%0d visible at %0d: no later packet of its flow delivered", s, g,
+                       holes[s][g][i].seq, holes[s][g][i].slot / 8, holes[s][g][i].slot % 8, holes[s][g][i].visible);
+      if (checked > 0)
+        $display("  latest first beat %0d cycles past its due cycle, most idle cycles after it %0d (bound %0d)",
+                 worst_wait, worst_idle, EgressLatency);
     endfunction
   endclass
 

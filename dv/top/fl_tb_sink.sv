@@ -31,6 +31,7 @@ module fl_tb_sink #(
   int           pkt_port;
   int           pkt_src;
   int           pkt_cls;
+  longint       pkt_start;
 
   longint       window_bits [Ports];
   longint       window_src  [Ports][128];
@@ -49,6 +50,8 @@ module fl_tb_sink #(
     if (len < 64 || len > 9216)
       fl_tb_cfg::fail($sformatf("FIC %0d port %0d: %0d-byte packet on line transmit", FIC, pkt_port, len));
     void'(fl_model_deliver(FIC, pkt_port, pkt_src, pkt_cls, len, data, fl_tb_cfg::now));
+    fl_tb_removal::left(FIC, pkt_src, pkt_port, pkt_cls, int'({data[3], data[2], data[1], data[0]}), pkt_start);
+    fl_tb_removal::ended(FIC, pkt_port, pkt_cls);
     tx_packets[pkt_port]++;
     tx_bytes[pkt_port] += len;
     fl_tb_cfg::class_out[FIC][pkt_cls]++;
@@ -82,6 +85,7 @@ module fl_tb_sink #(
         pkt_port = int'(seg.user.port);
         pkt_src  = int'(seg.user.card);
         pkt_cls  = int'(seg.user.cls);
+        pkt_start = fl_tb_cfg::now;
         pkt_bytes.delete();
         if (!tx_port_ready[pkt_port])
           fl_tb_cfg::fail($sformatf("FIC %0d: packet started on port %0d while tx_port_ready was low", FIC,
@@ -116,6 +120,7 @@ module fl_tb_sink #(
     end else begin
       if (line_tx_valid && line_tx_ready) take_beat(line_tx);
       else if (pkt_open && !line_tx_valid) fl_tb_cfg::fail($sformatf("FIC %0d: gap inside a packet on line transmit", FIC));
+      for (int p = 0; p < Ports; p++) fl_tb_removal::sample(FIC, p, !line_tx_valid && line_tx_ready && tx_port_ready[p]);
       line_tx_ready <= !(fl_tb_cfg::tx_stall > 0.0 && fl_tb_cfg::urand() < fl_tb_cfg::tx_stall);
     end
   end

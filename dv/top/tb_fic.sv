@@ -1236,6 +1236,9 @@ module tb_fic #(
       card_id[f] = card_t'(fl_tb_cfg::cards[f]);
     end
     if (fl_tb_cfg::test == "reach" && fl_tb_cfg::reach_card < fl_tb_cfg::fics) fl_tb_cfg::reach_card = fl_tb_cfg::cards[fl_tb_cfg::reach_card];
+    fl_tb_removal::start();
+    fl_tb_removal::enabled = fl_tb_cfg::reset_fic < 0;
+    fl_tb_removal::trace = $test$plusargs("trace_removal");
     fl_model_set_limit(0, SetPages, 0, FL_CFG.ext_pages, 0);
     fl_model_init(fl_tb_cfg::fics, 8000);
     for (int f = 0; f < fl_tb_cfg::fics; f++) fl_model_set_card(f, fl_tb_cfg::cards[f]);
@@ -1321,6 +1324,7 @@ module tb_fic #(
     fl_model_flush();
 
     report(drained);
+    check_egress(drained && fl_model_outstanding() == 0);
     if (u_fabric.run_len > 0) check_runs();
     void'(fl_model_finish(drained));
     check_admission();
@@ -1369,6 +1373,52 @@ module tb_fic #(
     for (int f = 0; f < fl_tb_cfg::fics; f++) sum += fl_model_count(f, what, -1);
     return sum;
   endfunction
+
+  // ==========================================================================
+  // Egress checks: open pages, sequence numbers, removal time
+  // ==========================================================================
+
+  task automatic check_egress(bit complete);
+    logic [31:0] value;
+
+    $display("Pages of open packets per egress port, peak (budget %0d a port, %0d in all):", OpenPagesPort, OpenPagesAll);
+    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+      string line = $sformatf("  FIC %0d", f);
+      // a reset clears the buffer but leaves the model's packets open
+      if (f == fl_tb_cfg::reset_fic) begin
+        $display("  FIC %0d not checked (reset under traffic)", f);
+        continue;
+      end
+      for (int p = 0; p < Ports; p++) begin
+        int peak = fl_model_open_peak(f, p);
+        line = {line, $sformatf("  p%0d %4d", p, peak)};
+        if (peak > OpenPagesPort)
+          fl_tb_cfg::fail($sformatf("FIC %0d port %0d: open packets held %0d pages", f, p, peak));
+      end
+      $display("%s  all %5d", line, fl_model_open_peak(f, -1));
+      if (fl_model_open_peak(f, -1) > OpenPagesAll)
+        fl_tb_cfg::fail($sformatf("FIC %0d: open packets held %0d pages", f, fl_model_open_peak(f, -1)));
+    end
+
+    // Numbers no plane saw are the cells discarded as unreachable
+    if (complete) u_fabric.numbers_close();
+    if (complete) $display("Sequence numbers given to cells no plane took:");
+    else $display("Sequence numbers given to cells no plane took (run not drained, so only those passed):");
+    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+      int missing = u_fabric.numbers_missing_from(f);
+      if (!u_fabric.numbers_checked(f)) begin
+        $display("  FIC %0d not checked (a reset ended a session)", f);
+        continue;
+      end
+      apb_read(f, RegUnreachDrop, value);
+      $display("  FIC %0d %10d  UNREACH_DROP %0d", f, missing, value);
+      if (complete ? missing != value : missing > value)
+        fl_tb_cfg::fail($sformatf("FIC %0d gave %0d sequence numbers to cells no plane took, UNREACH_DROP %0d", f,
+                                  missing, value));
+    end
+
+    fl_tb_removal::report();
+  endtask
 
   // ==========================================================================
   // Deep VOQ: one port held until its VOQ passes 32,767 pages
