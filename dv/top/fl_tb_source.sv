@@ -79,6 +79,23 @@ module fl_tb_source #(
     return $urandom_range(fl_tb_cfg::size_max, fl_tb_cfg::size_min);
   endfunction
 
+  // Uniform traffic gives every port of every card the same share of the
+  // source's bytes. Each packet goes to the port offered the fewest bytes
+  // so far, ties taken in turn.
+  longint share_bytes[8][8];
+  int     share_next = 0;
+
+  function automatic int pick_share();
+    int count = fl_tb_cfg::fics * 8;
+    int best = -1;
+    for (int k = 0; k < count; k++) begin
+      int i = (share_next + k) % count;
+      if (best < 0 || share_bytes[i/8][i%8] < share_bytes[best/8][best%8]) best = i;
+    end
+    share_next = (best + 1) % count;
+    return best;
+  endfunction
+
   task automatic start_packet();
     int card;
     int port;
@@ -92,6 +109,10 @@ module fl_tb_source #(
     if (fl_tb_cfg::test == "incast") begin
       card = fl_tb_cfg::cards[0];
       port = fl_tb_cfg::port;
+    end else if (fl_tb_cfg::test == "uniform") begin
+      int share = pick_share();
+      card = fl_tb_cfg::cards[share/8];
+      port = share % 8;
     end else begin
       card = fl_tb_cfg::cards[$urandom_range(fl_tb_cfg::fics - 1, 0)];
       port = $urandom_range(7, 0);
@@ -102,6 +123,7 @@ module fl_tb_source #(
     if (fl_tb_cfg::fixed_class >= 0) cls = fl_tb_cfg::fixed_class;
 
     pkt_len = pick_size(kind);
+    if (fl_tb_cfg::test == "uniform") share_bytes[fl_tb_cfg::card_fic(card)][port] += pkt_len + Overhead;
     if (fl_tb_cfg::pair_fcc >= 0) begin
       card = fl_tb_cfg::cards[1];
       port = ScriptPort[script_step];
@@ -198,6 +220,7 @@ module fl_tb_source #(
     runts_sent    = 0;
     oversize_sent = 0;
     for (int r = 0; r < 3; r++) adm_drops[r] = 0;
+    for (int g = 0; g < 8; g++) for (int p = 0; p < 8; p++) share_bytes[g][p] = 0;
   end
 
   // ==========================================================================
