@@ -571,6 +571,24 @@ module fl_tb_fabric #(
   endfunction
 
   // ==========================================================================
+  // One lost cell chosen by its sequence number
+  // ==========================================================================
+
+  // The first data cell that takes number drop_seq toward any card is
+  // dropped, here to put a hole across the wrap of the 14-bit numbers
+  longint      seq_drop_at   = -1;
+
+  function automatic bit seq_drop(held_t h);
+    int seq = int'(h.cell_bits[29:16]);
+    if (fl_tb_cfg::drop_seq < 0 || seq_drop_at >= 0 || seq != fl_tb_cfg::drop_seq) return 1'b0;
+    seq_drop_at = fl_tb_cfg::now;
+    $display("[%0d] fabric: dropping seq %0d of %0d>%0d p%0d c%0d fcc %0d", fl_tb_cfg::now, seq, h.cell_bits[8:2],
+             h.cell_bits[15:9], h.cell_bits[32:30], h.cell_bits[35:33], h.cell_bits[43:36]);
+    record_loss(h, LossDrop);
+    return 1'b1;
+  endfunction
+
+  // ==========================================================================
   // Intake from a FIC
   // ==========================================================================
 
@@ -605,6 +623,7 @@ module fl_tb_fabric #(
       data_cells_to[dst_card]++;
       if (pair_drop(h)) return;
       if (run_drop(h)) return;
+      if (seq_drop(h)) return;
       if (data_cells_in == fl_tb_cfg::drop_nth) begin
         $display("[%0d] fabric: dropping data cell %0d (%0d>%0d fcc %0d)", fl_tb_cfg::now, data_cells_in,
                  cell_bits[8:2], cell_bits[15:9], cell_bits[43:36]);

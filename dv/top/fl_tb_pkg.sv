@@ -299,6 +299,7 @@ package fl_tb_pkg;
     static int       fixed_port    = -1;
     static int       fixed_class   = -1;
     static int       drop_nth      = -1;
+    static int       drop_seq      = -1;
     static real      tx_stall      = 0.0;
     static int       reset_offer   = 0;
     static int       hold_port     = -1;

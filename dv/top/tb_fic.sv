@@ -627,6 +627,16 @@ module tb_fic #(
         fl_tb_cfg::cycles = 46000;
         parse_sizes("1200:9216");
       end
+      // One cell dropped at the last sequence number before the wrap, toward
+      // the FIC itself. At full load with packets of up to 600 bytes and the
+      // raised port rate the numbers wrap near cycle 48,000.
+      "wrap_hole": begin
+        fl_tb_cfg::load = 1.0;
+        fl_tb_cfg::drop_seq = 16383;
+        fl_tb_cfg::port_rate = 4369067;
+        fl_tb_cfg::cycles = 80000;
+        parse_sizes("64:600");
+      end
       "voq_deep": begin
         fl_tb_cfg::load = 1.0;
         fl_tb_cfg::fixed_dst = 0;
@@ -740,6 +750,7 @@ module tb_fic #(
     if ($value$plusargs("dport=%d", value)) fl_tb_cfg::fixed_port = value;
     if ($value$plusargs("class=%d", value)) fl_tb_cfg::fixed_class = value;
     if ($value$plusargs("drop_nth=%d", value)) fl_tb_cfg::drop_nth = value;
+    if ($value$plusargs("drop_seq=%d", value)) fl_tb_cfg::drop_seq = value;
     if ($value$plusargs("drained=%d", value)) fl_tb_cfg::drained_end = value;
     if ($value$plusargs("tx_stall=%f", number)) fl_tb_cfg::tx_stall = number;
     if ($value$plusargs("reset_offer=%d", value)) fl_tb_cfg::reset_offer = value;
@@ -1288,6 +1299,7 @@ module tb_fic #(
     while (fl_tb_cfg::now < fl_tb_cfg::cycles) begin
       @(negedge clk);
       if (fl_tb_cfg::test == "voq_deep" && fl_tb_cfg::now % 1000 == 0 && deep_enough()) break;
+      if (wrap_passed()) break;
       if (fl_tb_cfg::now == fl_tb_cfg::warmup && fl_tb_cfg::warmup > 0)
         for (int f = 0; f < fl_tb_cfg::fics; f++) begin
           apb_write(f, RegPeakReseq, 0);
@@ -1331,6 +1343,7 @@ module tb_fic #(
     if (fl_tb_cfg::adm_sweep != 0) check_sweep();
     if (fl_tb_cfg::irq_trials > 0) irq_sweep(fl_tb_cfg::fics - 1);
     if (fl_tb_cfg::bringup_check != 0) check_bringup();
+    if (fl_tb_cfg::test == "wrap_hole") check_wrap();
     if (fl_model_errors() > 0) fl_tb_cfg::fail($sformatf("scoreboard: %s", fl_model_first_error()));
     fl_tb_cover::report();
     $display("Scoreboard: %0d packets delivered, %0d removed (%0d more ambiguous), %0d pending at the end",
@@ -1631,6 +1644,29 @@ module tb_fic #(
     if (watched == 0) fl_tb_cfg::fail("no packet was open in another flow across a run");
     $display("Removed packets per flow from card %0d to card %0d (model):", fl_tb_cfg::cards[0], fl_tb_cfg::cards[1]);
     fl_model_flow_report(fl_tb_cfg::cards[0], fl_tb_cfg::cards[1]);
+  endtask
+
+  // ==========================================================================
+  // Hole across the sequence number wrap
+  // ==========================================================================
+
+  // Traffic stops a while after a cell of the new lap has passed the hole
+  localparam int WrapTail = 4000;
+
+  function automatic bit wrap_passed();
+    return fl_tb_cfg::test == "wrap_hole" && u_fabric.cov_seq_wrap_hole > 0 && u_fabric.seq_drop_at >= 0 &&
+           fl_tb_cfg::now > u_fabric.seq_drop_at + WrapTail;
+  endfunction
+
+  // The model checks every packet; here the hole must have been made, passed
+  // within its timeout, and have removed no more than one cell can touch
+  task automatic check_wrap();
+    int removed = fl_model_count(0, CntRemoved, 0) + fl_model_count(0, CntRemovedUnseen, 0);
+    $display("Hole at seq %0d: dropped at %0d, %0d packets removed (model), seq_wrap_hole hit %0d times",
+             fl_tb_cfg::drop_seq, u_fabric.seq_drop_at, removed, u_fabric.cov_seq_wrap_hole);
+    if (u_fabric.seq_drop_at < 0) fl_tb_cfg::fail($sformatf("no cell took sequence number %0d", fl_tb_cfg::drop_seq));
+    else if (u_fabric.cov_seq_wrap_hole == 0) fl_tb_cfg::fail("no cell of the next lap passed the hole in its timeout");
+    if (removed < 1 || removed > 5) fl_tb_cfg::fail($sformatf("the model removed %0d packets for one lost cell", removed));
   endtask
 
   // ==========================================================================
