@@ -1897,15 +1897,15 @@ packet left open by a loss that no reference names on its own (10.5).
 12.5 Restart controller
 -----------------------
 
-Each peer card has a phase, a deadline in cycles and three flags (up,
-requesting, answer). The phases follow the restart states of the protocol
-section of the specification: silent for three lifetimes and two refresh
-intervals after reset, quarantine for one lifetime and one refresh interval,
-and a window of two lifetimes and one refresh interval after an
-acknowledgement, which a repeated request restarts. The quarantine timer
-ends 64 cycles early, the length of the card clear, so the clear completes
-as the quarantine ends. A phase sets its
-deadline when it is entered. A restart event is decoded to one bit per
+Each peer card has a phase, a deadline in cycles, three flags (up,
+requesting, answer) and an unreachable timer. The phases follow the restart
+states of the protocol section of the specification: silent for three
+lifetimes and two refresh intervals after reset, quarantine for one lifetime
+and one refresh interval, and a window of two lifetimes and one refresh
+interval after an acknowledgement, which a repeated request restarts. The
+quarantine timer ends 64 cycles early, the length of the card clear, so the
+clear completes as the quarantine ends. A phase sets its deadline when it is
+entered. A restart event is decoded to one bit per
 peer, and each peer's update reads its own phase, so no phase or deadline is
 selected by the event's card number on the way from the restart slice to the
 deadline registers. A sweep checks the deadlines of eight peers a
@@ -1919,8 +1919,19 @@ cycles (2 in the reduced build) later. The decisions taken here are these.
 * Requests go only to reachable peers, at the refresh ticks.
 * A peer that has been unreachable for one lifetime while up is marked down,
   goes through quarantine, is cleared without an acknowledgement and is
-  then asked to restart once it is reachable. Reachability is not watched
-  during the window after an acknowledgement.
+  then asked to restart once it is reachable. This holds in the window after
+  an acknowledgement as well, and taking the peer down there ends the
+  window.
+* The unreachable timer is a flag and a deadline per peer beside the phase,
+  so the window keeps its own deadline while the timer runs. The sweep reads
+  both deadlines of the same eight peers. It starts the timer at the first
+  visit that finds the peer up and unreachable, stops it at a visit that
+  finds the peer reachable or down, and takes the peer down at the first
+  visit at or after the deadline. A peer is therefore taken down at least
+  one lifetime and at most one lifetime plus one round after it became
+  unreachable, and one round more when ``CELL_LIFETIME`` is not a multiple
+  of the round. The deadline is held in 22 bits, two more than
+  ``CELL_LIFETIME``, because it is never more than one lifetime ahead.
 
 12.6 Credit cells
 -----------------

@@ -42,6 +42,7 @@ module fl_credit_peer #(
   import fl_pkg::*;
 
   localparam int TimeW = 24;
+  localparam int WatchW = $bits(regs.cell_lifetime) + 2;
 
   // The clear sweep of a card takes one cycle a flow, so the quarantine
   // timer ends that much early and the clear completes as the quarantine
@@ -53,14 +54,14 @@ module fl_credit_peer #(
   localparam int LaneW = (Lanes > 1) ? $clog2(Lanes) : 1;
 
   typedef logic [TimeW-1:0] time_t;
+  typedef logic [WatchW-1:0] watch_t;
 
   typedef enum logic [2:0] {
     PH_NONE       = 3'd0,
     PH_QUARANTINE = 3'd1,
     PH_CLEAR_WAIT = 3'd2,
     PH_CLEARING   = 3'd3,
-    PH_GRACE      = 3'd4,
-    PH_UNREACH    = 3'd5
+    PH_GRACE      = 3'd4
   } phase_e;
 
   // ===========================================================================
@@ -110,9 +111,9 @@ module fl_credit_peer #(
 
   // Deadlines of the waits that start in a cycle, formed a cycle ahead so
   // that no adder sits before the 128 deadline registers
-  time_t life_end_q;
-  time_t quarantine_end_q;
-  time_t grace_end_q;
+  watch_t life_end_q;
+  time_t  quarantine_end_q;
+  time_t  grace_end_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,7 +121,7 @@ module fl_credit_peer #(
       quarantine_end_q <= '0;
       grace_end_q      <= '0;
     end else begin
-      life_end_q       <= now_q + time_t'(1) + life_q;
+      life_end_q       <= watch_t'(now_q + time_t'(1) + life_q);
       quarantine_end_q <= now_q + time_t'(1) + quarantine_q;
       grace_end_q      <= now_q + time_t'(1) + grace_q;
     end
@@ -154,6 +155,12 @@ module fl_credit_peer #(
   logic     [   Cards-1:0] ack_pending_q;
   logic     [   Cards-1:0] request_pending_q;
   logic     [  GroupW-1:0] group_q;
+
+  // The unreachable watch runs beside the phase, because a card that is up
+  // can be in its window. Its deadline is never more than one lifetime
+  // ahead, so it is held in two bits more than the lifetime register.
+  logic     [   Cards-1:0] unreach_q;
+  watch_t   [   Cards-1:0] unreach_end_q;
 
   logic     [   Cards-1:0] cell_wanted;
   logic                    cell_any;
@@ -223,14 +230,20 @@ module fl_credit_peer #(
   phase_e [Lanes-1:0]           lane_phase_q;
   logic   [Lanes-1:0]           lane_event_q;
   logic   [Lanes-1:0]           lane_busy;
+  logic   [Lanes-1:0]           lane_unreach_q;
+  logic   [Lanes-1:0]           lane_unreach_due_q;
+  logic   [Lanes-1:0]           lane_lost;
+  logic   [Lanes-1:0]           lane_unreach_start;
 
   time_t  [Lanes-1:0]           lane_late;
+  watch_t [Lanes-1:0]           lane_unreach_late;
   card_t  [Lanes-1:0]           lane_wide;
 
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
       lane_card[k] = SrcW'({group_q, LaneW'(k)});
       lane_late[k] = now_q + time_t'(1) - deadline_q[lane_card[k]];
+      lane_unreach_late[k] = watch_t'(now_q + time_t'(1)) - unreach_end_q[lane_card[k]];
       lane_wide[k] = '0;
       lane_wide[k][SrcW-1:0] = lane_card[k];
       lane_event[k] = (event_take && event_card == lane_card[k])
@@ -238,27 +251,34 @@ module fl_credit_peer #(
       lane_busy[k]  = lane_event_q[k] || (event_take && event_card == lane_card_q[k])
                     || (clear_done && clear_done_card == lane_card_q[k])
                     || lane_card_q[k] == own;
+      lane_unreach_start[k] = lane_up_q[k] && !lane_reachable_q[k] && !lane_unreach_q[k];
+      lane_lost[k] = lane_up_q[k] && !lane_reachable_q[k] && lane_unreach_q[k]
+                   && lane_unreach_due_q[k];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_q          <= '0;
-      lane_card_q      <= '0;
-      lane_due_q       <= '0;
-      lane_reachable_q <= '0;
-      lane_up_q        <= '0;
-      lane_phase_q     <= {Lanes{PH_NONE}};
-      lane_event_q     <= '0;
+      group_q            <= '0;
+      lane_card_q        <= '0;
+      lane_due_q         <= '0;
+      lane_reachable_q   <= '0;
+      lane_up_q          <= '0;
+      lane_phase_q       <= {Lanes{PH_NONE}};
+      lane_event_q       <= '0;
+      lane_unreach_q     <= '0;
+      lane_unreach_due_q <= '0;
     end else begin
       group_q <= group_q + GroupW'(1);
       for (int k = 0; k < Lanes; k++) begin
-        lane_card_q[k]      <= lane_card[k];
-        lane_due_q[k]       <= !lane_late[k][TimeW-1];
-        lane_reachable_q[k] <= card_reachable[lane_wide[k]];
-        lane_up_q[k]        <= up_q[lane_card[k]];
-        lane_phase_q[k]     <= phase_q[lane_card[k]];
-        lane_event_q[k]     <= lane_event[k];
+        lane_card_q[k]        <= lane_card[k];
+        lane_due_q[k]         <= !lane_late[k][TimeW-1];
+        lane_reachable_q[k]   <= card_reachable[lane_wide[k]];
+        lane_up_q[k]          <= up_q[lane_card[k]];
+        lane_phase_q[k]       <= phase_q[lane_card[k]];
+        lane_event_q[k]       <= lane_event[k];
+        lane_unreach_q[k]     <= unreach_q[lane_card[k]];
+        lane_unreach_due_q[k] <= !lane_unreach_late[k][WatchW-1];
       end
     end
   end
@@ -272,43 +292,42 @@ module fl_credit_peer #(
       answer_q          <= '0;
       ack_pending_q     <= '0;
       request_pending_q <= '0;
+      unreach_q         <= '0;
+      unreach_end_q     <= '0;
     end else begin
 
       // timers, one group of peers a cycle
       for (int k = 0; k < Lanes; k++) begin
         if (!lane_busy[k]) begin
-          case (lane_phase_q[k])
-            PH_QUARANTINE: begin
-              if (lane_due_q[k]) begin
-                phase_q[lane_card_q[k]] <= PH_CLEAR_WAIT;
+          if (lane_lost[k]) begin
+            // a card gone for a lifetime is cleared, then asked to restart
+            phase_q[lane_card_q[k]]      <= PH_QUARANTINE;
+            deadline_q[lane_card_q[k]]   <= quarantine_end_q;
+            up_q[lane_card_q[k]]         <= 1'b0;
+            requesting_q[lane_card_q[k]] <= 1'b1;
+            answer_q[lane_card_q[k]]     <= 1'b0;
+          end else begin
+            case (lane_phase_q[k])
+              PH_QUARANTINE: begin
+                if (lane_due_q[k]) begin
+                  phase_q[lane_card_q[k]] <= PH_CLEAR_WAIT;
+                end
               end
-            end
-            PH_GRACE: begin
-              if (lane_due_q[k]) begin
-                phase_q[lane_card_q[k]] <= PH_NONE;
+              PH_GRACE: begin
+                if (lane_due_q[k]) begin
+                  phase_q[lane_card_q[k]] <= PH_NONE;
+                end
               end
-            end
-            PH_NONE: begin
-              if (lane_up_q[k] && !lane_reachable_q[k]) begin
-                phase_q[lane_card_q[k]]    <= PH_UNREACH;
-                deadline_q[lane_card_q[k]] <= life_end_q;
+              default: begin
               end
-            end
-            PH_UNREACH: begin
-              if (lane_reachable_q[k]) begin
-                phase_q[lane_card_q[k]] <= PH_NONE;
-              end else if (lane_due_q[k]) begin
-                // a card gone for a lifetime is cleared, then asked to restart
-                phase_q[lane_card_q[k]]      <= PH_QUARANTINE;
-                deadline_q[lane_card_q[k]]   <= quarantine_end_q;
-                up_q[lane_card_q[k]]         <= 1'b0;
-                requesting_q[lane_card_q[k]] <= 1'b1;
-                answer_q[lane_card_q[k]]     <= 1'b0;
-              end
-            end
-            default: begin
-            end
-          endcase
+            endcase
+          end
+
+          // unreachable watch while up
+          unreach_q[lane_card_q[k]] <= lane_up_q[k] && !lane_reachable_q[k] && !lane_lost[k];
+          if (lane_unreach_start[k]) begin
+            unreach_end_q[lane_card_q[k]] <= life_end_q;
+          end
         end
       end
 
@@ -511,6 +530,13 @@ module fl_credit_peer #(
   assert property (@(posedge clk) disable iff (!rst_n)
       clear_done |-> phase_q[clear_done_card] == PH_CLEARING)
   else $error("clear completed for a card not being cleared");
+
+  for (genvar s = 0; s < Cards; s++) begin : g_up_phase
+    a_up_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        up_q[s] |-> phase_q[s] == PH_NONE || phase_q[s] == PH_GRACE)
+    else $error("card up outside its normal phase or window");
+  end
 
   a_down_while_clearing :
   assert property (@(posedge clk) disable iff (!rst_n) clear_req_valid |-> !up_q[clear_req_card])
