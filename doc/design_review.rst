@@ -601,6 +601,20 @@ the design or in the benches, beyond the review findings above.
      - fl_spray unit bench seeds 1 to 3 (first beat held case, which failed
        on each seed before); top-level link_down seed 9
      - Passed
+   * - V18
+     - The restart controller watched reachability only outside the window
+       of ``2L + T`` that follows an acknowledgement. A card removed inside
+       that window stayed up until the window ended and was taken down one
+       lifetime after that, 6,419 cycles after the maps lost it where the
+       protocol section gives one ``CELL_LIFETIME`` (4,000 cycles) plus the
+       sweep's rounding. The severity is moderate, because the card is still
+       cleared and restarted, only late.
+     - Each peer has an unreachable timer beside its phase, read by the
+       deadline sweep with the phase deadline, so the rule holds in the
+       window too and taking the peer down ends the window.
+     - Top-level late_grant_down seed 36, which failed before, and seed 33;
+       fl_credit removed test (seed 6); fl_credit_spec removed test (seed 24)
+     - Passed
 
 6 Review of exact removal
 =========================
