@@ -316,6 +316,12 @@ module fl_tb_fabric #(
       for (int g = 0; g < fl_tb_cfg::fics; g++) if (number_on[f][g]) number_advance(f, g, 0);
   endfunction
 
+  // A card taken down clears its sequence numbers toward the peer without a
+  // reset, so the check of the pair ends there as well
+  function automatic void numbers_end(int f, int g);
+    number_on[f][g] = 1'b0;
+  endfunction
+
   function automatic int numbers_missing_from(int f);
     int sum = 0;
     for (int g = 0; g < fl_tb_cfg::fics; g++) sum += numbers_missing[f][g];

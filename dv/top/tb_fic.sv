@@ -1436,7 +1436,7 @@ module tb_fic #(
     for (int f = 0; f < fl_tb_cfg::fics; f++) begin
       int missing = u_fabric.numbers_missing_from(f);
       if (!u_fabric.numbers_checked(f)) begin
-        $display("  FIC %0d not checked (a reset ended a session)", f);
+        $display("  FIC %0d not checked (a reset or a card taken down ended a session)", f);
         continue;
       end
       apb_read(f, RegUnreachDrop, value);
@@ -1824,6 +1824,8 @@ module tb_fic #(
       fl_tb_cfg::fail($sformatf("FIC 0 took card %0d down by %0d, its maps lost the card from %0d", card, down_at,
                                 lost_at));
     clear_at = down_at + lifetime_cycles() + refresh_cycles() + 16;
+    u_fabric.numbers_end(0, 1);
+    u_fabric.numbers_end(1, 0);
     $display("[%0d] FIC 0 took card %0d down, its maps lost the card from %0d, its VOQs toward it are cleared by %0d",
              fl_tb_cfg::now, card, lost_at, clear_at);
     u_fabric.late_hold(1, 0, 0, clear_at - 1200, clear_at + 200, clear_at + 400, clear_at + 32);
