@@ -574,7 +574,10 @@ when the beat is ``last``, else 1), and one cycle later, through a register,
 the burst's ``{tag, page}`` into the response queue. The room counted for the
 response queue includes the burst in that register. Every beat
 pushes its data, strobes and ``wlast``. Address and data leave through their
-own two-entry queues, so a port issues one write beat a cycle.
+own eight-entry queues, so a port issues one write beat a cycle and rides
+out short drops of ``awready`` and ``wready`` at full load. The data queue
+(8 x 1,153 bits) stays in flops, because a register file of the PDK's macros
+would be 19 macros wide for eight words.
 
 Write responses return in order under ID 0 and are paired with the head of the
 response queue. The queue holds 128 bursts (``reads_per_port``), which bounds

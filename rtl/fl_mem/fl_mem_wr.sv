@@ -6,7 +6,8 @@ module fl_mem_wr #(
     parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
     parameter type wr_req_t = fl_pkg::fl_wr_req_t,
     parameter type wr_rsp_t = fl_pkg::fl_wr_rsp_t,
-    parameter int PendDepth = CFG.reads_per_port
+    parameter int PendDepth = CFG.reads_per_port,
+    parameter int QueueDepth = 8
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -107,7 +108,7 @@ module fl_mem_wr #(
 
   fl_fifo #(
       .T    (aw_t),
-      .Depth(2)
+      .Depth(QueueDepth)
   ) u_aw_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -122,7 +123,7 @@ module fl_mem_wr #(
 
   fl_fifo #(
       .T    (w_t),
-      .Depth(2)
+      .Depth(QueueDepth)
   ) u_w_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
