@@ -456,7 +456,7 @@ Last closed pages     8,192 x 16        1 read, 1 write      Page events
 Free page FIFO        65,536 x 16       1 push, 1 pop        Page returns
 ====================  ================  ===================  ==========================
 
-Every array above is held in a RAM wrapper. Three arrays of more than 4,096
+Every array above is held in a RAM wrapper. Four arrays of more than 4,096
 bits stay in flops, for the reasons given in the following table.
 
 ========================  ==============  ==============================================
@@ -467,9 +467,11 @@ Tail entry valid bits     8,192 x 1       Cleared by reset in one cycle, so the 
                                           hold off the rx stream for 4,096 cycles.
 Freed count valid bits    8,192 x 1       The same, for the freed page counts (8,192
                                           cycles).
-Port queues               2 x 8 x 1,175   Each queue takes up to three beats a cycle
+Port queues               2 x 8 x 1,176   Each queue takes up to three beats a cycle
                                           at consecutive entries and gives one, so every
                                           entry has its own write enable.
+Commit records            128 x 56        Both lanes can end a packet in one cycle, so
+                                          the array takes two writes a cycle.
 ========================  ==============  ==============================================
 
 ``meta_rd`` reads the link and error bit of a page and registers them, so
@@ -505,7 +507,7 @@ after reset.
 5.5 Commits
 -----------
 
-Each admitted packet takes one of 64 commit tags at its start. A tag counts
+Each admitted packet takes one of 128 commit tags at its start. A tag counts
 the memory beats issued and not yet answered. The oldest tag commits when its
 packet has ended, every one of its beats is answered, no page event of its
 packet is still queued or on its way to the skip table, and no error mark is
@@ -513,7 +515,9 @@ queued, so the links and skip entries of the pages it fills and the error
 bits of the pages it wrote are in place first. One
 packet commits a cycle. The tags, beat counts and packet ends of stage 2 are
 registered before they reach the tags, and the tags offered to stage 2 count
-the registered ones as taken.
+the registered ones as taken. With 64 tags, write responses 10 to 40 cycles
+late held up admission of 64-byte packets at full load, which 128 tags
+cover.
 
 5.6 Seals
 ---------
@@ -552,7 +556,7 @@ Packets     Offered                     Starts per cycle  Write beats a port
 ==========  ==========================  ================  ==================
 
 At 64 bytes the rate is held at one packet a cycle by the commit stream, which
-carries one commit a cycle, and the 64 commit tags fill up behind it. That is
+carries one commit a cycle, and the commit tags fill up behind it. That is
 1 % above the line rate, and at the paced line rate no more than one packet
 waits at the line port. A 64-byte record takes nine words, and at the offsets
 the records fall on it touches 1.5 memory beats on average, which gives 0.75

@@ -78,7 +78,7 @@ package fl_pkg;
   localparam int EgqPageW = 12;
   localparam int VoqW = CardW + PortW + ClassW;
   localparam int LinkIdxW = 3;
-  localparam int CommitTagW = 6;
+  localparam int CommitTagW = 7;
   localparam int MaxCards = 1 << CardW;
 
   localparam int NumPorts = 8;
