@@ -302,7 +302,9 @@ segment 1 valid without segment 0.
 ------------
 
 fl_adm takes the rx stream and the seal requests through skid buffers and
-runs them through four stages. The following table lists them.
+runs them through four stages. Stage 2 only decides what each segment lane
+does, and stage 3 carries the decisions out. The following table lists the
+stages.
 
 =========  =================================================================
 Stage      Work
@@ -313,9 +315,13 @@ Read       Hold up to two operations with the tail entries and freed page
            counts read in stage 1.
 2          Per segment lane, in segment order: admission, commit tag, start
            position, page allocation and linking, tail write-back at the
-           packet end, and the write plan of the lane.
-3          Place the lane's words into the current memory beat, complete
-           beats and push them to the queue of their port.
+           packet end, and the write plan of the lane. The lane results are
+           registered whether or not the lane goes, beside one flag per lane.
+3          Write the tails, push the page events, take the tags, pages and
+           page counts of the lanes that went, bring the waiting tail
+           entries up to date, and place the lane's words into the current
+           memory beat, complete beats and push them to the queue of their
+           port.
 Port       One queue of eight beats per AXI port, one beat a cycle out.
 =========  =================================================================
 
@@ -343,17 +349,37 @@ lanes reserved in the previous cycle, both in flops, so the placement of
 stage 3 does not lead into the lanes. A memory beat carried into the next
 record is reserved by both records, which holds one entry back for a cycle.
 
-The tail table is written one cycle after stage 2 decides a write, so it sees
-a read and a write per copy and bank each cycle. Stage 1 takes the entry from
-the write being decided or the write waiting for the table, the newer first,
-in place of the table's word. The read stage registers the words, so stage 2
-starts from flops and not from the table outputs. The tail table and the freed
-page counts are read for the operation that stage 1 offers, taken or not, so
-the stall of stage 2 does not reach the read enables. The read stage uses the
-words only in the cycle after its operation was taken. While an operation
-waits in the read stage, its copies of the entries follow the writes of
-stage 2. In stage 2 only lane 1's copy follows, and only a write of lane 0,
-because a lane that goes is done and lane 1 going finishes the operation.
+The lane decisions are ready late in the cycle. Unit synthesis of a stage 2
+that also carried the decisions out put about 350 ps of fan-out and
+selection behind them, into every register that took a result. Stage 2
+therefore hands on the results of every lane, whether or not it goes, and
+only the flags of the lanes that go wait for the decisions. Each consumer registers the results and uses them
+under those flags in stage 3. Where stage 2 needs the outcome again in the
+next cycle, it is registered in two parts, the state before the cycle's
+decisions and the few bits that the decisions choose, and stage 2 combines
+them from flops. The page counts, the free page pool, the tag offer and the
+tail entries of the read stage are kept this way.
+
+The tail table is written in stage 3, from the registered write of each lane,
+so it sees a read and a write per copy and bank each cycle. When both lanes
+write the same VOQ, lane 1's entry is written. Each copy of a tail entry in
+the read stage keeps one hit flag per lane, registered in stage 2 when that
+lane goes and writes the copy's VOQ, and the copy is read as the registered
+write of the hit lane, lane 1 first, or else as its own word. The word then
+absorbs that write at the end of the cycle. Stage 1 takes the entry from the
+write in stage 3 in place of the table's word, because the table returns the
+old word in the cycle of a write, and a write decided in the same cycle
+reaches the new slot through its hit flags. The copies of stage 2 take a
+write at once instead, as the operation enters stage 2 and while it waits,
+because a choice between the copy and a registered write would sit in front
+of the admission compares. While an operation waits in stage 2, only lane
+1's copy follows, and only a write of lane 0, because a lane that goes is
+done and lane 1 going finishes the operation. The read stage registers the
+words, so stage 2 starts from flops and not from the table outputs. The tail
+table and the freed page counts are read for the operation that stage 1
+offers, taken or not, so the stall of stage 2 does not reach the read
+enables. The read stage uses the words only in the cycle after its operation
+was taken.
 
 The read stage has two slots, filled and emptied in order. Stage 1 takes an
 operation whenever the next slot is free, so the ready of the rx and seal
@@ -361,7 +387,14 @@ skid buffers comes from flops and not from the decision of stage 2. While
 stage 2 takes an operation every cycle, one slot is in use and the latency
 is that of a single register. The second slot fills only while stage 2
 holds, and it keeps stage 2 busy in the cycle that stage 1 needs to see a
-free slot again.
+free slot again. The segment data does not pass through the slots. It is
+written by stage 1 into a ring of three entries, one for each operation in
+the read stage or in stage 2, and stage 2 reads its entry through a pointer
+that moves with the operation. The late advance of stage 2 then reaches the
+control fields of the operation and not its 1,024 data bits. Stage 1 also
+counts the words that each segment adds to its record (the delimiter at a
+start, and the segment's bytes in whole words), so stage 2 starts its
+placement from that count in flops.
 
 5.2 Admission and page counts
 -----------------------------
@@ -376,6 +409,14 @@ once and the VOQ and class counts four cycles later, and in that time it
 still counts as held. The owner table's word is registered before the freed
 count is read, so the valid bit lookup and the read enables start from
 flops.
+
+The counts per class and the pages in use are registered before the pages
+taken in the last cycle, which are registered on their own. The compares
+against the pool limit and the reserve are formed a cycle early for each
+number of pages that cycle can take (zero to three, with the one page a
+later lane may count before it), from the limit registers as they will
+stand, and the pages taken choose one. The counts therefore hold the same
+values in every cycle as counts updated at once.
 
 The second packet start of a beat is decided after the first one's pages are
 counted. The pages of a packet are counted as they are taken, so a packet
@@ -428,10 +469,12 @@ A lane that crosses a page and pads takes two pages and two page events.
 After reset the pages are handed out from a counter, and pages returned on
 ``free`` go into a FIFO of all pages that is used once the counter is
 through, so reset needs no sweep. A pool of three pages in flops feeds stage
-2, which sees the oldest two. The pool takes one page a cycle while it holds
-fewer than three. That decision is made from the pool as registered and not
-from the pages stage 2 takes in the same cycle, to keep the lane logic off the
-free FIFO and the error table.
+2, which sees the oldest two. The pool registers hold the pages before the
+last cycle's take, which is registered and applied as the pool is read, so
+the lane decisions reach two flops and not the page registers. The pool takes
+one page a cycle while it holds fewer than three after that take. The
+decision is not made from the pages stage 2 takes in the same cycle, to keep
+the lane logic off the free FIFO and the error table.
 
 Stage 2 pushes up to two page events a cycle, through a register, into a
 queue that writes one event a cycle. An event carries the link and metadata of

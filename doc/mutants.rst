@@ -143,7 +143,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_rx 3``
      - killed
    * - m003
-     - ``fl_adm/fl_adm_pages.sv:290``
+     - ``fl_adm/fl_adm_pages.sv:303``
      - control
      - ``if (event_occupied[i] && event_entries[i].has_tag) begin``
      - ``if (event_occupied[i] || event_entries[i].has_tag) begin``
@@ -157,7 +157,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_adm 2``
      - left the table
    * - m005
-     - ``fl_adm/fl_adm_lane.sv:366``
+     - ``fl_adm/fl_adm_lane.sv:365``
      - data
      - ``lane_event.close = 1'b1;``
      - ``lane_event.close = 1'b0;``

@@ -231,7 +231,7 @@ module fl_tb_fic_shell
     if (open_total > acct_peak_open) acct_peak_open = open_total;
     $display("acct %0d card %0d pages %0d free %0d open %0d (peak %0d) reserved %0d adm %0d", acct_cycle,
              card_id, u_fic.occ.total_pages, AcctPages - int'(u_fic.occ.total_pages), open_total,
-             acct_peak_open, u_fic.u_credit.total, u_fic.u_adm.u_tail.in_use_q);
+             acct_peak_open, u_fic.u_credit.total, u_fic.u_adm.u_tail.pages_in_use);
     $display("acct %0d card %0d rx packets %0d stalled %0d, memory bursts %0d beats %0d stalled %0d, link beats %0d",
              acct_cycle, card_id, acct_rx_packets, acct_rx_stall, acct_aw_bursts, acct_w_beats, acct_w_stall,
              acct_link_beats);

@@ -295,7 +295,7 @@ module fl_adm #(
   // Every page handed out by the counter is in the pool, in the FIFO or in use
   a_pages_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(u_pages.counter_q) == int'(u_tail.in_use_q) + int'(u_pages.fifo_count) +
+      int'(u_pages.counter_q) == int'(u_tail.pages_in_use) + int'(u_pages.fifo_count) +
       int'(u_pages.pool_count))
   else $error("pages lost or duplicated");
 `endif

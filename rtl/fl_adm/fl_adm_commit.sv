@@ -65,7 +65,7 @@ module fl_adm_commit #(
   // ==========================================================================
 
   // The lane decisions arrive late in the cycle, so they are registered
-  // here first; the tag outputs count the registered tags as taken.
+  // here first. The tag outputs count the registered tags as taken.
   logic        [   Lanes-1:0]                   alloc_q;
   voq_idx_t    [   Lanes-1:0]                   alloc_voq_q;
   logic        [   Lanes-1:0]                   beats_valid_q;
@@ -104,45 +104,26 @@ module fl_adm_commit #(
   // Tags offered to stage 2
   // ==========================================================================
 
-  // Next cycle's offer is formed here from the ring as it will stand and the
-  // tags stage 2 takes now. The sums come from flops and the late lane
-  // decisions only choose one, so stage 2 starts from registered tags.
-  logic        [TagW:0] tail_next;
-  logic        [TagW:0] head_next;
-  logic        [TagW:0] free_next;
-  logic        [   1:0] alloc_now;
-  commit_tag_t          tag_next_q;
-  logic        [TagW:0] tags_free_q;
+  // The free count is registered before the tags taken in the last cycle,
+  // which come from alloc_q, so the late lane decisions reach two flops here
+  // and stage 2 starts from a short sum of flops.
+  logic [TagW:0] tail_next;
+  logic [TagW:0] head_next;
+  logic [TagW:0] free_base_q;
 
   assign tail_next = tail_q + taken;
   assign head_next = head_q + (TagW + 1)'(head_ready);
-  assign free_next = (TagW + 1)'(TagCount) - (tail_next - head_next);
-  assign alloc_now = 2'(tag_alloc[0]) + 2'(tag_alloc[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_next_q  <= '0;
-      tags_free_q <= (TagW + 1)'(TagCount);
+      free_base_q <= (TagW + 1)'(TagCount);
     end else begin
-      case (alloc_now)
-        2'd1: begin
-          tag_next_q  <= tail_next[TagW-1:0] + commit_tag_t'(1);
-          tags_free_q <= free_next - (TagW + 1)'(1);
-        end
-        2'd2: begin
-          tag_next_q  <= tail_next[TagW-1:0] + commit_tag_t'(2);
-          tags_free_q <= free_next - (TagW + 1)'(2);
-        end
-        default: begin
-          tag_next_q  <= tail_next[TagW-1:0];
-          tags_free_q <= free_next;
-        end
-      endcase
+      free_base_q <= (TagW + 1)'(TagCount) - (tail_next - head_next);
     end
   end
 
-  assign tag_next  = tag_next_q;
-  assign tags_free = tags_free_q;
+  assign tag_next  = alloc_base + commit_tag_t'(taken);
+  assign tags_free = free_base_q - taken;
 
   always_comb begin
     tag_busy = busy_q;
@@ -241,11 +222,10 @@ module fl_adm_commit #(
   assert property (@(posedge clk) disable iff (!rst_n) (tail_q - head_q) <= (TagW + 1)'(TagCount))
   else $error("more packets in flight than tags");
 
-  a_offer_registered :
+  a_offer_matches_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tag_next_q == alloc_base + commit_tag_t'(taken) &&
-      tags_free_q == (TagW + 1)'(TagCount) - (tail_q - head_q) - taken)
-  else $error("registered tag offer differs from the ring");
+      tags_free == (TagW + 1)'(TagCount) - (tail_q - head_q) - taken)
+  else $error("tag offer differs from the ring");
 
   a_alloc_packed :
   assert property (@(posedge clk) disable iff (!rst_n) tag_alloc[1] |-> tag_alloc[0])

@@ -16,6 +16,7 @@ module fl_adm_lane #(
     input logic seal,
     input seal_req_t seal_req,
     input fl_pkg::fl_rx_seg_t lane_seg,
+    input fl_adm_pkg::lane_words_t seg_count,
     input logic done,
     input fl_adm_pkg::voq_idx_t voq,
     input logic bank,
@@ -60,7 +61,6 @@ module fl_adm_lane #(
     output fl_pkg::commit_tag_t tag,
     output fl_adm_pkg::lane_plan_t plan,
     output logic [1:0] beats,
-    output logic carried,
     output logic end_valid,
     output commit_t end_info,
     output logic admit,
@@ -337,8 +337,7 @@ module fl_adm_lane #(
 
       if (w_active) begin
         start_alloc = w_alloc;
-        count = lane_words_t'(seg.sop) +
-                (seg.eop ? lane_words_t'((seg.bytes + 7'd7) >> 3) : lane_words_t'(SegWords));
+        count = seg_count;
         // rooms past the largest lane are clamped to fit the count width
         begin
           beat_room = (w_word[LaneW] ? LastBeatWords : BeatWords) - int'(w_word[LaneW-1:0]);
@@ -591,7 +590,6 @@ module fl_adm_lane #(
     tag          = w_tag;
     plan         = lane_plan;
     beats        = 2'(tag_beats);
-    carried      = carry;
     end_valid    = lane_end;
     end_info     = lane_info;
     admit        = lane_admit;

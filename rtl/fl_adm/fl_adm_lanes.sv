@@ -7,14 +7,14 @@ module fl_adm_lanes #(
     parameter type rx_t = fl_pkg::fl_rx_beat_t,
     parameter type seal_req_t = fl_pkg::fl_seal_req_t,
     parameter type commit_t = fl_pkg::fl_commit_t,
-    parameter int QueueCountW = 4,
-    localparam int Banks = 2
+    parameter int QueueCountW = 4
 ) (
     // operation in stage 2
     input logic s2_valid,
     input logic s2_seal,
     input seal_req_t s2_seal_req,
     input rx_t s2_beat,
+    input fl_adm_pkg::lane_words_t [fl_adm_pkg::Lanes-1:0] s2_count,
     input logic [fl_adm_pkg::Lanes-1:0] s2_done,
     input fl_adm_pkg::voq_idx_t [fl_adm_pkg::Lanes-1:0] s2_voq,
     input logic [fl_adm_pkg::Lanes-1:0] s2_bank,
@@ -44,10 +44,8 @@ module fl_adm_lanes #(
     // tail writes of the lanes, valid whether or not the lane goes
     output logic [fl_adm_pkg::Lanes-1:0] lane_write,
     output fl_adm_pkg::voq_idx_t [fl_adm_pkg::Lanes-1:0] lane_write_voq,
+    output logic [fl_adm_pkg::Lanes-1:0] lane_write_bank,
     output fl_adm_pkg::tail_t [fl_adm_pkg::Lanes-1:0] lane_write_data,
-    output logic tail_we[Banks],
-    output fl_adm_pkg::voq_idx_t tail_wvoq[Banks],
-    output fl_adm_pkg::tail_t tail_wdata[Banks],
     output logic [fl_adm_pkg::Lanes-1:0] event_valid,
     output fl_adm_pkg::page_event_t [fl_adm_pkg::Lanes-1:0] event_data,
     output logic [fl_adm_pkg::Lanes-1:0] tag_alloc,
@@ -89,7 +87,6 @@ module fl_adm_lanes #(
     commit_tag_t       tag;
     lane_plan_t        plan;
     logic [1:0]        beats;
-    logic              carried;
     logic              end_valid;
     commit_t           end_info;
     logic              admit;
@@ -118,7 +115,6 @@ module fl_adm_lanes #(
   commit_tag_t           tag         [Lanes];
   lane_plan_t            lane_plan   [Lanes];
   logic        [    1:0] beats       [Lanes];
-  logic                  carried     [Lanes];
   logic                  lane_end    [Lanes];
   commit_t               lane_info   [Lanes];
   logic                  admit       [Lanes];
@@ -153,6 +149,7 @@ module fl_adm_lanes #(
       .seal        (s2_seal),
       .seal_req    (s2_seal_req),
       .lane_seg    (s2_beat.seg[0]),
+      .seg_count   (s2_count[0]),
       .done        (s2_done[0]),
       .voq         (s2_voq[0]),
       .bank        (s2_bank[0]),
@@ -193,7 +190,6 @@ module fl_adm_lanes #(
       .tag         (first.tag),
       .plan        (first.plan),
       .beats       (first.beats),
-      .carried     (first.carried),
       .end_valid   (first.end_valid),
       .end_info    (first.end_info),
       .admit       (first.admit),
@@ -213,6 +209,7 @@ module fl_adm_lanes #(
         .seal        (s2_seal),
         .seal_req    (s2_seal_req),
         .lane_seg    (s2_beat.seg[0]),
+        .seg_count   (s2_count[0]),
         .done        (s2_done[0]),
         .voq         (s2_voq[0]),
         .bank        (s2_bank[0]),
@@ -253,7 +250,6 @@ module fl_adm_lanes #(
         .tag         (first_as[v].tag),
         .plan        (first_as[v].plan),
         .beats       (first_as[v].beats),
-        .carried     (first_as[v].carried),
         .end_valid   (first_as[v].end_valid),
         .end_info    (first_as[v].end_info),
         .admit       (first_as[v].admit),
@@ -274,6 +270,7 @@ module fl_adm_lanes #(
         .seal        (1'b0),
         .seal_req    (s2_seal_req),
         .lane_seg    (s2_beat.seg[1]),
+        .seg_count   (s2_count[1]),
         .done        (s2_done[1]),
         .voq         (s2_voq[1]),
         .bank        (s2_bank[1]),
@@ -314,7 +311,6 @@ module fl_adm_lanes #(
         .tag         (second_as[v].tag),
         .plan        (second_as[v].plan),
         .beats       (second_as[v].beats),
-        .carried     (second_as[v].carried),
         .end_valid   (second_as[v].end_valid),
         .end_info    (second_as[v].end_info),
         .admit       (second_as[v].admit),
@@ -356,7 +352,6 @@ module fl_adm_lanes #(
       tag[l]            = result[l].tag;
       lane_plan[l]      = result[l].plan;
       beats[l]          = result[l].beats;
-      carried[l]        = result[l].carried;
       lane_end[l]       = result[l].end_valid;
       lane_info[l]      = result[l].end_info;
       admit[l]          = result[l].admit;
@@ -394,18 +389,17 @@ module fl_adm_lanes #(
   end
 
   // ==========================================================================
-  // Work of the lanes that go
+  // Work of the lanes
   // ==========================================================================
 
+  // Only the valid bits wait for the decisions. The fields behind them are
+  // passed on for every lane, because each consumer registers them and
+  // reads them only under a valid bit, which keeps the lane decisions off
+  // several hundred register inputs.
   always_comb begin
     int slot;
 
-    slot = 0;
-    for (int b = 0; b < Banks; b++) begin
-      tail_we[b]    = 1'b0;
-      tail_wvoq[b]  = '0;
-      tail_wdata[b] = '0;
-    end
+    slot          = 0;
     event_valid   = '0;
     event_data    = '0;
     tag_alloc     = '0;
@@ -423,42 +417,32 @@ module fl_adm_lanes #(
       lane_go[l]         = go[l];
       lane_write[l]      = write[l];
       lane_write_voq[l]  = write[l] ? write_voq[l] : '0;
+      lane_write_bank[l] = write[l] && write_bank[l];
       lane_write_data[l] = write[l] ? write_data[l] : '0;
 
-      if (go[l]) begin
-        if (write[l]) begin
-          tail_we[write_bank[l]]    = 1'b1;
-          tail_wvoq[write_bank[l]]  = write_voq[l];
-          tail_wdata[write_bank[l]] = write_data[l];
+      for (int e = 0; e < 2; e++) begin
+        slot = int'(used[l].events) + e;
+        if ((e < int'(event_count[l])) && (slot < Lanes)) begin
+          event_valid[slot] = go[l];
+          event_data[slot]  = events[l][e];
         end
-        for (int e = 0; e < 2; e++) begin
-          slot = int'(used[l].events) + e;
-          if ((e < int'(event_count[l])) && (slot < Lanes)) begin
-            event_valid[slot] = 1'b1;
-            event_data[slot]  = events[l][e];
-          end
-        end
-        slot = int'(used[l].tags);
-        if (tag_take[l] && (slot < Lanes)) begin
-          tag_alloc[slot]     = 1'b1;
-          tag_alloc_voq[slot] = tag_take_voq[l];
-        end
-        plan[l]            = lane_plan[l];
-        beats_valid[l]     = lane_plan[l].valid;
-        beats_tag[l]       = tag[l];
-        beats_count[l]     = beats[l];
-        end_valid[l]       = lane_end[l];
-        end_tag[l]         = tag[l];
-        end_info[l]        = lane_info[l];
-        stat_d.admit[l]    = admit[l];
-        stat_d.drop[l]     = drop[l];
-        stat_d.drop_cls[l] = drop_cls[l];
       end
-    end
-
-    // The beat carried into lane 1's record is written with that record
-    if (go[1] && carried[1]) begin
-      plan[0].emit_acc = 1'b0;
+      slot = int'(used[l].tags);
+      if (tag_take[l] && (slot < Lanes)) begin
+        tag_alloc[slot]     = go[l];
+        tag_alloc_voq[slot] = tag_take_voq[l];
+      end
+      plan[l]            = lane_plan[l];
+      plan[l].valid      = go[l] && lane_plan[l].valid;
+      beats_valid[l]     = go[l] && lane_plan[l].valid;
+      beats_tag[l]       = tag[l];
+      beats_count[l]     = beats[l];
+      end_valid[l]       = go[l] && lane_end[l];
+      end_tag[l]         = tag[l];
+      end_info[l]        = lane_info[l];
+      stat_d.admit[l]    = go[l] && admit[l];
+      stat_d.drop[l]     = go[l] && drop[l];
+      stat_d.drop_cls[l] = go[l] ? drop_cls[l] : '0;
     end
 
     for (int l = 0; l < Lanes; l++) begin

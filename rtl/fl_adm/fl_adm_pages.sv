@@ -93,32 +93,51 @@ module fl_adm_pages #(
   // Supply pool: three pages, the oldest two offered
   // ==========================================================================
 
-  // The refill is decided from the pool as registered, never from this
-  // cycle's take, so the lane decisions stay off the free FIFO and the error
-  // table. The third entry keeps two pages offered after a take of one.
+  // The pool registers hold the pages before the last cycle's take, which
+  // is registered on its own and applied here, so the lane decisions reach
+  // two flops and not the page registers. The refill is decided from the
+  // pool after that take, never from this cycle's, so the lane decisions
+  // stay off the free FIFO and the error table. The third entry keeps two
+  // pages offered after a take of one.
   localparam int PoolDepth = Lanes + 1;
   localparam int PoolCountW = $clog2(PoolDepth + 1);
 
   logic  [ PoolDepth-1:0] pool_valid_q;
   page_t [ PoolDepth-1:0] pool_page_q;
+  logic  [           1:0] pool_take_q;
+  logic  [ PoolDepth-1:0] pool_valid;
+  page_t [ PoolDepth-1:0] pool_page;
   logic  [ PoolDepth-1:0] pool_valid_d;
   page_t [ PoolDepth-1:0] pool_page_d;
   logic  [PoolCountW-1:0] pool_count;
-  logic  [PoolCountW-1:0] remain;
   logic                   refill;
   page_t                  refill_page;
   logic                   sweep_ahead;
   logic                   err_pop;
   page_t                  err_head;
 
-  assign supply_valid = pool_valid_q[Lanes-1:0];
-  assign supply_page  = pool_page_q[Lanes-1:0];
+  // Pool after the registered take
+  always_comb begin
+    for (int i = 0; i < PoolDepth; i++) begin
+      pool_valid[i] = 1'b0;
+      pool_page[i]  = pool_page_q[i];
+      for (int take = 0; take <= Lanes; take++) begin
+        if (int'(pool_take_q) == take) begin
+          pool_valid[i] = (i + take < PoolDepth) ? pool_valid_q[(i+take)%PoolDepth] : 1'b0;
+          pool_page[i]  = pool_page_q[(i+take)%PoolDepth];
+        end
+      end
+    end
+  end
+
+  assign supply_valid = pool_valid[Lanes-1:0];
+  assign supply_page  = pool_page[Lanes-1:0];
   assign refill_page  = counter_active ? page_t'(counter_q) : fifo_out;
 
   always_comb begin
     pool_count = '0;
     for (int i = 0; i < PoolDepth; i++) begin
-      pool_count = pool_count + PoolCountW'(pool_valid_q[i]);
+      pool_count = pool_count + PoolCountW'(pool_valid[i]);
     end
   end
 
@@ -129,18 +148,10 @@ module fl_adm_pages #(
   assign fifo_pop = refill && !counter_active;
 
   always_comb begin
-    remain = pool_count - PoolCountW'(supply_take);
+    pool_valid_d = pool_valid;
+    pool_page_d  = pool_page;
     for (int i = 0; i < PoolDepth; i++) begin
-      pool_valid_d[i] = PoolCountW'(i) < remain;
-      pool_page_d[i]  = pool_page_q[i];
-      for (int take = 1; take <= Lanes; take++) begin
-        if ((int'(supply_take) == take) && (i + take < PoolDepth)) begin
-          pool_page_d[i] = pool_page_q[i+take];
-        end
-      end
-    end
-    for (int i = 0; i < PoolDepth; i++) begin
-      if (refill && (remain == PoolCountW'(i))) begin
+      if (refill && (pool_count == PoolCountW'(i))) begin
         pool_valid_d[i] = 1'b1;
         pool_page_d[i]  = refill_page;
       end
@@ -150,9 +161,11 @@ module fl_adm_pages #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_valid_q <= '0;
+      pool_take_q  <= '0;
       counter_q    <= '0;
     end else begin
       pool_valid_q <= pool_valid_d;
+      pool_take_q  <= supply_take;
       if (refill && counter_active) begin
         counter_q <= counter_q + PageCountW'(1);
       end
@@ -571,7 +584,7 @@ module fl_adm_pages #(
 `ifndef SYNTHESIS
   a_supply_packed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pool_valid_q == PoolDepth'((1 << pool_count) - 1))
+      pool_valid == PoolDepth'((1 << pool_count) - 1))
   else $error("supply pool not packed");
 
   a_take_available :

@@ -147,6 +147,11 @@ package fl_adm_pkg;
     tail_t    data;
   } tail_fwd_t;
 
+  // Words a segment adds to its record, the delimiter counted at a start
+  function automatic lane_words_t segment_words(logic sop, logic eop, logic [6:0] bytes);
+    return lane_words_t'(sop) + (eop ? lane_words_t'((bytes + 7'd7) >> 3) : lane_words_t'(SegWords));
+  endfunction
+
   // ==========================================================================
   // Memory beat toward a port queue
   // ==========================================================================

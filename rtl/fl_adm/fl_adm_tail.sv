@@ -88,15 +88,12 @@ module fl_adm_tail #(
   // Tail tables: two banks, one copy per lane for reads
   // ==========================================================================
 
-  logic                     tail_we      [Banks];
-  logic                     table_we_q   [Banks];
-  voq_idx_t                 table_wvoq_q [Banks];
-  tail_t                    table_wdata_q[Banks];
-  voq_idx_t                 tail_wvoq    [Banks];
-  tail_t                    tail_wdata   [Banks];
-  logic                     tail_re      [Banks] [Lanes];
-  logic     [BankAddrW-1:0] tail_raddr   [Banks] [Lanes];
-  tail_t                    tail_rdata   [Banks] [Lanes];
+  logic                     table_we   [Banks];
+  voq_idx_t                 table_wvoq [Banks];
+  tail_t                    table_wdata[Banks];
+  logic                     tail_re    [Banks] [Lanes];
+  logic     [BankAddrW-1:0] tail_raddr [Banks] [Lanes];
+  tail_t                    tail_rdata [Banks] [Lanes];
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar c = 0; c < Lanes; c++) begin : g_copy
@@ -107,9 +104,9 @@ module fl_adm_tail #(
           .Width(TailW)
       ) u_tail (
           .clk  (clk),
-          .we   (table_we_q[b]),
-          .waddr(bank_addr(voq_addr_t'(table_wvoq_q[b]))),
-          .wdata(table_wdata_q[b]),
+          .we   (table_we[b]),
+          .waddr(bank_addr(voq_addr_t'(table_wvoq[b]))),
+          .wdata(table_wdata[b]),
           .re   (tail_re[b][c]),
           .raddr(tail_raddr[b][c]),
           .rdata(rdata)
@@ -119,70 +116,124 @@ module fl_adm_tail #(
     end
   end
 
-  // Valid bits in flops, as the tables are never read before written
-  logic [CFG.voqs-1:0] voq_valid_q;
+  // lane results used from stage 1 on
+  logic     [Lanes-1:0] lane_go;
+  logic     [Lanes-1:0] lane_write;
+  voq_idx_t [Lanes-1:0] lane_write_voq;
+  logic     [Lanes-1:0] lane_write_bank;
+  tail_t    [Lanes-1:0] lane_write_data;
 
-  // Tail writes reach the tables a cycle after stage 2 decides them, to keep
-  // the table inputs off the lane logic; stage 1 forwards from both
+  // ==========================================================================
+  // Stage 3: tail writes of the lanes that went
+  // ==========================================================================
+
+  // Each lane's write is registered whether or not the lane went, beside a
+  // flag that it did, and the table port of each bank is chosen from them a
+  // cycle after the decision. A second lane of the same VOQ replaces the
+  // first lane's write, and two lanes never write different VOQs of a bank.
+  logic     [Lanes-1:0] wrote_q;
+  voq_idx_t [Lanes-1:0] wrote_voq_q;
+  logic     [Lanes-1:0] wrote_bank_q;
+  tail_t    [Lanes-1:0] wrote_data_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      voq_valid_q <= '0;
-      for (int b = 0; b < Banks; b++) begin
-        table_we_q[b] <= 1'b0;
-      end
+      wrote_q <= '0;
     end else begin
-      for (int b = 0; b < Banks; b++) begin
-        table_we_q[b] <= tail_we[b];
-        if (table_we_q[b]) begin
-          voq_valid_q[voq_addr_t'(table_wvoq_q[b])] <= 1'b1;
+      wrote_q <= lane_go & lane_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wrote_voq_q  <= lane_write_voq;
+    wrote_bank_q <= lane_write_bank;
+    wrote_data_q <= lane_write_data;
+  end
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      table_we[b]    = 1'b0;
+      table_wvoq[b]  = wrote_voq_q[0];
+      table_wdata[b] = wrote_data_q[0];
+      for (int l = 0; l < Lanes; l++) begin
+        if (wrote_q[l] && (wrote_bank_q[l] == 1'(b))) begin
+          table_we[b]    = 1'b1;
+          table_wvoq[b]  = wrote_voq_q[l];
+          table_wdata[b] = wrote_data_q[l];
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < Banks; b++) begin
-      if (tail_we[b]) begin
-        table_wvoq_q[b]  <= tail_wvoq[b];
-        table_wdata_q[b] <= tail_wdata[b];
+  // Valid bits in flops, as the tables are never read before written
+  logic [CFG.voqs-1:0] voq_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      voq_valid_q <= '0;
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        if (table_we[b]) begin
+          voq_valid_q[voq_addr_t'(table_wvoq[b])] <= 1'b1;
+        end
       end
     end
   end
 
-  // lane results used from stage 1 on
-  logic        [    Lanes-1:0]            lane_go;
-  logic        [    Lanes-1:0]            lane_write;
-  voq_idx_t    [    Lanes-1:0]            lane_write_voq;
-  tail_t       [    Lanes-1:0]            lane_write_data;
+  // Tail entry of a copy with the writes of the hit lanes on top, lane 1 last
+  function automatic tail_t follow(tail_t base, logic [Lanes-1:0] hit, tail_t [Lanes-1:0] data);
+    tail_t result;
+    result = base;
+    for (int k = 0; k < Lanes; k++) begin
+      if (hit[k]) begin
+        result = data[k];
+      end
+    end
+    return result;
+  endfunction
 
   // ==========================================================================
   // Stage 1: operation select and table reads
   // ==========================================================================
 
+  localparam int DataSlots = ReadSlots + 1;
+  localparam int DataIdxW = $clog2(DataSlots);
+
+  typedef logic [DataIdxW-1:0] data_idx_t;
+  typedef logic [Lanes-1:0][SegBits-1:0] seg_data_t;
+
   logic                                   s2_valid_q;
   logic                                   s2_seal_q;
   seal_req_t                              s2_seal_req_q;
   rx_t                                    s2_beat_q;
+  rx_t                                    s2_beat;
+  lane_words_t [    Lanes-1:0]            s2_count_q;
   logic        [    Lanes-1:0]            s2_done_q;
   voq_idx_t    [    Lanes-1:0]            s2_voq_q;
   logic        [    Lanes-1:0]            s2_exists_q;
   tail_t       [    Lanes-1:0]            s2_tail_q;
   page_count_t [    Lanes-1:0]            s2_freed_q;
+  data_idx_t                              s2_data_idx_q;
   logic                                   seal_turn_q;
 
   logic        [ReadSlots-1:0]            read_valid_q;
   logic        [ReadSlots-1:0]            read_seal_q;
   seal_req_t                              read_seal_req_q   [ReadSlots];
   rx_t                                    read_beat_q       [ReadSlots];
+  lane_words_t [    Lanes-1:0]            read_count_q      [ReadSlots];
   voq_idx_t    [    Lanes-1:0]            read_voq_q        [ReadSlots];
   logic        [    Lanes-1:0]            read_bank_q       [ReadSlots];
   logic        [    Lanes-1:0]            read_exists_q     [ReadSlots];
   logic        [    Lanes-1:0]            read_fresh_q      [ReadSlots];
   tail_t       [    Lanes-1:0]            read_tail_q       [ReadSlots];
+  logic        [    Lanes-1:0][Lanes-1:0] read_hit_q        [ReadSlots];
   logic        [    Lanes-1:0]            read_freed_fresh_q[ReadSlots];
   page_count_t [    Lanes-1:0]            read_freed_q      [ReadSlots];
   logic                                   read_push_q;
   logic                                   read_pop_q;
+  seg_data_t                              data_q            [DataSlots];
+  data_idx_t                              data_push_q;
+  data_idx_t                              data_next_q;
 
   logic                                   s2_finish;
   logic                                   s2_accept;
@@ -195,7 +246,6 @@ module fl_adm_tail #(
   logic        [    Lanes-1:0]            s1_lookup;
   logic        [    Lanes-1:0]            done_d;
   logic        [    Lanes-1:0]            s1_bank;
-  logic        [    Lanes-1:0]            s1_decided;
   logic        [    Lanes-1:0][Lanes-1:0] s1_hit;
   logic        [    Lanes-1:0]            s1_pending;
 
@@ -220,11 +270,13 @@ module fl_adm_tail #(
     end
   end
 
-  // Reads go out as the operation enters the read stage; a write in the same
-  // cycle is caught by the forward below because the table returns the old
-  // word. They are issued for an operation that stage 1 offers, taken or
-  // not, to keep the stage 2 stall off the read enables. The read stage
-  // uses a word only in the cycle after its operation was taken.
+  // Reads go out as the operation enters the read stage. The table returns
+  // the old word in the cycle of a write, so the write waiting for the port
+  // is taken in its place, and a write being decided reaches the slot a
+  // cycle later through its hit flags. Reads are issued for an operation
+  // that stage 1 offers, taken or not, to keep the stage 2 stall off the
+  // read enables. The read stage uses a word only in the cycle after its
+  // operation was taken.
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       for (int c = 0; c < Lanes; c++) begin
@@ -235,10 +287,9 @@ module fl_adm_tail #(
     for (int l = 0; l < Lanes; l++) begin
       s1_bank[l] = bank_of(voq_addr_t'(s1_voq[l]));
       for (int k = 0; k < Lanes; k++) begin
-        s1_hit[l][k] = lane_write[k] && (lane_write_voq[k] == s1_voq[l]);
+        s1_hit[l][k] = lane_go[k] && lane_write[k] && (lane_write_voq[k] == s1_voq[l]);
       end
-      s1_decided[l] = (lane_go[0] && s1_hit[l][0]) || (lane_go[1] && s1_hit[l][1]);
-      s1_pending[l] = table_we_q[s1_bank[l]] && (table_wvoq_q[s1_bank[l]] == s1_voq[l]);
+      s1_pending[l] = table_we[s1_bank[l]] && (table_wvoq[s1_bank[l]] == s1_voq[l]);
       tail_re[s1_bank[l]][l] = s1_offer && s1_lookup[l] && voq_valid_q[voq_addr_t'(s1_voq[l])];
       freed_rd_en[l] = s1_offer && s1_lookup[l];
       freed_rd_voq[l] = s1_voq[l];
@@ -249,34 +300,29 @@ module fl_adm_tail #(
   // Read stage: table words registered before the lanes
   // ==========================================================================
 
-  // The words are taken from the tables once and then follow the writes of
-  // stage 2, so stage 2 starts from flops and not from the table outputs.
-  // Two slots, taken and left in order, let stage 1 take an operation
-  // whenever the next slot is free, so the stage 2 decision stays off the
-  // ready of the input skids. The slot taken last is the only fresh one.
-  tail_t       [Lanes-1:0]            read_tail       [ReadSlots];
-  page_count_t [Lanes-1:0]            read_freed      [ReadSlots];
-  logic        [Lanes-1:0][Lanes-1:0] read_hit        [ReadSlots];
-  tail_t       [Lanes-1:0]            read_tail_next  [ReadSlots];
-  logic        [Lanes-1:0]            read_exists_next[ReadSlots];
+  // The words are taken from the tables once and then follow the tail
+  // writes, a cycle after each is decided, so stage 2 starts from flops and
+  // not from the table outputs. Two slots, taken and left in order, let
+  // stage 1 take an operation whenever the next slot is free, so the stage
+  // 2 decision stays off the ready of the input skids. The slot taken last
+  // is the only fresh one.
+  tail_t       [Lanes-1:0]            read_base  [ReadSlots];
+  tail_t       [Lanes-1:0]            read_tail  [ReadSlots];
+  logic        [Lanes-1:0]            read_exists[ReadSlots];
+  page_count_t [Lanes-1:0]            read_freed [ReadSlots];
+  logic        [Lanes-1:0][Lanes-1:0] read_hit_d [ReadSlots];
 
   always_comb begin
     for (int s = 0; s < ReadSlots; s++) begin
       for (int l = 0; l < Lanes; l++) begin
-        read_tail[s][l] = read_fresh_q[s][l] ? tail_rdata[read_bank_q[s][l]][l] : read_tail_q[s][l];
+        read_base[s][l] = read_fresh_q[s][l] ? tail_rdata[read_bank_q[s][l]][l] : read_tail_q[s][l];
+        read_tail[s][l] = follow(read_base[s][l], read_hit_q[s][l], wrote_data_q);
+        read_exists[s][l] = read_exists_q[s][l] || (read_hit_q[s][l] != '0);
         read_freed[s][l] = read_freed_fresh_q[s][l] ? freed_rd_data[l] : read_freed_q[s][l];
         for (int k = 0; k < Lanes; k++) begin
-          read_hit[s][l][k] = lane_go[k] && lane_write[k] &&
-                              (lane_write_voq[k] == read_voq_q[s][l]);
+          read_hit_d[s][l][k] = lane_go[k] && lane_write[k] &&
+                                (lane_write_voq[k] == read_voq_q[s][l]);
         end
-        if (read_hit[s][l][1]) begin
-          read_tail_next[s][l] = lane_write_data[1];
-        end else if (read_hit[s][l][0]) begin
-          read_tail_next[s][l] = lane_write_data[0];
-        end else begin
-          read_tail_next[s][l] = read_tail[s][l];
-        end
-        read_exists_next[s][l] = read_exists_q[s][l] || (read_hit[s][l] != '0);
       end
     end
   end
@@ -287,57 +333,69 @@ module fl_adm_tail #(
       read_seal_q  <= '0;
       read_push_q  <= 1'b0;
       read_pop_q   <= 1'b0;
+      data_push_q  <= '0;
       for (int s = 0; s < ReadSlots; s++) begin
         read_exists_q[s]      <= '0;
         read_fresh_q[s]       <= '0;
+        read_hit_q[s]         <= '0;
         read_freed_fresh_q[s] <= '0;
       end
     end else begin
       read_push_q <= read_push_q ^ s1_take;
       read_pop_q  <= read_pop_q ^ read_move;
+      if (s1_take) begin
+        data_push_q <= (data_push_q == data_idx_t'(DataSlots - 1)) ? '0 : data_push_q + 1'b1;
+      end
       for (int s = 0; s < ReadSlots; s++) begin
         if (s1_take && (read_push_q == 1'(s))) begin
           read_valid_q[s] <= 1'b1;
           read_seal_q[s]  <= take_seal;
           for (int l = 0; l < Lanes; l++) begin
-            read_fresh_q[s][l] <= !(s1_decided[l] || s1_pending[l]);
-            read_exists_q[s][l] <= s1_decided[l] || s1_pending[l] ||
-                                   voq_valid_q[voq_addr_t'(s1_voq[l])];
+            read_fresh_q[s][l] <= !s1_pending[l];
+            read_exists_q[s][l] <= s1_pending[l] || voq_valid_q[voq_addr_t'(s1_voq[l])];
+            read_hit_q[s][l] <= s1_hit[l];
             read_freed_fresh_q[s][l] <= 1'b1;
           end
         end else begin
           if (read_move && (read_pop_q == 1'(s))) begin
             read_valid_q[s] <= 1'b0;
           end
-          read_exists_q[s]      <= read_exists_next[s];
+          read_exists_q[s]      <= read_exists[s];
           read_fresh_q[s]       <= '0;
+          read_hit_q[s]         <= read_hit_d[s];
           read_freed_fresh_q[s] <= '0;
         end
       end
     end
   end
 
+  // The segment data skips the read slots and waits in a ring of three, one
+  // entry for each operation that can be in the read stage or in stage 2,
+  // so the late advance of stage 2 does not reach a thousand data flops.
   always_ff @(posedge clk) begin
+    for (int i = 0; i < DataSlots; i++) begin
+      if (s1_take && (data_push_q == data_idx_t'(i))) begin
+        for (int l = 0; l < Lanes; l++) begin
+          data_q[i][l] <= beat.seg[l].data;
+        end
+      end
+    end
     for (int s = 0; s < ReadSlots; s++) begin
       if (s1_take && (read_push_q == 1'(s))) begin
         read_beat_q[s] <= beat;
         for (int l = 0; l < Lanes; l++) begin
           read_beat_q[s].seg[l].valid <= beat.seg[l].valid && !take_seal;
+          read_beat_q[s].seg[l].data <= '0;
+          read_count_q[s][l] <= segment_words(beat.seg[l].sop, beat.seg[l].eop, beat.seg[l].bytes);
         end
         read_seal_req_q[s] <= seal;
         for (int l = 0; l < Lanes; l++) begin
           read_voq_q[s][l]  <= s1_voq[l];
           read_bank_q[s][l] <= s1_bank[l];
-          if (lane_go[1] && s1_hit[l][1]) begin
-            read_tail_q[s][l] <= lane_write_data[1];
-          end else if (lane_go[0] && s1_hit[l][0]) begin
-            read_tail_q[s][l] <= lane_write_data[0];
-          end else begin
-            read_tail_q[s][l] <= table_wdata_q[s1_bank[l]];
-          end
+          read_tail_q[s][l] <= table_wdata[s1_bank[l]];
         end
       end else begin
-        read_tail_q[s]  <= read_tail_next[s];
+        read_tail_q[s]  <= read_tail[s];
         read_freed_q[s] <= read_freed[s];
       end
     end
@@ -352,32 +410,54 @@ module fl_adm_tail #(
   logic                                          s2_live_q;
   logic                                          s2_live_d;
   logic         [     Lanes-1:0]                 s2_bank_q;
-  page_count_t  [NumClasses-1:0]                 pool_q;
-  page_count_t                                   in_use_q;
-
-  page_count_t  [NumClasses-1:0]                 pool;
-  page_count_t                                   in_use;
+  seg_data_t                                     s2_data;
 
   // ==========================================================================
   // Stage 2: lanes in segment order
   // ==========================================================================
 
   logic         [NumClasses-1:0][       PageW:0] voq_limit_q;
-  logic         [NumClasses-1:0][       PageW:0] pool_limit_q;
-  logic         [       PageW:0]                 reserve_q;
 
   tail_t        [     Lanes-1:0]                 tail_base;
+  logic         [     Lanes-1:0]                 exists_base;
   page_count_t  [     Lanes-1:0]                 freed_base;
   fl_adm_stat_t                                  stat_d;
   fl_adm_stat_t                                  stat_d_q;
   logic         [     Lanes-1:0][           1:0] lane_alloc;
-  logic                                          s2_follow;
   class_t       [     Lanes-1:0]                 lane_alloc_cls;
   logic         [           1:0][NumClasses-1:0] pool_room;
   logic         [           1:0]                 free_room;
 
-  assign tail_base  = s2_tail_q;
-  assign freed_base = s2_freed_q;
+  // Stage 2 starts from its own copies, which take a write decided in this
+  // cycle at once. A copy that followed the write a cycle later put the
+  // choice in front of the admission compares and lengthened the lanes.
+  // While the operation waits, only lane 1's copy can still be read after a
+  // write of its own operation, and only after one of lane 0, because a lane
+  // that goes is done and lane 1 going finishes the operation.
+  logic                                          s2_follow;
+
+  assign s2_follow   = lane_go[0] && lane_write[0] && (lane_write_voq[0] == s2_voq_q[1]);
+
+  assign tail_base   = s2_tail_q;
+  assign exists_base = s2_exists_q;
+
+  assign freed_base  = s2_freed_q;
+
+  always_comb begin
+    s2_data = data_q[0];
+    for (int i = 1; i < DataSlots; i++) begin
+      if (s2_data_idx_q == data_idx_t'(i)) begin
+        s2_data = data_q[i];
+      end
+    end
+  end
+
+  always_comb begin
+    s2_beat = s2_beat_q;
+    for (int l = 0; l < Lanes; l++) begin
+      s2_beat.seg[l].data = s2_data[l];
+    end
+  end
 
   fl_adm_lanes #(
       .CFG        (CFG),
@@ -389,11 +469,12 @@ module fl_adm_tail #(
       .s2_valid       (s2_valid_q),
       .s2_seal        (s2_seal_q),
       .s2_seal_req    (s2_seal_req_q),
-      .s2_beat        (s2_beat_q),
+      .s2_beat        (s2_beat),
+      .s2_count       (s2_count_q),
       .s2_done        (s2_done_q),
       .s2_voq         (s2_voq_q),
       .s2_bank        (s2_bank_q),
-      .s2_exists      (s2_exists_q),
+      .s2_exists      (exists_base),
       .tail_base      (tail_base),
       .freed_base     (freed_base),
       .open_in        (open_q),
@@ -415,10 +496,8 @@ module fl_adm_tail #(
       .lane_alloc_cls (lane_alloc_cls),
       .lane_write     (lane_write),
       .lane_write_voq (lane_write_voq),
+      .lane_write_bank(lane_write_bank),
       .lane_write_data(lane_write_data),
-      .tail_we        (tail_we),
-      .tail_wvoq      (tail_wvoq),
-      .tail_wdata     (tail_wdata),
       .event_valid    (event_valid),
       .event_data     (event_data),
       .tag_alloc      (tag_alloc),
@@ -437,71 +516,85 @@ module fl_adm_tail #(
   // Page counts
   // ==========================================================================
 
-  // The limits are static settings. They are registered, so that the
-  // admission logic starts from flops and not from the register block.
+  // Each count is registered before the pages taken in the last cycle, which
+  // are registered on their own, so the lane decisions reach two flops per
+  // count. The limit compares for every number of pages that cycle can take
+  // are formed a cycle early, from the limit registers as they will stand,
+  // and the pages taken only choose one.
+  localparam int RoomSteps = 4;
+  localparam int RoomW = PageCountW + 1;
+
+  page_count_t [NumClasses-1:0]                pool_base_q;
+  logic        [NumClasses-1:0][          1:0] pool_taken_q;
+  logic        [NumClasses-1:0][RoomSteps-1:0] pool_fits_q;
+  page_count_t                                 in_use_base_q;
+  logic        [           1:0]                in_use_taken_q;
+  logic        [ RoomSteps-1:0]                free_fits_q;
+  page_count_t [NumClasses-1:0]                pool_now;
+  page_count_t                                 pages_in_use;
+  page_count_t [NumClasses-1:0]                pool_base;
+  logic        [NumClasses-1:0][          1:0] pool_taken;
+  page_count_t                                 in_use_base;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      voq_limit_q  <= '0;
-      pool_limit_q <= '0;
-      reserve_q    <= '0;
+      voq_limit_q <= '0;
     end else begin
-      voq_limit_q  <= regs.adm_voq_limit;
-      pool_limit_q <= regs.adm_pool_limit;
-      reserve_q    <= regs.adm_reserve;
+      voq_limit_q <= regs.adm_voq_limit;
     end
   end
 
-  // Room under the pool limit and the reserve, for no page and for one page
-  // taken by an earlier lane of the cycle
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      pool_room[0][c] = pool_q[c] < pool_limit_q[c];
-      pool_room[1][c] = (pool_q[c] + PageCountW'(1)) < pool_limit_q[c];
+      pool_now[c]     = pool_base_q[c] + PageCountW'(pool_taken_q[c]);
+      pool_room[0][c] = pool_fits_q[c][pool_taken_q[c]];
+      pool_room[1][c] = pool_fits_q[c][pool_taken_q[c]+2'd1];
     end
-    free_room[0] = (in_use_q + reserve_q) < (PageCountW + 1)'(CFG.ext_pages);
-    free_room[1] = (in_use_q + reserve_q + PageCountW'(1)) < (PageCountW + 1)'(CFG.ext_pages);
+    pages_in_use = in_use_base_q + PageCountW'(in_use_taken_q);
+    free_room[0] = free_fits_q[in_use_taken_q];
+    free_room[1] = free_fits_q[in_use_taken_q+2'd1];
   end
 
-  // A cycle takes at most the two pages of the supply, so each count moves up
-  // by 0, 1 or 2. The three sums are formed from flops and the late lane
-  // decisions only choose one.
   always_comb begin
-    page_count_t in_use_base;
-
     for (int c = 0; c < NumClasses; c++) begin
-      page_count_t base;
-      logic [1:0] taken;
-      base  = pool_q[c] - PageCountW'(class_freed_valid && (class_freed == class_t'(c)));
-      taken = '0;
+      pool_base[c]  = pool_now[c] - PageCountW'(class_freed_valid && (class_freed == class_t'(c)));
+      pool_taken[c] = '0;
       for (int l = 0; l < Lanes; l++) begin
         if (lane_go[l] && !s2_done_q[l] && (lane_alloc_cls[l] == class_t'(c))) begin
-          taken = taken + lane_alloc[l];
+          pool_taken[c] = pool_taken[c] + lane_alloc[l];
         end
       end
-      case (taken)
-        2'd1:    pool[c] = base + PageCountW'(1);
-        2'd2:    pool[c] = base + PageCountW'(2);
-        default: pool[c] = base;
-      endcase
     end
+    in_use_base = pages_in_use - PageCountW'(page_freed);
+  end
 
-    in_use_base = in_use_q - PageCountW'(page_freed);
-    case (supply_take)
-      2'd1:    in_use = in_use_base + PageCountW'(1);
-      2'd2:    in_use = in_use_base + PageCountW'(2);
-      default: in_use = in_use_base;
-    endcase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_base_q    <= '0;
+      pool_taken_q   <= '0;
+      pool_fits_q    <= '0;
+      in_use_base_q  <= '0;
+      in_use_taken_q <= '0;
+      free_fits_q    <= '0;
+    end else begin
+      pool_base_q    <= pool_base;
+      pool_taken_q   <= pool_taken;
+      in_use_base_q  <= in_use_base;
+      in_use_taken_q <= supply_take;
+      for (int k = 0; k < RoomSteps; k++) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          pool_fits_q[c][k] <= (RoomW'(pool_base[c]) + RoomW'(k)) < RoomW'(regs.adm_pool_limit[c]);
+        end
+        free_fits_q[k] <= (RoomW'(in_use_base) + RoomW'(regs.adm_reserve) + RoomW'(k)) <
+                          RoomW'(CFG.ext_pages);
+      end
+    end
   end
 
   always_comb begin
     stat = stat_d_q;
-    stat.pages_used = in_use_q;
+    stat.pages_used = pages_in_use;
   end
-
-  // Lane 1's entry follows a write of lane 0 that goes while lane 1 waits.
-  // No other write of stage 2 is seen again by its own operation: a lane that
-  // goes is done, and lane 1 going finishes the operation.
-  assign s2_follow = lane_go[0] && lane_write[0] && (lane_write_voq[0] == s2_voq_q[1]);
 
   always_comb begin
     done_d    = s2_done_q | lane_go;
@@ -520,7 +613,7 @@ module fl_adm_tail #(
     read_tag = read_tail[read_pop_q][0].last_tag;
     s2_tag   = s2_tail_q[0].last_tag;
     if (read_move) begin
-      s2_live_d = (read_hit[read_pop_q][0] != '0) ||
+      s2_live_d = (read_hit_d[read_pop_q][0] != '0) ||
                   (tag_held[read_tag] && (tag_voq[read_tag] == read_voq_q[read_pop_q][0]));
     end else begin
       s2_live_d = tag_held[s2_tag] && (tag_voq[s2_tag] == s2_voq_q[0]);
@@ -533,20 +626,18 @@ module fl_adm_tail #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q  <= 1'b0;
-      s2_seal_q   <= 1'b0;
-      s2_done_q   <= '0;
-      s2_exists_q <= '0;
-      s2_live_q   <= 1'b0;
-      seal_turn_q <= 1'b0;
-      open_q      <= '0;
-      pool_q      <= '0;
-      in_use_q    <= '0;
-      stat_d_q    <= '0;
+      s2_valid_q    <= 1'b0;
+      s2_seal_q     <= 1'b0;
+      s2_done_q     <= '0;
+      s2_exists_q   <= '0;
+      s2_live_q     <= 1'b0;
+      s2_data_idx_q <= '0;
+      data_next_q   <= '0;
+      seal_turn_q   <= 1'b0;
+      open_q        <= '0;
+      stat_d_q      <= '0;
     end else begin
       open_q    <= open_d;
-      pool_q    <= pool;
-      in_use_q  <= in_use;
       stat_d_q  <= stat_d;
       s2_live_q <= s2_live_d;
 
@@ -555,12 +646,16 @@ module fl_adm_tail #(
       end
 
       if (read_move) begin
-        s2_valid_q  <= 1'b1;
-        s2_seal_q   <= read_seal_q[read_pop_q];
-        s2_done_q   <= '0;
-        s2_exists_q <= read_exists_next[read_pop_q];
-      end else if (s2_valid_q) begin
-        s2_valid_q <= !s2_finish;
+        s2_valid_q <= 1'b1;
+        s2_seal_q  <= read_seal_q[read_pop_q];
+        s2_done_q  <= '0;
+        for (int l = 0; l < Lanes; l++) begin
+          s2_exists_q[l] <= read_exists[read_pop_q][l] || (read_hit_d[read_pop_q][l] != '0);
+        end
+        s2_data_idx_q <= data_next_q;
+        data_next_q   <= (data_next_q == data_idx_t'(DataSlots - 1)) ? '0 : data_next_q + 1'b1;
+      end else begin
+        s2_valid_q <= s2_valid_q && !s2_finish;
         s2_done_q  <= done_d;
         if (s2_follow) begin
           s2_exists_q[1] <= 1'b1;
@@ -572,11 +667,15 @@ module fl_adm_tail #(
   always_ff @(posedge clk) begin
     if (read_move) begin
       s2_beat_q     <= read_beat_q[read_pop_q];
+      s2_count_q    <= read_count_q[read_pop_q];
       s2_seal_req_q <= read_seal_req_q[read_pop_q];
       s2_voq_q      <= read_voq_q[read_pop_q];
       s2_bank_q     <= read_bank_q[read_pop_q];
-      s2_tail_q     <= read_tail_next[read_pop_q];
       s2_freed_q    <= read_freed[read_pop_q];
+      for (int l = 0; l < Lanes; l++) begin
+        s2_tail_q[l] <=
+            follow(read_tail[read_pop_q][l], read_hit_d[read_pop_q][l], lane_write_data);
+      end
     end else if (s2_follow) begin
       s2_tail_q[1] <= lane_write_data[0];
     end
@@ -610,7 +709,7 @@ module fl_adm_tail #(
   else $error("seal operation with line segments");
 
   a_in_use_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(in_use_q) <= CFG.ext_pages)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(pages_in_use) <= CFG.ext_pages)
   else $error("pages in use past the external pages");
 
   a_take_matches_alloc :
@@ -622,6 +721,21 @@ module fl_adm_tail #(
   a_finish_means_progress :
   assert property (@(posedge clk) disable iff (!rst_n) s2_finish |-> s2_valid_q)
   else $error("stage 2 finished without an operation");
+
+  a_data_ring_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_take && s2_valid_q && !s2_finish |-> data_push_q != s2_data_idx_q)
+  else $error("segment data of stage 2 overwritten");
+
+  // The ring holds exactly the operations of the read slots ahead of stage 2
+  int ring_ahead;
+
+  assign ring_ahead = (int'(data_push_q) - int'(data_next_q) + DataSlots) % DataSlots;
+
+  a_data_ring_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_ahead == int'(read_valid_q[0]) + int'(read_valid_q[1]))
+  else $error("segment data ring out of step with the read slots");
 
   a_seal_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -51,22 +51,25 @@ module fl_adm_write #(
     end
   end
 
-  // The words come staged and are taken every cycle, as the lane decisions
-  // gate only the plan's control fields
+  // Every field but the valid bit is taken in every cycle, whether or not
+  // the lane went, so the lane decisions reach only the valid bits. The plan
+  // is read only under its valid bit.
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
-      if (plan[l].valid) begin
-        plan_data_q[l] <= plan[l];
-      end
+      plan_data_q[l]  <= plan[l];
       plan_words_q[l] <= plan[l].words;
     end
   end
 
+  // The beat carried into lane 1's record is written with that record
   always_comb begin
     plan_q = plan_data_q;
     for (int l = 0; l < Lanes; l++) begin
       plan_q[l].valid = plan_valid_q[l];
       plan_q[l].words = plan_words_q[l];
+    end
+    if (plan_valid_q[1] && plan_data_q[1].carry) begin
+      plan_q[0].emit_acc = 1'b0;
     end
   end
 
