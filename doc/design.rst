@@ -1289,6 +1289,8 @@ later.
 Expiry is checked for 32 sources a cycle (a pass takes 4 cycles) and for the
 source whose release was applied in the previous cycle, so holes left behind a
 run of cells are declared one after another without waiting for the pass. A
+source whose release entered a new map word is checked again in the cycle
+after the word is loaded, because the first check falls in the load. A
 source is not checked in the cycle its release drops its oldest record. The
 expiry flag is set within 4 cycles of the deadline. The hole is then chosen
 within two cycles, when its subscheduler next decides, and issued one cycle
@@ -1312,7 +1314,11 @@ The first choice, whatever the turn, is the source whose hole is issued in the
 deciding cycle, when the number after that hole is a cell, a forced hole or a
 due hole of the same exposure record. The source is then released again in the
 next cycle, so the cell that names the lost flow follows at once and a run of
-expired holes leaves one a cycle. Otherwise the source of a hole declared by
+expired holes leaves one a cycle. A source whose cell is issued in the
+deciding cycle is chosen first in the same way when the number after that
+cell is a due hole of the same exposure record. Such a hole may have been
+merged into an older record, and its deadline then leaves no room for the
+expiry check after the cell. Otherwise the source of a hole declared by
 the release issued in the cycle before goes first. Within a subscheduler the
 choice then goes round robin over sources with an expired or forced hole at
 the head, then round robin over sources with a cell at the head. A pointer

@@ -151,9 +151,13 @@ module fl_reseq_choice #(
 
   // A hole issued now is followed by its own source at once when the next
   // number is a cell or a due hole of the same record, as the lock would a
-  // cycle later, so a run of expired holes still leaves one a cycle.
-  assign chain = cand_valid_q &&
-      (cand_hot_q & ~head_cell & (next_cell | next_due | next_hole) & ~word_end) != '0;
+  // cycle later, so a run of expired holes still leaves one a cycle. A cell
+  // issued now is followed the same way when the next number is a due hole,
+  // because the expiry recheck after the cell would take three more cycles
+  // and a hole merged into an older record has used up part of its time.
+  assign chain = cand_valid_q && (cand_hot_q & ~word_end &
+      ((~head_cell & (next_cell | next_due | next_hole)) | (head_cell & next_due & ~next_cell)))
+      != '0;
 
   always_comb begin
     if (chain || !others) begin

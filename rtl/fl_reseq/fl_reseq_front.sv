@@ -34,6 +34,8 @@ module fl_reseq_front #(
     // head of each window present, head word being loaded
     input  logic         [Sources-1:0] cur_bit,
     input  logic         [Sources-1:0] loading,
+    input  logic                       load_valid,
+    input  logic         [   SrcW-1:0] load_src,
     // sources held from release, holes due and expired
     output logic         [Sources-1:0] busy,
     output logic         [Sources-1:0] moving,
@@ -77,6 +79,8 @@ module fl_reseq_front #(
   logic  [  ScanW-1:0] scan_q;
   logic                recheck_q;
   src_t                recheck_src_q;
+  logic                reload_q;
+  src_t                reload_src_q;
 
   // ==========================================================================
   // Frontier
@@ -204,11 +208,20 @@ module fl_reseq_front #(
   // last cycle at once, so holes behind a burst of cells expire back to back.
   // A source whose step is applied now may still show the record it passes,
   // so it is not scanned in that cycle.
+  //
+  // That recheck falls in the map word load when the step entered a new
+  // word, so the source is checked again in the cycle after its load.
+  // Otherwise a hole at the first number of a word waits up to a whole scan
+  // pass.
   always_comb begin
     expired_next = expired;
     if (recheck_q) begin
       expired_next[recheck_src_q] = !cur_bit[recheck_src_q] && due[recheck_src_q] &&
           !loading[recheck_src_q] && !busy[recheck_src_q];
+    end
+    if (reload_q) begin
+      expired_next[reload_src_q] = !cur_bit[reload_src_q] && due[reload_src_q] &&
+          !loading[reload_src_q] && !busy[reload_src_q];
     end
     for (int k = 0; k < ScanPer; k++) begin
       int s;
@@ -228,10 +241,14 @@ module fl_reseq_front #(
       scan_q        <= '0;
       recheck_q     <= 1'b0;
       recheck_src_q <= '0;
+      reload_q      <= 1'b0;
+      reload_src_q  <= '0;
     end else begin
       scan_q        <= scan_q + 1'b1;
       recheck_q     <= step_valid;
       recheck_src_q <= step_src;
+      reload_q      <= load_valid;
+      reload_src_q  <= load_src;
       expired       <= expired_next & ~pick_hot;
     end
   end

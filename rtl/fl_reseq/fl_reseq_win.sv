@@ -255,6 +255,8 @@ module fl_reseq_win #(
       .clear_src   (finish_src),
       .cur_bit     (cur_bit),
       .loading     (loading_q),
+      .load_valid  (load_q),
+      .load_src    (load_src_q),
       .busy        (expo_busy),
       .moving      (moving),
       .in_record   (in_record),
