@@ -601,6 +601,26 @@ the design or in the benches, beyond the review findings above.
      - fl_spray unit bench seeds 1 to 3 (first beat held case, which failed
        on each seed before); top-level link_down seed 9
      - Passed
+   * - V18
+     - A hole could be declared one cycle after ``HOLE_TIMEOUT`` + 16 from
+       the arrival of the first cell beyond it. In fl_reseq_spec seed 27
+       the hole was exposed 29 cycles after an earlier hole of its source,
+       so its record was merged and expired early, but seven cells lay
+       between the two holes. They were released in turn with five other
+       sources, and the hole after the last of them waited for the expiry
+       recheck of the next cycle and a new decision, three cycles more than
+       a hole that follows a hole. In seed 46 the hole was the first number
+       of a map word, and the recheck after the cell before it fell in the
+       word load, so the hole waited for the scan. The bench's stamp is the
+       cycle the cell was taken, which the specification names, so the
+       design was late. The severity is minor (one cycle).
+     - A cell whose next number is a due hole of the same record keeps its
+       source for the next decision, as a hole does. A source is checked for
+       expiry again in the cycle after its head word is loaded.
+     - fl_reseq_spec seeds 27 and 46, which failed before, and seeds 1 to
+       80; fl_reseq seeds 1 to 4 and 7; top-level hole_pair seed 20,
+       hole_run seed 22, skew seed 5 and seq_wrap seed 6
+     - Passed
 
 6 Review of exact removal
 =========================
