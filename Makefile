@@ -107,13 +107,17 @@ check-unit:
 
 include dv/top/top.mk
 
-.PHONY: test top-build top-run
+.PHONY: test targets top-build top-run
 ifeq ($(TEST),)
 test:
 	dv/run_suite.sh dv/tests.list
 else
 test: top_run
 endif
+
+# The full-length target runs, outside CI: a missed target fails
+targets:
+	KNOWN=/dev/null SUITE_OUT=$(BUILD)/targets TEST_TIMEOUT=7200 dv/run_suite.sh dv/targets.list
 
 top-build: top_build
 top-run: top_run
@@ -195,6 +199,7 @@ help:
 	@echo "make lint | elab | formal | model | mutants | mutants-ci"
 	@echo "make synth [TOP=fl_egq] | synth-units | pnr | pnr-unit UNIT=fl_csr | gls | gls-run | gls-rtl"
 	@echo "make coverage                          the suite with line and branch coverage"
+	@echo "make targets                           the full-length rate and share runs"
 
 clean:
 	rm -rf $(BUILD)

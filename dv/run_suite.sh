@@ -7,13 +7,14 @@
 #
 # A list line is "unit NAME SEED [ARGS...]" or "top TEST SEED [ARGS...]".
 # A test is named NAME/SEED; dv/known_failing.list names tests (or a NAME
-# for every seed) whose failure is reported but does not fail the run.
+# for every seed) whose failure is reported but does not fail the run
+# (KNOWN gives another list, /dev/null for none).
 
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
 list=${1:-dv/tests.list}
-known=dv/known_failing.list
+known=${KNOWN:-dv/known_failing.list}
 out=${SUITE_OUT:-build/suite}
 jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIMEOUT:-1800}
