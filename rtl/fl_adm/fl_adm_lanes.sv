@@ -471,27 +471,7 @@ module fl_adm_lanes #(
   // Assertions
   // ==========================================================================
 
-`ifndef SYNTHESIS
-  // Checked whenever the inputs settle, as the module holds no clock
-  always_comb begin
-    if (s2_valid && lane_go[1] && !s2_done[0]) begin
-      a_lanes_in_order :
-      assert (lane_go[0])
-      else $error("lane 1 went without lane 0");
-    end
-    for (int l = 0; l < Lanes; l++) begin
-      if (s2_valid && !s2_seal && s2_beat.seg[l].valid && s2_beat.seg[l].sop) begin
-        a_voq_in_range :
-        assert (int'(s2_voq[l]) < CFG.voqs)
-        else $error("VOQ index past the configured VOQs");
-      end
-    end
-    if (s2_valid && s2_seal) begin
-      a_seal_alone :
-      assert (!plan[1].valid && !event_valid[1] && !tag_alloc[1])
-      else $error("second lane acted beside a seal request");
-    end
-  end
-`endif
+  // The lane checks are clocked in fl_adm_tail, because a module without a
+  // reset cannot tell an operation from the random state before reset
 
 endmodule

@@ -743,6 +743,25 @@ module fl_adm_tail #(
       seal
   ))
   else $error("seal request changed before it was taken");
+
+  // Lane checks, clocked here because the lanes hold no clock or reset
+  a_lanes_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && lane_go[1] && !s2_done_q[0] |-> lane_go[0])
+  else $error("lane 1 went without lane 0");
+
+  a_seal_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_q && s2_seal_q |-> !plan[1].valid && !event_valid[1] && !tag_alloc[1])
+  else $error("second lane acted beside a seal request");
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane_check
+    a_voq_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s2_valid_q && !s2_seal_q && s2_beat.seg[l].valid && s2_beat.seg[l].sop
+        |-> int'(s2_voq_q[l]) < CFG.voqs)
+    else $error("VOQ index past the configured VOQs");
+  end
 `endif
 
 endmodule
