@@ -3,7 +3,6 @@
 // ============================================================================
 
 module fl_adm_lanes #(
-    parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
     parameter type rx_t = fl_pkg::fl_rx_beat_t,
     parameter type seal_req_t = fl_pkg::fl_seal_req_t,
     parameter type commit_t = fl_pkg::fl_commit_t,

@@ -460,7 +460,6 @@ module fl_adm_tail #(
   end
 
   fl_adm_lanes #(
-      .CFG        (CFG),
       .rx_t       (rx_t),
       .seal_req_t (seal_req_t),
       .commit_t   (commit_t),
