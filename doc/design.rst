@@ -1701,7 +1701,7 @@ fl_credit_merge      Status, step and expiry merge with the forwarding from
                      D2 (stage D1).
 fl_credit_decide     Grant size, gates and new flow state (stage D2).
 fl_credit_totals     Source reservations, port coverage, the masks toward
-                     the picks.
+                     the picks, the ports' backlog flags.
 fl_credit_sweep      Card clear sweep, refresh timer and sweep.
 fl_credit_peer       Restart handshake, peer timers, ``peer`` output.
 fl_credit_cells      Credit cell batching per source card.
@@ -1830,9 +1830,10 @@ quarter, ``ACTIVE_FLOW_LIMIT`` must be lowered to 2 before traffic of
 jumbo packets.
 
 The token bucket of a port gains ``PORT_RATE + PORT_RATE * CREDIT_MARGIN /
-64`` each cycle, is capped at two full grants (3,840 bytes), and is charged
-240 bytes a granted cell. A port may pick when it holds one full grant of
-tokens. Classes 7 and 6 are served strictly first. Classes 0 to 5 share by
+64`` each cycle while the port is below its backlog target, and ``PORT_RATE -
+PORT_RATE * CREDIT_MARGIN / 64`` otherwise (section 12.9). It is capped at
+two full grants (3,840 bytes) and charged 240 bytes a granted cell. A port
+may pick when it holds one full grant of tokens. Classes 7 and 6 are served strictly first. Classes 0 to 5 share by
 deficit round robin in cells: a class newly visited adds ``CLASS_QUANTUM``
 to its deficit, each grant subtracts its cells, the class is left when its
 deficit is not positive, and a class passed over with no request loses a
@@ -1937,6 +1938,70 @@ Field            Pulse
 ``peer_down``    At least one peer went from up to down in the cycle.
 ``ctrl_cell``    A credit or handshake cell left toward fl_spray.
 ===============  ============================================================
+
+12.9 Incast shares
+------------------
+
+Under 7:1 incast the sources' shares of the port are set by the credit loop
+only if the egress backlog of the port stays small against a share. The
+incast run of seed 12 was traced per source at port 2 of FIC 0 over cycles
+31,000 to 231,000, with temporary probes in a copy of the testbench and of
+the scheduler that are not part of this revision. The probes counted the
+grant entries leaving FIC 0, the status entries and data cells arriving from
+each source, and the expiry passes of the flows. The following table gives
+the trace on the design before the backlog target.
+
+====  ======  =======  ========  ========  ==========  =========  ==========
+Card  Grants  Cells    Returned  Cells     Words       Part-full  Share of
+              granted            sent      a cell      cells      equal
+====  ======  =======  ========  ========  ==========  =========  ==========
+1     165     1,320    0         1,320     29.67       27         0.982
+2     165     1,320    0         1,320     29.72       25         1.038
+3     164     1,312    0         1,312     29.62       30         1.002
+4     164     1,312    0         1,312     29.65       26         0.986
+5     165     1,320    0         1,320     29.72       27         0.975
+6     165     1,320    0         1,320     29.71       26         1.031
+7     165     1,320    0         1,320     29.65       27         0.985
+====  ======  =======  ========  ========  ==========  =========  ==========
+
+Every grant was a full grant of 8 cells with the flow at zero outstanding
+credit, none was closing and no credit was returned. Expiry passes found 41
+marks due, and none raised ``received``, because every mark was already
+received. The cells of the sources therefore agree within 0.6 % and so do
+their words a cell, while the delivered bytes differ by 6 %. The sources
+part in the egress buffer. The credit rate of 240 bytes a cell plus the
+margin came out at the line's drain of about 226 line bytes a cell, so the
+backlog of complete packets had no level to return to and reached 565
+pages. A source's bytes in the window are its cells less its change of
+backlog, and the split of that backlog among the sources at the two ends of
+the window is decided by the egress flow order (whole packets up to
+``FLOW_QUANTUM`` a visit), not by credit. Seed 13 gave the same picture,
+0.965 to 1.039 of equal.
+
+The fix is in the token bucket (section 12.3). fl_credit_totals registers
+a flag per port that is set while ``occ.port_pages[p]`` plus the port's
+coverage is at or above ``24 x (active flows + 3)``, and the bucket then
+gains the rate less the margin instead of the rate plus the margin. The
+backlog is held near the target whatever the packet mix. The target is
+computed from the registered active-flow count with a constant multiplier,
+and the flag reaches the bucket two cycles after the occupancy it saw.
+
+The following table gives the incast runs over 200,000 cycles with the
+target, against the design before it. The runs are ``make test TEST=incast
+SEED=n ARGS="+fics=8 +sources=7 +port=2 +cycles=231000 +warmup=31000"``.
+
+====  ====================  ====================  ==========  ===========
+Seed  Shares before         Shares with target    Port rate   Peak egress
+====  ====================  ====================  ==========  ===========
+12    0.975 to 1.038        0.982 to 1.024        99.98 %     236 pages
+13    0.965 to 1.039        0.993 to 1.011        100.02 %    236 pages
+14    not run               0.982 to 1.030        99.94 %     237 pages
+====  ====================  ====================  ==========  ===========
+
+Before the target the peak egress occupancy was 565 pages with seed 12 and
+576 with seed 13. The spread left comes from the packets each source has
+open or waiting at the two ends of the window, against a share of about
+1,300 cells a source.
 
 13 Registers (fl_csr)
 =====================

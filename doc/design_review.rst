@@ -569,6 +569,21 @@ the design or in the benches, beyond the review findings above.
      - Top-level uniform test seed 14 with equal port shares (bench change
        not in this revision)
      - Open
+   * - V16
+     - Under 7:1 incast the shares over 200,000 cycles moved from 0.908 to
+       1.055 of equal with changes far from the incast port. A trace of
+       seed 12 found every source granted and sent the same cells within
+       0.6 % at the same words a cell, with no closing grant, return or
+       expiry raise. The credit rate matched the line's drain, so the
+       port's backlog of complete packets wandered up to 565 pages, and its
+       split among the sources at the window's ends, set by the egress flow
+       order, moved the shares.
+     - A port's token bucket gains the rate less the margin while its pages
+       and coverage are at or above ``24 x (active flows + 3)``, and the
+       rate plus the margin below it.
+     - Top-level incast seeds 12 to 14 over 200,000 cycles; fl_credit
+       backlog test (seed 11)
+     - Passed
 
 6 Review of exact removal
 =========================

@@ -224,15 +224,30 @@ Dead packets
 
 Rate and framing
    The token bucket of a port gains ``PORT_RATE x (1 + CREDIT_MARGIN / 64)``
-   bytes a cycle and pays 240 bytes a granted cell. ``PORT_RATE`` counts the
-   line's bytes, including the 20 bytes of preamble and gap of each packet.
-   A record costs at most its packet plus 15 bytes (the 8-byte delimiter and
-   up to 7 bytes to the next word boundary), so framing costs less than the
-   line's own overhead (a 64-byte packet is a 72-byte record and 84 line
-   bytes). Padding costs at most one page in 32 (3.2 %).
+   bytes a cycle while the port's egress pages plus its coverage are below
+   its backlog target, and ``PORT_RATE x (1 - CREDIT_MARGIN / 64)`` while
+   they are at or above it. It pays 240 bytes a granted cell. ``PORT_RATE``
+   counts the line's bytes, including the 20 bytes of preamble and gap of
+   each packet. A record costs at most its packet plus 15 bytes (the 8-byte
+   delimiter and up to 7 bytes to the next word boundary), so framing costs
+   less than the line's own overhead (a 64-byte packet is a 72-byte record
+   and 84 line bytes). Padding costs at most one page in 32 (3.2 %).
    ``CREDIT_MARGIN`` resets to 4 (6.25 %), which covers the padding twice.
-   A larger margin only fills the buffer sooner, and the port gate bounds it
-   either way.
+   With a margin of 0 the bucket gains ``PORT_RATE`` either way.
+
+Backlog target
+   The backlog target of a port is ``24 x (A + 3)`` pages, where ``A`` is
+   the number of its active flows: three full grants for each and three
+   more. Credit granted at a fixed rate above the line's would let the
+   complete packets waiting for the line grow until the port gate stops
+   them, and credit that happens to match the line leaves their number
+   free to wander. The egress flow order, not credit, decides which
+   sources those packets belong to, so a source's bytes over a window
+   differ from its credit by its change of backlog. The target holds the
+   backlog near its level, which leaves room for an open packet of average
+   size and some credit in each flow beside the complete packets. It is not
+   a gate. A port at or above its target is still granted, below the line's
+   rate, and the port gate alone bounds the buffer.
 
 Status load
    Every card is a source toward every card. With every VOQ of a 128-card
@@ -346,9 +361,10 @@ Order
    no other flow of its class on the port is granted twice. One grant may
    already be decided when the flow starts to wait, so at most two grants
    to any other flow of the class are seen while one waits. Round robin
-   among sources gives each source equal cells, so incast shares land
-   within 5 % of equal in bytes when the sources send the same mix of
-   packet sizes.
+   among sources gives each source equal cells, and the backlog target
+   keeps each source's part of the egress backlog small against its share,
+   so incast shares land within 5 % of equal in bytes when the sources send
+   the same mix of packet sizes.
 
    The active limit changes only the order of entry. While a class has a
    shut-out flow, the places freed go to inactive flows of the class first,

@@ -58,6 +58,7 @@ module fl_credit #(
   logic        [   Cards-1:0]                 source_ok;
   logic        [NumPorts-1:0]                 port_open;
   logic                                       global_closed;
+  logic        [NumPorts-1:0]                 backlog_high;
   fl_egq_occ_t                                occ_q;
   logic        [   Cards-1:0][      RsvW-1:0] reserve;
   logic        [  TotalW-1:0]                 total;
@@ -140,6 +141,7 @@ module fl_credit #(
       .source_ok             (source_ok),
       .port_open             (port_open),
       .global_closed         (global_closed),
+      .backlog_high          (backlog_high),
       .flow_update_valid     (update_valid),
       .flow_update_flow      (update_flow),
       .flow_update_eligible  (update_eligible),
@@ -238,6 +240,7 @@ module fl_credit #(
       .regs           (regs_q),
       .occ_q          (occ_q),
       .up             (up),
+      .active_count   (active_count),
       .w_src          (w_src),
       .w_reserve_delta(w_reserve_delta),
       .w_port         (w_port),
@@ -251,7 +254,8 @@ module fl_credit #(
       .port_cover     (port_cover),
       .source_ok      (source_ok),
       .port_open      (port_open),
-      .global_closed  (global_closed)
+      .global_closed  (global_closed),
+      .backlog_high   (backlog_high)
   );
 
   fl_credit_sweep #(

@@ -18,6 +18,7 @@ module fl_credit_pick #(
     input logic [           Cards-1:0] source_ok,
     input logic [fl_pkg::NumPorts-1:0] port_open,
     input logic                        global_closed,
+    input logic [fl_pkg::NumPorts-1:0] backlog_high,
 
     // bit updates from the flow pipeline
     input logic             flow_update_valid,
@@ -387,7 +388,8 @@ module fl_credit_pick #(
                           + (regs.credit_margin[5] ? rate[p] << 5 : '0);
         margin_part_q[p] <= margin_low_q[p] + margin_mid_q[p];
         margin_sum_q[p] <= margin_part_q[p] + margin_high_q[p];
-        fill_q[p] <= FillW'(regs.port_rate[p]) + FillW'(margin_sum_q[p] >> 6);
+        fill_q[p] <= backlog_high[p] ? FillW'(regs.port_rate[p]) - FillW'(margin_sum_q[p] >> 6)
+                                     : FillW'(regs.port_rate[p]) + FillW'(margin_sum_q[p] >> 6);
       end
     end
   end

@@ -11,13 +11,15 @@ module fl_credit_totals #(
     localparam int TotalW = RsvW + SrcW,
     localparam int PortCoverW = 16,
     localparam int DeltaW = 6,
-    localparam int CoverW = 13
+    localparam int CoverW = 13,
+    localparam int ActiveW = 11
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input fl_pkg::fl_regs_t                regs,
-    input fl_pkg::fl_egq_occ_t             occ_q,
-    input logic                [Cards-1:0] up,
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input fl_pkg::fl_regs_t                                        regs,
+    input fl_pkg::fl_egq_occ_t                                     occ_q,
+    input logic                [           Cards-1:0]              up,
+    input logic                [fl_pkg::NumPorts-1:0][ActiveW-1:0] active_count,
 
     // deltas from the write-back stage
     input logic          [SrcW-1:0] w_src,
@@ -37,13 +39,16 @@ module fl_credit_totals #(
     // masks toward the picks
     output logic [           Cards-1:0] source_ok,
     output logic [fl_pkg::NumPorts-1:0] port_open,
-    output logic                        global_closed
+    output logic                        global_closed,
+    output logic [fl_pkg::NumPorts-1:0] backlog_high
 );
 
   import fl_pkg::*;
 
   localparam int Window = int'(CFG.reseq_window);
   localparam int GateW = 20;
+  localparam int BacklogCells = 3 * GrantCells;
+  localparam int BacklogBase = 3;
 
   // ===========================================================================
   // Reservations
@@ -160,6 +165,32 @@ module fl_credit_totals #(
       end
       global_closed <= (GateW'(occ_q.total_pages) + GateW'(total_q) + GateW'(1))
                      >= GateW'(regs.egq_global_limit);
+    end
+  end
+
+  // ===========================================================================
+  // Backlog target
+  // ===========================================================================
+
+  // Three grants an active flow and three more. At or above it the port's
+  // bucket fills below the line rate, which holds the egress backlog near
+  // the target instead of leaving it to wander with the packet mix.
+  logic [NumPorts-1:0][GateW-1:0] backlog_target;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      backlog_target[p] = GateW'(BacklogCells) * (GateW'(active_count[p]) + GateW'(BacklogBase));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backlog_high <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        backlog_high[p] <= (GateW'(occ_q.port_pages[p]) + GateW'(port_cover_q[p]))
+                         >= backlog_target[p];
+      end
     end
   end
 
