@@ -986,6 +986,44 @@ module tb_fl_credit;
     if (bytes < 0.97 * limit) fail("backlogged port granted below its rate");
   endtask
 
+  // Seven sources backlogged on port 2, class 0, with 20-cell packets, and
+  // the port draining exactly its rate. The margin must not pile up pages:
+  // the port's pages and coverage stay near the backlog target of the
+  // specification, 24 x (active flows + 3), and the port keeps its rate.
+  task automatic test_backlog();
+    int target;
+    int bound;
+    int peak;
+    int capacity;
+    int window;
+    for (int s = 0; s < 7; s++) present[s] = 1;
+    drain_cells_per_100 = 20;
+    bring_up();
+    for (int s = 0; s < 7; s++) begin
+      voq_endless[s][flow_index(2, 0)] = 1;
+      voq_packet_cells[s][flow_index(2, 0)] = 20;
+      enqueue(s, flow_index(2, 0), 40);
+    end
+    run_cycles(20000);
+    target = 3 * GrantCells * (7 + 3);
+    bound = target + 4 * GrantCells;
+    peak = 0;
+    window = 60000;
+    port_drained[2] = 0;
+    repeat (window) begin
+      int held;
+      @(cycle_done);
+      held = int'(occ.port_pages[2]);
+      for (int s = 0; s < 7; s++) held += reservations[s];
+      if (held > peak) peak = held;
+    end
+    capacity = window * drain_cells_per_100 / 100;
+    $display("port 2 pages and coverage at most %0d against a target of %0d, drained %0d of %0d cells",
+             peak, target, port_drained[2], capacity);
+    if (peak > bound) fail("port pages and coverage far above the backlog target");
+    if (port_drained[2] < capacity * 99 / 100) fail("port drained below 99 % of its rate");
+  endtask
+
   // Strict priority for classes 7 and 6, deficit round robin below
   task automatic test_priority();
     int quantum[6] = '{8, 16, 24, 8, 32, 8};
@@ -1364,6 +1402,7 @@ module tb_fl_credit;
     $display("test %s seed %0d", test_name, seed);
     case (test_name)
       "fair":     test_fair();
+      "backlog":  test_backlog();
       "priority": test_priority();
       "jumbo":    test_jumbo();
       "mixed":    test_mixed();
