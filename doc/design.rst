@@ -1995,13 +1995,15 @@ Seed  Shares before         Shares with target    Port rate   Peak egress
 ====  ====================  ====================  ==========  ===========
 12    0.975 to 1.038        0.982 to 1.024        99.98 %     236 pages
 13    0.965 to 1.039        0.993 to 1.011        100.02 %    236 pages
-14    not run               0.982 to 1.030        99.94 %     237 pages
+14    0.879 to 1.040        0.982 to 1.030        99.94 %     237 pages
 ====  ====================  ====================  ==========  ===========
 
-Before the target the peak egress occupancy was 565 pages with seed 12 and
-576 with seed 13. The spread left comes from the packets each source has
-open or waiting at the two ends of the window, against a share of about
-1,300 cells a source.
+Before the target the peak egress occupancy was 565, 576 and 579 pages with
+seeds 12, 13 and 14. In the seed 14 run before the target, card 6 was
+granted and sent 1,320 cells like four other cards, and delivered 0.879 of
+an equal share. The spread left comes from the packets each source has open
+or waiting at the two ends of the window, against a share of about 1,300
+cells a source.
 
 13 Registers (fl_csr)
 =====================
