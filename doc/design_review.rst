@@ -636,6 +636,21 @@ the design or in the benches, beyond the review findings above.
        80; fl_reseq seeds 1 to 4 and 7; top-level hole_pair seed 20,
        hole_run seed 22, skew seed 5 and seq_wrap seed 6
      - Passed
+   * - V20
+     - Under 7:1 incast the shares over 200,000 cycles moved from 0.908 to
+       1.055 of equal with changes far from the incast port. A trace of
+       seed 12 found every source granted and sent the same cells within
+       0.6 % at the same words a cell, with no closing grant, return or
+       expiry raise. The credit rate matched the line's drain, so the
+       port's backlog of complete packets wandered up to 565 pages, and its
+       split among the sources at the window's ends, set by the egress flow
+       order, moved the shares.
+     - A port's token bucket gains the rate less the margin while its pages
+       and coverage are at or above ``24 x (active flows + 3)``, and the
+       rate plus the margin below it.
+     - Top-level incast seeds 12 to 14 over 200,000 cycles; fl_credit
+       backlog test (seed 11)
+     - Passed
 
 6 Review of exact removal
 =========================
