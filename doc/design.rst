@@ -1592,14 +1592,25 @@ Segments wait in an eight-entry queue. Their control fields are kept in
 flops and their data in two ``fl_ram_1r1w`` banks by slot parity (four
 entries of 512 bits each, built in flops), so two segments are written and
 two read in every cycle. A segment is read in the cycle after its write and
-offered in the next. Packing puts two segments in each beat, which may hold
+packed in the next. Packing puts two segments in each beat, which may hold
 the end of one packet and the start of the next, or two whole 64-byte
 packets. A packet of one segment waits a cycle for a partner while assembly
 is still pushing.
 
-``tx_port_ready`` is sampled when a beat holding a packet start is first
-offered. The offered beat is then held unchanged until ``line_tx_ready``,
-as the stream rules require.
+A packed beat enters an output stage of two entries, the output register,
+which drives ``line_tx_valid`` and ``line_tx``, and one skid entry behind it.
+The stage takes a beat whenever its skid entry is empty, so packing never
+sees ``line_tx_ready`` and the line can still take a beat every cycle. A beat
+waits in the skid entry only while the beat in the output register is not
+taken, and an offered beat is held unchanged until ``line_tx_ready``.
+
+``tx_port_ready`` is sampled as a beat is packed. A packet start is packed
+only if its port is ready and the beat in the output register holds no
+segment of that port, because the line counts that beat against the port
+only when it takes it. One port alone therefore gets a beat every other
+cycle, which still carries its 64-byte packets at one a cycle. Sent bytes and
+the transmit counters are taken from the output register when the line takes
+the beat.
 
 11.5 Results
 ------------
@@ -1608,23 +1619,23 @@ The unit testbench (``dv/unit/fl_egq``) measured the following with seed 1,
 with every port ready and the buffer filled before the output opens. In the
 last case the first packet of each visit starts in a page its port does not
 hold and runs into a second page, and jobs enter the transmit side directly.
-Seeds 1 to 10 gave 0.994 to 0.998 packets a cycle in the first case.
+Seeds 1 to 10 gave 0.993 to 0.997 packets a cycle in the first case.
 
 ================================================  ============================
 Case                                              Result
 ================================================  ============================
-64-byte packets, 8 ports, line always ready       0.998 packets a cycle, two
-                                                  starts in 4,499 beats
-64-byte packets, line ready every other cycle     0.997 packets a cycle
+64-byte packets, 8 ports, line always ready       0.997 packets a cycle, two
+                                                  starts in 4,496 beats
+64-byte packets, line ready every other cycle     0.996 packets a cycle
 Cell writes during reads                          no write stall
-Port rates 1:2:3:4, shares of the bytes           0.101, 0.200, 0.300, 0.399
-Same, port 0 ready 24 cycles in 32                0.102, 0.202, 0.301, 0.395
+Port rates 1:2:3:4, shares of the bytes           0.102, 0.202, 0.301, 0.394
+Same, port 0 ready 24 cycles in 32                0.103, 0.202, 0.300, 0.395
 Classes 7 and 6 ahead of 0 to 5                   no class 0 to 5 byte in the
                                                   first 1,000 cycles, no
                                                   class 6 packet before the
                                                   last class 7 packet
-Class quanta 1:2:3:4:5:6, shares of the bytes     0.049, 0.097, 0.157, 0.195,
-                                                  0.230, 0.272
+Class quanta 1:2:3:4:5:6, shares of the bytes     0.052, 0.084, 0.148, 0.190,
+                                                  0.243, 0.283
 Transmit side alone, 64-byte packets of eight     960 packets in 959 cycles
 flows taking turns on one port, two a visit
 ================================================  ============================

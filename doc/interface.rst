@@ -110,10 +110,17 @@ manager pushes back (section 5.1). At 64-byte packets the block accepts
 The transmit stream uses the same ``fl_line_beat_t`` format on
 ``line_tx_valid``, ``line_tx_ready`` and ``line_tx``. At ``sop``,
 ``user.card`` holds the source card, ``user.port`` the egress port and
-``user.cls`` the class. ``tx_port_ready[7:0]`` is sampled once per packet, in
-the cycle its first segment is sent: a packet for port p starts only while
-``tx_port_ready[p]`` is high, and then runs to its end without a gap, subject
-only to ``line_tx_ready``. Up to two packet starts can occur per beat.
+``user.cls`` the class. ``line_tx_valid`` and ``line_tx`` are driven from
+registers. ``tx_port_ready[7:0]`` is sampled once per packet, as the beat
+holding its first segment is loaded for the line. That is the cycle before
+the beat is first offered, or a cycle in which the beat ahead of it is offered
+and waits for ``line_tx_ready``. A packet for port p starts only if
+``tx_port_ready[p]`` was high in that cycle and the beat then offered held no
+segment of port p, so every earlier beat of the port had been taken when its
+readiness was sampled. A port can therefore still receive the packet starts
+of one beat after it lowers ``tx_port_ready[p]``. A packet runs to its end
+without a gap, subject only to ``line_tx_ready``. Up to two packet starts can
+occur per beat.
 
 3.4 Fabric links
 ----------------

@@ -44,38 +44,57 @@ module fl_egq_pack #(
     len_t       len;
   } seg_ctrl_t;
 
+  // Packet lengths and ports of a staged beat, beside the beat itself
+  typedef struct packed {
+    len_t [1:0]          len;
+    logic [NumPorts-1:0] ports;
+  } beat_side_t;
+
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
 
-  seg_ctrl_t                 ctrl_q       [SegSlots];
-  logic      [ SegSlotW-1:0] head_q;
-  logic      [ SegSlotW-1:0] tail_q;
-  logic      [   SegSlotW:0] count_q;
-  logic      [   SegSlotW:0] visible_q;
-  logic      [ SegSlotW-1:0] head_next;
-  logic      [   SegSlotW:0] visible_next;
+  seg_ctrl_t                  ctrl_q       [SegSlots];
+  logic       [ SegSlotW-1:0] head_q;
+  logic       [ SegSlotW-1:0] tail_q;
+  logic       [   SegSlotW:0] count_q;
+  logic       [   SegSlotW:0] visible_q;
+  logic       [ SegSlotW-1:0] head_next;
+  logic       [   SegSlotW:0] visible_next;
 
-  logic      [          1:0] bank_write;
-  logic      [          1:0] bank_read;
-  logic      [BankAddrW-1:0] bank_waddr   [       2];
-  logic      [BankAddrW-1:0] bank_raddr   [       2];
-  seg_data_t [          1:0] bank_wdata;
-  seg_data_t [          1:0] bank_rdata;
+  logic       [          1:0] bank_write;
+  logic       [          1:0] bank_read;
+  logic       [BankAddrW-1:0] bank_waddr   [       2];
+  logic       [BankAddrW-1:0] bank_raddr   [       2];
+  seg_data_t  [          1:0] bank_wdata;
+  seg_data_t  [          1:0] bank_rdata;
 
-  logic      [          1:0] send;
-  logic      [          1:0] offer;
-  logic                      hold_q;
-  logic      [          1:0] pushed_q;
-  logic      [          1:0] hold_count_q;
-  seg_ctrl_t [          1:0] pick_ctrl;
-  seg_data_t [          1:0] pick_data;
+  logic       [          1:0] send;
+  logic       [          1:0] offer;
+  logic       [          1:0] pushed_q;
+  seg_ctrl_t  [          1:0] pick_ctrl;
+  seg_data_t  [          1:0] pick_data;
+  logic       [ NumPorts-1:0] start_ok;
+  logic       [          1:0] pick_ok;
+
+  logic                       stage_ready;
+  logic                       stage_push;
+  tx_t                        stage_beat;
+  beat_side_t                 stage_side;
+  logic                       out_valid_q;
+  tx_t                        out_beat_q;
+  beat_side_t                 out_side_q;
+  logic                       skid_valid_q;
+  tx_t                        skid_beat_q;
+  beat_side_t                 skid_side_q;
+  logic                       out_load;
+  logic                       taken;
 
   // ==========================================================================
   // Queue pointers
   // ==========================================================================
 
-  // A segment written in one cycle is read in the next and offered in the
+  // A segment written in one cycle is read in the next and staged in the
   // one after, so only the segments stored before the last edge are visible
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,56 +178,105 @@ module fl_egq_pack #(
     pick_data[1] = bank_rdata[!head_q[0]];
   end
 
-  // The ports are sampled when a beat is first offered, and an offered beat
-  // is then held as it is until taken. A packet never leaves a gap. A packet
-  // of one segment waits a cycle while assembly is still pushing, so a beat
-  // carries two packets where it can.
+  // The ports are sampled as a beat enters the output stage. A start waits
+  // while the beat on the line holds bytes of its port, because those bytes
+  // are not yet counted in the port's ready when the line takes them.
+  always_comb begin
+    start_ok = tx_port_ready & ~(out_valid_q ? out_side_q.ports : '0);
+    for (int k = 0; k < 2; k++) begin
+      pick_ok[k] = !pick_ctrl[k].sop || start_ok[pick_ctrl[k].port];
+    end
+  end
+
+  // A packet never leaves a gap. A packet of one segment waits a cycle while
+  // assembly is still pushing, so a beat carries two packets where it can.
   always_comb begin
     offer = '0;
-    if (hold_q) begin
-      offer = hold_count_q;
-    end else if (visible_q != '0 && (!pick_ctrl[0].sop || tx_port_ready[pick_ctrl[0].port])) begin
-      if (visible_q >= 2 && (!pick_ctrl[1].sop || tx_port_ready[pick_ctrl[1].port])) begin
+    if (stage_ready && visible_q != '0 && pick_ok[0]) begin
+      if (visible_q >= 2 && pick_ok[1]) begin
         offer = 2'd2;
       end else if (pick_ctrl[0].eop && !(pick_ctrl[0].sop && pushed_q[1])) begin
         offer = 2'd1;
       end
     end
-    tx_valid = offer != '0;
-    send     = (tx_valid && tx_ready) ? offer : 2'd0;
+    stage_push = offer != '0;
+    send       = offer;
   end
 
   always_comb begin
+    stage_side = '0;
     for (int k = 0; k < 2; k++) begin
-      tx.seg[k] = '0;
+      stage_beat.seg[k] = '0;
       if (2'(k) < offer) begin
-        tx.seg[k].valid     = 1'b1;
-        tx.seg[k].sop       = pick_ctrl[k].sop;
-        tx.seg[k].eop       = pick_ctrl[k].eop;
-        tx.seg[k].empty     = pick_ctrl[k].empty;
-        tx.seg[k].user.card = pick_ctrl[k].src;
-        tx.seg[k].user.port = pick_ctrl[k].port;
-        tx.seg[k].user.cls  = pick_ctrl[k].cls;
-        tx.seg[k].data      = pick_data[k];
+        stage_beat.seg[k].valid             = 1'b1;
+        stage_beat.seg[k].sop               = pick_ctrl[k].sop;
+        stage_beat.seg[k].eop               = pick_ctrl[k].eop;
+        stage_beat.seg[k].empty             = pick_ctrl[k].empty;
+        stage_beat.seg[k].user.card         = pick_ctrl[k].src;
+        stage_beat.seg[k].user.port         = pick_ctrl[k].port;
+        stage_beat.seg[k].user.cls          = pick_ctrl[k].cls;
+        stage_beat.seg[k].data              = pick_data[k];
+        stage_side.len[k]                   = pick_ctrl[k].len;
+        stage_side.ports[pick_ctrl[k].port] = 1'b1;
       end
     end
   end
 
+  // ==========================================================================
+  // Output stage with one skid entry
+  // ==========================================================================
+
+  // The stage takes a beat whenever the skid entry is free, so the packing
+  // logic never sees the line's ready
+  assign stage_ready = !skid_valid_q;
+  assign taken       = out_valid_q && tx_ready;
+  assign out_load    = !out_valid_q || tx_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q       <= 1'b0;
-      hold_count_q <= '0;
-      tx_events    <= '0;
-      sent_valid   <= '0;
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
     end else begin
-      hold_q       <= tx_valid && !tx_ready;
-      hold_count_q <= offer;
+      if (out_load) begin
+        out_valid_q <= skid_valid_q || stage_push;
+      end
+      if (out_load) begin
+        skid_valid_q <= 1'b0;
+      end else if (stage_push) begin
+        skid_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_beat_q <= skid_valid_q ? skid_beat_q : stage_beat;
+      out_side_q <= skid_valid_q ? skid_side_q : stage_side;
+    end
+    if (!out_load && stage_push) begin
+      skid_beat_q <= stage_beat;
+      skid_side_q <= stage_side;
+    end
+  end
+
+  assign tx_valid = out_valid_q;
+  assign tx       = out_beat_q;
+
+  // ==========================================================================
+  // Sent events
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_events  <= '0;
+      sent_valid <= '0;
+    end else begin
       for (int k = 0; k < 2; k++) begin
-        tx_events[k].valid <= tx_valid && tx_ready && tx.seg[k].valid && tx.seg[k].sop;
-        tx_events[k].port  <= pick_ctrl[k].port;
-        tx_events[k].cls   <= pick_ctrl[k].cls;
-        tx_events[k].bytes <= pick_ctrl[k].len;
-        sent_valid[k]      <= send > 2'(k);
+        tx_events[k].valid <= taken && out_beat_q.seg[k].valid && out_beat_q.seg[k].sop;
+        tx_events[k].port  <= out_beat_q.seg[k].user.port;
+        tx_events[k].cls   <= out_beat_q.seg[k].user.cls;
+        tx_events[k].bytes <= out_side_q.len[k];
+        sent_valid[k]      <= taken && out_beat_q.seg[k].valid;
       end
     end
   end
@@ -216,9 +284,9 @@ module fl_egq_pack #(
   // A start also carries the 20 bytes of preamble and gap the port spends
   always_ff @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin
-      sent_port[k] <= pick_ctrl[k].port;
-      sent_bytes[k] <= 7'(pick_ctrl[k].eop ? SegBytes - int'(pick_ctrl[k].empty) : SegBytes) +
-          (pick_ctrl[k].sop ? 7'(WireOverhead) : 7'd0);
+      sent_port[k] <= out_beat_q.seg[k].user.port;
+      sent_bytes[k] <= 7'(out_beat_q.seg[k].eop ? SegBytes - int'(out_beat_q.seg[k].empty) :
+          SegBytes) + (out_beat_q.seg[k].sop ? 7'(WireOverhead) : 7'd0);
     end
   end
 
@@ -233,6 +301,35 @@ module fl_egq_pack #(
       tx
   ))
   else $error("transmit beat changed while waiting");
+
+  a_stage_room :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_push |-> !skid_valid_q)
+  else $error("beat staged with the skid entry full");
+
+  a_skid_behind_held :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> out_valid_q)
+  else $error("skid entry full with nothing on the line");
+
+  a_skid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_valid_q && !tx_ready |=> skid_valid_q && $stable(
+      skid_beat_q
+  ))
+  else $error("skid beat changed while waiting");
+
+  for (genvar k = 0; k < 2; k++) begin : g_start_check
+    a_start_port_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_push && stage_beat.seg[k].valid && stage_beat.seg[k].sop |->
+        tx_port_ready[stage_beat.seg[k].user.port] &&
+        !(out_valid_q && out_side_q.ports[stage_beat.seg[k].user.port]))
+    else $error("packet start staged for a port not ready or still on the line");
+  end
+
+  a_beat_framed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid |-> tx.seg[0].valid && (tx.seg[1].valid || tx.seg[0].eop))
+  else $error("transmit beat with an empty first segment or a gap");
 
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= (SegSlotW + 1)'(SegSlots))

@@ -129,22 +129,42 @@ module tb_fl_egq;
   int  cur_cls;
   bit  held_beat;
 
+  // Port readiness a start may rest on: seen in a cycle since the beat ahead
+  // of it was first offered, while that beat held no byte of the port, or in
+  // the cycle before when no beat was offered
+  logic [NumPorts-1:0] ready_seen;
+  logic [NumPorts-1:0] beat_ports;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_packet = 0;
-      held_beat = 0;
+      in_packet  = 0;
+      held_beat  = 0;
+      ready_seen = '0;
       cur_bytes.delete();
     end else begin
       if (tx_valid && !held_beat) begin
         for (int k = 0; k < 2; k++) begin
-          if (tx.seg[k].valid && tx.seg[k].sop && !tx_port_ready[tx.seg[k].user.port]) begin
-            fail($sformatf("packet offered on port %0d while it is not ready", tx.seg[k].user.port
+          if (tx.seg[k].valid && tx.seg[k].sop && !ready_seen[tx.seg[k].user.port]) begin
+            fail($sformatf("packet offered on port %0d without its ready seen", tx.seg[k].user.port
                  ));
           end
         end
       end
       if (in_packet && !tx_valid) begin
         fail("gap inside a packet on the transmit stream");
+      end
+      beat_ports = '0;
+      for (int k = 0; k < 2; k++) begin
+        if (tx.seg[k].valid) begin
+          beat_ports[tx.seg[k].user.port] = 1'b1;
+        end
+      end
+      if (!tx_valid) begin
+        ready_seen = tx_port_ready;
+      end else if (!held_beat) begin
+        ready_seen = tx_port_ready & ~beat_ports;
+      end else begin
+        ready_seen |= tx_port_ready & ~beat_ports;
       end
       held_beat = tx_valid && !tx_ready;
       if (tx_valid && tx_ready) begin
