@@ -1612,6 +1612,20 @@ cycle, which still carries its 64-byte packets at one a cycle. Sent bytes and
 the transmit counters are taken from the output register when the line takes
 the beat.
 
+A packet released into an otherwise idle block is picked 8 cycles after its
+step: 2 for the step registers and the membership lookup, 1 for the list
+append, 1 for the registered class choice, and 4 for the pop and the head and
+batch reads of the visit. A class of 0 to 5 whose deficit is not positive
+first needs a class round for each 1,920 bytes of overdraft at the reset
+``CLASS_QUANTUM``, up to five after a 9,216-byte packet, and a port whose
+deficit is not positive one port round, each a cycle. From the pick, the job
+queue takes 1 cycle, the first page read 3, a packet of three or more pages 2
+more for the pages it waits for, the segment queue 2 and the output register
+1, so the first beat is offered within 9 cycles. A packet of one segment
+across two pages takes as long, as it also waits a cycle for a partner. This
+gives the egress latency bound of 23 cycles. The output register adds one
+cycle to every packet.
+
 11.5 Results
 ------------
 
@@ -1657,6 +1671,13 @@ One flow a port, 64 bytes                         100.00 %
 Two flows a port taking turns, 64 bytes           99.99 %
 4 sources x 8 classes a port, 257 bytes           100.00 %
 ================================================  ============================
+
+The latency test of the same testbench (``+test=latency``) releases packets
+of 64 to 9,216 bytes one at a time, each once the block has sent everything
+before it, with every port and the line ready. Seed 2 with 2,000 packets
+measured 16 to 23 cycles from the step to the first beat, 9 to 14 of them to
+the pick. Every packet needed a port round, as an idle port's deficit was
+cleared.
 
 The resequencer testbench (``dv/unit/fl_reseq``) measured packet removal
 between 400 and 420 cycles after each loss became visible with

@@ -189,6 +189,20 @@ Ports share the transmit stream by deficit round robin weighted by
 when sampled (section 3.3). A page of the egress buffer is freed when the last
 record touching it has been sent or removed.
 
+The egress latency runs from the cycle in which reassembly hands over the
+step that completes a packet to the cycle in which the beat holding the
+packet's first segment is first offered on ``line_tx``. The following table
+gives its bound when the block holds no other packet, ``line_tx_ready`` and
+the port's ``tx_port_ready`` are high, and the registers hold their reset
+values. A lower ``CLASS_QUANTUM`` or ``PORT_RATE`` adds one cycle for each
+further deficit round that the packet's class or port needs.
+
+======================  ======
+Quantity                Cycles
+======================  ======
+Egress latency bound    23
+======================  ======
+
 10 Collisions and ordering
 ==========================
 

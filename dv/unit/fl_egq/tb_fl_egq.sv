@@ -743,6 +743,145 @@ module tb_fl_egq;
   endtask
 
   // ==========================================================================
+  // Latency test: each release alone, from its step to the line
+  // ==========================================================================
+
+  // Egress latency bound of the interface specification (egress scheduling)
+  localparam int EgressLatencyBound = 23;
+
+  bit     latency_mode;
+  bit     latency_armed;
+  bit     latency_held;
+  bit     pick_armed;
+  longint release_cycle;
+  longint pick_cycle;
+  int     pick_best;
+  int     pick_worst;
+  int     line_worst;
+  int     released_packets;
+  int     ended_packets;
+  int     latency_worst;
+  int     latency_count         [int];
+
+  // The first start offered after a release belongs to the released packet,
+  // as nothing else is queued then
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      latency_armed = 1'b0;
+      latency_held  = 1'b0;
+      pick_armed    = 1'b0;
+    end else begin
+      if (latency_armed && tx_valid && !latency_held &&
+          ((tx.seg[0].valid && tx.seg[0].sop) || (tx.seg[1].valid && tx.seg[1].sop))) begin
+        int latency;
+        latency       = int'(cycle - release_cycle);
+        latency_armed = 1'b0;
+        if (int'(cycle - pick_cycle) > line_worst) begin
+          line_worst = int'(cycle - pick_cycle);
+        end
+        if (!latency_count.exists(latency)) begin
+          latency_count[latency] = 0;
+        end
+        latency_count[latency]++;
+        if (latency > latency_worst) begin
+          latency_worst = latency;
+        end
+      end
+      latency_held = tx_valid && !tx_ready;
+      if (pick_armed && u_egq.job_valid && u_egq.job_ready) begin
+        pick_armed = 1'b0;
+        pick_cycle = cycle;
+        if (int'(cycle - release_cycle) > pick_worst) begin
+          pick_worst = int'(cycle - release_cycle);
+        end
+        if (int'(cycle - release_cycle) < pick_best) begin
+          pick_best = int'(cycle - release_cycle);
+        end
+      end
+      if (tx_valid && tx_ready) begin
+        for (int k = 0; k < 2; k++) begin
+          if (tx.seg[k].valid && tx.seg[k].eop) begin
+            ended_packets++;
+          end
+        end
+      end
+      if (ev_valid && ev_ready && ev.count != '0) begin
+        if (latency_mode && released_packets != ended_packets) begin
+          fail("a release met packets still queued");
+        end
+        released_packets += int'(ev.count);
+        latency_armed = latency_mode;
+        pick_armed    = latency_mode;
+        release_cycle = cycle;
+      end
+    end
+  end
+
+  // Packets of every size on random flows, each released once the block has
+  // sent everything before it and idled for up to 40 cycles. A packet may
+  // start in the page its port holds from the packet before.
+  task automatic latency_test();
+    traffic_c t;
+    int       ids[$];
+    int       packets;
+    packets = 600;
+    void'($value$plusargs("packets=%d", packets));
+    t = new(8);
+    t.seal_percent = 3;
+    for (int n = 0; n < packets; n++) begin
+      int pick;
+      int len;
+      pick = $urandom_range(9);
+      len = (pick < 4) ? $urandom_range(64, 128) : (pick < 7) ? $urandom_range(129, 600) :
+          $urandom_range(601, 9216);
+      void'(t.add_packet($urandom_range(2), $urandom_range(7), $urandom_range(7), len, 0));
+    end
+    board.load(t);
+    tx_ready      = 1'b1;
+    tx_port_ready = '1;
+    latency_mode  = 1'b1;
+    latency_worst = 0;
+    pick_best     = 1000;
+    pick_worst    = 0;
+    line_worst    = 0;
+    latency_count.delete();
+    foreach (t.flows[id]) begin
+      ids.push_back(id);
+    end
+    while (ids.size() != 0) begin
+      int    k;
+      cell_c c;
+      k = $urandom_range(ids.size() - 1);
+      do begin
+        c = t.emit(t.flows[ids[k]].src, t.flows[ids[k]].port, t.flows[ids[k]].cls);
+        if (c != null) begin
+          cell_step(t, c);
+          while (released_packets != ended_packets) begin
+            @(cb);
+          end
+          repeat ($urandom_range(40)) @(cb);
+        end
+      end while (c != null && t.flows[ids[k]].word_in_record != 0);
+      if (c == null) begin
+        ids.delete(k);
+      end
+    end
+    wait_drained("latency", 20000);
+    latency_mode = 1'b0;
+    foreach (latency_count[n]) begin
+      $display("latency %0d cycles: %0d releases", n, latency_count[n]);
+    end
+    $display("egress latency: worst %0d cycles over %0d packets, bound %0d", latency_worst,
+             released_packets, EgressLatencyBound);
+    $display("release to pick %0d to %0d cycles, pick to line at most %0d cycles", pick_best,
+             pick_worst, line_worst);
+    if (latency_worst > EgressLatencyBound) begin
+      fail($sformatf("egress latency %0d cycles above the bound of %0d", latency_worst,
+                     EgressLatencyBound));
+    end
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -771,6 +910,7 @@ module tb_fl_egq;
     cycle           = 0;
     checking        = 1'b1;
     rate_mode       = 1'b0;
+    latency_mode    = 1'b0;
     in_window       = 1'b0;
     random_ready    = 1'b0;
     alternate_ready = 1'b0;
@@ -789,6 +929,12 @@ module tb_fl_egq;
 
     if ($value$plusargs("test=%s", test_name) && test_name == "rate") begin
       rate_test();
+      $display("PASS");
+      $finish;
+    end
+
+    if (test_name == "latency") begin
+      latency_test();
       $display("PASS");
       $finish;
     end
