@@ -1549,10 +1549,14 @@ keeps that stop to a few cycles, and it still lets each port keep enough
 64-byte packets in flight to cover the pipeline when the line takes a beat
 only every other cycle. A port's deficit grows by
 ``PORT_RATE`` / 64 bytes each round (the bytes of 1,024 cycles at its rate)
-and is charged the packet length plus 20 bytes. A port with nothing queued
-has its deficit cleared at once. A round starts only when no backlogged and
-ready port has deficit left, and it refills every backlogged port, ready or
-not. A port refilled only when ready would lose the rounds that start while
+and is charged the packet length plus 20 bytes. A port whose queue empties
+keeps its deficit, cut to one quantum where it is more, so a gap of a few
+cycles in its backlog does not cost it the rest of the round. Clearing it
+instead left such a port waiting for the next round, which starts only once
+every other ready port has spent its quantum. An overdraft is kept as well,
+so emptying never forgives bytes already sent. A round starts only when no
+backlogged and ready port has deficit left, and it refills every backlogged
+port, ready or not. A port refilled only when ready would lose the rounds that start while
 its line holds it, and two groups of ports that are ready in turn would each
 miss every other round. A port that still has deficit at a round, because
 it was not ready, is topped up to one quantum only. Ports therefore bank no
@@ -1640,10 +1644,10 @@ Case                                              Result
 ================================================  ============================
 64-byte packets, 8 ports, line always ready       0.997 packets a cycle, two
                                                   starts in 4,496 beats
-64-byte packets, line ready every other cycle     0.996 packets a cycle
+64-byte packets, line ready every other cycle     0.985 packets a cycle
 Cell writes during reads                          no write stall
-Port rates 1:2:3:4, shares of the bytes           0.102, 0.202, 0.301, 0.394
-Same, port 0 ready 24 cycles in 32                0.103, 0.202, 0.300, 0.395
+Port rates 1:2:3:4, shares of the bytes           0.102, 0.208, 0.299, 0.391
+Same, port 0 ready 24 cycles in 32                0.100, 0.197, 0.304, 0.399
 Classes 7 and 6 ahead of 0 to 5                   no class 0 to 5 byte in the
                                                   first 1,000 cycles, no
                                                   class 6 packet before the
@@ -1675,9 +1679,8 @@ Two flows a port taking turns, 64 bytes           99.99 %
 The latency test of the same testbench (``+test=latency``) releases packets
 of 64 to 9,216 bytes one at a time, each once the block has sent everything
 before it, with every port and the line ready. Seed 2 with 2,000 packets
-measured 16 to 23 cycles from the step to the first beat, 9 to 14 of them to
-the pick. Every packet needed a port round, as an idle port's deficit was
-cleared.
+measured 16 to 23 cycles from the step to the first beat, 8 to 14 of them to
+the pick.
 
 The resequencer testbench (``dv/unit/fl_reseq``) measured packet removal
 between 400 and 420 cycles after each loss became visible with

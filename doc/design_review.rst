@@ -563,12 +563,13 @@ the design or in the benches, beyond the review findings above.
        port round came only once every other ready port had spent its
        quantum, up to 1,024 cycles at its rate. The port ended the window at
        96.26 %.
-     - None in this revision. A port that empties could keep its deficit up
-       to one quantum, or rounds could come at a fixed cadence while every
-       port is paced by its line.
-     - Top-level uniform test seed 14 with equal port shares (bench change
-       not in this revision)
-     - Open
+     - A port whose queue empties keeps its deficit, cut to one quantum
+       where it is more, and keeps an overdraft, instead of clearing it.
+     - Top-level uniform test seeds 13 and 14 with the bench's present
+       offered shares (lowest ports 99.67 % and 99.85 %); fl_egq unit test
+       seeds 1 to 10 and rate tests. The run with equal port shares needs a
+       bench change that is not in this revision and was not repeated.
+     - Fixed, equal-share run open
 
 6 Review of exact removal
 =========================

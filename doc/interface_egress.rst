@@ -185,9 +185,12 @@ order, and a turn ends once its deficit is spent or its queue is empty.
 Within a (port, class), flows are served round robin, each visit
 sending whole packets up to ``FLOW_QUANTUM`` bytes (at least one packet).
 Ports share the transmit stream by deficit round robin weighted by
-``PORT_RATE``. A packet starts only on a port whose ``tx_port_ready`` was high
-when sampled (section 3.3). A page of the egress buffer is freed when the last
-record touching it has been sent or removed.
+``PORT_RATE``. A port whose queue empties keeps its deficit, but never more
+than one quantum (the bytes of 1,024 cycles at its ``PORT_RATE``), so a short
+gap in its backlog does not cost it its share of the round. A packet starts
+only on a port whose ``tx_port_ready`` was high when sampled (section 3.3). A
+page of the egress buffer is freed when the last record touching it has been
+sent or removed.
 
 The egress latency runs from the cycle in which reassembly hands over the
 step that completes a packet to the cycle in which the beat holding the

@@ -290,13 +290,14 @@ module fl_egq_sched #(
         end else begin
           refilled = port_deficit_q[p] + port_quantum_q[p];
         end
-        // A port with nothing queued drops its deficit at once, so credit
-        // left from an earlier backlog does not carry into the next one
+        // A port whose queue empties keeps its deficit up to one quantum,
+        // so a gap of a few cycles in its backlog does not cost it the rest
+        // of the round. An overdraft is kept as well.
         if (port_grant[p]) begin
           port_deficit_q[p] <= charged;
-        end else if (!port_busy[p]) begin
-          port_deficit_q[p] <= '0;
-        end else if (port_round) begin
+        end else if (!port_busy[p] && port_deficit_q[p] > port_quantum_q[p]) begin
+          port_deficit_q[p] <= port_quantum_q[p];
+        end else if (port_busy[p] && port_round) begin
           port_deficit_q[p] <= refilled;
         end
       end
@@ -317,6 +318,13 @@ module fl_egq_sched #(
     assert property (@(posedge clk) disable iff (!rst_n)
         int'(pending_q[p]) < InFlightLimit + max_packet_bytes() + WireOverhead)
     else $error("port %0d has %0d bytes in flight", p, pending_q[p]);
+
+    a_kept_deficit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !port_busy[p] |=> port_deficit_q[p] <= $past(
+        port_quantum_q[p]
+    ))
+    else $error("idle port %0d kept more than one quantum", p);
   end
 `endif
 
