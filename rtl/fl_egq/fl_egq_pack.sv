@@ -203,20 +203,24 @@ module fl_egq_pack #(
     send       = offer;
   end
 
+  // Only the valid and delimiter flags wait for the offer. The other fields
+  // of a segment that is not valid keep what was read, so the offer does not
+  // fan out to every bit of the beat.
   always_comb begin
-    stage_side = '0;
+    stage_side.ports = '0;
     for (int k = 0; k < 2; k++) begin
-      stage_beat.seg[k] = '0;
-      if (2'(k) < offer) begin
-        stage_beat.seg[k].valid             = 1'b1;
-        stage_beat.seg[k].sop               = pick_ctrl[k].sop;
-        stage_beat.seg[k].eop               = pick_ctrl[k].eop;
-        stage_beat.seg[k].empty             = pick_ctrl[k].empty;
-        stage_beat.seg[k].user.card         = pick_ctrl[k].src;
-        stage_beat.seg[k].user.port         = pick_ctrl[k].port;
-        stage_beat.seg[k].user.cls          = pick_ctrl[k].cls;
-        stage_beat.seg[k].data              = pick_data[k];
-        stage_side.len[k]                   = pick_ctrl[k].len;
+      logic valid;
+      valid                       = 2'(k) < offer;
+      stage_beat.seg[k].valid     = valid;
+      stage_beat.seg[k].sop       = valid && pick_ctrl[k].sop;
+      stage_beat.seg[k].eop       = valid && pick_ctrl[k].eop;
+      stage_beat.seg[k].empty     = pick_ctrl[k].empty;
+      stage_beat.seg[k].user.card = pick_ctrl[k].src;
+      stage_beat.seg[k].user.port = pick_ctrl[k].port;
+      stage_beat.seg[k].user.cls  = pick_ctrl[k].cls;
+      stage_beat.seg[k].data      = pick_data[k];
+      stage_side.len[k]           = pick_ctrl[k].len;
+      if (valid) begin
         stage_side.ports[pick_ctrl[k].port] = 1'b1;
       end
     end
