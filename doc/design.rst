@@ -1556,9 +1556,9 @@ instead left such a port waiting for the next round, which starts only once
 every other ready port has spent its quantum. An overdraft is kept as well,
 so emptying never forgives bytes already sent. A round starts only when no
 backlogged and ready port has deficit left, and it refills every backlogged
-port, ready or not. A port refilled only when ready would lose the rounds that start while
-its line holds it, and two groups of ports that are ready in turn would each
-miss every other round. A port that still has deficit at a round, because
+port, ready or not. A port refilled only when ready would lose the rounds
+that start while its line holds it, and two groups of ports that are ready in
+turn would each miss every other round. A port that still has deficit at a round, because
 it was not ready, is topped up to one quantum only. Ports therefore bank no
 rounds, which would hold the next round back from a ready port whose deficit
 is spent. Each port reads the next batch of
@@ -1672,7 +1672,7 @@ Case                                              Lowest port share
 4 sources x 8 classes a port, 64 to 9,216 bytes   100.00 %
 4 sources x 8 classes a port, 64 bytes            100.00 %
 One flow a port, 64 bytes                         100.00 %
-Two flows a port taking turns, 64 bytes           99.99 %
+Two flows a port taking turns, 64 bytes           100.00 %
 4 sources x 8 classes a port, 257 bytes           100.00 %
 ================================================  ============================
 
