@@ -1626,12 +1626,16 @@ keeps that stop to a few cycles, and it still lets each port keep enough
 64-byte packets in flight to cover the pipeline when the line takes a beat
 only every other cycle. A port's deficit grows by
 ``PORT_RATE`` / 64 bytes each round (the bytes of 1,024 cycles at its rate)
-and is charged the packet length plus 20 bytes. A port with nothing queued
-has its deficit cleared at once. A round starts only when no backlogged and
-ready port has deficit left, and it refills every backlogged port, ready or
-not. A port refilled only when ready would lose the rounds that start while
-its line holds it, and two groups of ports that are ready in turn would each
-miss every other round. A port that still has deficit at a round, because
+and is charged the packet length plus 20 bytes. A port whose queue empties
+keeps its deficit, cut to one quantum where it is more, so a gap of a few
+cycles in its backlog does not cost it the rest of the round. Clearing it
+instead left such a port waiting for the next round, which starts only once
+every other ready port has spent its quantum. An overdraft is kept as well,
+so emptying never forgives bytes already sent. A round starts only when no
+backlogged and ready port has deficit left, and it refills every backlogged
+port, ready or not. A port refilled only when ready would lose the rounds
+that start while its line holds it, and two groups of ports that are ready in
+turn would each miss every other round. A port that still has deficit at a round, because
 it was not ready, is topped up to one quantum only. Ports therefore bank no
 rounds, which would hold the next round back from a ready port whose deficit
 is spent. Each port reads the next batch of
@@ -1669,14 +1673,39 @@ Segments wait in an eight-entry queue. Their control fields are kept in
 flops and their data in two ``fl_ram_1r1w`` banks by slot parity (four
 entries of 512 bits each, built in flops), so two segments are written and
 two read in every cycle. A segment is read in the cycle after its write and
-offered in the next. Packing puts two segments in each beat, which may hold
+packed in the next. Packing puts two segments in each beat, which may hold
 the end of one packet and the start of the next, or two whole 64-byte
 packets. A packet of one segment waits a cycle for a partner while assembly
 is still pushing.
 
-``tx_port_ready`` is sampled when a beat holding a packet start is first
-offered. The offered beat is then held unchanged until ``line_tx_ready``,
-as the stream rules require.
+A packed beat enters an output stage of two entries, the output register,
+which drives ``line_tx_valid`` and ``line_tx``, and one skid entry behind it.
+The stage takes a beat whenever its skid entry is empty, so packing never
+sees ``line_tx_ready`` and the line can still take a beat every cycle. A beat
+waits in the skid entry only while the beat in the output register is not
+taken, and an offered beat is held unchanged until ``line_tx_ready``.
+
+``tx_port_ready`` is sampled as a beat is packed. A packet start is packed
+only if its port is ready and the beat in the output register holds no
+segment of that port, because the line counts that beat against the port
+only when it takes it. One port alone therefore gets a beat every other
+cycle, which still carries its 64-byte packets at one a cycle. Sent bytes and
+the transmit counters are taken from the output register when the line takes
+the beat.
+
+A packet released into an otherwise idle block is picked 8 cycles after its
+step: 2 for the step registers and the membership lookup, 1 for the list
+append, 1 for the registered class choice, and 4 for the pop and the head and
+batch reads of the visit. A class of 0 to 5 whose deficit is not positive
+first needs a class round for each 1,920 bytes of overdraft at the reset
+``CLASS_QUANTUM``, up to five after a 9,216-byte packet, and a port whose
+deficit is not positive one port round, each a cycle. From the pick, the job
+queue takes 1 cycle, the first page read 3, a packet of three or more pages 2
+more for the pages it waits for, the segment queue 2 and the output register
+1, so the first beat is offered within 9 cycles. A packet of one segment
+across two pages takes as long, as it also waits a cycle for a partner. This
+gives the egress latency bound of 23 cycles. The output register adds one
+cycle to every packet.
 
 11.5 Results
 ------------
@@ -1685,23 +1714,23 @@ The unit testbench (``dv/unit/fl_egq``) measured the following with seed 1,
 with every port ready and the buffer filled before the output opens. In the
 last case the first packet of each visit starts in a page its port does not
 hold and runs into a second page, and jobs enter the transmit side directly.
-Seeds 1 to 10 gave 0.994 to 0.998 packets a cycle in the first case.
+Seeds 1 to 10 gave 0.993 to 0.997 packets a cycle in the first case.
 
 ================================================  ============================
 Case                                              Result
 ================================================  ============================
-64-byte packets, 8 ports, line always ready       0.998 packets a cycle, two
-                                                  starts in 4,499 beats
-64-byte packets, line ready every other cycle     0.997 packets a cycle
+64-byte packets, 8 ports, line always ready       0.997 packets a cycle, two
+                                                  starts in 4,496 beats
+64-byte packets, line ready every other cycle     0.985 packets a cycle
 Cell writes during reads                          no write stall
-Port rates 1:2:3:4, shares of the bytes           0.101, 0.200, 0.300, 0.399
-Same, port 0 ready 24 cycles in 32                0.102, 0.202, 0.301, 0.395
+Port rates 1:2:3:4, shares of the bytes           0.102, 0.208, 0.299, 0.391
+Same, port 0 ready 24 cycles in 32                0.100, 0.197, 0.304, 0.399
 Classes 7 and 6 ahead of 0 to 5                   no class 0 to 5 byte in the
                                                   first 1,000 cycles, no
                                                   class 6 packet before the
                                                   last class 7 packet
-Class quanta 1:2:3:4:5:6, shares of the bytes     0.049, 0.097, 0.157, 0.195,
-                                                  0.230, 0.272
+Class quanta 1:2:3:4:5:6, shares of the bytes     0.052, 0.084, 0.148, 0.190,
+                                                  0.243, 0.283
 Transmit side alone, 64-byte packets of eight     960 packets in 959 cycles
 flows taking turns on one port, two a visit
 ================================================  ============================
@@ -1720,9 +1749,15 @@ Case                                              Lowest port share
 4 sources x 8 classes a port, 64 to 9,216 bytes   100.00 %
 4 sources x 8 classes a port, 64 bytes            100.00 %
 One flow a port, 64 bytes                         100.00 %
-Two flows a port taking turns, 64 bytes           99.99 %
+Two flows a port taking turns, 64 bytes           100.00 %
 4 sources x 8 classes a port, 257 bytes           100.00 %
 ================================================  ============================
+
+The latency test of the same testbench (``+test=latency``) releases packets
+of 64 to 9,216 bytes one at a time, each once the block has sent everything
+before it, with every port and the line ready. Seed 2 with 2,000 packets
+measured 16 to 23 cycles from the step to the first beat, 8 to 14 of them to
+the pick.
 
 The resequencer testbench (``dv/unit/fl_reseq``) measured packet removal
 between 400 and 420 cycles after each loss became visible with

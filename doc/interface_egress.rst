@@ -185,9 +185,26 @@ order, and a turn ends once its deficit is spent or its queue is empty.
 Within a (port, class), flows are served round robin, each visit
 sending whole packets up to ``FLOW_QUANTUM`` bytes (at least one packet).
 Ports share the transmit stream by deficit round robin weighted by
-``PORT_RATE``. A packet starts only on a port whose ``tx_port_ready`` is high.
-A page of the egress buffer is freed when the last record touching it has been
+``PORT_RATE``. A port whose queue empties keeps its deficit, but never more
+than one quantum (the bytes of 1,024 cycles at its ``PORT_RATE``), so a short
+gap in its backlog does not cost it its share of the round. A packet starts
+only on a port whose ``tx_port_ready`` was high when sampled (section 3.3). A
+page of the egress buffer is freed when the last record touching it has been
 sent or removed.
+
+The egress latency runs from the cycle in which reassembly hands over the
+step that completes a packet to the cycle in which the beat holding the
+packet's first segment is first offered on ``line_tx``. The following table
+gives its bound when the block holds no other packet, ``line_tx_ready`` and
+the port's ``tx_port_ready`` are high, and the registers hold their reset
+values. A lower ``CLASS_QUANTUM`` or ``PORT_RATE`` adds one cycle for each
+further deficit round that the packet's class or port needs.
+
+======================  ======
+Quantity                Cycles
+======================  ======
+Egress latency bound    23
+======================  ======
 
 10 Collisions and ordering
 ==========================
