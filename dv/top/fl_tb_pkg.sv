@@ -247,7 +247,7 @@ package fl_tb_pkg;
 
   // Egress latency bound: from a packet's release by reassembly to its first
   // beat on the line while its port and class hold nothing else
-  localparam int EgressLatency = 64;
+  localparam int EgressLatency = 23;
 
   // Open packets' pages at the egress, full build (protocol, egress buffer
   // budget)
