@@ -309,6 +309,7 @@ module tb_fl_reseq_spec;
   logic                tx_hold_valid = 1'b0;
   fl_line_beat_t       tx_hold;
   logic          [7:0] tx_offer_port_ready;
+  logic          [7:0] tx_ready_seen = '0;
 
   // ==========================================================================
   // Packet contents
@@ -888,6 +889,7 @@ module tb_fl_reseq_spec;
     rm_passed     = 0;
     tx_in_packet  = 1'b0;
     tx_hold_valid = 1'b0;
+    tx_ready_seen = '0;
     tx_bytes.delete();
   endfunction
 
@@ -950,8 +952,17 @@ module tb_fl_reseq_spec;
   function automatic void monitor_tx();
     if (tx_hold_valid && (!tx_valid || tx != tx_hold))
       fail("transmit beat changed while not accepted");
-    // A beat held under backpressure keeps the port ready seen when first offered
-    if (!tx_hold_valid) tx_offer_port_ready = tx_port_ready;
+    // A start rests on its port's ready as its beat was loaded for the line:
+    // seen in the cycle before the beat was first offered, or while the beat
+    // ahead of it waited, each time with no segment of the port on the line
+    if (tx_valid && !tx_hold_valid) tx_offer_port_ready = tx_ready_seen;
+    begin
+      logic [7:0] beat_ports = '0;
+      for (int i = 0; i < 2; i++) if (tx.seg[i].valid) beat_ports[tx.seg[i].user.port] = 1'b1;
+      if (!tx_valid) tx_ready_seen = tx_port_ready;
+      else if (!tx_hold_valid) tx_ready_seen = tx_port_ready & ~beat_ports;
+      else tx_ready_seen |= tx_port_ready & ~beat_ports;
+    end
     tx_hold_valid = tx_valid && !tx_ready;
     tx_hold       = tx;
     if (!(tx_valid && tx_ready)) return;
@@ -961,7 +972,7 @@ module tb_fl_reseq_spec;
       if (!seg.valid) continue;
       if (seg.sop) begin
         if (tx_in_packet) fail("start of packet inside an open packet on the transmit stream");
-        if (!tx_port_ready[seg.user.port] && !tx_offer_port_ready[seg.user.port])
+        if (!tx_offer_port_ready[seg.user.port])
           fail($sformatf("packet started on port %0d while its ready was low", seg.user.port));
         tx_in_packet = 1'b1;
         tx_user      = seg.user;
