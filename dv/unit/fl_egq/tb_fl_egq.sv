@@ -936,6 +936,7 @@ module tb_fl_egq;
 
     if (test_name == "latency") begin
       latency_test();
+      fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
     end
