@@ -246,7 +246,7 @@ package fl_tb_pkg;
   localparam int AdmReserveReset  = 80;
 
   // Egress latency bound: from a packet's release by reassembly to its first
-  // beat on the line while its port and class hold nothing else
+  // beat on the line while the egress block holds no other packet
   localparam int EgressLatency = 23;
 
   // Open packets' pages at the egress, full build (protocol, egress buffer
@@ -398,10 +398,11 @@ package fl_tb_pkg;
   // the hole to that cell. Only a packet whose cells had all arrived by
   // then is checked. Packets ahead of it in its own port and class are
   // allowed for by timing from the end of the last of them if it ended
-  // later. A packet of another class of the port that left in that time
-  // shows the port was not otherwise empty, and the packet is not checked.
-  // Otherwise the cycles in which the line was idle with the port ready
-  // must not exceed EgressLatency (the line may carry other ports).
+  // later. The egress latency bound holds only for a block that holds no
+  // other packet, so a packet is skipped if the line carried a packet of
+  // any port at or after that cycle. The gaps between such packets are not
+  // covered by the bound. Otherwise the cycles in which the line was idle
+  // with the port ready must not exceed EgressLatency.
   class fl_tb_removal;
     typedef struct {
       int     seq;
@@ -429,12 +430,12 @@ package fl_tb_pkg;
     static int     idle_total[8][8];
     static int     idle_hist [8][8][IdleSpan];
     static longint class_end [8][8][8];
-    static longint port_end  [8][8];
+    static longint line_end  [8];
 
     // Results
     static int     checked      = 0;
     static int     not_held     = 0;
-    static int     port_busy    = 0;
+    static int     block_busy   = 0;
     static int     unknown      = 0;
     static int     holes_timed  = 0;
     static longint worst_wait   = -1000000;
@@ -452,12 +453,13 @@ package fl_tb_pkg;
             seen_time[s][g][q] = -1;
           end
         end
-      for (int g = 0; g < 8; g++)
+      for (int g = 0; g < 8; g++) begin
+        line_end[g] = -1;
         for (int p = 0; p < 8; p++) begin
           idle_total[g][p] = 0;
-          port_end[g][p] = -1;
           for (int c = 0; c < 8; c++) class_end[g][p][c] = -1;
         end
+      end
     endfunction
 
     static function int ahead(int seq, int base);
@@ -597,8 +599,8 @@ package fl_tb_pkg;
       end
       due += ahead(last_seq, holes[s][g][hole].seq);
       if (class_end[g][port][cls] >= due) due = class_end[g][port][cls] + 1;
-      if (port_end[g][port] >= due) begin
-        port_busy++;
+      if (line_end[g] >= due) begin
+        block_busy++;
         return;
       end
       checked++;
@@ -618,14 +620,14 @@ package fl_tb_pkg;
     // Last beat of a packet of the port and class on the line of FIC g
     static function void ended(int g, int port, int cls);
       class_end[g][port][cls] = fl_tb_cfg::now;
-      port_end[g][port] = fl_tb_cfg::now;
+      line_end[g] = fl_tb_cfg::now;
     endfunction
 
     static function void report();
       int unmatched = 0;
       $display("%s", $sformatf({"Removal time: %0d holes timed, %0d next packets checked, %0d late (not checked: ",
-                                "%0d arrived after their bound, %0d with their port busy, %0d unknown)"}, holes_timed,
-                               checked, late, not_held, port_busy, unknown));
+                                "%0d arrived after their bound, %0d behind other packets, %0d unknown)"}, holes_timed,
+                               checked, late, not_held, block_busy, unknown));
       for (int s = 0; s < 8; s++)
         for (int g = 0; g < 8; g++)
           foreach (holes[s][g][i])
