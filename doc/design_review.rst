@@ -566,11 +566,10 @@ the design or in the benches, beyond the review findings above.
        96.26 %.
      - A port whose queue empties keeps its deficit, cut to one quantum
        where it is more, and keeps an overdraft, instead of clearing it.
-     - Top-level uniform test seeds 13 and 14 with the bench's present
-       offered shares (lowest ports 99.67 % and 99.85 %); fl_egq unit test
-       seeds 1 to 10 and rate tests. The run with equal port shares needs a
-       bench change that is not in this revision and was not repeated.
-     - Fixed, equal-share run open
+     - Top-level uniform test seeds 13 and 14 with equal port shares, in the
+       suite and over 200,000 cycles (make targets, lowest ports 99.56 % and
+       99.99 %); fl_egq unit test seeds 1 to 10 and rate tests
+     - Passed
    * - V16
      - A hole whose next number was a cell, while the last control cell of
        its source lay two numbers past it, took its name from that control
