@@ -269,7 +269,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_reseq 3``
      - killed
    * - m021
-     - ``fl_reseq/fl_reseq_flow.sv:247``
+     - ``fl_reseq/fl_reseq_flow.sv:242``
      - control
      - ``op_pop = clear_index_q == 6'(FlowsPerSource - 1);``
      - ``op_pop = clear_index_q == 6'(FlowsPerSource + 1);``
@@ -283,7 +283,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_reseq 3``
      - survived, then waived
    * - m023
-     - ``fl_reseq/fl_reseq_flow.sv:474``
+     - ``fl_reseq/fl_reseq_flow.sv:469``
      - data
      - ``new_state.rem = old_state.rem - 11'(f1_q.meta.fill);``
      - ``new_state.rem = old_state.rem + 11'(f1_q.meta.fill);``

@@ -207,14 +207,9 @@ module fl_reseq_flow #(
             op_valid = rel.meta.prev2_valid;
             op.kind  = OP_LOSS2;
             op.flow  = flow_of(rel.src, rel.meta.prev2_port, rel.meta.prev2_cls);
-          end else if (wait1) begin
-            // the hole just before this cell
-            op_valid = rel.meta.prev_valid;
-            op.kind  = OP_LOSS;
-            op.flow  = flow_of(rel.src, rel.meta.prev_port, rel.meta.prev_cls);
-            op.fcc   = rel.meta.prev_fcc;
-          end else if (recount) begin
-            // the hole just before this cell, already removed
+          end else if (wait1 || recount) begin
+            // the hole just before this cell (its packet already removed
+            // on a recount)
             op_valid = rel.meta.prev_valid;
             op.kind  = OP_LOSS;
             op.flow  = flow_of(rel.src, rel.meta.prev_port, rel.meta.prev_cls);
