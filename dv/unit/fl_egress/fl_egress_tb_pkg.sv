@@ -493,4 +493,24 @@ package fl_egress_tb_pkg;
     cells.sort() with (item.t);
   endfunction
 
+  // ==========================================================================
+  // Port readiness behind the registered line output
+  // ==========================================================================
+
+  // Ports whose ready a packet start may rest on after this cycle: seen in
+  // the cycle before its beat was first offered, or while the beat ahead of
+  // it waited, each time with no segment of the port on the line
+  function automatic logic [NumPorts-1:0] ready_seen_next(logic [NumPorts-1:0] seen,
+                                                          logic [NumPorts-1:0] port_ready,
+                                                          logic valid, logic held,
+                                                          fl_line_beat_t beat);
+    logic [NumPorts-1:0] beat_ports = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (beat.seg[k].valid) beat_ports[beat.seg[k].user.port] = 1'b1;
+    end
+    if (!valid) return port_ready;
+    if (!held) return port_ready & ~beat_ports;
+    return seen | (port_ready & ~beat_ports);
+  endfunction
+
 endpackage

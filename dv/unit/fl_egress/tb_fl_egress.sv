@@ -201,7 +201,6 @@ module tb_fl_egress;
   // of it was first offered, while that beat held no byte of the port, or in
   // the cycle before when no beat was offered
   logic [NumPorts-1:0] ready_seen;
-  logic [NumPorts-1:0] beat_ports;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -221,19 +220,7 @@ module tb_fl_egress;
       if (in_packet && !tx_valid) begin
         fail("gap inside a packet on the transmit stream");
       end
-      beat_ports = '0;
-      for (int k = 0; k < 2; k++) begin
-        if (tx.seg[k].valid) begin
-          beat_ports[tx.seg[k].user.port] = 1'b1;
-        end
-      end
-      if (!tx_valid) begin
-        ready_seen = tx_port_ready;
-      end else if (!held_beat) begin
-        ready_seen = tx_port_ready & ~beat_ports;
-      end else begin
-        ready_seen |= tx_port_ready & ~beat_ports;
-      end
+      ready_seen = ready_seen_next(ready_seen, tx_port_ready, tx_valid, held_beat, tx);
       held_beat = tx_valid && !tx_ready;
       if (tx_valid && tx_ready) begin
         for (int k = 0; k < 2; k++) begin

@@ -956,13 +956,8 @@ module tb_fl_reseq_spec;
     // seen in the cycle before the beat was first offered, or while the beat
     // ahead of it waited, each time with no segment of the port on the line
     if (tx_valid && !tx_hold_valid) tx_offer_port_ready = tx_ready_seen;
-    begin
-      logic [7:0] beat_ports = '0;
-      for (int i = 0; i < 2; i++) if (tx.seg[i].valid) beat_ports[tx.seg[i].user.port] = 1'b1;
-      if (!tx_valid) tx_ready_seen = tx_port_ready;
-      else if (!tx_hold_valid) tx_ready_seen = tx_port_ready & ~beat_ports;
-      else tx_ready_seen |= tx_port_ready & ~beat_ports;
-    end
+    tx_ready_seen =
+        fl_egress_tb_pkg::ready_seen_next(tx_ready_seen, tx_port_ready, tx_valid, tx_hold_valid, tx);
     tx_hold_valid = tx_valid && !tx_ready;
     tx_hold       = tx;
     if (!(tx_valid && tx_ready)) return;
