@@ -555,9 +555,10 @@ module fl_egq_queue #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= '{default: P_IDLE};
-      fetch_q   <= '{default: F_IDLE};
-      snooped_q <= '0;
+      state_q        <= '{default: P_IDLE};
+      fetch_q        <= '{default: F_IDLE};
+      snooped_q      <= '0;
+      append_after_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         if (snoop[p]) begin

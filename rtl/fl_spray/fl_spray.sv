@@ -557,6 +557,8 @@ module fl_spray #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_take_q <= 1'b0;
+      check_dst_q  <= '0;
+      check_seq_q  <= '0;
     end else begin
       check_take_q <= update_valid_q && !peer.clear_valid;
       check_dst_q  <= CardIdxW'(update_card_q);
