@@ -6,6 +6,16 @@
 source $::env(FL_BASE_SDC)
 
 # ----------------------------------------------------------------------------
+# Uncertainty
+# ----------------------------------------------------------------------------
+
+# Once the tree is built the layout times its real skew, so only the jitter
+# of the clock source stays as setup uncertainty. Hold keeps 10 ps for the
+# difference between the extracted and the silicon tree.
+set_clock_uncertainty -setup $clock_jitter [get_clocks core_clk]
+set_clock_uncertainty -hold  10 [get_clocks core_clk]
+
+# ----------------------------------------------------------------------------
 # Port reference
 # ----------------------------------------------------------------------------
 

@@ -13,6 +13,17 @@ set clock_port   clk
 
 create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 
+# Uncertainty. The clock source is given 30 ps of period jitter. Before the
+# clock tree is built the skew between registers is not known, so synthesis
+# adds an estimate of 50 ps to setup and 20 ps to hold. The layout's own
+# constraints take the skew estimate out again once the tree is propagated.
+set clock_jitter       30
+set setup_skew_budget  50
+set hold_skew_budget   20
+
+set_clock_uncertainty -setup [expr {$clock_jitter + $setup_skew_budget}] [get_clocks core_clk]
+set_clock_uncertainty -hold  $hold_skew_budget [get_clocks core_clk]
+
 # ----------------------------------------------------------------------------
 # Port budgets
 # ----------------------------------------------------------------------------
@@ -35,6 +46,16 @@ set_input_delay  -clock core_clk -max $input_delay_max  $data_inputs
 set_input_delay  -clock core_clk -min $input_delay_min  $data_inputs
 set_output_delay -clock core_clk -max $output_delay_max [all_outputs]
 set_output_delay -clock core_clk -min $output_delay_min [all_outputs]
+
+# Every input is driven by a neighbour's register through a small buffer,
+# so inputs see the slew of a two-fold buffer and not an ideal edge. Every
+# output drives a few pins of the neighbour and the top-level wire to it,
+# taken as 6 fF (about four 0.5 fF gate pins and 4 fF of wire).
+set input_driver  BUFx2_ASAP7_75t_R
+set output_load   6
+
+set_driving_cell -lib_cell $input_driver -pin Y $data_inputs
+set_load $output_load [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Design rules
