@@ -1995,11 +1995,14 @@ states of the protocol section of the specification: silent for three
 lifetimes and two refresh intervals after reset, quarantine for one lifetime
 and one refresh interval, and a window of two lifetimes and one refresh
 interval after an acknowledgement, which a repeated request restarts. The
-quarantine timer ends 64 cycles early, the length of the card clear, so the
-clear completes as the quarantine ends. A phase sets its deadline when it is
-entered. A restart event is decoded to one bit per
-peer, and each peer's update reads its own phase, so no phase or deadline is
-selected by the event's card number on the way from the restart slice to the
+quarantine timer ends 64 cycles early, one cycle for each flow the card
+clear writes. The clear also waits for the RAM bank of the operation ahead
+of it (section 12.2) and takes about 80 cycles, at most 90, so a lone
+card's quarantine ends up to 26 cycles after ``L + T`` and the rounding.
+Cards are cleared one at a time, so quarantines that end together end about
+80 cycles apart. A phase sets its deadline when it is entered. A restart
+event is decoded to one bit per peer, and each peer's update reads its own
+phase, so no phase or deadline is selected by the event's card number on the way from the restart slice to the
 deadline registers. A sweep checks the deadlines of eight peers a
 cycle, so a wait ends between its register value and one round of 16
 cycles (2 in the reduced build) later. The decisions taken here are these.
@@ -2010,8 +2013,9 @@ cycles (2 in the reduced build) later. The decisions taken here are these.
 
 * Requests go only to reachable peers, at the refresh ticks.
 * A peer that has been unreachable for one lifetime while up is marked down,
-  goes through quarantine, is cleared without an acknowledgement and is
-  then asked to restart once it is reachable. This holds in the window after
+  goes through quarantine, is cleared without an acknowledgement unless it
+  sent a request meanwhile, and is then asked to restart once it is
+  reachable. This holds in the window after
   an acknowledgement as well, and taking the peer down there ends the
   window.
 * The unreachable timer is a flag and a deadline per peer beside the phase,

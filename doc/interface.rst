@@ -100,9 +100,10 @@ that is not ``valid`` carries nothing. The segments of a packet are
 contiguous in time; a segment with ``sop`` may follow an ``eop`` segment in
 the same beat. Every segment except the last of a packet carries 64 bytes.
 
-``line_rx_ready`` is low only during reset (section 11) or while the buffer
-manager pushes back (section 5.1). At 64-byte packets the block accepts
-595 Mpps, so ready stays high at line rate.
+``line_rx_ready`` is low during reset (section 11). Outside reset,
+``line_rx_ready`` can be low for single cycles, never so often that the line
+rate of any packet size is lost. At 64-byte packets the block accepts
+595 Mpps.
 
 3.3 Line transmit
 -----------------

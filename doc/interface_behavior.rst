@@ -134,7 +134,8 @@ sequence number is taken, so the receiver retires the number as a hole. When a
 link goes down, the cells queued for it are placed on the other links with the
 same sequence numbers. Each link sends idle cells whenever it has nothing
 else. Control cells to a card go on any up and enabled link that reaches it,
-flow control permitting.
+flow control permitting. A control cell that no up and enabled link reaches is
+discarded.
 
 7.2 Receive
 -----------
@@ -154,6 +155,7 @@ A cell whose CRC-32 or header check fails is dropped and counted in
 ``CRC_DROP[l]``. Every good cell updates the link's flow-control bit. A
 reachability cell replaces the link's reachability map. A link's map is
 cleared when no reachability cell has arrived for ``REACH_AGING`` cycles and
-when the link goes down. Control entries that find their queue full are
-dropped and counted in ``ENTRY_DROP``; the protocol repairs the loss
-(section 8).
+when the link goes down. Grant entries are taken at most one a cycle, fewer
+while the dequeue table is busy, and wait in a queue of 60. Control entries
+that find their queue full are dropped and counted in ``ENTRY_DROP``; the
+protocol repairs the loss (section 8).

@@ -22,6 +22,10 @@ cell whose ``seq`` lies beyond it. It is declared lost no later than
 counted in ``RESEQ_TIMEOUT_CELLS``. Data cells from a card that is not up
 (section 8) are dropped and not counted.
 
+``HOLE_TIMEOUT`` must exceed the largest difference in delay between planes,
+the time a cell waits on a flow-controlled link included. A cell that arrives
+after its hole was declared is dropped as stale and its packets are removed.
+
 9.2 Reassembly
 --------------
 
@@ -259,8 +263,8 @@ every memory ``valid`` and ``ready``, ``pready`` and ``irq`` are low.
 From the fourth rising edge of ``clk`` after ``rst_n`` rises,
 ``line_rx_ready``, ``link_rx_ready`` and ``mem_rready`` are high, and a line
 beat, link beat or APB setup phase offered at that edge is taken. The APB
-access then completes in one wait state. ``mem_bready`` stays low until a
-write burst has been issued. Links send idle cells from then on.
+access then completes in one wait state. ``mem_bready`` stays low until the
+block first raises ``mem_awvalid``. Links send idle cells from then on.
 
 A transfer in progress when ``rst_n`` falls is abandoned. A packet being sent
 on the line transmit stream ends without its ``eop``, and the rest of a packet

@@ -95,16 +95,22 @@ Offset   Name                    Counts
 0x10E0   PEAK_RESEQ              Peak cells held in the resequencer.
 0x10E4   PEAK_EGQ                Peak egress buffer pages in use.
 0x10E8   PEAK_ADM                Peak external pages in use.
-0x10EC   DATA_CELLS_TX           Data cells sent to the fabric.
-0x10F0   CTRL_CELLS_TX           Control cells sent to the fabric.
+0x10EC   DATA_CELLS_TX           Data cells queued for a link, once each, a
+                                 cell later discarded because its link fell
+                                 included.
+0x10F0   CTRL_CELLS_TX           Control cells queued for a link, once each, a
+                                 cell later discarded because its link fell
+                                 included.
 0x10F4   ADM_ADMIT               Packets accepted by admission.
 0x1100   SYNC_LOST[l]            Losses of cell alignment on link l.
 0x1120   CREDIT_GRANTS[p]        Credit grants for egress port p.
 0x1140   CREDIT_GRANT_CELLS[c]   Cells granted in class c.
 0x1160   CREDIT_CLOSE_GRANTS     Grants that close a flow.
 0x1164   CREDIT_REFUSED          Picks of the credit scheduler refused.
-0x1168   CREDIT_RESTARTS         Restart requests of source cards handled.
-0x116C   CREDIT_PEER_DOWN        Source cards taken down.
+0x1168   CREDIT_RESTARTS         Restart requests received from source cards,
+                                 those ignored in quarantine included.
+0x116C   CREDIT_PEER_DOWN        Source cards marked down while up, by a
+                                 restart request or by unreachability.
 0x1170   CREDIT_CELLS_TX         Credit control cells sent to the fabric.
 =======  ======================  ==============================================
 
@@ -131,7 +137,8 @@ Bit  Name                  Set by
 8    UNREACH               A data cell with no link to its destination.
 9    ENTRY_DROP            A control entry dropped.
 10   SYNC_LOST             A link lost cell alignment.
-11   PEER_DOWN             A source card taken down by the credit scheduler.
+11   PEER_DOWN             A source card marked down while up, by a restart
+                           request or by unreachability.
 ===  ====================  ==================================================
 
 Events are registered once before they reach ``IRQ_STATUS``. A clear and an

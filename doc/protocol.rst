@@ -156,8 +156,8 @@ lost grant or a lost status.
 
 A status entry is merged count by count, each count kept only if newer. A
 merged status that reports more cells sent and returned than were granted, or
-a demand more than a full VOQ ahead of ``sent``, is a protocol error and is
-dropped.
+a demand more than 65,536 cells ahead of ``sent`` (in either build), is a
+protocol error and is dropped.
 
 A grant is ``min(8, need, 8 - outstanding)`` cells, so outstanding credit never
 exceeds the flow cap of 8 cells. A grant is never cut to the remaining cells of
@@ -233,7 +233,12 @@ Rate and framing
    less than the line's own overhead (a 64-byte packet is a 72-byte record
    and 84 line bytes). Padding costs at most one page in 32 (3.2 %).
    ``CREDIT_MARGIN`` resets to 4 (6.25 %), which covers the padding twice.
-   With a margin of 0 the bucket gains ``PORT_RATE`` either way.
+   With a margin of 0 the bucket gains ``PORT_RATE`` either way. A grant
+   that reaches a VOQ's partial tail page has it sealed (section 5.3), and
+   the sealed page is sent part full at the cost of a whole cell. The margin
+   does not cover this, so a port reaches its rate only while its sources'
+   cells carry on average about 94 % of a cell's 240 bytes at the reset
+   ``CREDIT_MARGIN``.
 
 Backlog target
    The backlog target of a port is ``24 x (A + 3)`` pages, where ``A`` is
@@ -423,12 +428,16 @@ Silent         After reset, for ``3L + 2T``. Sends no data, grants, status
 Requesting     Sends a request to s every ``T`` until an acknowledgement
                from s arrives.
 Quarantine     Entered on a request from s outside the window, or when s
-               has been unreachable for ``L``. Lasts ``L + T``.
+               has been unreachable for ``L``. Lasts at least ``L + T``.
+               Quarantines that end together are cleared one card at a
+               time, about 80 cycles a card, and each ends up to 90 cycles
+               later for every card cleared before it.
 Up             Data, grants and status flow to and from s.
 =============  ==============================================================
 
 While s is not up, a card sends s no data, grants or status and drops every
-data cell, grant entry and status entry from s. Restart codes are always
+data cell, grant entry and status entry from s. An entry is dropped when s is
+not up as the entry is taken from its receive queue. Restart codes are always
 handled. The table below gives the transitions.
 
 =============================  ==============================================
@@ -437,7 +446,8 @@ Event                          Action
 Reset                          Clear everything, enter Silent and
                                Requesting for every peer.
 Silent ends                    Send the first request.
-Request from s, in Quarantine  Ignore.
+Request from s, in Quarantine  Ignore, but acknowledge when the quarantine
+                               ends.
 Request from s, within the     Send an acknowledgement and restart the
 window                         window. Nothing is cleared.
 Request from s, otherwise      Mark s down, enter Quarantine.
@@ -446,8 +456,11 @@ s unreachable for ``L``        Mark s down, enter Quarantine and
 Quarantine ends                Clear the resequencing window, open packets,
                                flow credit state and R_s for s, and the own
                                VOQ credit state and sequence number toward
-                               s. Send an acknowledgement, start a window of
-                               ``2L + T``. Mark s up unless Requesting.
+                               s. Send an acknowledgement and start a
+                               window of ``2L + T``, unless the quarantine
+                               was entered because s was unreachable and no
+                               request from s has arrived since. Mark s up
+                               unless Requesting.
 Acknowledgement from s,        Stop requesting. Mark s up, or at the end of
 while Requesting               Quarantine if in it.
 Acknowledgement from s,        Ignore.
@@ -472,17 +485,20 @@ Removed card
    fl_credit takes a peer down when it has been unreachable
    (``dst_reachable`` low) for one ``CELL_LIFETIME``, as if the peer had
    requested a restart outside the window. The peer's state is cleared when
-   the quarantine ends, ``L + T`` later, as for a restart. The card also
-   enters Requesting toward the peer, so a card put back is brought up by
-   the normal handshake. At the reset values the state is cleared ``2L + T``
-   (40,960 cycles) after the peer became unreachable, which happens
-   ``REACH_AGING`` (8,192 cycles) after the last reachability update that
-   named it, so 49,152 cycles after that update.
+   the quarantine ends, at least ``L + T`` later, as for a restart. The card
+   also enters Requesting toward the peer, so a card put back is brought up
+   by the normal handshake. At the reset values the state is cleared no
+   earlier than ``2L + T`` (40,960 cycles) after the peer became
+   unreachable, which happens ``REACH_AGING`` (8,192 cycles) after the last
+   reachability update that named it, so no earlier than 49,152 cycles after
+   that update.
 
 Bring-up
    After reset the only waits are the silent period and the handshake. The
-   silent period starts at reset, and the init sweep of the credit scheduler
-   runs within it. A card with a peer that is up sends its request when the
+   silent period starts at reset. The credit scheduler takes control entries
+   from the first cycle after reset, and entries of the bring-up burst that
+   find the receive queues full are dropped and counted in ``ENTRY_DROP``
+   (section 7.2). A card with a peer that is up sends its request when the
    silent period ends, the peer quarantines it for ``L + T`` and
    acknowledges. When both cards reset together, each quarantines the
    other's request in the same time, so the bound is the same. With ``d``
@@ -490,7 +506,9 @@ Bring-up
    each peer ``3L + 2T + d + (L + T) + d`` after reset. At the reset values
    (``L`` = 4,096 and ``T`` = 32,768 cycles) this is 114,688 cycles plus two
    transits, at most 122,880 cycles (205 us at 600 MHz), plus the restart
-   controller's rounding of each wait, which is at most 16 cycles a wait.
+   controller's rounding of each wait, which is at most 16 cycles a wait,
+   26 cycles for the card clear, and up to 90 cycles for every card whose
+   quarantine the peer clears before this card's.
    Each lost request or acknowledgement adds ``T``. ``CELL_LIFETIME`` must
    cover the fabric's real lifetime, or every restart bound fails.
    ``REFRESH_INTERVAL`` is set by the status load of a full chassis
