@@ -257,6 +257,9 @@ package fl_tb_pkg;
   // Line bytes per cycle at 400 Gb/s and 600 MHz
   localparam real LineBytesPerCycle = 400.0e9 / 8.0 / 600.0e6;
 
+  // Error lines printed in one run
+  localparam int ShownErrors = 20;
+
   // ==========================================================================
   // Run settings shared by every testbench model
   // ==========================================================================
@@ -345,7 +348,14 @@ package fl_tb_pkg;
     static function void fail(string reason);
       if (failed == 0) fail_reason = reason;
       failed++;
-      if (failed <= 20) $display("[%0d] error: %s", now, reason);
+      if (failed <= ShownErrors) $display("[%0d] error: %s", now, reason);
+    endfunction
+
+    // The error lines stop at ShownErrors, so the verdict gives the total
+    // and a reader of the log can tell whether every error was shown
+    static function void report_fail();
+      $display("%0d errors, %0d shown", failed, (failed < ShownErrors) ? failed : ShownErrors);
+      $display("FAIL: %s", fail_reason);
     endfunction
 
     static function int card_fic(int card);

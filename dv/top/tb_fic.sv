@@ -1365,7 +1365,7 @@ module tb_fic #(
     $display("Scoreboard: %0d packets delivered, %0d removed (%0d more ambiguous), %0d pending at the end",
              total_delivered(), sum_count(CntRemoved), sum_count(CntRemovedAmbig), sum_count(CntPending));
     if (fl_tb_cfg::failed != 0) begin
-      $display("FAIL: %s", fl_tb_cfg::fail_reason);
+      fl_tb_cfg::report_fail();
       fl_tb_exit(1);
     end
     if (total_delivered() == 0) begin
@@ -1905,7 +1905,7 @@ module tb_fic #(
       fl_tb_exit(1);
     end
     if (fl_tb_cfg::failed > 0 && fl_tb_cfg::failed >= 50) begin
-      $display("FAIL: %s", fl_tb_cfg::fail_reason);
+      fl_tb_cfg::report_fail();
       fl_tb_exit(1);
     end
   end
