@@ -2259,11 +2259,13 @@ lint        ``make lint``        A lint or style message on either build, or
                                  an RTL file not in the formatter's output.
 elab        ``make elab``        A latch, combinational loop, undriven or
                                  multiply driven net in synthesis.
-test        ``make test``        A failed test that ``dv/known_failing.list``
-                                 does not name, a unit run that passes
-                                 without printing its stimulus digest, or a
-                                 unit testbench whose seeds all print one
-                                 digest (``dv/check_digests.sh``).
+test        ``make test``        A failed test, unless
+                                 ``dv/known_failing.list`` names it and the
+                                 run ended by itself with every failure line
+                                 matching the listed pattern. A unit run
+                                 that passes without printing its stimulus
+                                 digest, or a unit testbench whose seeds all
+                                 print one digest (``dv/check_digests.sh``).
 mutants     ``make mutants-ci``  A mutant of a landed unit that its test does
                                  not kill and that is not waived.
 formal      ``make formal``      A proof or cover task that fails, times out

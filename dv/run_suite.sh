@@ -6,9 +6,11 @@
 # Usage: dv/run_suite.sh [LIST]    (default dv/tests.list)
 #
 # A list line is "unit NAME SEED [ARGS...]" or "top TEST SEED [ARGS...]".
-# A test is named NAME/SEED; dv/known_failing.list names tests (or a NAME
-# for every seed) whose failure is reported but does not fail the run
-# (KNOWN gives another list, /dev/null for none).
+# A test is named NAME/SEED. dv/known_failing.list names tests (or a NAME for
+# every seed) with the failure they are known for (KNOWN gives another list,
+# /dev/null for none). Such a run is KNOWN and does not fail the suite only
+# when it ended by itself and every failure line of its log matches the
+# listed pattern. Any other failure of the run is a FAIL.
 
 set -euo pipefail
 cd "$(dirname "$0")/.."
@@ -82,6 +84,102 @@ if [ -n "${top_failed:-}" ]; then
 fi
 
 # ----------------------------------------------------------------------------
+# Known failures
+# ----------------------------------------------------------------------------
+
+# A line of the known list is NAME/SEED (or NAME), the failure pattern in
+# double quotes (an extended regular expression), then the reason. This
+# prints the pattern of the first line naming the test, "-" for a line
+# without a pattern, and nothing when no line names it.
+known_pattern() {
+    local id=$1 name=$2 line test
+    while IFS= read -r line; do
+        [[ $line =~ ^[[:space:]]*(#|$) ]] && continue
+        test=${line%%[[:space:]]*}
+        [ "$test" = "$id" ] || [ "$test" = "$name" ] || continue
+        if [[ $line =~ ^[^[:space:]]+[[:space:]]+\"([^\"]+)\"([[:space:]]|$) ]]; then
+            printf '%s\n' "${BASH_REMATCH[1]}"
+        else
+            echo -
+        fi
+        return
+    done < "$known"
+}
+
+# Failure lines of every bench: the top-level bench's error and verdict
+# lines, the packet model's errors, the unit benches' verdicts and findings,
+# and the simulator's errors. The simulator's stop notice only follows a
+# $fatal or an assertion, which are judged by their own lines.
+failure_lines='^FAIL|^FINDING: |^\[[0-9]+\] error: |^model: error: |%Error|%Fatal'
+stop_notice='^%Error: .*: Verilog \$stop$'
+
+# Messages of make or the shell for a run that ended on a signal
+crash_lines='Segmentation fault|Aborted|Killed|Bus error|core dumped|Illegal instruction|Floating point exception|Terminated'
+
+# Judge a failed run of a listed test: prints KNOWN, or FAIL and the cause
+judge_known() {
+    local kind=$1 log=$2 status=$3 pattern=$4 failures status_line shown total
+
+    if [ "$pattern" = - ]; then
+        echo "FAIL its known-list line has no pattern"
+        return
+    fi
+    if [ "$status" -eq 124 ]; then
+        echo "FAIL timed out"
+        return
+    fi
+    if grep -qE "$crash_lines" "$log"; then
+        echo "FAIL crashed"
+        return
+    fi
+
+    # The bench's own exit code: run_bench prints it for a unit bench, and
+    # make reports it for the top-level run
+    if [ "$kind" = unit ]; then
+        status_line=$(sed -n 's/^exit code \([0-9]*\)$/\1/p' "$log" | tail -n 1)
+        status_line=${status_line:-0}
+    else
+        status_line=$(sed -n 's/^make.*\*\*\* \[.*top_run\] Error \([0-9]*\)$/\1/p' "$log" | tail -n 1)
+    fi
+    if [ "$status_line" != 0 ] && [ "$status_line" != 1 ]; then
+        echo "FAIL exit code ${status_line:-unknown}"
+        return
+    fi
+
+    failures=$(grep -E "$failure_lines" "$log" | grep -vE "$stop_notice" || true)
+    if grep -qE '%Error.*Assertion failed' <<< "$failures"; then
+        echo "FAIL assertion failed"
+        return
+    fi
+    if grep -qi watchdog <<< "$failures"; then
+        echo "FAIL watchdog"
+        return
+    fi
+
+    # The top-level bench prints its first errors and then the total
+    shown=$(grep -cE '^\[[0-9]+\] error: ' "$log" || true)
+    total=$(sed -n 's/^\([0-9]*\) errors, [0-9]* shown$/\1/p' "$log" | tail -n 1)
+    if [ "$shown" -gt 0 ] && [ -z "$total" ]; then
+        echo "FAIL no error total"
+        return
+    fi
+    if [ -n "$total" ] && [ "$shown" -lt "$total" ]; then
+        echo "FAIL $shown of $total errors shown"
+        return
+    fi
+
+    if ! grep -qE -- "$pattern" <<< "$failures"; then
+        echo "FAIL the listed failure is missing"
+        return
+    fi
+    if grep -vqE -- "$pattern" <<< "$failures"; then
+        echo "FAIL another failure: $(grep -vE -- "$pattern" <<< "$failures" | head -n 1)"
+        return
+    fi
+    echo KNOWN
+}
+
+# ----------------------------------------------------------------------------
 # Run
 # ----------------------------------------------------------------------------
 
@@ -91,7 +189,7 @@ run_one() {
     local args="$*"
     local id="$name/$seed"
     local log="$out/logs/$(printf '%03d' "$index")_${name}_$seed.log"
-    local verdict=FAIL start=$SECONDS
+    local verdict=FAIL start=$SECONDS status=1 note=
 
     local key="$kind:$name"
     [ "$kind" = top ] && key="top:"
@@ -105,24 +203,32 @@ run_one() {
         esac
         # CPU seconds of the run go beside its log for the tally
         local TIMEFORMAT='%U %S'
-        if [ "${#target[@]}" -gt 0 ] &&
+        if [ "${#target[@]}" -gt 0 ]; then
+            status=0
             { time timeout "$limit" make --no-print-directory "${target[@]}" SEED="$seed" \
-                ARGS="$args" LOG="$log.run" > "$log" 2>&1; } 2> "$log.cpu"; then
-            verdict=PASS
+                ARGS="$args" LOG="$log.run" > "$log" 2>&1; } 2> "$log.cpu" || status=$?
+            [ "$status" -eq 0 ] && verdict=PASS
         fi
     fi
 
-    if awk -v id="$id" -v name="$name" '$1 == id || $1 == name { found = 1 } END { exit !found }' \
-        <(sed -e 's/#.*//' "$known"); then
-        [ "$verdict" = PASS ] && verdict=XPASS || verdict=KNOWN
+    local pattern
+    pattern=$(known_pattern "$id" "$name")
+    if [ -n "$pattern" ]; then
+        if [ "$verdict" = PASS ]; then
+            verdict=XPASS
+        else
+            read -r verdict note < <(judge_known "$kind" "$log" "$status" "$pattern")
+            [ -n "$note" ] && note=" (listed, $note)"
+        fi
     fi
     local cpu
     cpu=$(awk '{ printf "%d", $1 + $2 }' "$log.cpu" 2>/dev/null || true)
-    printf '%-5s %-4s %-28s %4ds %5ss CPU  %s\n' "$verdict" "$kind" "$id $args" $((SECONDS - start)) "${cpu:-0}" "$log"
+    printf '%-5s %-4s %-28s %4ds %5ss CPU  %s%s\n' "$verdict" "$kind" "$id $args" $((SECONDS - start)) \
+        "${cpu:-0}" "$log" "$note"
     echo "$verdict" > "$out/results/$(printf '%03d' "$index")"
 }
-export -f run_one
-export out limit known
+export -f run_one known_pattern judge_known
+export out limit known failure_lines stop_notice crash_lines
 BROKEN_KEYS=$(printf '%s\n' "${!broken[@]}")
 export BROKEN_KEYS
 
