@@ -385,6 +385,22 @@ module fl_egq_free #(
   // Occupancy
   // ==========================================================================
 
+  // Allocations are counted a cycle late. The allocation comes straight from
+  // the intake handshake at the unit's input, and the counters' carry chains
+  // behind it left no room in the cycle; a page is freed far later than that.
+  logic  alloc_count_q;
+  port_t alloc_count_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_count_q      <= 1'b0;
+      alloc_count_port_q <= '0;
+    end else begin
+      alloc_count_q      <= alloc_valid;
+      alloc_count_port_q <= alloc_port;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occ <= '0;
@@ -392,7 +408,7 @@ module fl_egq_free #(
       for (int p = 0; p < NumPorts; p++) begin
         logic up;
         logic down;
-        up   = alloc_valid && (alloc_port == PortW'(p));
+        up   = alloc_count_q && (alloc_count_port_q == PortW'(p));
         down = stage_valid_q && (stage_port == PortW'(p));
         if (up && !down) begin
           occ.port_pages[p] <= occ.port_pages[p] + 1'b1;
@@ -400,9 +416,9 @@ module fl_egq_free #(
           occ.port_pages[p] <= occ.port_pages[p] - 1'b1;
         end
       end
-      if (alloc_valid && !stage_valid_q) begin
+      if (alloc_count_q && !stage_valid_q) begin
         occ.total_pages <= occ.total_pages + 1'b1;
-      end else if (stage_valid_q && !alloc_valid) begin
+      end else if (stage_valid_q && !alloc_count_q) begin
         occ.total_pages <= occ.total_pages - 1'b1;
       end
     end
