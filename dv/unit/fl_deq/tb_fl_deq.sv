@@ -28,7 +28,7 @@ module tb_fl_deq;
     int spare = -1;  // next page, taken when the tail filled or was sealed
     bit sealed = 0;
     count_t committed = 0;  // pages committed, partial tail counted once
-    fcc_t fcc = 0;
+    fcc_t fcc = 0;  // flow cell count of the next cell
     bit fcc_known = 0;
     // credit as seen by the design
     count_t recv = 0;
@@ -44,6 +44,7 @@ module tb_fl_deq;
     count_t st_a = 0;
     count_t st_b = 0;
     count_t st_c = 0;
+    bit restarted = 0;  // no status since the card's clear
     longint answer_due = 0;  // oldest grant or backlog still unanswered
     longint served = 0;
     // close flag of the newest grant taken, and whether its closing page went
@@ -535,7 +536,9 @@ module tb_fl_deq;
                          rd_req.voq, p));
         if (q.close && cycle - q.close_since > CloseLag && meta[p].ends_packet) q.close_done = 1;
         q.close_sent++;
-        if (q.fcc_known && rd_req.fcc != q.fcc) fail("flow cell count out of sequence");
+        if (q.fcc_known && rd_req.fcc != q.fcc)
+          fail($sformatf(
+               "VOQ %0h sent flow cell count %0d, expected %0d", rd_req.voq, rd_req.fcc, q.fcc));
         q.fcc       = rd_req.fcc + 1'b1;
         q.fcc_known = 1;
         q.sent += 1'b1;
@@ -562,6 +565,16 @@ module tb_fl_deq;
           if (e.etype != ENTRY_STATUS) fail("entry that is not a status");
           if (!all_voqs.exists(ev)) fail("status for an unknown VOQ");
           q = all_voqs[ev];
+          // section 8.5: the first status after a clear reports sent and
+          // returned of zero
+          if (q.restarted && (e.b != 0 || e.c != 0))
+            fail($sformatf(
+                 "VOQ %0h first status after the clear reports sent %0d returned %0d, expected 0 0",
+                 ev,
+                 e.b,
+                 e.c
+                 ));
+          q.restarted = 0;
           if (count_after(e.b, e.a)) fail("status with sent past demand");
           if (count_after(e.b + e.c, q.recv))
             fail($sformatf(
@@ -628,6 +641,7 @@ module tb_fl_deq;
         all_voqs[v].voq        = v;
         all_voqs[v].tail       = -1;
         all_voqs[v].answer_due = -1;
+        all_voqs[v].fcc_known  = 1;
       end
       voqs[k]        = all_voqs[v];
       voqs[k].served = 0;
@@ -732,24 +746,28 @@ module tb_fl_deq;
              cells, entries, grants_sent, seals_ok, seals_refused, cycle);
   endtask
 
-  // Takes the card down, clears its credit state on both sides, brings it up
-  task automatic clear_card(card_t c);
+  // Clears the credit state toward the card on both sides (section 8.5). A
+  // card that comes up with its clear owes a status entry for every VOQ
+  // with pages queued.
+  task automatic clear_now(card_t c, bit up);
     fl_grant_t kept[$];
-    @(negedge clk);
-    peer.up[c] = 1'b0;
-    repeat (150) @(posedge clk);
     foreach (all_voqs[v]) begin
       if (v.dst == c) begin
         voq_c q;
         q             = all_voqs[v];
         q.recv        = 0;
         q.sent        = 0;
+        q.close       = 0;
+        q.close_done  = 0;
+        q.fcc         = 0;
+        q.fcc_known   = 1;
         q.eg_granted  = 0;
         q.eg_demand   = 0;
         q.eg_sent     = 0;
         q.eg_returned = 0;
         q.eg_seen     = 0;
         q.st_seen     = 0;
+        q.restarted   = 1;
         q.answer_due  = -1;
       end
     end
@@ -762,8 +780,22 @@ module tb_fl_deq;
     @(negedge clk);
     peer.clear_valid = 1'b1;
     peer.clear_card  = c;
+    if (up) begin
+      peer.up[c] = 1'b1;
+      foreach (all_voqs[v])
+      if (v.dst == c && all_voqs[v].pages.size() > all_voqs[v].sent_index)
+        all_voqs[v].answer_due = cycle;
+    end
     @(negedge clk);
     peer.clear_valid = 1'b0;
+  endtask
+
+  // Takes the card down, clears it after the given cycles, brings it up
+  task automatic clear_card(card_t c, int down_cycles = 150);
+    @(negedge clk);
+    peer.up[c] = 1'b0;
+    repeat (down_cycles) @(posedge clk);
+    clear_now(c, 1'b0);
     repeat (150) @(posedge clk);
     @(negedge clk);
     peer.up[c] = 1'b1;
@@ -1126,12 +1158,144 @@ module tb_fl_deq;
   endtask
 
   // ==========================================================================
+  // Clears of a card
+  // ==========================================================================
+
+  // Whole pages from a page boundary, one record
+  task automatic commit_pages(int k, int pages);
+    direct_q.push_back(k);
+    direct_q.push_back(pages * PayloadWords);
+    while (direct_q.size() > 0) @(posedge clk);
+  endtask
+
+  task automatic wait_sent(string name, voq_c q, count_t target);
+    longint start;
+    start = cycle;
+    while (q.sent != target) begin
+      @(posedge clk);
+      if (cycle - start > 4000)
+        fail($sformatf("%s: VOQ %0h sent %0d of %0d cells", name, q.voq, q.sent, target));
+    end
+  endtask
+
+  // The monitor checks every cell's flow cell count against the bench's,
+  // which a clear sets to 0 (section 4.4). The sweep takes the card down a
+  // few cycles before its clear, at a varied time after a grant, so the
+  // clear finds the VOQ in a slot, loading or in the table.
+  task automatic fcc_restart_phase();
+    voq_c q;
+    directed_voqs(1, 1);
+    q = voqs[0];
+
+    // four cells, a restart of the card, then one more packet
+    commit_pages(0, 4);
+    q.eg_granted = q.recv + 4;
+    queue_grant_always(q);
+    wait_sent("fcc_restart", q, 4);
+    settle();
+    clear_card(q.voq.dst);
+    commit_pages(0, 2);
+    settle();
+    if (q.restarted || q.st_b != 0 || q.st_c != 0 || q.st_a != 2)
+      fail($sformatf(
+           "fcc_restart: status after the clear %0d %0d %0d, expected 2 0 0", q.st_a, q.st_b, q.st_c
+           ));
+    q.eg_granted = q.recv + 2;
+    queue_grant_always(q);
+    wait_sent("fcc_restart", q, 2);
+    $display("phase fcc       two cells after the restart, next count %0d", q.fcc);
+
+    for (int offset = 0; offset < 24; offset++) begin
+      if (q.pages.size() - q.sent_index < 12) commit_pages(0, 16);
+      q.eg_granted = q.recv + 8;
+      queue_grant_always(q);
+      repeat (offset) @(posedge clk);
+      clear_card(q.voq.dst, 4);
+      settle();
+      if (q.restarted) fail($sformatf("fcc_restart: offset %0d no status after the clear", offset));
+      q.eg_granted = q.recv + 2;
+      queue_grant_always(q);
+      wait_sent("fcc_restart", q, 2);
+    end
+    $display("phase fcc       24 clears near a grant, every count restarted at 0");
+    grant_pct = 60;
+    egress_on = 1;
+    drain("fcc");
+  endtask
+
+  // Section 8.5: the first status of each VOQ after the clear reports sent
+  // and returned of zero. In each round the VOQs send and return credit,
+  // the card goes down, every VOQ is refilled from empty so it owes an
+  // entry, and the card is cleared and comes up in one cycle, a swept
+  // number of cycles after the last commit.
+  task automatic clear_status_phase();
+    card_t c;
+    directed_voqs(16, 1);
+    c = voqs[0].voq.dst;
+    for (int offset = 0; offset < 16; offset++) begin
+      for (int k = 0; k < nvoqs; k++) begin
+        direct_q.push_back(k);
+        direct_q.push_back(2 * PayloadWords);
+      end
+      while (direct_q.size() > 0) @(posedge clk);
+      for (int k = 0; k < nvoqs; k++) begin
+        voq_c q;
+        q            = voqs[k];
+        q.eg_seen    = 1;
+        q.eg_granted = q.recv + count_t'(q.pages.size() - q.sent_index + 2);
+        queue_grant_always(q);
+      end
+      settle();
+      for (int k = 0; k < nvoqs; k++)
+      if (voqs[k].st_b == 0 || voqs[k].st_c == 0)
+        fail($sformatf(
+             "clear_status: VOQ %0d reported sent %0d returned %0d before the clear",
+             k,
+             voqs[k].st_b,
+             voqs[k].st_c
+             ));
+
+      @(negedge clk);
+      peer.up[c] = 1'b0;
+      repeat (150) @(posedge clk);
+      for (int k = 0; k < nvoqs; k++) begin
+        direct_q.push_back(k);
+        direct_q.push_back(10 + $urandom_range(50));
+      end
+      while (direct_q.size() > 0) @(posedge clk);
+      repeat (offset) @(posedge clk);
+      clear_now(c, 1'b1);
+      settle();
+      for (int k = 0; k < nvoqs; k++) begin
+        voq_c q;
+        q = voqs[k];
+        if (q.restarted || q.st_b != 0 || q.st_c != 0 ||
+            q.st_a != count_t'(q.pages.size() - q.sent_index))
+          fail($sformatf(
+               "clear_status: offset %0d VOQ %0d status %0d %0d %0d after the clear, expected %0d 0 0",
+               offset,
+               k,
+               q.st_a,
+               q.st_b,
+               q.st_c,
+               q.pages.size() - q.sent_index
+               ));
+      end
+    end
+    $display("phase clear     16 clears with the card up, first statuses zero");
+    grant_pct = 60;
+    egress_on = 1;
+    drain("clear_status");
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
   initial begin
-    int seed;
-    int seed_knob;
+    int    seed;
+    int    seed_knob;
+    string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     process::self().srandom(seed);
@@ -1175,6 +1339,18 @@ module tb_fl_deq;
       close_pct = 0;
       grant_pct = 60;
       drain("incast");
+      fl_tb_digest_pkg::digest_report();
+      $display("PASS");
+      $finish;
+    end
+
+    // +test=NAME runs one directed test
+    if ($value$plusargs("test=%s", test_name)) begin
+      case (test_name)
+        "fcc_restart": fcc_restart_phase();
+        "clear_status": clear_status_phase();
+        default: fail($sformatf("unknown test %s", test_name));
+      endcase
       fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
