@@ -112,9 +112,9 @@ fl_credit runs the restart handshake of every peer card and publishes
 ``peer.up``. Data cells, status entries and grants toward card ``s`` flow only
 while ``peer.up[s]`` is set, and fl_reseq drops data cells from ``s`` while it
 is clear. ``peer.clear_valid`` with ``clear_card`` tells fl_deq to zero the
-credit state of every VOQ toward that card, fl_spray to restart its sequence
-number toward it at 0 with no previous cell, and fl_reseq to empty its window
-and open packets and set its head to 0.
+credit state and flow cell count of every VOQ toward that card, fl_spray to
+restart its sequence number toward it at 0 with no previous cell, and
+fl_reseq to empty its window and open packets and set its head to 0.
 
 3 Memories
 ==========
@@ -848,7 +848,8 @@ owed flag from the update.
 Operation     Effect
 ============  ===============================================================
 Write-back    Stores a leaving slot's state. Flops updated a cycle later.
-Clear         One VOQ of a cleared card: ``recv``, ``sent``, ``spent`` zero.
+Clear         One VOQ of a cleared card: ``recv``, close flag, ``sent``,
+              ``spent`` and ``fcc`` zero.
 Seal          A seal answer for a VOQ not in a slot. If the page is still the
               tail, stores the sealed page and sets ``ready``.
 Load          Delivers the entry, the committed tail and the restart page to
@@ -926,9 +927,9 @@ output still passes one cell a cycle.
 7.8 Peer clear
 --------------
 
-``peer.clear_valid`` zeroes the credit of a slot holding a VOQ of the card
-at once and clears the card's 64 ``credit`` bits. The table is cleared one
-VOQ a cycle. Meanwhile picks for that card are held off, and so are all
+``peer.clear_valid`` zeroes the credit and the flow cell count of a slot
+holding a VOQ of the card at once, also while the slot loads, and clears the
+card's 64 ``credit`` bits. The table is cleared one VOQ a cycle. Meanwhile picks for that card are held off, and so are all
 grants. A card can come up in the cycle of its clear, and a grant of the new
 session applied before the walk reaches its VOQ would be zeroed.
 

@@ -598,27 +598,35 @@ module fl_deq #(
   ))
   else $error("seal request changed before it was taken");
 
-  // Flow cell count order per VOQ
+  // Flow cell count per VOQ, from 0 after reset and after the card's clear
   logic                    rd_taken;
   vidx_t                   rd_index;
   logic         [Voqs-1:0] fcc_seen_q;
   fl_pkg::fcc_t            fcc_last_q [Voqs];
   logic                    fcc_seen;
   fl_pkg::fcc_t            fcc_last;
+  fl_pkg::fcc_t            fcc_expect;
 
-  assign rd_taken = rd_req_valid && rd_req_ready;
-  assign rd_index = index_of(rd_req.voq);
+  assign rd_taken   = rd_req_valid && rd_req_ready;
+  assign rd_index   = index_of(rd_req.voq);
 
   // The assertion reads the indexed entries, because the simulator copies
   // every variable that a concurrent assertion names at each time step
-  assign fcc_seen = fcc_seen_q[rd_index];
-  assign fcc_last = fcc_last_q[rd_index];
+  assign fcc_seen   = fcc_seen_q[rd_index];
+  assign fcc_last   = fcc_last_q[rd_index];
+  assign fcc_expect = fcc_seen ? fl_pkg::fcc_t'(fcc_last + 1'b1) : '0;
 
+  // A cell taken in the cycle of its card's clear was decided before it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fcc_seen_q <= '0;
-    end else if (rd_taken) begin
-      fcc_seen_q[rd_index] <= 1'b1;
+    end else begin
+      if (rd_taken) begin
+        fcc_seen_q[rd_index] <= 1'b1;
+      end
+      if (peer.clear_valid && int'(peer.clear_card) < Cards) begin
+        fcc_seen_q[peer.clear_card[CardIdxW-1:0]*PerCard+:PerCard] <= '0;
+      end
     end
   end
 
@@ -629,9 +637,8 @@ module fl_deq #(
   end
 
   a_fcc_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_taken && fcc_seen |-> rd_req.fcc == fl_pkg::fcc_t'(fcc_last + 1'b1))
-  else $error("VOQ %0h sent flow cell count %0d after %0d", rd_req.voq, rd_req.fcc, fcc_last);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_taken |-> rd_req.fcc == fcc_expect)
+  else $error("VOQ %0h sent flow cell count %0d, expected %0d", rd_req.voq, rd_req.fcc, fcc_expect);
 
   a_mark_free :
   assert property (@(posedge clk) disable iff (!rst_n) mark_valid |-> !voq_busy[mark_index])

@@ -539,7 +539,7 @@ module fl_deq_slot #(
           spent_q      <= merge_clear ? '0 : load_head.spent;
           bal_q        <= merge_clear ? '0 : merge_bal;
           dpages_q     <= load_head.dpages;
-          fcc_q        <= load_head.fcc;
+          fcc_q        <= merge_clear ? '0 : load_head.fcc;
           tail_q       <= merge_tail;
           fetch_page_q <= merge_head;
           fetch_idx_q  <= load_head.dpages;
@@ -591,6 +591,7 @@ module fl_deq_slot #(
           sent_q  <= '0;
           spent_q <= '0;
           bal_q   <= '0;
+          fcc_q   <= '0;
         end
       end
     endcase

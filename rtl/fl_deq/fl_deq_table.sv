@@ -418,6 +418,7 @@ module fl_deq_table #(
         next.close = 1'b0;
         next.sent  = '0;
         next.spent = '0;
+        next.fcc   = '0;
         write      = 1'b1;
       end
       OP_SEAL: begin

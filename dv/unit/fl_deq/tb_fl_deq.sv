@@ -624,6 +624,20 @@ module tb_fl_deq;
   // Setup and phases
   // ==========================================================================
 
+  // The flow cell count starts at 0 after reset
+  task automatic place_voq(int k, fl_voq_t v);
+    if (!all_voqs.exists(v)) begin
+      all_voqs[v]            = new();
+      all_voqs[v].voq        = v;
+      all_voqs[v].tail       = -1;
+      all_voqs[v].answer_due = -1;
+      all_voqs[v].fcc_known  = 1;
+    end
+    voqs[k]        = all_voqs[v];
+    voqs[k].served = 0;
+    index_of[v]    = k;
+  endtask
+
   task automatic make_voqs(int n, int cards_used);
     index_of.delete();
     nvoqs = n;
@@ -636,16 +650,7 @@ module tb_fl_deq;
       end while (index_of.exists(
           v
       ));
-      if (!all_voqs.exists(v)) begin
-        all_voqs[v]            = new();
-        all_voqs[v].voq        = v;
-        all_voqs[v].tail       = -1;
-        all_voqs[v].answer_due = -1;
-        all_voqs[v].fcc_known  = 1;
-      end
-      voqs[k]        = all_voqs[v];
-      voqs[k].served = 0;
-      index_of[v]    = k;
+      place_voq(k, v);
     end
   endtask
 
@@ -746,11 +751,25 @@ module tb_fl_deq;
              cells, entries, grants_sent, seals_ok, seals_refused, cycle);
   endtask
 
-  // Clears the credit state toward the card on both sides (section 8.5). A
-  // card that comes up with its clear owes a status entry for every VOQ
-  // with pages queued.
+  // Clears the credit state toward the card on both sides (section 8.5). The
+  // bench's state is cleared after the edge that takes the clear, since a
+  // cell or status taken at that edge belongs to the old session. A card
+  // that comes up with its clear owes a status entry for every VOQ with
+  // pages queued.
   task automatic clear_now(card_t c, bit up);
     fl_grant_t kept[$];
+    while (grant_q.size() > 0) begin
+      fl_grant_t g;
+      g = grant_q.pop_front();
+      if (g.card != c) kept.push_back(g);
+    end
+    grant_q = kept;
+    @(negedge clk);
+    peer.clear_valid = 1'b1;
+    peer.clear_card  = c;
+    if (up) peer.up[c] = 1'b1;
+    @(negedge clk);
+    peer.clear_valid = 1'b0;
     foreach (all_voqs[v]) begin
       if (v.dst == c) begin
         voq_c q;
@@ -768,26 +787,9 @@ module tb_fl_deq;
         q.eg_seen     = 0;
         q.st_seen     = 0;
         q.restarted   = 1;
-        q.answer_due  = -1;
+        q.answer_due  = (up && q.pages.size() > q.sent_index) ? cycle : -1;
       end
     end
-    while (grant_q.size() > 0) begin
-      fl_grant_t g;
-      g = grant_q.pop_front();
-      if (g.card != c) kept.push_back(g);
-    end
-    grant_q = kept;
-    @(negedge clk);
-    peer.clear_valid = 1'b1;
-    peer.clear_card  = c;
-    if (up) begin
-      peer.up[c] = 1'b1;
-      foreach (all_voqs[v])
-      if (v.dst == c && all_voqs[v].pages.size() > all_voqs[v].sent_index)
-        all_voqs[v].answer_due = cycle;
-    end
-    @(negedge clk);
-    peer.clear_valid = 1'b0;
   endtask
 
   // Takes the card down, clears it after the given cycles, brings it up
@@ -1181,10 +1183,14 @@ module tb_fl_deq;
   // The monitor checks every cell's flow cell count against the bench's,
   // which a clear sets to 0 (section 4.4). The sweep takes the card down a
   // few cycles before its clear, at a varied time after a grant, so the
-  // clear finds the VOQ in a slot, loading or in the table.
+  // clear finds the VOQ in a slot, loading or in the table. Port 0 class 0
+  // is the first VOQ of the table's clear walk, so a slot that writes it
+  // back after the clear writes behind the walk.
   task automatic fcc_restart_phase();
     voq_c q;
     directed_voqs(1, 1);
+    index_of.delete();
+    place_voq(0, '{dst: card_t'(0), port: port_t'(0), cls: class_t'(0)});
     q = voqs[0];
 
     // four cells, a restart of the card, then one more packet
@@ -1210,7 +1216,7 @@ module tb_fl_deq;
       q.eg_granted = q.recv + 8;
       queue_grant_always(q);
       repeat (offset) @(posedge clk);
-      clear_card(q.voq.dst, 4);
+      clear_card(q.voq.dst, 2 + offset % 3);
       settle();
       if (q.restarted) fail($sformatf("fcc_restart: offset %0d no status after the clear", offset));
       q.eg_granted = q.recv + 2;
