@@ -907,8 +907,9 @@ entry through a table operation. The owed bits of VOQs not in a slot are
 scanned one destination row at a time. The next destination is chosen round
 robin a cycle before its row is read, by a search that takes a cycle of its
 own, at most every two cycles. Several triggers before an entry
-leaves give one entry with the latest counts. An entry whose card is not up is
-dropped, and when the card comes up again every backlogged VOQ toward it owes
+leaves give one entry with the latest counts. An entry whose card is not up,
+or whose card's clear has not finished (section 7.8), is dropped. When the
+card is up again with its clear finished, every backlogged VOQ toward it owes
 an entry.
 
 Entries are batched per card in four buffers of 30 entries. A buffer is
@@ -929,9 +930,19 @@ output still passes one cell a cycle.
 
 ``peer.clear_valid`` zeroes the credit and the flow cell count of a slot
 holding a VOQ of the card at once, also while the slot loads, and clears the
-card's 64 ``credit`` bits. The table is cleared one VOQ a cycle. Meanwhile picks for that card are held off, and so are all
-grants. A card can come up in the cycle of its clear, and a grant of the new
-session applied before the walk reaches its VOQ would be zeroed.
+card's 64 ``credit`` bits. The table is cleared one VOQ a cycle, and the last
+step is repeated until no status entry is queued or being formed. Meanwhile
+picks for that card are held off, and so are all grants. A card can come up
+in the cycle of its clear, and a grant of the new session applied before the
+walk reaches its VOQ would be zeroed.
+
+Status entries toward the card are dropped from the cycle of the clear until
+the walk ends, because an entry read from a VOQ that the walk has not reached
+holds the counts of the old session. No table operation forms an entry while
+the walk runs, so every entry read before the walk has left by its end. The
+backlogged VOQs of the card then owe an entry, so the first status of each
+VOQ after the clear reports ``sent`` and ``returned`` of zero, and its first
+cell carries flow cell count 0.
 
 7.9 Limits
 ----------

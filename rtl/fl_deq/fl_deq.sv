@@ -102,6 +102,8 @@ module fl_deq #(
   logic                                     clearing;
   fl_pkg::card_t                            clearing_card;
   logic                                     clear_pending;
+  logic            [Cards-1:0]              clear_hold;
+  logic                                     entries_idle;
   logic            [Cards-1:0]              dest_ok;
   logic            [Cards-1:0]              dest_elig;
   logic            [Cards-1:0][PerCard-1:0] elig;
@@ -321,7 +323,9 @@ module fl_deq #(
       .clear_pc     (clear_pc),
       .clear_written(clear_written),
       .clear_take   (clear_take),
-      .clear_pending(clear_pending)
+      .clear_pending(clear_pending),
+      .entries_idle (entries_idle),
+      .clear_hold   (clear_hold)
   );
 
   // ==========================================================================
@@ -483,7 +487,8 @@ module fl_deq #(
       .written         (voq_written),
       .entry_valid     (entry_valid),
       .entry_ready     (entry_ready),
-      .entry           (entry)
+      .entry           (entry),
+      .entries_idle    (entries_idle)
   );
 
   // A status owed when the VOQ is loaded moves into the slot. A grant flag
@@ -503,6 +508,7 @@ module fl_deq #(
       .dst_reachable   (dst_reachable),
       .clearing        (clearing),
       .clearing_card   (clearing_card),
+      .clear_hold      (clear_hold),
       .wb_op_valid     (wb_valid),
       .wb_op_index     (wb_index),
       .wb_op_data      (wb_set_data),
@@ -549,20 +555,28 @@ module fl_deq #(
   // Status cells
   // ==========================================================================
 
+  logic [fl_pkg::MaxCards-1:0] status_hold;
+
+  always_comb begin
+    status_hold            = '0;
+    status_hold[Cards-1:0] = clear_hold;
+  end
+
   fl_deq_status #(
       .CFG        (CFG),
       .ctrl_cell_t(ctrl_cell_t)
   ) u_status (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .ctrl_wait(ctrl_wait_q),
-      .peer_up  (peer.up),
-      .in_valid (entry_valid),
-      .in_ready (entry_ready),
-      .in_entry (entry),
-      .out_valid(status_cell_valid),
-      .out_ready(status_cell_ready),
-      .out_cell (status_cell)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctrl_wait (ctrl_wait_q),
+      .peer_up   (peer.up),
+      .clear_hold(status_hold),
+      .in_valid  (entry_valid),
+      .in_ready  (entry_ready),
+      .in_entry  (entry),
+      .out_valid (status_cell_valid),
+      .out_ready (status_cell_ready),
+      .out_cell  (status_cell)
   );
 
   // ==========================================================================
@@ -639,6 +653,48 @@ module fl_deq #(
   a_fcc_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) rd_taken |-> rd_req.fcc == fcc_expect)
   else $error("VOQ %0h sent flow cell count %0d, expected %0d", rd_req.voq, rd_req.fcc, fcc_expect);
+
+  // First status after reset or the card's clear: sent and returned of zero
+  // for a VOQ that no grant has reached since
+  logic  [Voqs-1:0] restarted_q;
+  vidx_t            grant_index;
+
+  assign grant_index = {grant_out.card[CardIdxW-1:0], grant_out.port, grant_out.cls};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restarted_q <= '1;
+    end else begin
+      if (status_cell_valid && status_cell_ready) begin
+        for (int i = 0; i < fl_pkg::CtrlEntries; i++) begin
+          if (i < int'(status_cell.count)) begin
+            vidx_t status_index;
+            status_index = {
+              status_cell.dst[CardIdxW-1:0], status_cell.entries[i].port, status_cell.entries[i].cls
+            };
+            if (restarted_q[status_index]) begin
+              a_restart_status_zero :
+              assert (status_cell.entries[i].b == '0 && status_cell.entries[i].c == '0)
+              else
+                $error(
+                    "VOQ %0h first status after reset or a clear reports sent %0d returned %0d",
+                    status_index,
+                    status_cell.entries[i].b,
+                    status_cell.entries[i].c
+                );
+            end
+            restarted_q[status_index] <= 1'b0;
+          end
+        end
+      end
+      if (grant_take) begin
+        restarted_q[grant_index] <= 1'b0;
+      end
+      if (peer.clear_valid && int'(peer.clear_card) < Cards) begin
+        restarted_q[peer.clear_card[CardIdxW-1:0]*PerCard+:PerCard] <= '1;
+      end
+    end
+  end
 
   a_mark_free :
   assert property (@(posedge clk) disable iff (!rst_n) mark_valid |-> !voq_busy[mark_index])

@@ -17,6 +17,7 @@ module fl_deq_flags #(
     input  logic             [fl_pkg::MaxCards-1:0]              dst_reachable,
     input  logic                                                 clearing,
     input  fl_pkg::card_t                                        clearing_card,
+    input  logic             [           Cards-1:0]              clear_hold,
     // write-back
     input  logic                                                 wb_op_valid,
     input  logic             [         VoqIdxW-1:0]              wb_op_index,
@@ -92,7 +93,8 @@ module fl_deq_flags #(
   // ==========================================================================
 
   logic [Cards-1:0] dest_elig_q;
-  logic [Cards-1:0] up_q;
+  logic [Cards-1:0] status_up;
+  logic [Cards-1:0] status_up_q;
   logic [Cards-1:0] link_ok_q;
 
   // Card state from the ports is registered before any decision uses it. A
@@ -108,14 +110,17 @@ module fl_deq_flags #(
 
   assign dest_elig = dest_elig_q;
 
+  // A card takes status entries once it is up and its clear has finished
+  assign status_up = peer.up[Cards-1:0] & ~clear_hold;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dest_elig_q <= '0;
-      up_q        <= '0;
+      status_up_q <= '0;
       link_ok_q   <= '0;
     end else begin
-      up_q      <= peer.up[Cards-1:0];
-      link_ok_q <= peer.up[Cards-1:0] & dst_reachable[Cards-1:0];
+      status_up_q <= status_up;
+      link_ok_q   <= peer.up[Cards-1:0] & dst_reachable[Cards-1:0];
       for (int d = 0; d < Cards; d++) begin
         dest_elig_q[d] <= dest_ok[d] && (elig[d] != '0);
       end
@@ -217,9 +222,10 @@ module fl_deq_flags #(
       if (sweep) begin
         owed_q <= owed_q | data_q;
       end
-      // entries dropped while a card was down are owed again when it comes up
+      // entries dropped while a card was down or being cleared are owed
+      // again when it takes status entries
       for (int d = 0; d < Cards; d++) begin
-        if (peer.up[d] && !up_q[d]) begin
+        if (status_up[d] && !status_up_q[d]) begin
           owed_q[d*PerCard+:PerCard] <= owed_q[d*PerCard+:PerCard] | data_q[d*PerCard+:PerCard];
         end
       end

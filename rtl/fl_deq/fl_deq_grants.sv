@@ -33,7 +33,10 @@ module fl_deq_grants #(
     output logic             [    PcW-1:0] clear_pc,
     output logic                           clear_written,
     input  logic                           clear_take,
-    output logic                           clear_pending
+    output logic                           clear_pending,
+    // status entries toward a card are held from its clear to the walk's end
+    input  logic                           entries_idle,
+    output logic             [  Cards-1:0] clear_hold
 );
 
   // ==========================================================================
@@ -146,6 +149,13 @@ module fl_deq_grants #(
       .count    ()
   );
 
+  // The walk repeats its last step until no status entry is queued or being
+  // formed. No entry is formed while the walk runs, so every entry read
+  // before the walk has then left, and none is taken after the hold ends.
+  logic walk_end;
+
+  assign walk_end = clearing_q && clear_take && clear_pc_q == '1 && entries_idle;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clearing_q <= 1'b0;
@@ -153,11 +163,10 @@ module fl_deq_grants #(
     end else if (!clearing_q) begin
       clearing_q <= clear_queue_valid;
       clear_pc_q <= '0;
-    end else if (clear_take) begin
+    end else if (walk_end) begin
+      clearing_q <= 1'b0;
+    end else if (clear_take && clear_pc_q != '1) begin
       clear_pc_q <= clear_pc_q + 1'b1;
-      if (clear_pc_q == '1) begin
-        clearing_q <= 1'b0;
-      end
     end
   end
 
@@ -177,7 +186,7 @@ module fl_deq_grants #(
     walk_next = {clearing_card_q[CardIdxW-1:0], clear_pc_q};
     if (!clearing_q) begin
       walk_next = {clear_queue_card[CardIdxW-1:0], PcW'(0)};
-    end else if (clear_take) begin
+    end else if (clear_take && clear_pc_q != '1) begin
       walk_next = {clearing_card_q[CardIdxW-1:0], clear_pc_q + 1'b1};
     end
   end
@@ -191,6 +200,38 @@ module fl_deq_grants #(
   assign clearing_card = clearing_card_q;
   assign clear_pc      = clear_pc_q;
   assign clear_pending = clear_queue_valid;
+
+  // ==========================================================================
+  // Status hold per card, from the clear to the end of its walk
+  // ==========================================================================
+
+  // A card may come up with its clear, while its table entries still hold
+  // the old session. The hold covers the cycle of the clear itself, and a
+  // clear in the cycle its card's earlier walk ends keeps the hold.
+  logic [Cards-1:0] clear_hold_q;
+  logic [Cards-1:0] clear_now;
+
+  always_comb begin
+    clear_now = '0;
+    if (peer.clear_valid && int'(peer.clear_card) < Cards) begin
+      clear_now[peer.clear_card[CardIdxW-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_hold_q <= '0;
+    end else begin
+      if (walk_end) begin
+        clear_hold_q[clearing_card_q[CardIdxW-1:0]] <= 1'b0;
+      end
+      if (clear_now != '0) begin
+        clear_hold_q[peer.clear_card[CardIdxW-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  assign clear_hold = clear_hold_q | clear_now;
 
   // ==========================================================================
   // Assertions

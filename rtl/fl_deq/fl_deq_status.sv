@@ -13,6 +13,7 @@ module fl_deq_status #(
     input  logic                                           rst_n,
     input  logic                    [                15:0] ctrl_wait,
     input  logic                    [fl_pkg::MaxCards-1:0] peer_up,
+    input  logic                    [fl_pkg::MaxCards-1:0] clear_hold,
     input  logic                                           in_valid,
     output logic                                           in_ready,
     input  fl_deq_pkg::deq_status_t                        in_entry,
@@ -87,11 +88,13 @@ module fl_deq_status #(
     end
   end
 
-  // Entries toward a card that is not up are dropped here. A card has one
-  // buffer at a time, so its cells leave in the order their entries came.
-  // The drop uses the card state of the previous cycle, to keep the port off
-  // the queue handshake. An entry taken for a card that has just gone down
-  // lands in a buffer that the live state frees at once.
+  // Entries toward a card that is not up are dropped here, and so are those
+  // toward a card whose clear has not finished, since they may hold counts
+  // of the old session. A card has one buffer at a time, so its cells leave
+  // in the order their entries came. The drop uses the card state of the
+  // previous cycle, to keep the port off the queue handshake. An entry taken
+  // for a card that has just gone down lands in a buffer that the live state
+  // frees at once.
   assign room       = (hit_any || free_any) && queued == '0;
   assign drop       = in_valid && !up_q[in_entry.dst];
   assign in_ready   = room || !up_q[in_entry.dst];
@@ -166,7 +169,7 @@ module fl_deq_status #(
         age_q[b]   <= '0;
       end
     end else begin
-      up_q <= peer_up;
+      up_q <= peer_up & ~clear_hold;
       if (out_free) begin
         out_valid_q <= present;
       end

@@ -91,7 +91,8 @@ module fl_deq_table #(
     // status entries
     output logic                                    entry_valid,
     input  logic                                    entry_ready,
-    output fl_deq_pkg::deq_status_t                 entry
+    output fl_deq_pkg::deq_status_t                 entry,
+    output logic                                    entries_idle
 );
 
   import fl_deq_pkg::deq_head_t;
@@ -538,6 +539,7 @@ module fl_deq_table #(
   assign entry_in.entry.c = s2_raw_q.spent - s2_raw_q.sent;
 
   assign stat_in_flight = 2'(s1_valid_q && (s1_q.kind inside {OP_STAT, OP_SCAN})) + 2'(s2_stat_q);
+  assign entries_idle = entry_count == '0 && stat_in_flight == '0;
 
   logic entry_in_ready;
 
