@@ -565,8 +565,8 @@ module tb_fl_deq;
           if (e.etype != ENTRY_STATUS) fail("entry that is not a status");
           if (!all_voqs.exists(ev)) fail("status for an unknown VOQ");
           q = all_voqs[ev];
-          // section 8.5: the first status after a clear reports sent and
-          // returned of zero
+          // the first status after a clear reports sent and returned of zero
+          // (interface specification, section 8.5)
           if (q.restarted && (e.b != 0 || e.c != 0))
             fail($sformatf(
                  "VOQ %0h first status after the clear reports sent %0d returned %0d, expected 0 0",
@@ -751,11 +751,11 @@ module tb_fl_deq;
              cells, entries, grants_sent, seals_ok, seals_refused, cycle);
   endtask
 
-  // Clears the credit state toward the card on both sides (section 8.5). The
-  // bench's state is cleared after the edge that takes the clear, since a
-  // cell or status taken at that edge belongs to the old session. A card
-  // that comes up with its clear owes a status entry for every VOQ with
-  // pages queued.
+  // Clears the credit state toward the card on both sides (interface
+  // specification, section 8.5). The bench's state is cleared after the edge
+  // that takes the clear, since a cell or status taken at that edge belongs
+  // to the old session. A card that comes up with its clear owes a status
+  // entry for every VOQ with pages queued.
   task automatic clear_now(card_t c, bit up);
     fl_grant_t kept[$];
     while (grant_q.size() > 0) begin
@@ -1181,9 +1181,10 @@ module tb_fl_deq;
   endtask
 
   // The monitor checks every cell's flow cell count against the bench's,
-  // which a clear sets to 0 (section 4.4). The sweep takes the card down a
-  // few cycles before its clear, at a varied time after a grant, so the
-  // clear finds the VOQ in a slot, loading or in the table. Port 0 class 0
+  // which a clear sets to 0 (interface specification, section 4.4). The
+  // sweep takes the card down two to four cycles before its clear, at a
+  // varied time after a grant, so the clear finds the VOQ in a slot, loading
+  // or in the table. Port 0 class 0
   // is the first VOQ of the table's clear walk, so a slot that writes it
   // back after the clear writes behind the walk.
   task automatic fcc_restart_phase();
@@ -1229,8 +1230,8 @@ module tb_fl_deq;
     drain("fcc");
   endtask
 
-  // Section 8.5: the first status of each VOQ after the clear reports sent
-  // and returned of zero. In each round the VOQs send and return credit,
+  // The first status of each VOQ after the clear reports sent and returned
+  // of zero (interface specification, section 8.5). In each round the VOQs send and return credit,
   // the card goes down, every VOQ is refilled from empty so it owes an
   // entry, and the card is cleared and comes up in one cycle, a swept
   // number of cycles after the last commit.
