@@ -1826,6 +1826,23 @@ void fl_model_session_restart(int src_fic, int dst_fic) {
   }
 }
 
+/* The flow cell counts of the source's VOQs toward dst start again at 0
+   when their sent is cleared. Every cell of the old session has reached the
+   fabric by then, so a gap still open is one no cell will fill. */
+void fl_model_count_restart(int src_fic, int dst_fic) {
+  int src = g_card_of[src_fic & 7];
+  int dst = g_card_of[dst_fic & 7];
+  int port, cls;
+  for (port = 0; port < 8; port++)
+    for (cls = 0; cls < 8; cls++) {
+      fl_flow_t *f = g_flows[fl_key(src, dst, port, cls)];
+      if (!f) continue;
+      while (f->nheld > 0) fl_skip_gap(f);
+      f->expect_fcc = 0;
+      f->hold_fcc   = 0;
+    }
+}
+
 /* ==========================================================================
  * Scoreboard
  * ========================================================================== */

@@ -75,6 +75,10 @@ package fl_tb_pkg;
     input int src_fic,
     input int dst_fic
   );
+  import "DPI-C" function void fl_model_count_restart(
+    input int src_fic,
+    input int dst_fic
+  );
   import "DPI-C" function void fl_model_flush();
   import "DPI-C" function int fl_model_outstanding();
   import "DPI-C" function void fl_model_set_adm(
