@@ -87,6 +87,7 @@ module fl_tb_fabric #(
   longint      marked_start [FICS];
   longint      marked_done  [FICS];
   bit          trace_cells;
+  bit          trace_sessions;
 
   // Newest lost sequence number per card pair that no later cell has passed
   // yet, and the times of the last data cell out and the last hole shown
@@ -143,6 +144,7 @@ module fl_tb_fabric #(
   task automatic setup();
     int order[Planes];
     trace_cells = $test$plusargs("trace_cells");
+    trace_sessions = $test$plusargs("trace_sessions");
     for (int l = 0; l < Planes; l++) order[l] = l;
     for (int l = Planes - 1; l > 0; l--) begin
       int j = $urandom_range(l, 0);
@@ -743,6 +745,259 @@ module fl_tb_fabric #(
   endfunction
 
   // ==========================================================================
+  // Counts of each VOQ session
+  // ==========================================================================
+
+  // A session of FIC s toward FIC d starts at the reset of s and at each
+  // acknowledgement that s sends d at the end of a quarantine, because the
+  // clear that goes with it zeroes the counts of s's VOQs toward d and its
+  // sequence number. An acknowledgement within 2L + T of the one before
+  // answers a repeated request and clears nothing. The statuses the clear
+  // owes may leave on other links ahead of the acknowledgement, so those
+  // that entered a plane up to AckGrace cycles before it count for the new
+  // session. The quarantine ahead of the clear leaves no status of the old
+  // session that late. A data cell numbered 0 that names no earlier cell,
+  // in a session that has already carried data, starts a session whose
+  // acknowledgement never reached a plane (a card that was taken down).
+  //
+  // Per VOQ, every data cell's flow cell count must be the number of data
+  // cells before it in the session, taken in sequence-number order, and
+  // every status must report no more sent and returned than the session
+  // has granted. The first status of the session must report sent and
+  // returned of zero.
+  localparam int AckGrace = 256;
+  localparam int WindowSlack = 64;
+  localparam int SkipSpan = 2048;
+  localparam int CountMask = 18'h3FFFF;
+  localparam int ShownPerSession = 8;
+
+  typedef struct {
+    bit [63:0] word;
+    longint    t_in;
+  } status_t;
+
+  typedef struct {
+    int        seq;
+    bit [29:0] rec;
+    longint    t_in;
+  } stray_t;
+
+  longint      restart_window;
+  longint      ack_last     [FICS][FICS];
+  int          next_seq     [FICS][FICS];
+  int          pending      [FICS][FICS];
+  // valid, flow, count, then the prev fields: valid, flow, count
+  bit  [29:0]  pending_rec  [FICS][FICS][16384];
+  int          cells_before [FICS][FICS][64];
+  bit          cells_known  [FICS][FICS][64];
+  bit          status_owed  [FICS][FICS][64];
+  int          voq_granted  [FICS][FICS][64];
+  int          count_errors [FICS][FICS];
+  status_t     recent       [FICS][FICS][$];
+  stray_t      stray        [FICS][FICS][$];
+  int          ack_sessions [FICS][FICS];
+  int          firsts_of    [FICS][FICS];
+  int          first_cells  [FICS][FICS];
+  int          voq_sessions;
+  int          counts_checked;
+  int          counts_wrong;
+  int          statuses_checked;
+  int          firsts_checked;
+  int          numbers_passed;
+
+  function automatic bit count_newer(int a, int b);
+    int ahead = (a - b) & CountMask;
+    return ahead >= 1 && ahead < (CountMask + 1) / 2;
+  endfunction
+
+  // The VOQs keep their owed first status and their grants when the
+  // session's start was not seen
+  function automatic void voq_start(int s, int d, bit seen);
+    voq_flush(s, d);
+    next_seq[s][d] = 0;
+    count_errors[s][d] = 0;
+    for (int k = 0; k < 64; k++) begin
+      cells_before[s][d][k] = 0;
+      cells_known[s][d][k]  = 1'b1;
+      if (seen) begin
+        status_owed[s][d][k] = 1'b1;
+        voq_granted[s][d][k] = 0;
+      end
+    end
+    voq_sessions++;
+  endfunction
+
+  // The model's flow counts start again with the session. Cells of a new
+  // session whose start was not seen may reach a plane ahead of its number
+  // 0, and those kept aside are taken into it.
+  function automatic void voq_restart(int s, int d, bit seen);
+    voq_start(s, d, seen);
+    fl_model_count_restart(s, d);
+    if (!seen)
+      foreach (stray[s][d][i])
+        if (stray[s][d][i].t_in >= fl_tb_cfg::now - FreshWait && !pending_rec[s][d][stray[s][d][i].seq][29]) begin
+          pending_rec[s][d][stray[s][d][i].seq] = stray[s][d][i].rec;
+          pending[s][d]++;
+        end
+    stray[s][d].delete();
+  endfunction
+
+  function automatic void voq_reset(int s);
+    for (int d = 0; d < fl_tb_cfg::fics; d++) begin
+      voq_start(s, d, 1'b1);
+      ack_last[s][d] = -1;
+      recent[s][d].delete();
+      stray[s][d].delete();
+    end
+  endfunction
+
+  function automatic void voq_count(int s, int d, int seq, bit [5:0] flow, bit [7:0] fcc, string how);
+    string text;
+    if (!cells_known[s][d][flow]) begin
+      cells_before[s][d][flow] = int'(fcc) + 1;
+      cells_known[s][d][flow]  = 1'b1;
+      return;
+    end
+    counts_checked++;
+    if (cells_before[s][d][flow] == 0) first_cells[s][d]++;
+    if (fcc != cells_before[s][d][flow][7:0]) begin
+      // one failure a session, the rest are shown and counted
+      text = $sformatf("FIC %0d data cell seq %0d%s toward FIC %0d, VOQ p%0d c%0d: flow cell count %0d, but %0d cells of the VOQ went before it in the session",
+                       s, seq, how, d, flow[2:0], flow[5:3], fcc, cells_before[s][d][flow]);
+      counts_wrong++;
+      if (count_errors[s][d] == 0) fl_tb_cfg::fail(text);
+      else if (count_errors[s][d] < ShownPerSession) $display("[%0d] also: %s", fl_tb_cfg::now, text);
+      count_errors[s][d]++;
+      cells_before[s][d][flow] = int'(fcc);
+    end
+    cells_before[s][d][flow]++;
+  endfunction
+
+  // A number that no plane took belongs to a cell discarded as unreachable,
+  // which the next cell's prev fields still name
+  function automatic void voq_next(int s, int d);
+    int        seq = next_seq[s][d];
+    bit [29:0] rec = pending_rec[s][d][seq];
+    bit [29:0] after = pending_rec[s][d][(seq+1)&16'h3FFF];
+    if (rec[29]) begin
+      pending_rec[s][d][seq] = '0;
+      pending[s][d]--;
+      voq_count(s, d, seq, rec[28:23], rec[22:15], "");
+    end else if (after[29] && after[14]) begin
+      numbers_passed++;
+      voq_count(s, d, seq, after[13:8], after[7:0], " (named by the next cell)");
+    end else begin
+      numbers_passed++;
+      for (int k = 0; k < 64; k++) cells_known[s][d][k] = 1'b0;
+    end
+    next_seq[s][d] = (seq + 1) & 16'h3FFF;
+  endfunction
+
+  function automatic void voq_flush(int s, int d);
+    for (int k = 0; k < 16384 && pending[s][d] > 0; k++) voq_next(s, d);
+  endfunction
+
+  // A low number far from the session's next one is kept aside, as the
+  // first cells of a session whose acknowledgement was not seen
+  function automatic void voq_data(int s, bit [2047:0] cell_bits);
+    int        d = fl_tb_cfg::card_fic(int'(cell_bits[15:9]));
+    int        seq = int'(cell_bits[29:16]);
+    int        ahead;
+    bit [29:0] rec;
+    stray_t    early;
+    if (d < 0) return;
+    if (seq == 0 && !cell_bits[68] && !cell_bits[79] && next_seq[s][d] != 0) begin
+      $display("[%0d] fabric: FIC %0d numbers its cells toward FIC %0d from 0 again, no acknowledgement was seen",
+               fl_tb_cfg::now, s, d);
+      voq_restart(s, d, 1'b0);
+    end
+    rec = {1'b1, cell_bits[35:30], cell_bits[43:36], cell_bits[68], cell_bits[59:54], cell_bits[67:60]};
+    ahead = (seq - next_seq[s][d]) & 16'h3FFF;
+    if (ahead >= SkipSpan && seq < FreshSpan) begin
+      early.seq  = seq;
+      early.rec  = rec;
+      early.t_in = fl_tb_cfg::now;
+      stray[s][d].push_back(early);
+      while (stray[s][d].size() > FreshSpan) void'(stray[s][d].pop_front());
+      return;
+    end
+    if (ahead >= 8192 || pending_rec[s][d][seq][29]) return;
+    pending_rec[s][d][seq] = rec;
+    pending[s][d]++;
+    while (pending[s][d] > 0 && (pending_rec[s][d][next_seq[s][d]][29] ||
+           (((seq - next_seq[s][d]) & 16'h3FFF) >= SkipSpan && ((seq - next_seq[s][d]) & 16'h3FFF) < 8192)))
+      voq_next(s, d);
+  endfunction
+
+  function automatic void voq_status(int s, int d, bit [63:0] word);
+    int  flow = int'(word[9:4]);
+    int  demand = int'(word[27:10]);
+    int  sent = int'(word[45:28]);
+    int  returned = int'(word[63:46]);
+    bit  wrong = 1'b0;
+    statuses_checked++;
+    if (trace_sessions && status_owed[s][d][flow])
+      $display("[%0d] fabric: FIC %0d first status of p%0d c%0d toward FIC %0d: demand %0d sent %0d returned %0d",
+               fl_tb_cfg::now, s, flow % 8, flow / 8, d, demand, sent, returned);
+    if (status_owed[s][d][flow]) begin
+      status_owed[s][d][flow] = 1'b0;
+      firsts_checked++;
+      firsts_of[s][d]++;
+      if (sent != 0 || returned != 0) begin
+        wrong = 1'b1;
+        fl_tb_cfg::fail($sformatf("FIC %0d first status of VOQ p%0d c%0d toward FIC %0d after its clear: demand %0d sent %0d returned %0d, not sent 0 and returned 0",
+                                  s, flow % 8, flow / 8, d, demand, sent, returned));
+      end
+    end
+    if (!wrong && count_newer((sent + returned) & CountMask, voq_granted[s][d][flow]))
+      fl_tb_cfg::fail($sformatf("FIC %0d status of VOQ p%0d c%0d toward FIC %0d: sent %0d returned %0d, but the session granted only %0d",
+                                s, flow % 8, flow / 8, d, sent, returned, voq_granted[s][d][flow]));
+  endfunction
+
+  function automatic void voq_ack(int s, int d);
+    bit clears = ack_last[s][d] < 0 || fl_tb_cfg::now - ack_last[s][d] > restart_window + WindowSlack;
+    if (trace_sessions)
+      $display("[%0d] fabric: FIC %0d acknowledges FIC %0d (%s)", fl_tb_cfg::now, s, d,
+               clears ? "new session" : $sformatf("repeat, %0d cycles after the last", fl_tb_cfg::now - ack_last[s][d]));
+    ack_last[s][d] = fl_tb_cfg::now;
+    if (!clears) return;
+    voq_restart(s, d, 1'b1);
+    ack_sessions[s][d]++;
+    foreach (recent[s][d][i]) if (recent[s][d][i].t_in >= fl_tb_cfg::now - AckGrace) voq_status(s, d, recent[s][d][i].word);
+  endfunction
+
+  function automatic void voq_ctrl(int s, bit [2047:0] cell_bits);
+    int d = fl_tb_cfg::card_fic(int'(cell_bits[15:9]));
+    if (d < 0) return;
+    if (cell_bits[71:70] == 2'd2) voq_ack(s, d);
+    while (recent[s][d].size() > 0 && recent[s][d][0].t_in < fl_tb_cfg::now - AckGrace) void'(recent[s][d].pop_front());
+    for (int e = 0; e < int'(cell_bits[53:49]) && e < 30; e++) begin
+      status_t entry;
+      entry.word = cell_bits[96+64*e+:64];
+      entry.t_in = fl_tb_cfg::now;
+      if (entry.word[3:0] != 4'd1) continue;
+      recent[s][d].push_back(entry);
+      voq_status(s, d, entry.word);
+    end
+  endfunction
+
+  // Grant entries delivered to FIC s from FIC d
+  function automatic void voq_grants(int s, held_t h);
+    int d = h.src;
+    for (int e = 0; e < int'(h.cell_bits[53:49]) && e < 30; e++) begin
+      bit [63:0] word = h.cell_bits[96+64*e+:64];
+      int        flow = int'(word[9:4]);
+      if (word[3:0] == 4'd2 && count_newer(int'(word[27:10]), voq_granted[s][d][flow]))
+        voq_granted[s][d][flow] = int'(word[27:10]);
+    end
+  endfunction
+
+  // Cells still waiting for an earlier number at the end of a run
+  function automatic void voq_close();
+    for (int s = 0; s < fl_tb_cfg::fics; s++) for (int d = 0; d < fl_tb_cfg::fics; d++) voq_flush(s, d);
+  endfunction
+
+  // ==========================================================================
   // One lost cell chosen by its sequence number
   // ==========================================================================
 
@@ -784,6 +1039,7 @@ module fl_tb_fabric #(
     if (ctype == 2) begin
       ctrl_cells_from[f]++;
       session_ctrl_in(f, cell_bits);
+      voq_ctrl(f, cell_bits);
       if (fl_model_ctrl_in(f, cell_bits, fl_tb_cfg::now) != 0) cov_voq_empty_credit++;
     end
     if (ctype == 1) begin
@@ -791,6 +1047,7 @@ module fl_tb_fabric #(
         $display("[%0d] in l%0d f%0d to %0d seq %0d fcc %0d p%0d c%0d fill %0d off %0d", fl_tb_cfg::now, l, f,
                  cell_bits[15:9], cell_bits[29:16], cell_bits[43:36], cell_bits[32:30], cell_bits[35:33],
                  cell_bits[53:49], cell_bits[48:44]);
+      voq_data(f, cell_bits);
       h.id = fl_model_cell_in(l, f, cell_bits, fl_tb_cfg::now);
       session_data(f, cell_bits);
       data_cells_in++;
@@ -880,7 +1137,10 @@ module fl_tb_fabric #(
         ctype = h.ctype;
         id    = h.id;
         found = 1'b1;
-        if (ctype == 2) session_grants(g, h);
+        if (ctype == 2) begin
+          session_grants(g, h);
+          voq_grants(g, h);
+        end
         if (h.late) late_out(g, h);
       end
     end
@@ -953,6 +1213,7 @@ module fl_tb_fabric #(
       $display("[%0d] fabric: FIC %0d data cell seq %0d to card %0d cut off on link %0d, first beat taken at this edge",
                fl_tb_cfg::now, f, header[29:16], header[15:9], l);
     name_record(f, {1792'd0, header[255:0]});
+    if (page_left) voq_data(f, {1792'd0, header[255:0]});
     lost_cells[LossLinkDown]++;
     if (page_left) fl_model_cell_cut(f, header);
     fl_model_seq_cut(header);
@@ -1052,6 +1313,30 @@ module fl_tb_fabric #(
           session_sent[s][d][k]    = 0;
         end
       end
+    restart_window   = 0;
+    voq_sessions     = 0;
+    counts_checked   = 0;
+    counts_wrong     = 0;
+    statuses_checked = 0;
+    firsts_checked   = 0;
+    numbers_passed   = 0;
+    for (int s = 0; s < FICS; s++)
+      for (int d = 0; d < FICS; d++) begin
+        ack_last[s][d]     = -1;
+        next_seq[s][d]     = 0;
+        pending[s][d]      = 0;
+        count_errors[s][d] = 0;
+        ack_sessions[s][d] = 0;
+        firsts_of[s][d]    = 0;
+        first_cells[s][d]  = 0;
+        for (int q = 0; q < 16384; q++) pending_rec[s][d][q] = '0;
+        for (int k = 0; k < 64; k++) begin
+          cells_before[s][d][k] = 0;
+          cells_known[s][d][k]  = 1'b1;
+          status_owed[s][d][k]  = 1'b1;
+          voq_granted[s][d][k]  = 0;
+        end
+      end
     last_data_out = 0;
     last_visible  = 0;
     for (int c = 0; c < 128; c++) data_cells_to[c] = 0;
@@ -1094,6 +1379,7 @@ module fl_tb_fabric #(
       if (!fic_rst_n[f] && !in_reset[f]) begin
         name_reset(f);
         session_reset(f);
+        voq_reset(f);
       end
       in_reset[f] = !fic_rst_n[f];
       for (int l = 0; l < Planes; l++) begin

@@ -863,6 +863,13 @@ module tb_fic #(
     if (u_fabric.data_cells_in > 16 && (u_fabric.names_checked[1] == 0 || u_fabric.names_checked[2] == 0))
       fl_tb_cfg::fail("no prev or prev2 field was compared with the data cell it names");
 
+    u_fabric.voq_close();
+    $display("VOQ sessions: %0d started, %0d flow cell counts compared (%0d wrong), %0d statuses checked, %0d of them the first of their VOQ's session, %0d numbers no plane took",
+             u_fabric.voq_sessions, u_fabric.counts_checked, u_fabric.counts_wrong, u_fabric.statuses_checked,
+             u_fabric.firsts_checked, u_fabric.numbers_passed);
+    if (u_fabric.data_cells_in > 16 && (u_fabric.counts_checked == 0 || u_fabric.firsts_checked == 0))
+      fl_tb_cfg::fail("no flow cell count or first status of a session was checked");
+
     $display("Drops and counters (design against model):");
     for (int f = 0; f < fl_tb_cfg::fics; f++) begin
       int adm_total = 0;
@@ -1265,6 +1272,7 @@ module tb_fic #(
     fl_model_init(fl_tb_cfg::fics, 8000);
     for (int f = 0; f < fl_tb_cfg::fics; f++) fl_model_set_card(f, fl_tb_cfg::cards[f]);
     u_fabric.setup();
+    u_fabric.restart_window = 2 * lifetime_cycles() + refresh_cycles();
     fl_tb_cfg::window_start = fl_tb_cfg::warmup;
     fl_tb_cfg::window_end   = fl_tb_cfg::cycles;
     $display("test %s seed %0d fics %0d load %0.3f sizes %0d:%0d (%0d listed) cycles %0d warmup %0d",
@@ -1830,8 +1838,12 @@ module tb_fic #(
              fl_tb_cfg::now, card, lost_at, clear_at);
     u_fabric.late_hold(1, 0, 0, clear_at - 1200, clear_at + 200, clear_at + 400, clear_at + 32);
 
+    // FIC 0 has cleared its VOQs toward card 1 by now and sends the card
+    // nothing until the card acknowledges its request. No plane takes the
+    // acknowledgement that goes with the clear, since none reaches the card.
     while (fl_tb_cfg::now < fl_tb_cfg::reach_until) @(negedge clk);
     fl_model_session_restart(0, 1);
+    u_fabric.voq_restart(0, 1, 1'b1);
     for (int l = 0; l < Links; l++) u_fabric.reach_map[l][card] = 1'b1;
     $display("[%0d] fabric: every plane reaches card %0d again", fl_tb_cfg::now, card);
   endtask
