@@ -61,7 +61,7 @@ module fl_tb_source #(
     if (fl_tb_cfg::pair_fcc >= 0) return script_due();
     if (fl_tb_cfg::packets > 0 && gen_count >= fl_tb_cfg::packets) return 1'b0;
     if (fl_tb_cfg::test == "incast") return FIC >= 1 && FIC <= fl_tb_cfg::sources;
-    if (fl_tb_cfg::test == "late_grant_down") return FIC == 0;
+    if (fl_tb_cfg::test == "late_grant_down" || fl_tb_cfg::test == "peer_restart") return FIC == 0;
     return 1'b1;
   endfunction
 

@@ -698,6 +698,18 @@ module tb_fic #(
         fl_tb_cfg::cycles = 61000;
         parse_sizes("64:1500");
       end
+      // FIC 0 sends every packet to card 1, so each of its VOQs toward the
+      // card stays backlogged, and card 1 is reset alone six times
+      "peer_restart": begin
+        fl_tb_cfg::reset_fic = 1;
+        fl_tb_cfg::fixed_dst = 1;
+        fl_tb_cfg::slow_plane = 5;
+        fl_tb_cfg::slow_delay = 800;
+        fl_tb_cfg::hole_timeout = 2000;
+        fl_tb_cfg::load = 0.5;
+        fl_tb_cfg::cycles = 250000;
+        parse_sizes("64:1500");
+      end
       "bringup": begin
         fl_tb_cfg::bringup_check = 1;
         fl_tb_cfg::load = 0.2;
@@ -1317,12 +1329,16 @@ module tb_fic #(
       late_grant_down();
     join_none
     if (fl_tb_cfg::test == "late_grant_restart" || fl_tb_cfg::test == "late_grant_reset") late_grant_reset();
+    if (fl_tb_cfg::test == "peer_restart") fork
+      peer_restarts();
+    join_none
 
     // traffic
     while (fl_tb_cfg::now < fl_tb_cfg::cycles) begin
       @(negedge clk);
       if (fl_tb_cfg::test == "voq_deep" && fl_tb_cfg::now % 1000 == 0 && deep_enough()) break;
       if (wrap_passed()) break;
+      if (restarts_ended()) break;
       if (fl_tb_cfg::now == fl_tb_cfg::warmup && fl_tb_cfg::warmup > 0)
         for (int f = 0; f < fl_tb_cfg::fics; f++) begin
           apb_write(f, RegPeakReseq, 0);
@@ -1367,6 +1383,7 @@ module tb_fic #(
     if (fl_tb_cfg::irq_trials > 0) irq_sweep(fl_tb_cfg::fics - 1);
     if (fl_tb_cfg::bringup_check != 0) check_bringup();
     if (u_fabric.late_form >= 0) check_late();
+    if (fl_tb_cfg::test == "peer_restart") check_restarts();
     if (fl_tb_cfg::test == "wrap_hole") check_wrap();
     if (fl_model_errors() > 0) fl_tb_cfg::fail($sformatf("scoreboard: %s", fl_model_first_error()));
     fl_tb_cover::report();
@@ -1870,6 +1887,54 @@ module tb_fic #(
       $display("  FIC 1 %-22s %10d, %0d before card 1 was taken down", "CREDIT_RESTARTS", value, late_restarts);
       if (value == late_restarts) fl_tb_cfg::fail("FIC 1 handled no restart request of card 0 after it was taken down");
     end
+  endtask
+
+  // ==========================================================================
+  // Restarts of one card under backlog
+  // ==========================================================================
+
+  localparam int Restarts = 6;
+  localparam int RestartSpread = 6000;
+  localparam int RestartTail = 5000;
+  localparam int SessionWait = 60000;
+
+  int     restarts_made = 0;
+  longint restarts_over = -1;
+
+  // Each reset of card 1 falls at a random point once FIC 0's new session
+  // toward it carries data, and traffic stops a while after the last
+  task automatic peer_restarts();
+    for (int r = 0; r <= Restarts; r++) begin
+      longint since = fl_tb_cfg::now;
+      while (u_fabric.sent_wait[0][1] && fl_tb_cfg::now < since + SessionWait) @(negedge clk);
+      if (u_fabric.sent_wait[0][1]) begin
+        fl_tb_cfg::fail($sformatf("FIC 0 sent no data cell toward FIC 1 in the %0d cycles after restart %0d",
+                                  SessionWait, r));
+        break;
+      end
+      if (r == Restarts) begin
+        restarts_over = fl_tb_cfg::now + RestartTail;
+        break;
+      end
+      repeat ($urandom_range(RestartSpread, 200)) @(negedge clk);
+      reset_one(1, 16);
+      restarts_made++;
+    end
+    if (restarts_over < 0) restarts_over = fl_tb_cfg::now;
+  endtask
+
+  function automatic bit restarts_ended();
+    return restarts_over >= 0 && fl_tb_cfg::now >= restarts_over;
+  endfunction
+
+  task automatic check_restarts();
+    $display("Restarts of card 1: %0d made, %0d sessions of FIC 0 toward it began with an acknowledgement, %0d first statuses and %0d first cells of its VOQs checked",
+             restarts_made, u_fabric.ack_sessions[0][1], u_fabric.firsts_of[0][1], u_fabric.first_cells[0][1]);
+    if (restarts_made < Restarts) fl_tb_cfg::fail($sformatf("card 1 restarted %0d times of %0d", restarts_made, Restarts));
+    if (u_fabric.ack_sessions[0][1] < Restarts)
+      fl_tb_cfg::fail($sformatf("FIC 0 acknowledged %0d restarts of card 1 with a clear", u_fabric.ack_sessions[0][1]));
+    if (u_fabric.firsts_of[0][1] < Restarts || u_fabric.first_cells[0][1] < Restarts)
+      fl_tb_cfg::fail("too few first statuses or first cells of FIC 0's sessions toward card 1 were checked");
   endtask
 
   // ==========================================================================
