@@ -698,6 +698,18 @@ module tb_fic #(
         fl_tb_cfg::cycles = 61000;
         parse_sizes("64:1500");
       end
+      // FIC 0 sends every packet to card 1, so each of its VOQs toward the
+      // card stays backlogged, and card 1 is reset alone six times
+      "peer_restart": begin
+        fl_tb_cfg::reset_fic = 1;
+        fl_tb_cfg::fixed_dst = 1;
+        fl_tb_cfg::slow_plane = 5;
+        fl_tb_cfg::slow_delay = 800;
+        fl_tb_cfg::hole_timeout = 2000;
+        fl_tb_cfg::load = 0.5;
+        fl_tb_cfg::cycles = 250000;
+        parse_sizes("64:1500");
+      end
       "bringup": begin
         fl_tb_cfg::bringup_check = 1;
         fl_tb_cfg::load = 0.2;
@@ -862,6 +874,13 @@ module tb_fic #(
              u_fabric.names_checked[1], u_fabric.names_checked[2], u_fabric.names_expired);
     if (u_fabric.data_cells_in > 16 && (u_fabric.names_checked[1] == 0 || u_fabric.names_checked[2] == 0))
       fl_tb_cfg::fail("no prev or prev2 field was compared with the data cell it names");
+
+    u_fabric.voq_close();
+    $display("VOQ sessions: %0d started, %0d flow cell counts compared (%0d wrong), %0d statuses checked, %0d of them the first of their VOQ's session, %0d numbers no plane took",
+             u_fabric.voq_sessions, u_fabric.counts_checked, u_fabric.counts_wrong, u_fabric.statuses_checked,
+             u_fabric.firsts_checked, u_fabric.numbers_passed);
+    if (u_fabric.data_cells_in > 16 && (u_fabric.counts_checked == 0 || u_fabric.firsts_checked == 0))
+      fl_tb_cfg::fail("no flow cell count or first status of a session was checked");
 
     $display("Drops and counters (design against model):");
     for (int f = 0; f < fl_tb_cfg::fics; f++) begin
@@ -1265,6 +1284,7 @@ module tb_fic #(
     fl_model_init(fl_tb_cfg::fics, 8000);
     for (int f = 0; f < fl_tb_cfg::fics; f++) fl_model_set_card(f, fl_tb_cfg::cards[f]);
     u_fabric.setup();
+    u_fabric.restart_window = 2 * lifetime_cycles() + refresh_cycles();
     fl_tb_cfg::window_start = fl_tb_cfg::warmup;
     fl_tb_cfg::window_end   = fl_tb_cfg::cycles;
     $display("test %s seed %0d fics %0d load %0.3f sizes %0d:%0d (%0d listed) cycles %0d warmup %0d",
@@ -1309,12 +1329,16 @@ module tb_fic #(
       late_grant_down();
     join_none
     if (fl_tb_cfg::test == "late_grant_restart" || fl_tb_cfg::test == "late_grant_reset") late_grant_reset();
+    if (fl_tb_cfg::test == "peer_restart") fork
+      peer_restarts();
+    join_none
 
     // traffic
     while (fl_tb_cfg::now < fl_tb_cfg::cycles) begin
       @(negedge clk);
       if (fl_tb_cfg::test == "voq_deep" && fl_tb_cfg::now % 1000 == 0 && deep_enough()) break;
       if (wrap_passed()) break;
+      if (restarts_ended()) break;
       if (fl_tb_cfg::now == fl_tb_cfg::warmup && fl_tb_cfg::warmup > 0)
         for (int f = 0; f < fl_tb_cfg::fics; f++) begin
           apb_write(f, RegPeakReseq, 0);
@@ -1359,6 +1383,7 @@ module tb_fic #(
     if (fl_tb_cfg::irq_trials > 0) irq_sweep(fl_tb_cfg::fics - 1);
     if (fl_tb_cfg::bringup_check != 0) check_bringup();
     if (u_fabric.late_form >= 0) check_late();
+    if (fl_tb_cfg::test == "peer_restart") check_restarts();
     if (fl_tb_cfg::test == "wrap_hole") check_wrap();
     if (fl_model_errors() > 0) fl_tb_cfg::fail($sformatf("scoreboard: %s", fl_model_first_error()));
     fl_tb_cover::report();
@@ -1830,8 +1855,12 @@ module tb_fic #(
              fl_tb_cfg::now, card, lost_at, clear_at);
     u_fabric.late_hold(1, 0, 0, clear_at - 1200, clear_at + 200, clear_at + 400, clear_at + 32);
 
+    // FIC 0 has cleared its VOQs toward card 1 by now and sends the card
+    // nothing until the card acknowledges its request. No plane takes the
+    // acknowledgement that goes with the clear, since none reaches the card.
     while (fl_tb_cfg::now < fl_tb_cfg::reach_until) @(negedge clk);
     fl_model_session_restart(0, 1);
+    u_fabric.voq_restart(0, 1, 1'b1);
     for (int l = 0; l < Links; l++) u_fabric.reach_map[l][card] = 1'b1;
     $display("[%0d] fabric: every plane reaches card %0d again", fl_tb_cfg::now, card);
   endtask
@@ -1858,6 +1887,54 @@ module tb_fic #(
       $display("  FIC 1 %-22s %10d, %0d before card 1 was taken down", "CREDIT_RESTARTS", value, late_restarts);
       if (value == late_restarts) fl_tb_cfg::fail("FIC 1 handled no restart request of card 0 after it was taken down");
     end
+  endtask
+
+  // ==========================================================================
+  // Restarts of one card under backlog
+  // ==========================================================================
+
+  localparam int Restarts = 6;
+  localparam int RestartSpread = 6000;
+  localparam int RestartTail = 5000;
+  localparam int SessionWait = 60000;
+
+  int     restarts_made = 0;
+  longint restarts_over = -1;
+
+  // Each reset of card 1 falls at a random point once FIC 0's new session
+  // toward it carries data, and traffic stops a while after the last
+  task automatic peer_restarts();
+    for (int r = 0; r <= Restarts; r++) begin
+      longint since = fl_tb_cfg::now;
+      while (u_fabric.sent_wait[0][1] && fl_tb_cfg::now < since + SessionWait) @(negedge clk);
+      if (u_fabric.sent_wait[0][1]) begin
+        fl_tb_cfg::fail($sformatf("FIC 0 sent no data cell toward FIC 1 in the %0d cycles after restart %0d",
+                                  SessionWait, r));
+        break;
+      end
+      if (r == Restarts) begin
+        restarts_over = fl_tb_cfg::now + RestartTail;
+        break;
+      end
+      repeat ($urandom_range(RestartSpread, 200)) @(negedge clk);
+      reset_one(1, 16);
+      restarts_made++;
+    end
+    if (restarts_over < 0) restarts_over = fl_tb_cfg::now;
+  endtask
+
+  function automatic bit restarts_ended();
+    return restarts_over >= 0 && fl_tb_cfg::now >= restarts_over;
+  endfunction
+
+  task automatic check_restarts();
+    $display("Restarts of card 1: %0d made, %0d sessions of FIC 0 toward it began with an acknowledgement, %0d first statuses and %0d first cells of its VOQs checked",
+             restarts_made, u_fabric.ack_sessions[0][1], u_fabric.firsts_of[0][1], u_fabric.first_cells[0][1]);
+    if (restarts_made < Restarts) fl_tb_cfg::fail($sformatf("card 1 restarted %0d times of %0d", restarts_made, Restarts));
+    if (u_fabric.ack_sessions[0][1] < Restarts)
+      fl_tb_cfg::fail($sformatf("FIC 0 acknowledged %0d restarts of card 1 with a clear", u_fabric.ack_sessions[0][1]));
+    if (u_fabric.firsts_of[0][1] < Restarts || u_fabric.first_cells[0][1] < Restarts)
+      fl_tb_cfg::fail("too few first statuses or first cells of FIC 0's sessions toward card 1 were checked");
   endtask
 
   // ==========================================================================
