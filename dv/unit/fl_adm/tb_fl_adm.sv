@@ -481,8 +481,34 @@ module tb_fl_adm;
 
   meta_pending_t meta_pipe          [$];
   int            deq_tick = 0;
-  fl_seal_req_t  seal_pending_req;
-  bit            seal_active = 0;
+
+  // Seal requests in flight, answered in order
+  typedef struct {
+    fl_seal_req_t req;
+    longint       raised;
+    longint       taken;
+  } seal_sent_t;
+
+  seal_sent_t   seal_sent     [$];
+  fl_seal_req_t seal_next_req;
+
+  // Timed seals: a commit that leaves a partial tail parks the VOQ on that
+  // page, and the seal is asked seal_wait cycles later if the VOQ is still
+  // parked there, with up to seal_limit requests in flight
+  typedef struct {
+    voq_t   voq;
+    int     page;
+    longint due;
+  } park_t;
+
+  park_t  parks                  [$];
+  bit     seal_timed = 0;
+  int     seal_wait = 32;
+  int     seal_limit = 8;
+  bit     seal_asked             [int];
+  longint seal_take_wait_max = 0;
+  longint seal_answer_max = 0;
+  int     seals_answered = 0;
 
   function automatic bit page_sendable(voq_t v);
     deq_voq_t d = deq[v];
@@ -584,7 +610,9 @@ module tb_fl_adm;
       padded.delete();
       committed_words.delete();
       skip_due.delete();
-      seal_active = 0;
+      seal_sent.delete();
+      parks.delete();
+      seal_asked.delete();
     end else begin
 
       // commits in arrival order
@@ -618,6 +646,9 @@ module tb_fl_adm;
         deq[v].has_tail = 1;
         committed_words[int'(commit.tail_page)] = int'(commit.tail_words);
         if (sealed.exists(int'(commit.tail_page))) fail("commit into a sealed page");
+        if (seal_timed && int'(commit.tail_words) < PagePayloadWords) begin
+          parks.push_back('{voq: v, page: int'(commit.tail_page), due: cycle + seal_wait});
+        end
       end
 
       // metadata returns
@@ -669,28 +700,59 @@ module tb_fl_adm;
       // seal requests on partial committed tails
       if (seal_req_valid && seal_req_ready) begin
         seal_req_valid <= 1'b0;
+        seal_sent[$].taken = cycle;
+        if (cycle - seal_sent[$].raised > seal_take_wait_max) begin
+          seal_take_wait_max = cycle - seal_sent[$].raised;
+        end
       end
-      if (!seal_active && seal_percent != 0 && ($urandom % 100) < seal_percent) begin
+      if (!seal_timed && seal_sent.size() == 0 && seal_percent != 0 &&
+          ($urandom % 100) < seal_percent) begin
         foreach (deq[v]) begin
           if (deq[v].has_tail && deq[v].tail_words < PagePayloadWords && !sealed.exists(
                   deq[v].tail_page
               ) && !seal_exempt.exists(
                   v
               ) && ($urandom % 4) == 0) begin
-            seal_pending_req.voq  = fl_voq_t'(v);
-            seal_pending_req.page = page_t'(deq[v].tail_page);
+            seal_next_req.voq  = fl_voq_t'(v);
+            seal_next_req.page = page_t'(deq[v].tail_page);
             seal_req_valid <= 1'b1;
-            seal_req       <= seal_pending_req;
-            seal_active = 1;
+            seal_req       <= seal_next_req;
+            seal_sent.push_back('{req: seal_next_req, raised: cycle, taken: -1});
+            break;
+          end
+        end
+      end
+      if (seal_timed && (!seal_req_valid || seal_req_ready) && seal_sent.size() < seal_limit) begin
+        while (parks.size() != 0 && parks[0].due <= cycle) begin
+          park_t pk;
+          pk = parks.pop_front();
+          if (deq[pk.voq].has_tail && deq[pk.voq].tail_page == pk.page &&
+              deq[pk.voq].tail_words < PagePayloadWords && !sealed.exists(
+                  pk.page
+              ) && !seal_asked.exists(
+                  pk.page
+              )) begin
+            seal_next_req.voq  = fl_voq_t'(pk.voq);
+            seal_next_req.page = page_t'(pk.page);
+            seal_req_valid <= 1'b1;
+            seal_req       <= seal_next_req;
+            seal_sent.push_back('{req: seal_next_req, raised: cycle, taken: -1});
+            seal_asked[pk.page] = 1'b1;
             break;
           end
         end
       end
       if (seal_rsp_valid) begin
-        if (!seal_active) fail("seal response without a request");
-        if (seal_rsp.voq != seal_pending_req.voq || seal_rsp.page != seal_pending_req.page) begin
+        seal_sent_t answered;
+        if (seal_sent.size() == 0) fail("seal response without a request");
+        answered = seal_sent.pop_front();
+        if (answered.taken < 0) fail("seal response before its request was taken");
+        if (seal_rsp.voq != answered.req.voq || seal_rsp.page != answered.req.page) begin
           fail("seal response for another request");
         end
+        if (cycle - answered.raised > seal_answer_max) seal_answer_max = cycle - answered.raised;
+        seal_asked.delete(int'(seal_rsp.page));
+        seals_answered++;
         if (seal_rsp.ok) begin
           if (!committed_words.exists(
                   int'(seal_rsp.page)
@@ -705,7 +767,6 @@ module tb_fl_adm;
         end else begin
           seals_refused++;
         end
-        seal_active = 0;
       end
 
       // page returns
@@ -1047,6 +1108,155 @@ module tb_fl_adm;
     end
   endtask
 
+  // ==========================================================================
+  // Line rate while nearly every tail page is sealed
+  // ==========================================================================
+
+  // Three destination cards, every (port, class) of each granted, so every
+  // partial tail is sealed seal_wait cycles after its last commit
+  localparam int SealCards = 3;
+  localparam int SealWarmup = 3000;
+  localparam int SealWindow = 20000;
+
+  // The 595.2 Mpps of 64-byte packets at 400 Gb/s are required as 595 Mpps,
+  // so the packets taken a cycle may fall short of those offered by 0.0004
+  // (0.24 Mpps at 600 MHz) and no more
+  localparam real SealRateSlack = 0.0004;
+
+  // Stage 1 lets at most one beat pass a seal, and stage 2 then waits only
+  // for a page event entry and a page, each freed one a cycle, so with the
+  // memory ready a request is taken within 8 cycles and answered within 32
+  localparam int SealTakeBound = 8;
+  localparam int SealAnswerBound = 32;
+
+  bit     seal_pacing = 0;
+  longint seal_offered = 0;
+  string  seal_faults      [$];
+
+  task automatic seal_rate_case(int size);
+    real    line_rate;
+    real    offered_rate;
+    real    taken_rate;
+    longint offered_start;
+    longint taken_start;
+    int     granted_start;
+    int     answered_start;
+    longint beats_start     [2];
+    int     ready_low = 0;
+    int     low_run = 0;
+    int     low_run_max = 0;
+    longint backlog_max = 0;
+    int     granted;
+    longint taken;
+
+    ready_percent      = 100;
+    rsp_delay_max      = 4;
+    err_percent        = 0;
+    free_gap_percent   = 0;
+    idle_percent       = 0;
+    pack_mode          = 2;
+    seal_percent       = 0;
+    seal_timed         = 1;
+    seal_take_wait_max = 0;
+    seal_answer_max    = 0;
+    seal_offered       = 0;
+    seal_pacing        = 1;
+    starts_accepted    = 0;
+    line_rate          = 400.0e9 / (real'(size + 20) * 8.0) / 600.0e6;
+
+    // every VOQ takes its first page and is sealed before the line is paced
+    for (int card = 1; card <= SealCards; card++) begin
+      for (int port = 0; port < 8; port++) begin
+        for (int cls = 0; cls < NumClasses; cls++) begin
+          tx_queue.push_back(make_packet(make_voq(card, port, cls), size, 1'b0));
+        end
+      end
+    end
+    wait_idle(10000);
+    repeat (4 * seal_wait) @(posedge clk);
+    seal_offered = starts_accepted;
+
+    fork
+      begin
+        real credit = 0.0;
+        while (seal_pacing) begin
+          @(posedge clk);
+          credit += line_rate;
+          while (credit >= 1.0) begin
+            tx_queue.push_back(
+                make_packet(
+                make_voq(1 + $urandom % SealCards, $urandom % 8, $urandom % 8), size, 1'b0));
+            seal_offered++;
+            credit -= 1.0;
+          end
+        end
+      end
+    join_none
+
+    repeat (SealWarmup) @(posedge clk);
+    offered_start  = seal_offered;
+    taken_start    = starts_accepted;
+    granted_start  = seals_ok;
+    answered_start = seals_answered;
+    beats_start    = beats_written;
+    repeat (SealWindow) begin
+      @(posedge clk);
+      if (!rx_ready) begin
+        ready_low++;
+        low_run++;
+        if (low_run > low_run_max) low_run_max = low_run;
+      end else begin
+        low_run = 0;
+      end
+      if (seal_offered - starts_accepted > backlog_max)
+        backlog_max = seal_offered - starts_accepted;
+    end
+    offered_rate = real'(seal_offered - offered_start) / real'(SealWindow);
+    taken        = starts_accepted - taken_start;
+    taken_rate   = real'(taken) / real'(SealWindow);
+    granted      = seals_ok - granted_start;
+    seal_pacing  = 0;
+
+    $display("seal rate %0d B: line rate %0.4f, offered %0.4f, taken %0.4f packets a cycle", size,
+             line_rate, offered_rate, taken_rate);
+    $display("seal rate %0d B: ready low on %0d of %0d cycles, longest %0d, at most %0d waiting",
+             size, ready_low, SealWindow, low_run_max, backlog_max);
+    $display("seal rate %0d B: %0d seals answered, %0d granted (%0.3f a packet taken)", size,
+             seals_answered - answered_start, granted, real'(granted) / real'(taken));
+    $display("seal rate %0d B: longest wait %0d cycles to be taken, %0d to the answer", size,
+             seal_take_wait_max, seal_answer_max);
+    $display("seal rate %0d B: write beats per cycle %0.3f on port 0, %0.3f on port 1", size,
+             real'(beats_written[0] - beats_start[0]) / real'(SealWindow),
+             real'(beats_written[1] - beats_start[1]) / real'(SealWindow));
+
+    // both cases run before a fault stops the test
+    if (offered_rate < line_rate - 2.0 / real'(SealWindow)) begin
+      seal_faults.push_back($sformatf("%0d B: the source offered less than the line rate", size));
+    end
+    if (real'(granted) < 0.5 * real'(taken)) begin
+      seal_faults.push_back($sformatf("%0d B: fewer seals than half the packets", size));
+    end
+    if (taken_rate < offered_rate - SealRateSlack) begin
+      seal_faults.push_back($sformatf("%0d B: packets taken below the line rate", size));
+    end
+    if (low_run_max > 1) begin
+      seal_faults.push_back($sformatf("%0d B: line ready low for more than single cycles", size));
+    end
+    if (seal_take_wait_max > SealTakeBound) begin
+      seal_faults.push_back($sformatf("%0d B: a seal request waited too long to be taken", size));
+    end
+    if (seal_answer_max > SealAnswerBound) begin
+      seal_faults.push_back($sformatf("%0d B: a seal request waited too long for its answer", size
+                            ));
+    end
+
+    wait_idle(100000);
+    seal_timed = 0;
+    parks.delete();
+    drain(100000);
+    check_pages("after the seal rate run");
+  endtask
+
   // Reads are held from the reuse until the lone tail has closed, so the
   // new owner reads the page only after the stale write
   int lone_tail;
@@ -1082,8 +1292,11 @@ module tb_fl_adm;
     if (required && next2_checked == 0) fail("no page after next was checked");
   endtask
 
+  string test_name = "";
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("test=%s", test_name));
     void'($urandom(seed));
     process::self().srandom(seed);
     void'($value$plusargs("rate=%d", rate_size));
@@ -1103,6 +1316,22 @@ module tb_fl_adm;
     seal_req       = '0;
 
     do_reset(5);
+
+    // 64-byte packets one start a beat, then 65-byte packets filling both
+    // segments of a beat
+    if (test_name == "seal_rate") begin
+      seal_rate_case(64);
+      seal_rate_case(65);
+      foreach (seal_faults[i]) $display("FAIL: %s", seal_faults[i]);
+      if (seal_faults.size() != 0) fail("line rate with seals missed");
+      $display("packets %0d, seals %0d granted %0d refused", commits_seen, seals_ok, seals_refused);
+      report_next2(1'b0);
+      fl_tb_digest_pkg::digest_report();
+      $display("PASS");
+      $finish;
+    end else if (test_name != "") begin
+      fail($sformatf("unknown test %s", test_name));
+    end
 
     // every page handed out once by the counter, then taken again from the FIFO
     if ($test$plusargs("wrap")) begin
