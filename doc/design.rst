@@ -207,7 +207,7 @@ fl_adm error bits              1      65536x1       1024          \-           \
 fl_adm free page FIFO          1      65536x16      1024          4096x16      regfile 64x64, 64
 fl_adm page links              1      65536x27      1024          4096x27      regfile 64x64, 64
 fl_adm page owners             1      65536x13      1024          4096x13      regfile 64x64, 64
-fl_adm page skips              1      65536x32      1024          4096x32      regfile 64x64, 64
+fl_adm page skips              2      32768x32      512           2048x32      regfile 64x64, 32
 fl_adm last closed pages       1      8192x16       128           1024x12      regfile 64x64, 16
 fl_adm VOQ tails               4      4096x55       64            512x55       regfile 64x64, 8
 fl_credit reassembly steps     1      8192x25       128           1024x25      regfile 64x64, 16
@@ -501,8 +501,9 @@ Page links            65,536 x 27       1 read, 1 write      Page events
 Page error bits       65,536 x 1        1 read, 1 write      Write errors, pages handed
                                                              out
 Page owners           65,536 x 13       1 read, 1 write      Page events
-Page skips            65,536 x 32       1 read, 1 write      Page events, sweep after
-                                                             reset
+Page skips            2 x 32,768 x 32   1 read, 1 write      Page events, sweep after
+                                        each                 reset, two banks by page
+                                                             parity
 Last closed pages     8,192 x 16        1 read, 1 write      Page events
 Free page FIFO        65,536 x 16       1 push, 1 pop        Page returns
 ====================  ================  ===================  ==========================
@@ -549,11 +550,16 @@ possibly after the correct entry.
 After reset a sweep writes every skip entry once, naming its own page so
 that ``next2_ok`` reads clear, because a page's metadata can be read before
 its successor closes and no RAM word may be read before it is written. The
-sweep takes the skip table's write port in each cycle without a close, and
-the counter hands out a page only after the sweep has passed it. The sweep
-gains on the counter whenever fewer than half the cycles close a page, which
-holds at the line rate, so it delays the supply only in the first cycles
-after reset.
+skip table has two banks by page parity, each with a sweep of its own that
+takes the bank's write port in each cycle without a close to that bank, and
+the counter hands out a page only after the sweep of its bank has passed
+it. One close a cycle leaves the other bank to its sweep, and the pages
+closed were handed out in order, so the closes fall on both parities alike
+and the two sweeps together pass at least one page a cycle, as many as the
+counter can hand out. This matters when nearly every packet is sealed,
+because nearly every cycle then closes a page at the line rate of 64-byte
+packets, and one sweep of the whole table would hold the supply to one page
+in two cycles until it was through.
 
 5.5 Commits
 -----------

@@ -312,10 +312,8 @@ module fl_adm_pages #(
     end
   end
 
-  logic  [LinkW-1:0] link_rdata;
-  logic  [SkipW-1:0] skip_rdata;
-  logic  [ VoqW-1:0] owner_rdata;
-  skip_t             skip_wdata;
+  logic [LinkW-1:0] link_rdata;
+  logic [ VoqW-1:0] owner_rdata;
 
   fl_ram_1r1w #(
       .Depth(Pages),
@@ -377,26 +375,47 @@ module fl_adm_pages #(
 
   // After reset a sweep clears each entry to name its own page while no
   // close writes, because a page's metadata can be read before its
-  // successor closes and no RAM word may be read before it is written
-  page_count_t sweep_q;
-  page_count_t sweep_next;
-  page_count_t counter_next;
-  logic        sweep_active;
-  logic        skip_we;
-  page_addr_t  skip_waddr;
+  // successor closes and no RAM word may be read before it is written. The
+  // table is split by page parity with a sweep of its own in each half, so
+  // one close a cycle still leaves the sweep a write port, and the sweep
+  // keeps ahead of a page taken and closed in every cycle.
+  localparam int SkipBanks = 2;
+  localparam int SkipDepth = Pages / SkipBanks;
+  localparam int SkipAddrW = $clog2(SkipDepth);
+  localparam int SweepW = SkipAddrW + 1;
 
-  assign sweep_active = sweep_q < PageCountW'(Pages);
-  assign sweep_next   = sweep_q + PageCountW'(sweep_active && !skip_valid_q);
+  typedef logic [SkipAddrW-1:0] skip_addr_t;
+
+  logic        [SkipBanks-1:0][SweepW-1:0] sweep_q;
+  logic        [SkipBanks-1:0][SweepW-1:0] sweep_next;
+  logic        [SkipBanks-1:0]             sweep_active;
+  page_count_t                             counter_next;
+  logic        [SkipBanks-1:0]             skip_we;
+  skip_addr_t  [SkipBanks-1:0]             skip_waddr;
+  skip_t       [SkipBanks-1:0]             skip_wdata;
+  logic        [SkipBanks-1:0]             skip_re;
+  logic        [    SkipW-1:0]             skip_bank_rdata[SkipBanks];
+  logic                                    skip_bank_q;
+  logic        [    SkipW-1:0]             skip_rdata;
+
   assign counter_next = counter_q + PageCountW'(refill && counter_active);
 
   always_comb begin
-    skip_we          = skip_valid_q || sweep_active;
-    skip_waddr       = page_addr_t'(sweep_q);
-    skip_wdata.via   = page_t'(sweep_q);
-    skip_wdata.next2 = page_t'(sweep_q);
-    if (skip_valid_q) begin
-      skip_waddr = skip_page_q;
-      skip_wdata = skip_entry_q;
+    for (int b = 0; b < SkipBanks; b++) begin
+      logic close_here;
+
+      close_here          = skip_valid_q && (skip_page_q[0] == 1'(b));
+      sweep_active[b]     = sweep_q[b] < SweepW'(SkipDepth);
+      sweep_next[b]       = sweep_q[b] + SweepW'(sweep_active[b] && !close_here);
+      skip_we[b]          = close_here || sweep_active[b];
+      skip_waddr[b]       = skip_addr_t'(sweep_q[b]);
+      skip_wdata[b].via   = page_t'({sweep_q[b], 1'(b)});
+      skip_wdata[b].next2 = page_t'({sweep_q[b], 1'(b)});
+      if (close_here) begin
+        skip_waddr[b] = skip_addr_t'(skip_page_q >> 1);
+        skip_wdata[b] = skip_entry_q;
+      end
+      skip_re[b] = meta_rd_valid && (meta_rd_page[0] == 1'(b));
     end
   end
 
@@ -406,22 +425,30 @@ module fl_adm_pages #(
       sweep_ahead <= 1'b0;
     end else begin
       sweep_q     <= sweep_next;
-      sweep_ahead <= sweep_next > counter_next;
+      sweep_ahead <= sweep_next[counter_next[0]] > SweepW'(counter_next >> 1);
     end
   end
 
-  fl_ram_1r1w #(
-      .Depth(Pages),
-      .Width(SkipW)
-  ) u_skips (
-      .clk  (clk),
-      .we   (skip_we),
-      .waddr(skip_waddr),
-      .wdata(skip_wdata),
-      .re   (meta_rd_valid),
-      .raddr(page_addr_t'(meta_rd_page)),
-      .rdata(skip_rdata)
-  );
+  for (genvar b = 0; b < SkipBanks; b++) begin : g_skip
+    fl_ram_1r1w #(
+        .Depth(SkipDepth),
+        .Width(SkipW)
+    ) u_skips (
+        .clk  (clk),
+        .we   (skip_we[b]),
+        .waddr(skip_waddr[b]),
+        .wdata(skip_wdata[b]),
+        .re   (skip_re[b]),
+        .raddr(skip_addr_t'(meta_rd_page >> 1)),
+        .rdata(skip_bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    skip_bank_q <= meta_rd_page[0];
+  end
+
+  assign skip_rdata = skip_bank_rdata[skip_bank_q];
 
   // The response leaves a cycle after its link is written, so a metadata
   // read issued on the response sees the new link
@@ -599,7 +626,7 @@ module fl_adm_pages #(
 
   a_swept_before_handed_out :
   assert property (@(posedge clk) disable iff (!rst_n)
-      refill && counter_active |-> counter_q < sweep_q)
+      refill && counter_active |-> SweepW'(counter_q >> 1) < sweep_q[counter_q[0]])
   else $error("page handed out before the skip table sweep passed it");
 
   a_events_fit :
