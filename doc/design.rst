@@ -209,7 +209,8 @@ fl_adm page links              1      65536x27      1024          4096x27      r
 fl_adm page owners             1      65536x13      1024          4096x13      regfile 64x64, 64
 fl_adm page skips              2      32768x32      512           2048x32      regfile 64x64, 32
 fl_adm last closed pages       1      8192x16       128           1024x12      regfile 64x64, 16
-fl_adm VOQ tails               4      4096x55       64            512x55       regfile 64x64, 8
+fl_adm sealed tails            2      8192x55       128           1024x55      regfile 64x64, 16
+fl_adm VOQ tails               6      4096x55       64            512x55       regfile 64x64, 8
 fl_credit reassembly steps     1      8192x25       128           1024x25      regfile 64x64, 16
 fl_credit flow state           1      8192x157      2 x 64        1024x157     2 banks of fakeram 64x256, 2 x 8
 fl_deq commit counts           1      8192x18       128           1024x18      regfile 64x64, 16
@@ -240,7 +241,7 @@ fl_reseq source names          1      128x36        2             \-           \
 fl_reseq window slots          1      131072x12     2048          16384x12     regfile 64x64, 256
 =============================  =====  ============  ============  ===========  =============================
 
-The arrays of the table hold 11,290 macros in the full build and 1,316 in
+The arrays of the table hold 11,674 macros in the full build and 1,364 in
 the reduced build. Every array on register files takes fakeregfile 64x64,
 and every one-port array and bank takes fakeram7 64x256. Deep and narrow
 arrays (the fl_adm error bits, page tables and free page FIFO, and the
@@ -310,32 +311,39 @@ segment 1 valid without segment 0.
 ------------
 
 fl_adm takes the rx stream and the seal requests through skid buffers and
-runs them through four stages. Stage 2 only decides what each segment lane
-does, and stage 3 carries the decisions out. The following table lists the
-stages.
+runs them through four stages. An operation carries one rx beat, one seal
+request or one of each. Stage 2 only decides what each segment lane and the
+seal slot do, and stage 3 carries the decisions out. The following table
+lists the stages.
 
 =========  =================================================================
 Stage      Work
 =========  =================================================================
-1          Choose an rx beat or a seal request. Read the VOQ tail table and
-           the freed page count of each packet start.
+1          Take an rx beat and a seal request together. Read the VOQ tail
+           tables for each packet start and for the seal, and the freed
+           page count of each packet start.
 Read       Hold up to two operations with the tail entries and freed page
            counts read in stage 1.
-2          Per segment lane, in segment order: admission, commit tag, start
+2          Seal slot first: grant or refusal, page and page event. Then per
+           segment lane, in segment order: admission, commit tag, start
            position, page allocation and linking, tail write-back at the
            packet end, and the write plan of the lane. The lane results are
            registered whether or not the lane goes, beside one flag per lane.
 3          Write the tails, push the page events, take the tags, pages and
-           page counts of the lanes that went, bring the waiting tail
-           entries up to date, and place the lane's words into the current
-           memory beat, complete beats and push them to the queue of their
-           port.
+           page counts of the seal and the lanes that went, bring the
+           waiting tail entries up to date, and place the lane's words into
+           the current memory beat, complete beats and push them to the
+           queue of their port.
 Port       One queue of eight beats per AXI port, one beat a cycle out.
 =========  =================================================================
 
-A seal request takes a turn in stage 1 in place of an rx beat. When both
-wait, the two alternate, so neither is starved. Stage 1 clears the segment
-valid bits of a seal's operation, so lane 1 sees no seal flag and idles.
+Stage 1 takes the seal at the head of its skid buffer together with the
+beat beside it, unless a segment of that beat starts a packet of the seal's
+VOQ. The beat then goes alone, and in the next cycle that stage 1 takes an
+operation the seal goes with the next beat or, if that beat also starts a
+packet of its VOQ, alone ahead of it. A seal therefore lets at most one beat
+pass, and it takes the place of a beat only when two beats in a row start
+packets of its VOQ.
 
 Stage 2 processes lane 0 and then lane 1 in one cycle. Lane 1 is worked out
 from lane 0's results whether or not lane 0 goes, and goes only after it. A
@@ -345,8 +353,9 @@ writes, so the limit compares run beside the placement. Lane 1 is worked out
 twice, once behind each admission outcome of lane 0, and lane 0's outcome
 selects one, so lane 0's limit compares do not lead into lane 1.
 Lane 1 waits for the next cycle when its resources run out after lane 0: free
-pages in the supply pool (two), room in the page event queue (four, two a
-cycle), commit tags, memory beats (three a cycle) and room in the port queues.
+pages in the supply pool (two, one beside a granted seal), room in the page
+event queue (four, two a cycle, one beside a seal), commit tags, memory beats
+(three a cycle) and room in the port queues.
 It also waits when both lanes end packets of different VOQs whose tails sit in
 the same bank of the tail table, and when it starts a packet after lane 0 took
 two pages, because admission counts at most one page taken before it. When
@@ -368,26 +377,49 @@ decisions and the few bits that the decisions choose, and stage 2 combines
 them from flops. The page counts, the free page pool, the tag offer and the
 tail entries of the read stage are kept this way.
 
-The tail table is written in stage 3, from the registered write of each lane,
-so it sees a read and a write per copy and bank each cycle. When both lanes
-write the same VOQ, lane 1's entry is written. Each copy of a tail entry in
-the read stage keeps one hit flag per lane, registered in stage 2 when that
-lane goes and writes the copy's VOQ, and the copy is read as the registered
-write of the hit lane, lane 1 first, or else as its own word. The word then
-absorbs that write at the end of the cycle. Stage 1 takes the entry from the
-write in stage 3 in place of the table's word, because the table returns the
-old word in the cycle of a write, and a write decided in the same cycle
-reaches the new slot through its hit flags. The copies of stage 2 take a
-write at once instead, as the operation enters stage 2 and while it waits,
-because a choice between the copy and a registered write would sit in front
-of the admission compares. While an operation waits in stage 2, only lane
-1's copy follows, and only a write of lane 0, because a lane that goes is
-done and lane 1 going finishes the operation. The read stage registers the
-words, so stage 2 starts from flops and not from the table outputs. The tail
-table and the freed page counts are read for the operation that stage 1
-offers, taken or not, so the stall of stage 2 does not reach the read
-enables. The read stage uses the words only in the cycle after its operation
-was taken.
+The seal slot is decided from flops alone: the seal's tail entry and its
+commit tag check, the open packet, the room in the page event queue and the
+first page offered. It goes ahead of the lanes of its operation, which start
+only once it has gone and find the page and the event slot it takes removed
+from their supply, so their decisions do not wait on it. The lanes of its
+operation start no packet of its VOQ, and a seal and a lane never write one
+VOQ's tail in the same cycle, so the order of the seal and the lanes of its
+operation changes no tail. The operation leaves stage 2 when the seal and
+both lanes are done.
+
+The tail tables are written in stage 3. The packet tail table is written
+from the registered write of each lane and has two banks by VOQ parity, with
+one copy per reader in each: lane 0, lane 1 and the seal slot. The sealed
+tail table is written by granted seals and has one copy per lane. A bit per
+VOQ in flops is set by a seal's write and cleared by a packet tail write,
+and stage 1 reads it with the tables to pick the newer entry. Each array
+sees a read and a write each cycle. Seals have a table of their own because
+with a seal for nearly every packet a tail is written twice a packet, which
+the two banks' write ports cannot take at the line rate. The seal slot reads
+the packet tail table only. A sealed tail holds no word, so the slot clears
+the word of an entry whose bit is set, and such a seal is refused. When both
+lanes write the same VOQ, lane 1's entry is written.
+
+Each copy of a tail entry in the read stage keeps one hit flag per writer
+(each lane and the seal slot), registered in stage 2 when that writer writes
+the copy's VOQ, and the copy is read as the registered write of the hit
+writer, lane 1 first, or else as its own word. The word then absorbs that
+write at the end of the cycle. Stage 1 takes the entry from the write in
+stage 3 in place of the table's word, because the tables return the old
+word in the cycle of a write, and a write decided in the same cycle reaches
+the new slot through its hit flags. The copies of stage 2 take a write at
+once instead, as the operation enters stage 2 and while it waits, because a
+choice between the copy and a registered write would sit in front of the
+admission compares. A seal's write enters these copies ahead of the lanes'
+writes, as its decision is early. While an operation waits in stage 2, only
+lane 1's copy follows, and only a write of lane 0, because a lane that goes
+is done and lane 1 going finishes the operation. The seal slot's copy is
+read before any lane of its operation goes. The read stage registers the
+words, so stage 2 starts from flops and not from the table outputs. The
+tail tables and the freed page counts are read for the operation that stage
+1 offers, taken or not, so the stall of stage 2 does not reach the read
+enables. The read stage uses the words only in the cycle after its
+operation was taken.
 
 The read stage has two slots, filled and emptied in order. Stage 1 takes an
 operation whenever the next slot is free, so the ready of the rx and seal
@@ -425,6 +457,10 @@ number of pages that cycle can take (zero to three, with the one page a
 later lane may count before it), from the limit registers as they will
 stand, and the pages taken choose one. The counts therefore hold the same
 values in every cycle as counts updated at once.
+
+The page of a granted seal is counted from the next cycle on, so the lanes
+beside it decide without it. The specification allows this, because a seal
+adds a page that the ports show only once the sealed cell is sent.
 
 The second packet start of a beat is decided after the first one's pages are
 counted. The pages of a packet are counted as they are taken, so a packet
@@ -493,8 +529,11 @@ build.
 ====================  ================  ===================  ==========================
 Array                 Size              Access a cycle       Written by
 ====================  ================  ===================  ==========================
-Tail table            4 x 4,096 x 55    1 read, 1 write      Stage 2, two banks by VOQ
-                                        each                 parity, one copy per lane
+Tail table            6 x 4,096 x 55    1 read, 1 write      Packet ends, two banks by
+                                        each                 VOQ parity, one copy per
+                                                             lane and for the seal slot
+Sealed tails          2 x 8,192 x 55    1 read, 1 write      Granted seals, one copy per
+                                        each                 lane
 Freed page counts     3 x 8,192 x 17    1 read, 1 write      Page returns, one copy per
                                         each                 reader
 Page links            65,536 x 27       1 read, 1 write      Page events
@@ -508,7 +547,7 @@ Last closed pages     8,192 x 16        1 read, 1 write      Page events
 Free page FIFO        65,536 x 16       1 push, 1 pop        Page returns
 ====================  ================  ===================  ==========================
 
-Every array above is held in a RAM wrapper. Four arrays of more than 4,096
+Every array above is held in a RAM wrapper. Five arrays of more than 4,096
 bits stay in flops, for the reasons given in the following table.
 
 ========================  ==============  ==============================================
@@ -519,6 +558,10 @@ Tail entry valid bits     8,192 x 1       Cleared by reset in one cycle, so the 
                                           hold off the rx stream for 4,096 cycles.
 Freed count valid bits    8,192 x 1       The same, for the freed page counts (8,192
                                           cycles).
+Tail sealed bits          8,192 x 1       Cleared by reset in one cycle like the tail
+                                          entry valid bits, and written by a seal and
+                                          by the packet tail writes of both banks in
+                                          one cycle.
 Port queues               2 x 8 x 1,176   Each queue takes up to three beats a cycle
                                           at consecutive entries and gives one, so every
                                           entry has its own write enable.
@@ -579,10 +622,11 @@ cover.
 5.6 Seals
 ---------
 
-A seal request reads the VOQ's tail entry in stage 1 like a packet start. It
-is granted when the VOQ has a tail entry, the requested page is the tail
-page, the page holds at least one word, and no packet of the VOQ is admitted
-and not committed: the tag named in the tail entry is free or belongs to
+A seal request reads the VOQ's tail entry in stage 1 through the seal
+slot's copy of the tail table, beside the packet starts of its beat. It is
+granted when the VOQ has a tail entry, the requested page is the tail page,
+the page holds at least one word, and no packet of the VOQ is admitted and
+not committed: the tag named in the tail entry is free or belongs to
 another VOQ, and the open packet is of another VOQ. On a grant the page's
 word count is frozen as its ``fill``, the next page is taken and linked, and
 the VOQ's next record starts on it. The tag check is formed a cycle ahead
@@ -593,6 +637,16 @@ not committed, because its packet ends then and commits two cycles later at
 the earliest. Granted and refused responses go through
 the page event queue in order, and each leaves one cycle after its event is
 written, so a metadata read issued on a grant sees the link.
+
+A seal is handled in order with the packet starts of its VOQ. Starts in
+earlier operations reach its tail copy through the hit flags, and starts in
+later operations read its write the same way. The wait of a seal is bounded
+as follows. Stage 1 takes the seal at the head of its skid buffer with the
+first or the second operation that the read stage takes after it arrives
+(section 5.1). In stage 2 the seal goes in the first cycle with a free
+entry in the page event queue and, for a grant, an offered page, and it
+takes both ahead of the lanes. The queue writes one event a cycle, and the
+pool takes one page a cycle while the free list holds one.
 
 5.7 Throughput
 --------------
@@ -608,6 +662,8 @@ Packets     Offered                     Starts per cycle  Write beats a port
 ==========  ==========================  ================  ==================
 64 B        Without pause, 256 VOQs     1.00              0.75, 0.75
 64 B        Line rate, one VOQ          0.99              0.74, 0.74
+64 B        Line rate, 192 VOQs sealed  0.992             0.58, 0.59
+65 B        Line rate, 192 VOQs sealed  0.980             0.57, 0.57
 257 B       Without pause, 256 VOQs     0.40              0.62, 0.63
 257 B       Line rate, 256 VOQs         0.30              0.47, 0.47
 ==========  ==========================  ================  ==================
@@ -620,6 +676,14 @@ the records fall on it touches 1.5 memory beats on average, which gives 0.75
 beats a cycle a port against one available. The merge of two records' shared
 beat needs both packets in one line beat, so it does not change these figures.
 At 257 bytes without pause the line port is the limit, at two segments a beat.
+
+In the sealed rows every partial tail page is sealed 32 cycles after its
+last commit, as with three destination cards granting all 192 of their
+VOQs, and about 0.8 seals are granted a packet. The 64-byte packets come one
+start a beat and the 65-byte packets fill both segments of a beat. The line
+takes every packet offered, and ready falls only for single cycles, on none
+to 5 of 20,000 cycles at 64 bytes and 22 to 48 at 65 bytes, when a packet's
+page event finds the event queue full behind the seals.
 
 6 External memory ports (fl_mem)
 ================================

@@ -3,7 +3,6 @@
 // ============================================================================
 
 module fl_adm_lane #(
-    parameter type seal_req_t = fl_pkg::fl_seal_req_t,
     parameter type commit_t = fl_pkg::fl_commit_t,
     parameter int QueueCountW = 4,
     parameter int Lane = 0,
@@ -13,8 +12,6 @@ module fl_adm_lane #(
     parameter bit AssumedAdmit = 1'b0
 ) (
     // operation in stage 2
-    input logic seal,
-    input seal_req_t seal_req,
     input fl_pkg::fl_rx_seg_t lane_seg,
     input fl_adm_pkg::lane_words_t seg_count,
     input logic done,
@@ -44,7 +41,6 @@ module fl_adm_lane #(
     input logic [2:0] event_space,
     input fl_pkg::commit_tag_t tag_next,
     input logic [fl_pkg::CommitTagW:0] tags_free,
-    input logic tag_live,
     input logic [1:0][QueueCountW-1:0] queue_space,
     // decision and the lane's work, applied only when it goes
     output logic go,
@@ -118,10 +114,11 @@ module fl_adm_lane #(
     // verilator lint_off UNUSEDSIGNAL
     fl_rx_seg_t        seg;
     // verilator lint_on UNUSEDSIGNAL
+    // The commit tag of the tail is for the seal slot alone
+    // verilator lint_off UNUSEDSIGNAL
     tail_t             tail;
+    // verilator lint_on UNUSEDSIGNAL
     logic              tail_exists;
-    logic              in_flight;
-    logic              seal_ok;
     page_count_t       held;
     logic              forward_hit;
     logic              voq_room;
@@ -185,8 +182,6 @@ module fl_adm_lane #(
     lane_drop       = 1'b0;
     lane_cls        = '0;
     seg             = lane_seg;
-    in_flight       = 1'b0;
-    seal_ok         = 1'b0;
     held            = '0;
     forward_hit     = 1'b0;
     placed          = 1'b0;
@@ -215,46 +210,7 @@ module fl_adm_lane #(
       tail_exists = 1'b1;
     end
 
-    if (seal && (Lane == 0)) begin
-
-      // ------------------------------------------------------------------
-      // Seal request
-      // ------------------------------------------------------------------
-
-      in_flight = (tail_exists && tag_live) ||
-                  (state_in.active && state_in.write && (state_in.voq == voq));
-      seal_ok = tail_exists && !in_flight && (tail.page == seal_req.page) && (tail.word != '0);
-      lane_cls = class_t'(voq);
-      need_events = 1;
-      has_event = 1'b1;
-      lane_event.seal = 1'b1;
-      lane_event.seal_rsp.voq = seal_req.voq;
-      lane_event.seal_rsp.page = seal_req.page;
-      lane_event.seal_rsp.ok = seal_ok;
-      lane_event.seal_rsp.words = seal_ok ? tail.word : '0;
-      // a sealed page always ends a packet
-      lane_event.link.ends_packet = 1'b1;
-      if (seal_ok) begin
-        need_pages                = 1;
-        lane_event.close          = 1'b1;
-        lane_event.close_page     = tail.page;
-        lane_event.link.next      = supply_page[(pages_used>0)?1 : 0];
-        lane_event.link.first_off = tail.first_off;
-        lane_event.link.fill      = tail.word;
-        lane_event.own            = 1'b1;
-        lane_event.own_page       = supply_page[(pages_used>0)?1 : 0];
-        lane_event.own_voq        = voq;
-        write_tail                = 1'b1;
-        write_voq                 = voq;
-        write_bank                = bank;
-        write_data.page           = supply_page[(pages_used>0)?1 : 0];
-        write_data.word           = '0;
-        write_data.first_off      = NoRecord;
-        write_data.allocated      = tail.allocated + PageCountW'(1);
-        write_data.last_tag       = tail.last_tag;
-      end
-
-    end else if (!seal && seg.valid) begin
+    if (seg.valid) begin
 
       // ------------------------------------------------------------------
       // Admission at the packet start
@@ -517,7 +473,7 @@ module fl_adm_lane #(
 
     // A start behind a lane that took two pages waits, as the page limits
     // are checked for at most one page taken before it
-    if (seg.sop && !seal && (pages_used > 1)) begin
+    if (seg.sop && (pages_used > 1)) begin
       fits = 1'b0;
     end
 
@@ -567,7 +523,7 @@ module fl_adm_lane #(
       prior_out.alloc    = start_alloc;
       prior_out.extra    = 2'(page_cross) + 2'(pad);
       prior_out.pad      = pad;
-      alloc_cls          = seal ? class_t'(voq) : class_t'(w_voq);
+      alloc_cls          = class_t'(w_voq);
       alloc              = 2'(need_pages);
       if (need_pages != 0) begin
         prior_out.cls[alloc_cls] = 1'b1;

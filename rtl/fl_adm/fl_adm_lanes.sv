@@ -4,14 +4,11 @@
 
 module fl_adm_lanes #(
     parameter type rx_t = fl_pkg::fl_rx_beat_t,
-    parameter type seal_req_t = fl_pkg::fl_seal_req_t,
     parameter type commit_t = fl_pkg::fl_commit_t,
     parameter int QueueCountW = 4
 ) (
-    // operation in stage 2
-    input logic s2_valid,
-    input logic s2_seal,
-    input seal_req_t s2_seal_req,
+    // operation in stage 2, its lanes free to go
+    input logic start,
     input rx_t s2_beat,
     input fl_adm_pkg::lane_words_t [fl_adm_pkg::Lanes-1:0] s2_count,
     input logic [fl_adm_pkg::Lanes-1:0] s2_done,
@@ -33,7 +30,6 @@ module fl_adm_lanes #(
     input logic [2:0] event_space,
     input fl_pkg::commit_tag_t tag_next,
     input logic [fl_pkg::CommitTagW:0] tags_free,
-    input logic tag_live,
     input logic [1:0][QueueCountW-1:0] queue_space,
     output logic [1:0][1:0] queue_pushes,
     // decisions
@@ -133,20 +129,17 @@ module fl_adm_lanes #(
 
   always_comb begin
     lane_in       = '0;
-    lane_in.chain = s2_valid;
+    lane_in.chain = start;
     lane_in.state = open_in;
   end
 
   fl_adm_lane #(
-      .seal_req_t   (seal_req_t),
       .commit_t     (commit_t),
       .QueueCountW  (QueueCountW),
       .Lane         (0),
       .AssumeOutcome(1'b0),
       .AssumedAdmit (1'b0)
   ) u_lane0 (
-      .seal        (s2_seal),
-      .seal_req    (s2_seal_req),
       .lane_seg    (s2_beat.seg[0]),
       .seg_count   (s2_count[0]),
       .done        (s2_done[0]),
@@ -173,7 +166,6 @@ module fl_adm_lanes #(
       .event_space (event_space),
       .tag_next    (tag_next),
       .tags_free   (tags_free),
-      .tag_live    (tag_live),
       .queue_space (queue_space),
       .go          (first.go),
       .alloc       (first.alloc),
@@ -198,15 +190,12 @@ module fl_adm_lanes #(
 
   for (genvar v = 0; v < 2; v++) begin : g_outcome
     fl_adm_lane #(
-        .seal_req_t   (seal_req_t),
         .commit_t     (commit_t),
         .QueueCountW  (QueueCountW),
         .Lane         (0),
         .AssumeOutcome(1'b1),
         .AssumedAdmit (1'(v))
     ) u_lane0 (
-        .seal        (s2_seal),
-        .seal_req    (s2_seal_req),
         .lane_seg    (s2_beat.seg[0]),
         .seg_count   (s2_count[0]),
         .done        (s2_done[0]),
@@ -233,7 +222,6 @@ module fl_adm_lanes #(
         .event_space (event_space),
         .tag_next    (tag_next),
         .tags_free   (tags_free),
-        .tag_live    (tag_live),
         .queue_space (queue_space),
         .go          (first_as[v].go),
         .alloc       (first_as[v].alloc),
@@ -256,18 +244,13 @@ module fl_adm_lanes #(
         .drop_cls    (first_as[v].drop_cls)
     );
 
-    // A seal runs in lane 0 alone and stage 1 clears the segments of its
-    // operation, so lane 1 does not wait for the seal flag
     fl_adm_lane #(
-        .seal_req_t   (seal_req_t),
         .commit_t     (commit_t),
         .QueueCountW  (QueueCountW),
         .Lane         (1),
         .AssumeOutcome(1'b0),
         .AssumedAdmit (1'b0)
     ) u_lane1 (
-        .seal        (1'b0),
-        .seal_req    (s2_seal_req),
         .lane_seg    (s2_beat.seg[1]),
         .seg_count   (s2_count[1]),
         .done        (s2_done[1]),
@@ -294,7 +277,6 @@ module fl_adm_lanes #(
         .event_space (event_space),
         .tag_next    (tag_next),
         .tags_free   (tags_free),
-        .tag_live    (tag_live),
         .queue_space (queue_space),
         .go          (second_as[v].go),
         .alloc       (second_as[v].alloc),
