@@ -157,14 +157,14 @@ final outcome. Line numbers are those of the draw.
      - ``fl_adm 2``
      - left the table
    * - m005
-     - ``fl_adm/fl_adm_lane.sv:365``
+     - ``fl_adm/fl_adm_lane.sv:321``
      - data
      - ``lane_event.close = 1'b1;``
      - ``lane_event.close = 1'b0;``
      - ``fl_adm 2``
      - killed
    * - m006
-     - ``fl_adm/fl_adm_lane.sv:302``
+     - ``fl_adm/fl_adm_lane.sv:258``
      - data
      - ``w_tag = commit_tag_t'(int'(tag_next) + tags_used);``
      - ``w_tag = commit_tag_t'(int'(tag_next) - tags_used);``
@@ -340,7 +340,7 @@ final outcome. Line numbers are those of the draw.
      - killed
 
    * - m031
-     - ``fl_adm/fl_adm_lane.sv:215``
+     - ``fl_adm/fl_adm_lane.sv:210``
      - control
      - ``tail_exists = 1'b1;``
      - ``tail_exists = 1'b0;``
@@ -419,6 +419,10 @@ one. The segment data then moved out of the lanes, and the lint waiver on
 the lane's segment copy moved the same lines down by three. Each row names
 its line's new place with the same text, and m005, m006 and m031 were run
 again there and killed, as was m003 after a change to the page tables.
+The seal slot of the tail pipeline took the seal path and its ports out of
+the lane module, which moved the lines of m005 and m006 up by 44 and that
+of m031 up by five. Each row names its line's new place with the same
+text, and m003, m005, m006 and m031 were run again there and killed.
 
 The single round robin of the credit scheduler's pick moved the lines of
 m028 and m033 in ``fl_credit_pick.sv``, and moving the pick's port
