@@ -315,7 +315,7 @@ its runs in ``dv/tests.list`` on this revision, each made with
 ==========  ==========================  ============  ====  ======
 Proof       Checker                     Testbench     Runs  Result
 ==========  ==========================  ============  ====  ======
-free_list   ``free_list_sva.sv``        tb_fl_adm     7     pass
+free_list   ``free_list_sva.sv``        tb_fl_adm     8     pass
 reseq       ``reseq_sva.sv``            tb_fl_reseq   3     pass
 deq_credit  ``deq_credit_sva.sv``       tb_fl_deq     10    pass
 credit      ``credit_sva.sv``           tb_fl_credit  10    pass
