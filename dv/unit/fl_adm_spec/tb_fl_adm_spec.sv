@@ -20,6 +20,10 @@ module tb_fl_adm_spec;
   localparam int PadAfter = 32;
   localparam int PadPages = 72;
   localparam longint WatchdogCycles = 600000;
+  // 400 Gb/s at 600 MHz brings 250/3 bytes a cycle, and every packet costs
+  // 20 bytes of preamble and gap besides its own
+  localparam int LineThirds = 250;
+  localparam int LineOverhead = 20;
   localparam int DrainLimit = 30000;
 
   // ==========================================================================
@@ -133,6 +137,10 @@ module tb_fl_adm_spec;
   int unsigned seal_percent = 5;  // reader asks for a seal in a cycle
   int unsigned stale_seal_percent = 0;  // seal of a page already sealed
   bit          reader_on = 1'b1;
+  bit          paced = 1'b0;  // packets arrive at the line rate
+  bit          buffered = 1'b0;  // the line queues packets while ready is low
+  int unsigned paced_len = 64;
+  bit          seal_after_wait = 1'b0;  // every partial tail sealed after SEAL_WAIT
 
   // ==========================================================================
   // Packets
@@ -230,7 +238,38 @@ module tb_fl_adm_spec;
     return seg;
   endfunction
 
+  int line_thirds = 0;
+  int voq_order[$];
+
+  function automatic int next_voq();
+    if (voq_order.size() == 0) begin
+      voq_order = voq_set;
+      voq_order.shuffle();
+    end
+    return voq_order.pop_front();
+  endfunction
+
+  // Packets due at the line rate. An unbuffered line waits while its beat is
+  // held and loses that time, a buffered one keeps its schedule and catches up.
+  function automatic void line_arrive();
+    int cost = 3 * (int'(paced_len) + LineOverhead);
+    line_thirds += LineThirds;
+    if (buffered) begin
+      while (line_thirds >= cost) begin
+        void'(new_packet(next_voq(), paced_len));
+        line_thirds -= cost;
+      end
+    end else begin
+      if (line_thirds >= cost && seg_stim.size() == 0 && !beat_held) begin
+        void'(new_packet(next_voq(), paced_len));
+        line_thirds -= cost;
+      end
+      if (line_thirds > cost) line_thirds = cost;
+    end
+  endfunction
+
   task automatic drive_rx();
+    if (paced) line_arrive();
     if (!beat_held) begin
       beat_segs.delete();
       if (seg_stim.size() != 0 && !chance(idle_percent)) begin
@@ -761,6 +800,7 @@ module tb_fl_adm_spec;
   int         bad_refusals = 0;
   string      bad_refusal_text;
   longint     max_refusal_gap = 0;
+  longint     wait_from           [int];  // VOQ to its last commit or refusal
   int         seal_refusals = 0;
 
   function automatic void note_commit(fl_commit_t c, longint t);
@@ -776,6 +816,7 @@ module tb_fl_adm_spec;
     rd[voq].queued += int'(c.new_pages);
     rd[voq].tail_page  = int'(c.tail_page);
     rd[voq].tail_words = int'(c.tail_words);
+    wait_from[voq]     = t;
     if (sealed.exists(int'(c.first_page)) && sealed_at[int'(c.first_page)] < t)
       fail($sformatf("commit for VOQ %0h lands in sealed page %0d", voq, c.first_page));
   endfunction
@@ -928,6 +969,23 @@ module tb_fl_adm_spec;
     end
   endfunction
 
+  // Seal every partial tail page that the reader has reached once it has
+  // waited SEAL_WAIT cycles since its last commit or refusal, as the dequeue
+  // does for VOQs that hold credit
+  function automatic void reader_seal_wait();
+    if (!reader_on) return;
+    foreach (voqs_active[i]) begin
+      int      voq = voqs_active[i];
+      reader_t r = rd[voq];
+      if (r.seal_open || r.busy || !r.head_known || r.queued != 1 || r.head != r.tail_page)
+        continue;
+      if (r.tail_words == Words || sealed.exists(r.head) || padded.exists(r.head)) continue;
+      if (cycle - wait_from[voq] < longint'(regs.seal_wait)) continue;
+      seal_stim.push_back('{voq: voq, page: r.tail_page, stale: 1'b0, default: 0});
+      rd[voq].seal_open = 1'b1;
+    end
+  endfunction
+
   function automatic void take_seal_rsp();
     seal_t seal;
     if (seal_answer_ptr >= seals.size()) fail("seal response with no request");
@@ -956,7 +1014,10 @@ module tb_fl_adm_spec;
       sealed[seal.page] = int'(seal_rsp.words);
       sealed_at[seal.page] = cycle;
       seal_oks++;
-    end else seal_refusals++;
+    end else begin
+      seal_refusals++;
+      wait_from[seal.voq] = cycle;
+    end
   endfunction
 
   // A refusal needs a packet of the VOQ admitted and not committed while the
@@ -1045,7 +1106,8 @@ module tb_fl_adm_spec;
     free_page  = free_held ? page_t'(free_q[0].page) : 'x;
 
     // seals
-    reader_seal();
+    if (seal_after_wait) reader_seal_wait();
+    else reader_seal();
     if (!seal_held && seal_stim.size() != 0) begin
       seal_held = 1'b1;
       seal_stim[0].t_offer = cycle;
@@ -1060,6 +1122,7 @@ module tb_fl_adm_spec;
   endtask
 
   int cycles_out_of_reset = 0;
+  int ready_low = 0;
   bit trace = 1'b0;
 
   task automatic sample ();
@@ -1072,6 +1135,7 @@ module tb_fl_adm_spec;
     end
 
     // line beats
+    if (!rx_ready) ready_low++;
     if (rx_valid && rx_ready) begin
       foreach (beat_segs[i]) if (beat_segs[i].sop) rx_starts++;
       foreach (beat_segs[i])
@@ -1203,6 +1267,7 @@ module tb_fl_adm_spec;
     commit_tail_page.delete();
     owner.delete();
     rd.delete();
+    wait_from.delete();
     voqs_active.delete();
     sealed.delete();
     sealed_at.delete();
@@ -1252,14 +1317,15 @@ module tb_fl_adm_spec;
         int queued = 0;
         foreach (rd[v]) queued += rd[v].queued;
         fail($sformatf(
-             "%s: no quiet state after %0d cycles (%0d segments, %0d taken, %0d commits of %0d, %0d pages queued)",
+             "%s: no quiet state after %0d cycles (%0d segments, %0d taken, %0d commits of %0d, %0d pages queued, %0d seal requests unanswered)",
              phase,
              DrainLimit,
              seg_stim.size(),
              taken.size(),
              commit_match,
              admitted_order.size(),
-             queued
+             queued,
+             seal_stim.size() + seals.size() - seal_answer_ptr
              ));
       end
     end
@@ -1322,6 +1388,135 @@ module tb_fl_adm_spec;
     drain(phase);
   endtask
 
+  function automatic void choose_cards(int cards);
+    bit taken_card[int];
+    voq_set.delete();
+    while (taken_card.num() < cards) begin
+      int card = pick(0, 127);
+      if (taken_card.exists(card)) continue;
+      taken_card[card] = 1'b1;
+      for (int port = 0; port < NumPorts; port++)
+      for (int cls = 0; cls < NumClasses; cls++) voq_set.push_back({7'(card), 3'(port), 3'(cls)});
+    end
+  endfunction
+
+  // Line rate with seals: 64-byte packets one start a beat, or 65-byte
+  // packets in both segments of a beat from a buffered line, to every VOQ of
+  // three cards, every partial tail sealed SEAL_WAIT after its last packet
+  // and the memory always ready
+  task automatic line_seals();
+    int          cards = 3;
+    int          warmup = 3000;
+    int          window = 10000;
+    int          tolerance = 2;
+    bit          no_seals = $test$plusargs("no_seals");
+    int          taken_start;
+    int          low_start;
+    int          seals_start;
+    longint      window_start;
+    int          taken_count;
+    int          low_count;
+    int          seals_asked = 0;
+    int          seals_answered = 0;
+    longint      seal_delay_max = 0;
+    int          backlog;
+    real         offered;
+    real         expected;
+    real         rate;
+    string       phase;
+
+    paced_len = 64;
+    void'($value$plusargs("length=%d", paced_len));
+    void'($value$plusargs("cards=%d", cards));
+    void'($value$plusargs("warmup=%d", warmup));
+    void'($value$plusargs("window=%d", window));
+    buffered = $test$plusargs("buffered");
+    if (paced_len < 64 || paced_len > 2 * SegBytes)
+      fail($sformatf("+length=%0d: a packet must fit in one beat", paced_len));
+    phase = $sformatf("%0d-byte packets at the line rate", paced_len);
+    if (buffered) phase = {phase, " from a buffered line"};
+    if (no_seals) phase = {phase, " without seals"};
+
+    choose_cards(cards);
+    idle_percent = 0;
+    pair_percent = paced_len > SegBytes ? 100 : 0;
+    read_percent = 100;
+    seal_percent = 0;
+    seal_after_wait = !no_seals;
+    repeat (4) @(negedge clk);
+    #2;
+    rst_n = 1'b1;
+
+    // warm-up, then the window
+    paced = 1'b1;
+    repeat (warmup) @(negedge clk);
+    taken_start = rx_starts;
+    low_start = ready_low;
+    seals_start = seals.size();
+    window_start = cycle;
+    repeat (window) @(negedge clk);
+    taken_count = rx_starts - taken_start;
+    low_count = ready_low - low_start;
+    foreach (seals[i])
+    if (i >= seals_start && seals[i].t_offer < cycle) begin
+      seals_asked++;
+      if (seals[i].answered) begin
+        seals_answered++;
+        if (seals[i].t_rsp - seals[i].t_offer > seal_delay_max)
+          seal_delay_max = seals[i].t_rsp - seals[i].t_offer;
+      end
+    end
+    backlog = seg_stim.size() / (pair_percent == 100 ? 2 : 1) + (beat_held ? 1 : 0);
+    paced = 1'b0;
+
+    // The line delivers whole packets on an exact schedule, so at the line
+    // rate the window falls short of it by at most one packet at each end
+    offered = real'(LineThirds) / real'(3 * (paced_len + LineOverhead));
+    expected = offered * real'(window);
+    rate = real'(taken_count) / real'(window);
+    $display(
+        "%s: %0d packets taken in %0d cycles from cycle %0d, %.4f a cycle against %.4f offered, ready low on %0d cycles, line backlog %0d",
+        phase, taken_count, window, window_start, rate, offered, low_count, backlog);
+    $display(
+        "%s: %0d seal requests in the window, %0d answered by its end, longest %0d cycles from request to response",
+        phase, seals_asked, seals_answered, seal_delay_max);
+    // a VOQ sees its next packet about 192 packets later, so most tails are sealed
+    if (!no_seals && seals_asked < taken_count / 2)
+      fail($sformatf(
+           "%s: only %0d seal requests for %0d packets", phase, seals_asked, taken_count));
+    if (real'(taken_count) < expected - real'(tolerance))
+      fail($sformatf(
+           "%s: %.4f packets a cycle taken, below the line rate of %.4f (%0d packets, at least %0d expected)",
+           phase,
+           rate,
+           offered,
+           taken_count,
+           int'($ceil(expected)) - tolerance
+           ));
+
+    // every seal request answered and every page read back
+    drain(phase);
+    if (seal_answer_ptr != seals.size() || seal_stim.size() != 0)
+      fail($sformatf("%s: %0d seal requests unanswered", phase,
+                     seal_stim.size() + seals.size() - seal_answer_ptr));
+  endtask
+
+  task automatic finish_run();
+    $display(
+        "%0d packets decided (%0d exactly), %0d records read back, %0d pages ended a packet, %0d padded",
+        starts_seen, exact_decisions, records_read, ends_seen, pad_count);
+    if (bad_refusals != 0)
+      fail($sformatf(
+           "%0d seals refused with no packet of the VOQ open, up to %0d cycles after the last commit; first: %s",
+           bad_refusals,
+           max_refusal_gap,
+           bad_refusal_text
+           ));
+    fl_tb_digest_pkg::digest_report();
+    $display("PASS");
+    $finish;
+  endtask
+
   // ==========================================================================
   // Test sequence
   // ==========================================================================
@@ -1329,6 +1524,7 @@ module tb_fl_adm_spec;
   initial begin
     int start_count;
     longint start_cycle;
+    string test_name = "";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     process::self().srandom(seed);
@@ -1337,6 +1533,12 @@ module tb_fl_adm_spec;
     default_regs();
     for (int i = 0; i < Words; i++) offsets_seen[i] = 0;
     edge_seen = '{default: 0};
+
+    void'($value$plusargs("test=%s", test_name));
+    if (test_name == "line_seals") begin
+      line_seals();
+      finish_run();
+    end else if (test_name != "") fail($sformatf("unknown test %s", test_name));
 
     // a beat and a seal request in the first cycle after reset
     choose_voqs(4, 8);
@@ -1458,20 +1660,7 @@ module tb_fl_adm_spec;
       traffic(200);
       drain($sformatf("reset %0d", round));
     end
-
-    $display(
-        "%0d packets decided (%0d exactly), %0d records read back, %0d pages ended a packet, %0d padded",
-        starts_seen, exact_decisions, records_read, ends_seen, pad_count);
-    if (bad_refusals != 0)
-      fail($sformatf(
-           "%0d seals refused with no packet of the VOQ open, up to %0d cycles after the last commit; first: %s",
-           bad_refusals,
-           max_refusal_gap,
-           bad_refusal_text
-           ));
-    fl_tb_digest_pkg::digest_report();
-    $display("PASS");
-    $finish;
+    finish_run();
   end
 
   // ==========================================================================
