@@ -315,11 +315,14 @@ its runs in ``dv/tests.list`` on this revision, each made with
 ==========  ==========================  ============  ====  ======
 Proof       Checker                     Testbench     Runs  Result
 ==========  ==========================  ============  ====  ======
-free_list   ``free_list_sva.sv``        tb_fl_adm     8     pass
+free_list   ``free_list_sva.sv``        tb_fl_adm     9     pass
 reseq       ``reseq_sva.sv``            tb_fl_reseq   3     pass
 deq_credit  ``deq_credit_sva.sv``       tb_fl_deq     10    pass
 credit      ``credit_sva.sv``           tb_fl_credit  10    pass
 ==========  ==========================  ============  ====  ======
+
+Run 9 of tb_fl_adm (``+test=reset_rate``) fails its rate check, and no
+property of the checker fires in it.
 
 Every assertion of a harness has an assertion of the same name in its
 checker. The free-list checker also asserts the harness's assumptions on

@@ -1257,6 +1257,98 @@ module tb_fl_adm;
     check_pages("after the seal rate run");
   endtask
 
+  // ==========================================================================
+  // Line rate with seals from the end of reset
+  // ==========================================================================
+
+  // The block leaves reset at the fourth rising edge after rst_n rises, and
+  // from then on ready stays high at the line rate, so the window starts there
+  // and only the packet offered in its last cycle may still wait
+  localparam int ResetWindow = 1000;
+  localparam int ResetEdges = 4;
+
+  task automatic reset_rate_case(int size);
+    real    line_rate;
+    longint offered_start;
+    longint taken_start;
+    int     ready_low = 0;
+    int     low_run = 0;
+    int     low_run_max = 0;
+    longint offered;
+    longint taken;
+    int     granted_start;
+
+    do_reset(5);
+    granted_start      = seals_ok;
+    ready_percent      = 100;
+    rsp_delay_max      = 4;
+    err_percent        = 0;
+    free_gap_percent   = 0;
+    idle_percent       = 0;
+    pack_mode          = 2;
+    seal_percent       = 0;
+    seal_timed         = 1;
+    seal_take_wait_max = 0;
+    seal_answer_max    = 0;
+    seal_offered       = 0;
+    seal_pacing        = 1;
+    starts_accepted    = 0;
+    line_rate          = 400.0e9 / (real'(size + 20) * 8.0) / 600.0e6;
+    repeat (ResetEdges - 1) @(posedge clk);
+
+    fork
+      begin
+        real credit = 0.0;
+        while (seal_pacing) begin
+          credit += line_rate;
+          while (credit >= 1.0) begin
+            tx_queue.push_back(
+                make_packet(
+                make_voq(1 + $urandom % SealCards, $urandom % 8, $urandom % 8), size, 1'b0));
+            seal_offered++;
+            credit -= 1.0;
+          end
+          @(posedge clk);
+        end
+      end
+    join_none
+
+    offered_start = seal_offered;
+    taken_start   = starts_accepted;
+    repeat (ResetWindow) begin
+      @(posedge clk);
+      if (!rx_ready) begin
+        ready_low++;
+        low_run++;
+        if (low_run > low_run_max) low_run_max = low_run;
+      end else begin
+        low_run = 0;
+      end
+    end
+    offered     = seal_offered - offered_start;
+    taken       = starts_accepted - taken_start;
+    seal_pacing = 0;
+
+    $display("reset rate %0d B: %0d packets offered, %0d taken in the first %0d cycles", size,
+             offered, taken, ResetWindow);
+    $display("reset rate %0d B: ready low on %0d cycles, longest %0d, %0d seals granted", size,
+             ready_low, low_run_max, seals_ok - granted_start);
+    if (taken < offered - 1) begin
+      seal_faults.push_back($sformatf("%0d B: packets taken below the line rate after reset", size
+                            ));
+    end
+    if (low_run_max > 1) begin
+      seal_faults.push_back($sformatf(
+                            "%0d B: line ready low for more than single cycles after reset", size));
+    end
+
+    wait_idle(100000);
+    seal_timed = 0;
+    parks.delete();
+    drain(100000);
+    check_pages("after the reset rate run");
+  endtask
+
   // Reads are held from the reuse until the lone tail has closed, so the
   // new owner reads the page only after the stale write
   int lone_tail;
@@ -1326,6 +1418,15 @@ module tb_fl_adm;
       if (seal_faults.size() != 0) fail("line rate with seals missed");
       $display("packets %0d, seals %0d granted %0d refused", commits_seen, seals_ok, seals_refused);
       report_next2(1'b0);
+      fl_tb_digest_pkg::digest_report();
+      $display("PASS");
+      $finish;
+    end else if (test_name == "reset_rate") begin
+      reset_rate_case(64);
+      reset_rate_case(65);
+      foreach (seal_faults[i]) $display("FAIL: %s", seal_faults[i]);
+      if (seal_faults.size() != 0) fail("line rate after reset missed");
+      $display("packets %0d, seals %0d granted %0d refused", commits_seen, seals_ok, seals_refused);
       fl_tb_digest_pkg::digest_report();
       $display("PASS");
       $finish;
