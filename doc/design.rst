@@ -2057,7 +2057,8 @@ Field            Pulse
                  ``grant_cells`` (zero in other cycles).
 ``grant_close``  The committed grant is a closing grant.
 ``refused``      A picked flow reached the decision and was not granted.
-``restart``      A restart code from a peer was handled.
+``restart``      A restart request from a peer was taken, one ignored in
+                 quarantine included.
 ``peer_down``    At least one peer went from up to down in the cycle.
 ``ctrl_cell``    A credit or handshake cell left toward fl_spray.
 ===============  ============================================================

@@ -501,7 +501,7 @@ module fl_credit_peer #(
   end
 
   assign up = up_q;
-  assign restart_handled = event_take;
+  assign restart_handled = event_take && restart_slice.code == RESTART_REQUEST;
   assign peer_down = (peer.up[Cards-1:0] & ~up_q) != '0;
 
   always_comb begin

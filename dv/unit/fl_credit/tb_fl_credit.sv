@@ -464,6 +464,7 @@ module tb_fl_credit;
   int request_cells[Sources];
   int clear_pulses[Sources];
   int last_clear_cycle[Sources];
+  int restart_events;  // sum of stat.restart, the count behind CREDIT_RESTARTS
   int sweep_phase;
 
   task automatic model_cycle();
@@ -722,6 +723,7 @@ module tb_fl_credit;
     x_commit_src   = int'(dut.u_flow.d2_src);
     x_commit_flow  = int'(dut.u_flow.d2_port) * NumClasses + int'(dut.u_flow.d2_cls);
     x_commit_cells = int'(dut.u_flow.grant_cells);
+    restart_events += int'(stat.restart);
     if (peer.clear_valid) begin
       clear_pulses[int'(peer.clear_card)]++;
       last_clear_cycle[int'(peer.clear_card)] = cycle;
@@ -1306,6 +1308,53 @@ module tb_fl_credit;
     settle_check(refresh + 20000);
   endtask
 
+  // Restart codes against CREDIT_RESTARTS. Acknowledgements while the DUT
+  // is not requesting are ignored and never counted. Every request counts,
+  // one ignored in quarantine included.
+  task automatic test_restart_count();
+    int earlier;
+    int acks;
+    int start;
+    for (int s = 0; s < 4; s++) present[s] = 1;
+    bring_up();
+    run_cycles(200);
+
+    // two to five acknowledgements from source 1, which is up
+    earlier = restart_events;
+    acks = 2 + int'($urandom % 4);
+    for (int i = 0; i < acks; i++) begin
+      send_restart(1, RESTART_ACK);
+      run_cycles(50);
+    end
+    run_cycles(control_delay + 50);
+    $display("%0d acknowledgements while not requesting: %0d restart events", acks,
+             restart_events - earlier);
+    if (restart_events != earlier) fail("acknowledgement counted as a restart request");
+    if (!peer.up[1]) fail("acknowledgement took source 1 down");
+
+    // a request, a repeat during the quarantine and one in the window
+    peer_requesting[2] = 1;
+    peer_view_up[2] = 0;
+    source_clear(2);
+    start = cycle;
+    earlier = restart_events;
+    send_restart(2, RESTART_REQUEST);
+    run_cycles(control_delay + 50);
+    if (restart_events != earlier + 1) fail("restart request not counted once");
+    send_restart(2, RESTART_REQUEST);
+    run_cycles(control_delay + 50);
+    if (peer.up[2]) fail("source 2 up during its quarantine");
+    if (restart_events != earlier + 2) fail("request ignored in quarantine not counted");
+    acks = ack_cells[2];
+    while (ack_cells[2] == acks && cycle < start + 4 * lifetime + 2000) run_cycles(1);
+    if (ack_cells[2] == acks) fail("no acknowledgement to the restart request");
+    run_cycles(20);
+    send_restart(2, RESTART_REQUEST);
+    run_cycles(control_delay + 400);
+    $display("3 restart requests: %0d restart events since reset", restart_events);
+    if (restart_events != 3) fail("restart events other than the three requests");
+  endtask
+
   // ===========================================================================
   // Mutant checks
   // ===========================================================================
@@ -1361,6 +1410,7 @@ module tb_fl_credit;
     errors              = 0;
     cycle               = 0;
     commits             = 0;
+    restart_events      = 0;
     lifetime            = 300;
     cell_loss_ppm       = 0;
     cover_wait          = 64;
@@ -1411,6 +1461,7 @@ module tb_fl_credit;
       "restart":  test_restart();
       "removed":  test_removed();
       "expiry":   test_expiry();
+      "restart_count": test_restart_count();
       "random": begin
         test_random();
         check_quarantine(2);
