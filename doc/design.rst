@@ -2059,7 +2059,9 @@ Field            Pulse
 ``refused``      A picked flow reached the decision and was not granted.
 ``restart``      A restart request from a peer was taken, one ignored in
                  quarantine included.
-``peer_down``    At least one peer went from up to down in the cycle.
+``peer_down``    The number of peers that went from up to down in the cycle,
+                 up to eight from one round of the unreachable watch and one
+                 by request.
 ``ctrl_cell``    A credit or handshake cell left toward fl_spray.
 ===============  ============================================================
 
@@ -2148,8 +2150,10 @@ Decisions taken here:
   ``pslverr``. Writes to read-only registers and counters complete without
   an error and change nothing. ``pprot`` is ignored.
 * An interrupt event in the cycle of its W1C clear leaves its bit set.
-* Every stat field that carries two events a cycle is counted twice, and
-  ``RESEQ_TIMEOUT_CELLS`` adds the cell count of each timeout event.
+* Every stat field that carries two events a cycle is counted twice,
+  ``RESEQ_TIMEOUT_CELLS`` adds the cell count of each timeout event and
+  ``CREDIT_PEER_DOWN`` the count of cards taken down. Every cycle with a
+  count above zero sets ``PEER_DOWN``.
 * The level fields of the stat structs (``held_cells``, ``pages_used``) feed
   only the peak registers.
 

@@ -87,7 +87,6 @@ module fl_credit #(
   logic                                       commit_active;
   logic                                       refused;
   logic                                       restart_handled;
-  logic                                       peer_down;
   logic        [NumPorts-1:0]                 release_port;
   logic        [    SrcW-1:0]                 row_src;
   logic        [        63:0]                 row_sweep;
@@ -280,6 +279,8 @@ module fl_credit #(
       .refresh_flow   (refresh_flow),
       .refresh_take   (refresh_take)
   );
+
+  logic [PeerDownW-1:0] peer_down;
 
   fl_credit_peer #(
       .CFG      (CFG),

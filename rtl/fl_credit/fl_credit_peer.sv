@@ -33,10 +33,10 @@ module fl_credit_peer #(
     output fl_pkg::restart_e cell_code,
     input  logic             cell_take,
 
-    output logic             [Cards-1:0] up,
-    output fl_pkg::fl_peer_t             peer,
-    output logic                         restart_handled,
-    output logic                         peer_down
+    output logic             [            Cards-1:0] up,
+    output fl_pkg::fl_peer_t                         peer,
+    output logic                                     restart_handled,
+    output logic             [fl_pkg::PeerDownW-1:0] peer_down
 );
 
   import fl_pkg::*;
@@ -502,7 +502,30 @@ module fl_credit_peer #(
 
   assign up = up_q;
   assign restart_handled = event_take && restart_slice.code == RESTART_REQUEST;
-  assign peer_down = (peer.up[Cards-1:0] & ~up_q) != '0;
+
+  // Cards taken down, counted from the same conditions as the peer state
+  // writes: each lane of the timer round that finds a card lost, and a
+  // request of a card that is up outside its window
+  logic [Lanes-1:0] lane_down;
+  logic             request_down;
+
+  always_comb begin
+    for (int k = 0; k < Lanes; k++) begin
+      lane_down[k] = !lane_busy[k] && lane_lost[k];
+    end
+    request_down = 1'b0;
+    for (int s = 0; s < Cards; s++) begin
+      request_down |= event_request[s] && up_q[s] && phase_q[s] == PH_NONE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_down <= '0;
+    end else begin
+      peer_down <= PeerDownW'($countones(lane_down)) + PeerDownW'(request_down);
+    end
+  end
 
   always_comb begin
     up_wide            = '0;
@@ -537,6 +560,15 @@ module fl_credit_peer #(
         up_q[s] |-> phase_q[s] == PH_NONE || phase_q[s] == PH_GRACE)
     else $error("card up outside its normal phase or window");
   end
+
+  a_down_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(peer_down) == $countones(
+      peer.up[Cards-1:0] & ~up_q
+  ))
+  else
+    $error(
+        "%0d cards counted down, %0d went down", peer_down, $countones(peer.up[Cards-1:0] & ~up_q)
+    );
 
   a_down_while_clearing :
   assert property (@(posedge clk) disable iff (!rst_n) clear_req_valid |-> !up_q[clear_req_card])

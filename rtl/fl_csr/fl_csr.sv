@@ -338,7 +338,7 @@ module fl_csr #(
     irq_event[8] = spray_stat_q.unreachable_drop;
     irq_event[9] = frx_stat_q.entry_drop;
     irq_event[10] = |frx_stat_q.sync_lost;
-    irq_event[11] = credit_stat_q.peer_down;
+    irq_event[11] = credit_stat_q.peer_down != '0;
     irq_clear = (complete && pwrite && paddr == AddrIrqStatus) ? IrqBits'(pwdata & byte_mask) : '0;
   end
 

@@ -595,16 +595,20 @@ package fl_pkg;
     logic [EgqPageW:0]  pages_used;
   } fl_egq_stat_t;
 
+  // The restart controller takes down up to eight watched cards and one
+  // requesting card in a cycle
+  localparam int PeerDownW = 4;
+
   typedef struct packed {
-    logic       grant;
-    port_t      grant_port;
-    class_t     grant_cls;
-    logic [3:0] grant_cells;
-    logic       grant_close;
-    logic       refused;
-    logic       restart;
-    logic       peer_down;
-    logic       ctrl_cell;
+    logic                 grant;
+    port_t                grant_port;
+    class_t               grant_cls;
+    logic [3:0]           grant_cells;
+    logic                 grant_close;
+    logic                 refused;
+    logic                 restart;
+    logic [PeerDownW-1:0] peer_down;
+    logic                 ctrl_cell;
   } fl_credit_stat_t;
 
   // ==========================================================================

@@ -465,6 +465,7 @@ module tb_fl_credit;
   int clear_pulses[Sources];
   int last_clear_cycle[Sources];
   int restart_events;  // sum of stat.restart, the count behind CREDIT_RESTARTS
+  int down_events;  // sum of stat.peer_down, the count behind CREDIT_PEER_DOWN
   int sweep_phase;
 
   task automatic model_cycle();
@@ -724,6 +725,7 @@ module tb_fl_credit;
     x_commit_flow  = int'(dut.u_flow.d2_port) * NumClasses + int'(dut.u_flow.d2_cls);
     x_commit_cells = int'(dut.u_flow.grant_cells);
     restart_events += int'(stat.restart);
+    down_events += int'(stat.peer_down);
     if (peer.clear_valid) begin
       clear_pulses[int'(peer.clear_card)]++;
       last_clear_cycle[int'(peer.clear_card)] = cycle;
@@ -1355,6 +1357,46 @@ module tb_fl_credit;
     if (restart_events != 3) fail("restart events other than the three requests");
   endtask
 
+  // Six cards unreachable on every plane at once are taken down one lifetime
+  // later, in one visit of the restart controller, and each is counted
+  task automatic test_peer_down();
+    int start;
+    int earlier;
+    int down_at[6];
+    for (int s = 0; s < 6; s++) present[s] = 1;
+    bring_up();
+    for (int s = 0; s < 6; s++) begin
+      voq_endless[s][flow_index(5, 2)] = 1;
+      enqueue(s, flow_index(5, 2), 32);
+    end
+    run_cycles(2000);
+    earlier = down_events;
+    start  = cycle;
+    for (int s = 0; s < 6; s++) begin
+      card_reachable[s] = 1'b0;
+      peer_view_up[s] = 0;
+      down_at[s] = -1;
+    end
+    while (cycle < start + 3 * lifetime + 1000) begin
+      int all_down;
+      run_cycles(1);
+      all_down = 1;
+      for (int s = 0; s < 6; s++) begin
+        if (!peer.up[s] && down_at[s] < 0) down_at[s] = cycle;
+        if (peer.up[s]) all_down = 0;
+      end
+      if (all_down) break;
+    end
+    run_cycles(20);
+    for (int s = 0; s < 6; s++) begin
+      if (down_at[s] < 0) fail($sformatf("unreachable card %0d still up", s));
+      if (down_at[s] - start < lifetime) fail($sformatf("card %0d taken down early", s));
+    end
+    $display("6 cards taken down from cycle %0d to %0d: %0d peer down events", down_at[0],
+             down_at[5], down_events - earlier);
+    if (down_events - earlier != 6) fail("cards taken down not counted one by one");
+  endtask
+
   // ===========================================================================
   // Mutant checks
   // ===========================================================================
@@ -1411,6 +1453,7 @@ module tb_fl_credit;
     cycle               = 0;
     commits             = 0;
     restart_events      = 0;
+    down_events         = 0;
     lifetime            = 300;
     cell_loss_ppm       = 0;
     cover_wait          = 64;
@@ -1462,6 +1505,7 @@ module tb_fl_credit;
       "removed":  test_removed();
       "expiry":   test_expiry();
       "restart_count": test_restart_count();
+      "peer_down": test_peer_down();
       "random": begin
         test_random();
         check_quarantine(2);

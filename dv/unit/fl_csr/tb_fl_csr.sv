@@ -254,7 +254,7 @@ module tb_fl_csr;
     credit_stat.grant_close = ($urandom % 4) == 0;
     credit_stat.refused = ($urandom % 4) == 0;
     credit_stat.restart = ($urandom % 8) == 0;
-    credit_stat.peer_down = ($urandom % 8) == 0;
+    credit_stat.peer_down = (($urandom % 8) == 0) ? PeerDownW'(1 + $urandom % 9) : '0;
     credit_stat.ctrl_cell = $urandom % 2;
   endtask
 
@@ -306,7 +306,7 @@ module tb_fl_csr;
     expect_irq |= spray_stat.unreachable_drop << 8;
     expect_irq |= frx_stat.entry_drop << 9;
     expect_irq |= (|frx_stat.sync_lost) << 10;
-    expect_irq |= credit_stat.peer_down << 11;
+    expect_irq |= (credit_stat.peer_down != 0) << 11;
   endtask
 
   // ===========================================================================
@@ -686,8 +686,8 @@ module tb_fl_csr;
     tick();
     penable = 1'b1;
     credit_stat = '0;
-    credit_stat.peer_down = 1'b1;
-    bump("CREDIT_PEER_DOWN", 1);
+    credit_stat.peer_down = PeerDownW'(3);
+    bump("CREDIT_PEER_DOWN", 3);
     tick();
     #1;
     if (!pready) fail("clear did not complete in one wait state");
