@@ -1803,8 +1803,8 @@ modules, listed below.
 Module               Contents
 ===================  ========================================================
 fl_credit_pick       Bitmaps, active-flow counts, shut-out and giving-way
-                     flags, source arbiters, class choice, token buckets,
-                     the pick register.
+                     flags, the places of classes 7 and 6, source arbiters,
+                     class choice, token buckets, the pick register.
 fl_credit_arb        Source round robin whose pointer a grant moves.
 fl_credit_issue      Step RAM, visit queue, choice of the operation.
 fl_credit_flow       Flow state RAM, read-modify-write pipeline, grant
@@ -1925,6 +1925,20 @@ the cells granted since the flow became active, and a grant to an inactive
 flow sets it to the grant. A flow that gave way and leaves the active set is
 already behind the entry pointer, which passed it at its own entry, so the
 next flow in the order of entry takes the freed place.
+
+The places of classes 7 and 6 are kept per port from registered flags. A
+second count beside the active-flow count holds the active flows of classes
+7 and 6, and a waiting flag per (port, class) is set while an eligible,
+inactive flow of the class is within its source window. While a class 0 to 5
+is waiting and the count is at ``ACTIVE_FLOW_LIMIT - 1`` (1 at a limit of
+1), inactive flows of classes 7 and 6 are masked from the picks. A flow of
+class 7 or 6 whose update takes it out of the active set, in a cycle in
+which a lower class has its shut-out or entry-first flag set, sets a
+hand-down flag of the port with its class. While the flag is set, inactive
+flows of that class and above are masked. A grant to an inactive flow of a
+lower class clears it, and so does a cycle with no lower class waiting. The
+masks act on the picks only, so the active gate in D2 still bounds the
+active flows.
 
 A refused pick changes nothing and the port picks again. The picks are
 masked so that a refusal is rare: a source needs a reservation of at most

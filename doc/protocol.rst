@@ -331,14 +331,28 @@ Giving way
    ``ACTIVE_FLOW_LIMIT``. While its port has a shut-out flow, an active flow
    whose ``used`` is at least ``ACTIVE_QUANTUM`` (64 cells at reset) gives
    way, provided the shut-out flow is of the active flow's own class or both
-   are in the deficit round robin classes. A shut-out flow of a lower
-   strict-priority class cannot take the freed place, so it makes no flow
-   give way. It gets only closing grants, and only while its open packet has more
-   remaining cells than its coverage. Its VOQ stops at the next page that
-   ends a packet, its coverage drains, and it leaves the active set once its
-   coverage is zero and no packet of it is open. A flow that leaves after
+   are in the deficit round robin classes. A shut-out flow of a lower class
+   makes no flow of a higher class give way, so flows of classes 7 and 6
+   keep the places they use. A flow giving way gets only closing grants, and
+   only while its open packet has more remaining cells than its coverage.
+   Its VOQ stops at the next page that ends a packet, its coverage drains,
+   and it leaves the active set once its coverage is zero and no packet of
+   it is open. A flow that leaves after
    giving way cannot take its own place back ahead of a waiting flow (see
    Order below).
+
+Places of classes 7 and 6
+   Classes 7 and 6 take precedence in grants, not in places. While a flow of
+   classes 0 to 5 needs credit and is not active, the flows of classes 7
+   and 6 together take at most ``ACTIVE_FLOW_LIMIT - 1`` places, except at a
+   limit of 1. A flow of class 7 or 6 that leaves the active set while a
+   flow of a lower class is shut out hands its place down. No inactive flow
+   of its class or a higher one is then granted until a flow of a lower
+   class has entered or no inactive flow of a lower class needs credit. If
+   a place was already handed down, the lower of the two classes counts. A
+   light flow of class 7 or 6 leaves the active set after each small
+   packet, and these rules keep a stream of such flows from holding every
+   place of the port while lower classes wait.
 
 Loop budget
    A port is served by at most ``ACTIVE_FLOW_LIMIT`` flows with 8 cells of
@@ -348,8 +362,10 @@ Loop budget
    0.0434 cells a cycle, so 11 flows cover a loop of up to about 2,000
    cycles, less the places idle during handovers (about 1,700 cycles). With
    fewer backlogged flows than the limit the bound shrinks in proportion
-   (four flows of one class: about 740 cycles). The fabric's delay and the
-   control wait must fit this budget for a port to reach its rate.
+   (four flows of one class: about 740 cycles). Places held by flows of
+   classes 7 and 6 shrink the budget of the other classes in the same way.
+   The fabric's delay and the control wait must fit this budget for a port
+   to reach its rate.
 
 Order
    A port serves classes 7 and 6 in strict priority and classes 0 to 5 by
@@ -397,7 +413,8 @@ Every backlogged VOQ is eventually credited
    Its status reaches the egress, a lost one being resent by the refresh
    sweep, and its flow then needs credit. An active flow that needs credit
    is granted in the scheduler's order once the gates pass. A shut-out flow
-   waits for a place. Every active flow is, after at most
+   waits for a place, and flows of higher classes leave it one or hand it
+   theirs (Places of classes 7 and 6). Every active flow is, after at most
    ``ACTIVE_QUANTUM + 8`` granted cells, either idle or giving way. A flow
    giving way reaches a page that ends a packet within 72 pages and a
    bounded number of closing grants, and its last cells land or are counted
@@ -562,10 +579,11 @@ The model holds two cards. Card A sends data of one to three flows to card B,
 and both cards send control entries. For each flow it holds the VOQ at A, with
 its close flag, page ends and padding, the flow state at B, and the credit
 scheduler of B with full grants, closing grants, ``used``, the round-robin
-pointer, the gates and the active limit. In the giving-way configurations the
-last flow may sit in a lower strict-priority class, and a flow that leaves
-after giving way moves the pointer past itself. Reassembly is reduced to the
-open packet and the ``received`` count of each flow. Control entries are
+pointer, the gates and the active limit. In the giving-way and places
+configurations the last flow may sit in a lower class, which the rules for
+the places of classes 7 and 6 protect, and a flow that leaves after giving
+way moves the pointer past itself. Reassembly is reduced to the open packet
+and the ``received`` count of each flow. Control entries are
 delivered in any order, lost or duplicated. Data cells arrive in order, as the
 resequencer releases them, or are lost. A loss reaches reassembly at once, or
 in the expiry configurations later or never. There a decided cell may wait at
@@ -605,6 +623,11 @@ needy flow waits a bounded number of grants    A flow that needs credit, is
                                                lower one before its own.
 a flow that gave way takes its place back      The next flow made active after
                                                one left giving way is another.
+lower class enters within the active limit of  A flow of the lower class that
+higher entries                                 needs credit, is inactive and
+                                               passes every gate sees at most
+                                               ``ACTIVE_LIMIT`` flows of the
+                                               higher class enter before it.
 loss counted within 2E ticks of the last       A lost cell that nothing names
 status                                         leaves coverage within 2E ticks
                                                of the tick in which the flow's
@@ -630,7 +653,9 @@ machine while other jobs ran (load between 30 and 45 on 8 cores). Each ran
 as ``run.sh <name>`` with one verifier thread, two to four verifiers at
 once, because a serial ``make model`` at that load takes over an hour. A
 configuration that did not finish within five minutes at that load was cut
-to the sizes or depth given.
+to the sizes or depth given. The rows of give_way, places and
+strict_places are from runs one at a time at a load of about 10, after the
+rules for places were added.
 
 ==================  ======================================  =========  ============
 Configuration       Sizes and faults                        States     Result
@@ -644,13 +669,15 @@ scheduler           2 flows on one port, active limit 1,    55,512     33 s, pas
                     quantum 2, grant 2, cap 2, packets of
                     up to 2 cells, page end every 2 cells,
                     depth 40 rules
-give_way            3 flows on one port, the third in a     168,822    164 s, pass
-                    lower strict-priority class, active
+give_way            3 flows on one port, the third in a     196,723    59 s, pass
+                    lower class, active
                     limit 1, otherwise as scheduler,
                     control loss, depth 16 rules
 give_way_pair       3 flows of one class on one port,       82,508     56 s, pass
                     active limit 2, otherwise as
                     scheduler, depth 16 rules
+places              As give_way_pair, the third flow in a   75,002     19 s, pass
+                    lower class
 expiry              1 flow, packets of up to 2 cells,       183,882    116 s, pass
                     cap 2, one cell and one control entry
                     in flight each way, lifetime 1 tick,
@@ -680,6 +707,7 @@ Configuration       States     Time    Result
 starvation          33,074     16 s    fails: needy flow waits a bounded number of grants
 active_in_flight    8,325      3 s     fails: open packets bounded by the active limit
 closing_regrant     29,193     13 s    fails: needy flow waits a bounded number of grants
+strict_places       64,091     16 s    fails: lower class enters within the active limit of higher entries
 early_expiry        156        0 s     fails: counters of both cards belong to one session
 late_cell           2,327      1 s     fails: counters of both cards belong to one session
 mark_renewal        77,289     18 s    fails: loss counted within 2E ticks of the last status
@@ -718,8 +746,10 @@ The model leaves the following out, each covered elsewhere or argued here:
   flight each way, with a flow cap of 2. Ages, the mark and the sweep are
   counted in whole ticks of one refresh interval, and ``L = T``.
 * Strict priority is modelled between two classes only, with one flow in the
-  lower class. The deficit round robin classes, which count as one group for
-  giving way, are not modelled.
+  lower class. The lower class stands for class 6 below class 7 and for the
+  deficit round robin classes below classes 7 and 6 in the rules for places.
+  The deficit round robin classes, which count as one group for giving way,
+  are not modelled apart.
 
 * Counters are modulo 16 or 8 instead of 2^18. Every rule and property uses
   only differences. The invariants, and a bound on how far a count may run

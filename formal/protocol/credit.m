@@ -60,6 +60,7 @@ const
   FIX_RENEW        : 1;     -- the pass that raises received takes a new mark
   FIX_YIELD_CLASS  : 1;     -- give way only to a flow of the own class
   FIX_POINTER      : 1;     -- a flow leaving after giving way moves the pointer
+  FIX_PLACES       : 1;     -- the lower class keeps a place and is handed freed ones
 
 -- Refresh sweeps only matter where an entry can be lost or dropped.
 const
@@ -136,6 +137,7 @@ type
     swept    : boolean;  -- passed by the sweep in this tick
     yielded  : boolean;  -- gave way while active
     starve   : 0..STARVE_BOUND+1;  -- ghost
+    passed   : 0..ACTIVE_LIMIT+1;  -- ghost, entries of the higher class
     quiet    : 0..QUIET_MAX;       -- ghost, ticks since the last status
   end;
 
@@ -150,6 +152,7 @@ type
     flow       : array [flow_t] of egress_t;
     pointer    : flow_t;
     handover   : 0..FLOWS;  -- ghost, flow that left after giving way
+    hand_down  : boolean;   -- the next flow to enter is of the lower class
     up         : boolean;
     requesting : boolean;
     quarantine : boolean;
@@ -364,6 +367,28 @@ begin
          card[c].flow[f].used >= QUANTUM & port_waits(c, class_of(f));
 end;
 
+-- a flow of the lower class needs credit and is not active
+function lower_waits(c: card_t): boolean;
+begin
+  return exists h: flow_t do
+           class_of(h) = 1 & needy(c, h) & !active(c, h)
+         end;
+end;
+
+-- The higher class leaves the lower one a place while it waits, except at
+-- a limit of 1, and takes no place that a flow of it handed down.
+function higher_held_back(c: card_t): boolean;
+var n: 0..FLOWS;
+begin
+  if FIX_PLACES = 0 then return false; endif;
+  if card[c].hand_down then return true; endif;
+  n := 0;
+  for h: flow_t do
+    if class_of(h) = 0 & active(c, h) then n := n + 1; endif;
+  end;
+  return lower_waits(c) & ACTIVE_LIMIT > 1 & n >= ACTIVE_LIMIT - 1;
+end;
+
 function grant_size(c: card_t; f: flow_t): 0..GRANT;
 var g: count_t;
     o: count_t;
@@ -394,6 +419,7 @@ begin
   g := grant_size(c, f);
   if g = 0 then return false; endif;
   if full & !active(c, f) then return false; endif;
+  if class_of(f) = 0 & !active(c, f) & higher_held_back(c) then return false; endif;
   if FIX_GIVE_WAY = 1 & giving_way(c, f) & !uncovered(c, f) then
     return false;
   endif;
@@ -536,10 +562,12 @@ begin
     card[c].flow[f].mark_age := 0;
     card[c].flow[f].yielded := false;
     card[c].flow[f].starve := 0;
+    card[c].flow[f].passed := 0;
     card[c].flow[f].quiet := 0;
   end;
   card[c].pointer := 0;
   card[c].handover := FLOWS;
+  card[c].hand_down := false;
 end;
 
 -- the queued cells stay, only the credit state restarts
@@ -613,8 +641,23 @@ end;
 -- Fields that no rule reads in the present state are set to one value, so
 -- states that differ only there are one state.
 procedure tidy();
+var left: 0..FLOWS;
 begin
   for c: card_t do
+    -- a flow of the higher class that leaves a full port while a flow of
+    -- the lower class waits hands its place down
+    left := 0;
+    for f: flow_t do
+      if !active(c, f) & card[c].flow[f].used > 0 then left := left + 1; endif;
+      if !needy(c, f) | active(c, f) then card[c].flow[f].passed := 0; endif;
+    end;
+    if FIX_PLACES = 1 & lower_waits(c) & active_count(c) + left >= ACTIVE_LIMIT &
+       exists f: flow_t do
+         class_of(f) = 0 & !active(c, f) & card[c].flow[f].used > 0
+       end then
+      card[c].hand_down := true;
+    endif;
+    if !lower_waits(c) then card[c].hand_down := false; endif;
     for f: flow_t do
       if active(c, f) & giving_way(c, f) then
         card[c].flow[f].yielded := true;
@@ -699,10 +742,12 @@ begin
       card[c].flow[f].swept := false;
       card[c].flow[f].yielded := false;
       card[c].flow[f].starve := 0;
+      card[c].flow[f].passed := 0;
       card[c].flow[f].quiet := 0;
     end;
     card[c].pointer := 0;
     card[c].handover := FLOWS;
+    card[c].hand_down := false;
     card[c].up := true;
     card[c].requesting := false;
     card[c].quarantine := false;
@@ -855,6 +900,18 @@ ruleset c: card_t; f: flow_t do
         card[c].flow[h].starve := card[c].flow[h].starve + 1;
       endif;
     end;
+
+    -- entries of the higher class while a flow of the lower one waits
+    if CHECK_STARVE = 1 & !active(c, f) & class_of(f) = 0 then
+      for h: flow_t do
+        if class_of(h) = 1 & needy(c, h) & !active(c, h) &
+           gates(c, h, grant_size(c, h)) &
+           card[c].flow[h].passed <= ACTIVE_LIMIT then
+          card[c].flow[h].passed := card[c].flow[h].passed + 1;
+        endif;
+      end;
+    endif;
+    if !active(c, f) & class_of(f) = 1 then card[c].hand_down := false; endif;
 
     -- the place freed by a flow that gave way
     if !active(c, f) & card[c].handover < FLOWS then
@@ -1364,6 +1421,11 @@ invariant "loss counted within 2E ticks of the last status"
 invariant "needy flow waits a bounded number of grants"
   forall c: card_t do forall f: flow_t do
     card[c].flow[f].starve <= STARVE_BOUND
+  end end;
+
+invariant "lower class enters within the active limit of higher entries"
+  forall c: card_t do forall f: flow_t do
+    card[c].flow[f].passed <= ACTIVE_LIMIT
   end end;
 
 liveness "traffic drains and credit settles"

@@ -121,6 +121,7 @@ FLOW_CAP=2 BOUND=30"
 OPEN="open packets bounded by the active limit"
 LATE="loss counted within 2E ticks"
 STARVE="needy flow waits a bounded number of grants"
+ENTRY="lower class enters within the active limit of higher entries"
 FAULT="counters of both cards belong to one session|grant leaves a balance"
 FAULT="$FAULT|status reports more than was granted|data cell beyond the credit"
 
@@ -140,6 +141,10 @@ check closing_regrant   credit.m "$STARVE" $SCHEDULER FIX_GIVE_WAY=0
 
 # three flows on one port with two active places
 check give_way_pair     credit.m pass $PAIR
+
+# the lower class keeps a place and is handed the places the higher frees
+check places            credit.m pass $PAIR SPLIT_CLASS=1
+check strict_places     credit.m "$ENTRY" $GIVE_WAY FIX_PLACES=0
 
 # losses named late or never, cells waiting at the source, timed expiry
 check expiry            credit.m pass $EXPIRY

@@ -212,6 +212,21 @@ module fl_credit_pick #(
 
   assign active_count = active_q;
 
+  // Active flows of classes 7 and 6
+  logic [Ports-1:0][ActiveW-1:0] strict_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strict_active_q <= '0;
+    end else if (update_valid && !(update_cls < ClassW'(DrrClasses))) begin
+      if (update_active_after && !update_active_before) begin
+        strict_active_q[update_port] <= strict_active_q[update_port] + ActiveW'(1);
+      end else if (!update_active_after && update_active_before) begin
+        strict_active_q[update_port] <= strict_active_q[update_port] - ActiveW'(1);
+      end
+    end
+  end
+
   // ===========================================================================
   // Port conditions
   // ===========================================================================
@@ -220,9 +235,11 @@ module fl_credit_pick #(
   // port is at the limit. An active flow past its quantum gives way to a
   // shut-out flow of its own class, or when both are deficit classes.
   logic [Ports-1:0]              limit_now;
+  logic [Ports-1:0][Classes-1:0] waiting_now;
   logic [Ports-1:0][Classes-1:0] shut_now;
   logic [Ports-1:0]              drr_shut;
   logic [Ports-1:0]              limit_reached_q;
+  logic [Ports-1:0][Classes-1:0] waiting_q;
   logic [Ports-1:0][Classes-1:0] shut_q;
   logic [Ports-1:0][Classes-1:0] give_way_q;
 
@@ -231,8 +248,8 @@ module fl_credit_pick #(
       limit_now[p] = !(active_q[p] < regs.active_flow_limit);
       drr_shut[p]  = shut_q[p][DrrClasses-1:0] != '0;
       for (int c = 0; c < Classes; c++) begin
-        shut_now[p][c] = limit_now[p]
-                       && |(eligible_q[p][c] & ~open_q[p][c] & ~cover_q[p][c] & source_ok);
+        waiting_now[p][c] = |(eligible_q[p][c] & ~open_q[p][c] & ~cover_q[p][c] & source_ok);
+        shut_now[p][c] = limit_now[p] && waiting_now[p][c];
       end
     end
   end
@@ -240,10 +257,12 @@ module fl_credit_pick #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_reached_q <= '0;
+      waiting_q       <= '0;
       shut_q          <= '0;
       give_way_q      <= '0;
     end else begin
       limit_reached_q <= limit_now;
+      waiting_q       <= waiting_now;
       shut_q          <= shut_now;
       for (int p = 0; p < Ports; p++) begin
         for (int c = 0; c < Classes; c++) begin
@@ -255,18 +274,12 @@ module fl_credit_pick #(
 
   assign give_way = give_way_q;
 
-  // ===========================================================================
-  // Source arbiters per (port, class)
-  // ===========================================================================
-
   // A class with a shut-out flow hands its freed places to entering flows
   // in their own order. The flag holds while inactive flows still request,
   // because the limit and the shut-out flags drop in the cycle a place
   // frees.
-  logic [Ports-1:0][Classes-1:0]           entry_first_q;
-  logic [Ports-1:0][Classes-1:0]           entry_waiting;
-  logic [Ports-1:0][Classes-1:0]           class_any_q;
-  logic [Ports-1:0][Classes-1:0][SrcW-1:0] class_src_q;
+  logic [Ports-1:0][Classes-1:0] entry_first_q;
+  logic [Ports-1:0][Classes-1:0] entry_waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,6 +288,79 @@ module fl_credit_pick #(
       entry_first_q <= shut_q | (entry_first_q & entry_waiting);
     end
   end
+
+  // ===========================================================================
+  // Places of classes 7 and 6
+  // ===========================================================================
+
+  // While a flow of classes 0 to 5 waits to enter, classes 7 and 6 leave it
+  // one place (none at a limit of 1). A flow of class 7 or 6 that leaves
+  // while a lower class has a shut-out flow hands its place down: inactive
+  // flows of its class and above are held back until a lower class enters or
+  // none of it waits. Of two such flows the lower class is kept.
+  logic   [  Ports-1:0]              drr_waiting;
+  logic   [  Ports-1:0]              strict_full_q;
+  logic   [ActiveW-1:0]              strict_cap;
+  logic   [  Ports-1:0]              hand_down_q;
+  class_t [  Ports-1:0]              hand_class_q;
+  logic   [  Ports-1:0][Classes-1:0] lower_shut;
+  logic   [  Ports-1:0]              lower_waiting;
+  logic   [  Ports-1:0]              lower_entered;
+  logic   [  Ports-1:0]              strict_left;
+  logic   [  Ports-1:0][Classes-1:0] held_back;
+
+  assign strict_cap = (regs.active_flow_limit > 11'd1) ? ActiveW'(regs.active_flow_limit - 11'd1)
+                                                      : ActiveW'(1);
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      drr_waiting[p]   = waiting_q[p][DrrClasses-1:0] != '0;
+      lower_waiting[p] = 1'b0;
+      for (int c = 0; c < Classes; c++) begin
+        lower_shut[p][c] = 1'b0;
+        for (int k = 0; k < c; k++) begin
+          lower_shut[p][c] |= shut_q[p][k] || entry_first_q[p][k];
+        end
+        if (ClassW'(c) < hand_class_q[p]) begin
+          lower_waiting[p] |= waiting_q[p][c];
+        end
+        held_back[p][c] = c >= DrrClasses
+                        && (strict_full_q[p] || (hand_down_q[p] && !(ClassW'(c) < hand_class_q[p])));
+      end
+      lower_entered[p] = commit_valid && !commit_active && commit_port == PortW'(p)
+                       && commit_cls < hand_class_q[p];
+      strict_left[p] = update_valid && !update_clear && update_active_before
+                     && !update_active_after && update_port == PortW'(p)
+                     && !(update_cls < ClassW'(DrrClasses)) && lower_shut[p][update_cls];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strict_full_q <= '0;
+      hand_down_q   <= '0;
+      hand_class_q  <= '0;
+    end else begin
+      for (int p = 0; p < Ports; p++) begin
+        strict_full_q[p] <= drr_waiting[p] && !(strict_active_q[p] < strict_cap);
+        if (strict_left[p]) begin
+          hand_down_q[p] <= 1'b1;
+          if (!hand_down_q[p] || update_cls < hand_class_q[p]) begin
+            hand_class_q[p] <= update_cls;
+          end
+        end else if (lower_entered[p] || !lower_waiting[p]) begin
+          hand_down_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Source arbiters per (port, class)
+  // ===========================================================================
+
+  logic [Ports-1:0][Classes-1:0]           class_any_q;
+  logic [Ports-1:0][Classes-1:0][SrcW-1:0] class_src_q;
 
   for (genvar p = 0; p < Ports; p++) begin : g_port
     for (genvar c = 0; c < Classes; c++) begin : g_class
@@ -296,6 +382,9 @@ module fl_credit_pick #(
       always_comb begin
         masked = eligible_q[p][c] & source_ok;
         if (limit_reached_q[p]) begin
+          masked &= active;
+        end
+        if (held_back[p][c]) begin
           masked &= active;
         end
         if (give_way_q[p][c]) begin
@@ -644,6 +733,10 @@ module fl_credit_pick #(
   else $error("cleared flow left active");
 
   for (genvar p = 0; p < Ports; p++) begin : g_port_check
+    a_strict_active :
+    assert property (@(posedge clk) disable iff (!rst_n) strict_active_q[p] <= active_q[p])
+    else $error("port %0d counts more active flows of classes 7 and 6 than active flows", p);
+
     a_active_range :
     assert property (@(posedge clk) disable iff (!rst_n) int'(active_q[p]) <= Cards * Classes)
     else $error("active count of port %0d out of range", p);

@@ -16,6 +16,8 @@ module tb_fl_credit;
   localparam int Window = int'(CFG.reseq_window);
   localparam int CellPayload = 240;
   localparam int OwnCard = Cards - 1;
+  localparam int ResetPortRate = 682667;
+  localparam int ResetActiveLimit = (CFG.egq_pages - CFG.egq_pages / 8) / (NumPorts * 40);
   // Cycles from a status handshake until every later decision has seen it,
   // the A, D0 and D1 stages included
   localparam int StatusSettle = 6;
@@ -38,7 +40,7 @@ module tb_fl_credit;
   int                             cover_wait;
   int                             dup_ppm;
   int                             ready_pct;
-  int                             drain_cells_per_100;
+  int                             drain_millionths;
 
   // ===========================================================================
   // DUT
@@ -645,14 +647,14 @@ module tb_fl_credit;
 
     // complete packets drain toward the line
     for (int p = 0; p < NumPorts; p++) begin
-      drain_credit[p] += drain_cells_per_100;
-      while (drain_credit[p] >= 100 && port_complete[p] > 0) begin
-        drain_credit[p] -= 100;
+      drain_credit[p] += drain_millionths;
+      while (drain_credit[p] >= 1000000 && port_complete[p] > 0) begin
+        drain_credit[p] -= 1000000;
         port_complete[p]--;
         port_drained[p]++;
       end
       if (port_partial[p] > port_open_peak[p]) port_open_peak[p] = port_partial[p];
-      if (port_complete[p] == 0 && drain_credit[p] > 100) drain_credit[p] = 100;
+      if (port_complete[p] == 0 && drain_credit[p] > 1000000) drain_credit[p] = 1000000;
     end
 
     // status and restart messages due
@@ -1001,7 +1003,7 @@ module tb_fl_credit;
     int capacity;
     int window;
     for (int s = 0; s < 7; s++) present[s] = 1;
-    drain_cells_per_100 = 20;
+    drain_millionths = 200000;
     bring_up();
     for (int s = 0; s < 7; s++) begin
       voq_endless[s][flow_index(2, 0)] = 1;
@@ -1021,7 +1023,7 @@ module tb_fl_credit;
       for (int s = 0; s < 7; s++) held += reservations[s];
       if (held > peak) peak = held;
     end
-    capacity = window * drain_cells_per_100 / 100;
+    capacity = int'(longint'(window) * drain_millionths / 1000000);
     $display("port 2 pages and coverage at most %0d against a target of %0d, drained %0d of %0d cells",
              peak, target, port_drained[2], capacity);
     if (peak > bound) fail("port pages and coverage far above the backlog target");
@@ -1082,7 +1084,7 @@ module tb_fl_credit;
   task automatic test_jumbo();
     int packets;
     for (int s = 0; s < 7; s++) present[s] = 1;
-    drain_cells_per_100 = 60;
+    drain_millionths = 600000;
     // the reduced buffer holds only two open jumbo packets per port and class
     if (CFG.egq_pages < 4096) regs.active_flow_limit = 11'd2;
     bring_up();
@@ -1116,7 +1118,7 @@ module tb_fl_credit;
     control_delay = 200;
     bring_up();
     regs.port_rate[0] = 24'(12 << 16);
-    drain_cells_per_100 = 5;
+    drain_millionths = 50000;
     packets = 0;
     for (int s = 0; s < 7; s++) begin
       for (int c = 0; c < NumClasses; c++) begin
@@ -1138,12 +1140,12 @@ module tb_fl_credit;
     port_drained[0] = 0;
     port_open_peak[0] = 0;
     run_cycles(window);
-    capacity = window * drain_cells_per_100 / 100;
+    capacity = int'(longint'(window) * drain_millionths / 1000000);
     $display("port 0 drained %0d cells of %0d (%.2f%%), open pages at most %0d", port_drained[0],
              capacity, 100.0 * real'(port_drained[0]) / real'(capacity), port_open_peak[0]);
     if (port_drained[0] < capacity * 99 / 100) fail("port drained below 99 % of its rate");
     regs.port_rate[0] = 24'(200 << 16);
-    drain_cells_per_100 = 100;
+    drain_millionths = 1000000;
     settle_check(400000);
     check_no_open_packet(7);
     $display("%0d packets completed", packets);
@@ -1397,6 +1399,77 @@ module tb_fl_credit;
     if (down_events - earlier != 6) fail("cards taken down not counted one by one");
   endtask
 
+  // Light flows of classes 7 and 6 from every source, one 1-cell packet
+  // every period cycles each, beside a backlogged class 0 flow from every
+  // source, all to one port at the reset PORT_RATE that drains at that rate.
+  // Class 0 gets the rest of the port, and once the light flows stop, every
+  // cell they offered is granted within eight of their periods. A positive
+  // delay replaces the control and data delays of the bench.
+  task automatic test_light(int sources, int period, int limit, int delay);
+    int port;
+    int light_flows;
+    int window;
+    int capacity;
+    int light_cells;
+    int light_offered;
+    int light_granted;
+    port = 3;
+    light_flows = 2 * sources;
+    if (delay > 0) begin
+      control_delay = delay;
+      data_delay = delay;
+    end
+    for (int s = 0; s < sources; s++) present[s] = 1;
+    regs.active_flow_limit = 11'(limit);
+    regs.port_rate[port] = 24'(ResetPortRate);
+    drain_millionths = int'(longint'(ResetPortRate) * 1000000 / (65536 * CellPayload));
+    bring_up();
+    for (int s = 0; s < sources; s++) begin
+      voq_endless[s][flow_index(port, 0)] = 1;
+      enqueue(s, flow_index(port, 0), 32);
+    end
+    window = 20000;
+    for (int i = 0; i < 5000 + window; i++) begin
+      if (i == 5000) begin
+        for (int c = 0; c < NumClasses; c++) class_cells[port][c] = 0;
+        port_drained[port] = 0;
+      end
+      for (int k = 0; k < light_flows; k++) begin
+        if ((i + k * period / light_flows) % period == 0) begin
+          enqueue(k / 2, flow_index(port, 7 - k % 2), 1);
+        end
+      end
+      run_cycles(1);
+    end
+    light_cells = class_cells[port][7] + class_cells[port][6];
+    capacity = int'(longint'(window) * drain_millionths / 1000000);
+    $display("limit %0d: class 7 and 6 granted %0d cells, class 0 %0d, in %0d cycles", limit,
+             light_cells, class_cells[port][0], window);
+    $display("port %0d drained %0d cells of %0d (%.2f%%)", port, port_drained[port], capacity,
+             100.0 * real'(port_drained[port]) / real'(capacity));
+    if (class_cells[port][0] == 0) fail("class 0 locked out of the port");
+    if (class_cells[port][0] + light_cells < capacity * 99 / 100)
+      fail("port granted below 99 % of its rate");
+    if (port_drained[port] < capacity * 99 / 100) fail("port drained below 99 % of its rate");
+
+    // the light flows stop and must be served out
+    for (int i = 0; i < 8 * period; i++) begin
+      light_offered = 0;
+      light_granted = 0;
+      for (int s = 0; s < sources; s++) begin
+        for (int c = 6; c < NumClasses; c++) begin
+          light_offered += voq_demand_total[s][flow_index(port, c)];
+          light_granted += granted_cells[s][flow_index(port, c)];
+        end
+      end
+      if (light_granted == light_offered) break;
+      run_cycles(1);
+    end
+    $display("class 7 and 6 offered %0d cells, %0d granted within 8 periods of the last",
+             light_offered, light_granted);
+    if (light_granted != light_offered) fail("class 7 and 6 not granted what they offered");
+  endtask
+
   // ===========================================================================
   // Mutant checks
   // ===========================================================================
@@ -1464,7 +1537,7 @@ module tb_fl_credit;
     loss_ppm            = 0;
     dup_ppm             = 0;
     ready_pct           = 80;
-    drain_cells_per_100 = 100;
+    drain_millionths = 1000000;
     for (int s = 0; s < Sources; s++) begin
       ack_cells[s] = 0;
       request_cells[s] = 0;
@@ -1506,6 +1579,8 @@ module tb_fl_credit;
       "expiry":   test_expiry();
       "restart_count": test_restart_count();
       "peer_down": test_peer_down();
+      "light":    test_light(4, 600, 2, 0);
+      "light_many": test_light(6, 900, int'(ResetActiveLimit), 300);
       "random": begin
         test_random();
         check_quarantine(2);
