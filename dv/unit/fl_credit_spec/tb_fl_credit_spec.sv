@@ -1215,6 +1215,7 @@ module tb_fl_credit_spec;
 
     // peers: the card range edges and random ones, or every card
     peers = '{0, 127};
+    if (test_name == "peer_down") pick_down_cards();
     if (test_name == "many")
       for (int card = 1; card < 127; card++) if (card != OwnCard) peers.push_back(card);
     if (test_name == "chassis") begin
@@ -1262,6 +1263,12 @@ module tb_fl_credit_spec;
       finish_run();
     end else if (test_name == "lag") begin
       received_lag(peers[2]);
+      finish_run();
+    end else if (test_name == "restart_count") begin
+      restart_count();
+      finish_run();
+    end else if (test_name == "peer_down") begin
+      peer_down_count();
       finish_run();
     end else if (test_name != "") fail($sformatf("unknown test %s", test_name));
 
@@ -2204,6 +2211,7 @@ module tb_fl_credit_spec;
 
   `include "dv/unit/fl_credit_spec/tb_fl_credit_rounds.svh"
   `include "dv/unit/fl_credit_spec/tb_fl_credit_chassis.svh"
+  `include "dv/unit/fl_credit_spec/tb_fl_credit_events.svh"
 
   // ==========================================================================
   // Stimulus digest
