@@ -195,6 +195,7 @@ module tb_fl_credit_spec;
   int       port_pages             [   NumPorts];
   int       total_pages;
   int       drain_ready            [   NumPorts];
+  longint   drained                [   NumPorts];
   longint   drain_credit           [   NumPorts];
   int       retired                [int];
   int       retire_queue           [          $];
@@ -816,6 +817,7 @@ module tb_fl_credit_spec;
       if (drain_ready[p] > 0 && drain_credit[p] >= (longint'(240) << 16)) begin
         drain_credit[p] -= longint'(240) << 16;
         drain_ready[p]--;
+        if (measuring) drained[p]++;
         port_pages[p]--;
         total_pages--;
       end else if (drain_ready[p] == 0 && drain_credit[p] > (longint'(480) << 16)) begin
@@ -1269,6 +1271,9 @@ module tb_fl_credit_spec;
       finish_run();
     end else if (test_name == "peer_down") begin
       peer_down_count();
+      finish_run();
+    end else if (test_name == "light") begin
+      light_flows();
       finish_run();
     end else if (test_name != "") fail($sformatf("unknown test %s", test_name));
 
@@ -2212,6 +2217,7 @@ module tb_fl_credit_spec;
   `include "dv/unit/fl_credit_spec/tb_fl_credit_rounds.svh"
   `include "dv/unit/fl_credit_spec/tb_fl_credit_chassis.svh"
   `include "dv/unit/fl_credit_spec/tb_fl_credit_events.svh"
+  `include "dv/unit/fl_credit_spec/tb_fl_credit_light.svh"
 
   // ==========================================================================
   // Stimulus digest
