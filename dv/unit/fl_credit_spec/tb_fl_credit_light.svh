@@ -13,6 +13,13 @@
   // a light flow leaves the active set within about 80 cycles of its grant.
   localparam int SourceWait = 100;
 
+  // A source wait or control delay longer than the bench's lifetime needs a
+  // longer CELL_LIFETIME from reset on, because the restart checks follow it
+  function automatic void light_regs();
+    int lifetime;
+    if ($value$plusargs("lifetime=%d", lifetime)) regs.cell_lifetime = 20'(lifetime);
+  endfunction
+
   // Every source has a backlogged class 0 flow and a class 7 and a class 6
   // flow that each queue one 64-byte packet (one cell) a period, on one port
   // draining at its reset PORT_RATE. Classes 7 and 6 are granted first, and
@@ -29,6 +36,8 @@
     int     phase[$];
     longint heavy_cells = 0;
     longint light_cells = 0;
+    longint shut_cycles = 0;
+    longint light_places = 0;
     real    rate;
     real    lowest;
     void'($value$plusargs("sources=%d", sources));
@@ -37,6 +46,7 @@
     void'($value$plusargs("window=%d", window));
     data_delay = SourceWait;
     void'($value$plusargs("data_delay=%d", data_delay));
+    void'($value$plusargs("ctrl_delay=%d", ctrl_delay));
     if (sources > peers.size()) fail($sformatf("light: %0d sources, the bench has %0d peers", sources, peers.size()));
     regs.active_flow_limit = 11'(limit);
 
@@ -61,6 +71,10 @@
         drained[port] = 0;
       end
       foreach (light[i]) if (t % period == phase[i]) add_demand(light[i], 1);
+      if (measuring) begin
+        if (shut_since[port][0] >= 0) shut_cycles++;
+        foreach (light[i]) if (active(light[i])) light_places++;
+      end
       @(posedge clk);
     end
     measuring = 1'b0;
@@ -75,6 +89,8 @@
              window, heavy_cells + light_cells,
              100.0 * real'(heavy_cells + light_cells) / (rate * real'(window)), heavy_cells,
              light_cells, drained[port], 100.0 * real'(drained[port]) / (rate * real'(window)));
+    $display("light: classes 7 and 6 held %0.2f places on average, a class 0 flow was shut out %0.1f %% of the window",
+             real'(light_places) / real'(window), 100.0 * real'(shut_cycles) / real'(window));
     if (heavy_cells == 0)
       fail($sformatf("light: class 0 got no credit in %0d cycles while classes 7 and 6 got %0d cells",
                      window, light_cells));

@@ -215,6 +215,7 @@ module tb_fl_credit_spec;
   // knobs
   int       restarted              [          $];
   int       data_delay = 0;
+  int       ctrl_delay = 0;
   bit       hold_ack               [int];
   longint   acks_seen              [int];
   string    case_name = "";
@@ -282,7 +283,7 @@ module tb_fl_credit_spec;
         return;
       end
     e             = new;
-    e.due         = fabric_delay() + hold;
+    e.due         = fabric_delay() + ctrl_delay + hold;
     e.card        = f.card;
     e.st.card     = card_t'(f.card);
     e.st.port     = f.port;
@@ -640,7 +641,7 @@ module tb_fl_credit_spec;
     end
     if (cc.count > 0 && flow_known_card(dst) && !lost()) begin
       e          = new;
-      e.due      = fabric_delay();
+      e.due      = fabric_delay() + ctrl_delay;
       e.card     = dst;
       e.is_grant = 1'b1;
       for (int i = 0; i < int'(cc.count); i++) e.entries.push_back(cc.entries[i]);
@@ -1214,6 +1215,7 @@ module tb_fl_credit_spec;
     end
 
     void'($value$plusargs("test=%s", test_name));
+    if (test_name == "light") light_regs();
 
     // peers: the card range edges and random ones, or every card
     peers = '{0, 127};
