@@ -195,6 +195,7 @@ module tb_fl_credit_spec;
   int       port_pages             [   NumPorts];
   int       total_pages;
   int       drain_ready            [   NumPorts];
+  longint   drained                [   NumPorts];
   longint   drain_credit           [   NumPorts];
   int       retired                [int];
   int       retire_queue           [          $];
@@ -214,6 +215,7 @@ module tb_fl_credit_spec;
   // knobs
   int       restarted              [          $];
   int       data_delay = 0;
+  int       ctrl_delay = 0;
   bit       hold_ack               [int];
   longint   acks_seen              [int];
   string    case_name = "";
@@ -281,7 +283,7 @@ module tb_fl_credit_spec;
         return;
       end
     e             = new;
-    e.due         = fabric_delay() + hold;
+    e.due         = fabric_delay() + ctrl_delay + hold;
     e.card        = f.card;
     e.st.card     = card_t'(f.card);
     e.st.port     = f.port;
@@ -639,7 +641,7 @@ module tb_fl_credit_spec;
     end
     if (cc.count > 0 && flow_known_card(dst) && !lost()) begin
       e          = new;
-      e.due      = fabric_delay();
+      e.due      = fabric_delay() + ctrl_delay;
       e.card     = dst;
       e.is_grant = 1'b1;
       for (int i = 0; i < int'(cc.count); i++) e.entries.push_back(cc.entries[i]);
@@ -816,6 +818,7 @@ module tb_fl_credit_spec;
       if (drain_ready[p] > 0 && drain_credit[p] >= (longint'(240) << 16)) begin
         drain_credit[p] -= longint'(240) << 16;
         drain_ready[p]--;
+        if (measuring) drained[p]++;
         port_pages[p]--;
         total_pages--;
       end else if (drain_ready[p] == 0 && drain_credit[p] > (longint'(480) << 16)) begin
@@ -1212,9 +1215,11 @@ module tb_fl_credit_spec;
     end
 
     void'($value$plusargs("test=%s", test_name));
+    if (test_name == "light") light_regs();
 
     // peers: the card range edges and random ones, or every card
     peers = '{0, 127};
+    if (test_name == "peer_down") pick_down_cards();
     if (test_name == "many")
       for (int card = 1; card < 127; card++) if (card != OwnCard) peers.push_back(card);
     if (test_name == "chassis") begin
@@ -1262,6 +1267,15 @@ module tb_fl_credit_spec;
       finish_run();
     end else if (test_name == "lag") begin
       received_lag(peers[2]);
+      finish_run();
+    end else if (test_name == "restart_count") begin
+      restart_count();
+      finish_run();
+    end else if (test_name == "peer_down") begin
+      peer_down_count();
+      finish_run();
+    end else if (test_name == "light") begin
+      light_flows();
       finish_run();
     end else if (test_name != "") fail($sformatf("unknown test %s", test_name));
 
@@ -2204,6 +2218,8 @@ module tb_fl_credit_spec;
 
   `include "dv/unit/fl_credit_spec/tb_fl_credit_rounds.svh"
   `include "dv/unit/fl_credit_spec/tb_fl_credit_chassis.svh"
+  `include "dv/unit/fl_credit_spec/tb_fl_credit_events.svh"
+  `include "dv/unit/fl_credit_spec/tb_fl_credit_light.svh"
 
   // ==========================================================================
   // Stimulus digest
