@@ -130,6 +130,10 @@ module fl_tb_fic_shell
   // Egress accounting
   // ==========================================================================
 
+  // The accounting reads the FIC's internal nets, which a gate-level netlist
+  // does not keep, so a gate-level run leaves it out.
+`ifndef FL_GATE_LEVEL
+
   // With +acct=N every N cycles each FIC prints, per port, where its egress
   // pages wait (written but not yet reassembled, held by an open packet, held
   // by a complete packet), its credit coverage, the credit it was granted, the
@@ -310,5 +314,6 @@ module fl_tb_fic_shell
       if (acct_cycle % acct_every == 0) acct_print();
     end
   end
+`endif
 
 endmodule
