@@ -65,6 +65,7 @@ gls-run:
 	@if [ -z "$(GLS_ZLIB)" ]; then echo "zlib not found"; exit 1; fi
 	@mkdir -p $(GLS_DIR)/run
 	@{ echo "+define+FL_BUILD_REDUCED"; \
+	   echo "+define+FL_GATE_LEVEL"; \
 	   echo "rtl/pkg/fl_pkg.sv"; \
 	   echo "-f rtl/common/macros.f"; \
 	   for cells in $(GLS_CELL_DIR)/*_RVT_*.v $(GLS_CELL_DIR)/empty.v; do echo "-v $$cells"; done; \
