@@ -651,6 +651,90 @@ the design or in the benches, beyond the review findings above.
      - Top-level incast seeds 12 to 14 over 200,000 cycles; fl_credit
        backlog test (seed 11)
      - Passed
+   * - V21
+     - A VOQ toward card P sent cells with flow cell counts 0 to 3, P
+       restarted and was cleared, and the first cell of the new session
+       carried count 4. A receiver takes the gap as four lost cells and
+       counts them received for the rest of the session, so its coverage
+       of the flow is understated and the active-flow and buffer gates can
+       be passed. The severity is serious.
+     - The clear of the dequeue table zeroes the count with ``sent``, and a
+       slot loading or holding a VOQ under a clear zeroes it too. The
+       count assertion expects 0 after each clear.
+     - fl_deq unit test seed 41 (``fcc_restart``); top-level
+       ``peer_restart`` seeds 1 and 5, ``reset`` seeds 10, 17 and 24 to 26,
+       ``late_grant_*`` runs, all with the bench's per-session count check
+     - Passed
+   * - V22
+     - After a peer's clear, the first status of one to three VOQs toward
+       it reported the old session's ``sent``. The clear walks a card's 64
+       VOQs one a cycle while the card is already up, and the status
+       builder took entries from VOQs not yet walked. The severity is serious.
+     - Status entries toward a card are dropped from its clear to the end
+       of its walk, which waits for entries already formed, and the card's
+       backlogged VOQs owe a status again when the walk ends.
+     - fl_deq unit test seed 42 (``clear_status``); top-level
+       ``peer_restart`` seeds 1 and 5 with the first-status check
+     - Passed
+   * - V23
+     - With ``ACTIVE_FLOW_LIMIT`` 2, light class 7 and 6 flows took every
+       freed active place of a port, and four backlogged class 0 flows got
+       no credit in 20,000 cycles (port at 12.5 % of its rate). At the
+       reset limit of 11 with twelve light flows the port carried 87 %. The severity is serious.
+     - While a flow of classes 0 to 5 waits, classes 7 and 6 hold at most
+       one place less than the limit, and a class 7 or 6 flow that leaves
+       while a lower class is shut out hands its place down (protocol
+       section). The protocol model checks that a waiting lower-class flow
+       sees a bounded number of higher-class entries.
+     - fl_credit unit tests seeds 14 and 15; fl_credit_spec seeds 34 and 35;
+       ``make model`` (``places`` and ``strict_places``)
+     - Passed
+   * - V24
+     - A seal request took stage 1 of the buffer manager in place of a line
+       beat. With 192 VOQs holding credit nearly every packet's tail page
+       was sealed, and 64-byte packets at 400 Gb/s were taken at 0.93 a
+       cycle against 0.992 offered. The severity is serious.
+     - A seal shares stage 1 with the beat beside it and has its own slot
+       in stage 2, with a third tail-table copy for its read and a sealed
+       tail table of its own for its write.
+     - fl_adm unit test seed 8 (``seal_rate``); fl_adm_spec seeds 5 and 6
+     - Passed
+   * - V25
+     - Without seals, 64-byte packets over 192 VOQs that sit at one word
+       offset each write two beats to the one memory port of their page in
+       the same rounds, and the eight-beat write queues fill unevenly
+       (0.9506 packets a cycle against 0.9921). Just after reset with
+       seals, stage 2 asks for two pages and two page events a cycle
+       against one of each. The severity is moderate.
+     - None in this revision (known issue). Deeper queues only raise the
+       VOQ count at which it shows.
+     - fl_adm_spec seeds 7 and 8, fl_adm seed 9
+     - Fails (listed)
+   * - V26
+     - Restart acknowledgements received while not requesting each raised
+       ``CREDIT_RESTARTS``, and six cards taken down in one cycle raised
+       ``CREDIT_PEER_DOWN`` by 1 to 5. The severity is minor.
+     - Only requests, those ignored in quarantine included, are counted,
+       and the restart controller reports the number of cards it takes
+       down in a cycle.
+     - fl_credit unit tests seeds 12 and 13; fl_credit_spec seeds 27 and 28
+     - Passed
+   * - V27
+     - The egress queue's ``append_after_q`` was assigned in an
+       asynchronous-reset block but left out of its reset branch, so
+       synthesis made ``rst_n`` its load enable, which was the egress
+       layout's setup miss. The severity is minor.
+     - The flags are reset with the rest of the port state.
+     - ``make pnr-unit UNIT=fl_egq``
+     - Passed on that path
+   * - V28
+     - The constraints gave no clock uncertainty, input transition or
+       output load, so every slack was taken at an ideal clock with bare
+       outputs. The severity is moderate.
+     - 30 ps of jitter, a skew estimate before the clock tree, a two-fold
+       buffer driving every input and 6 fF on every output.
+     - ``make synth-units`` figures and ``make pnr``
+     - Run, misses in the known issues
 
 6 Review of exact removal
 =========================
