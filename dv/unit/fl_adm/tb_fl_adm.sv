@@ -1133,6 +1133,54 @@ module tb_fl_adm;
   longint seal_offered = 0;
   string  seal_faults      [$];
 
+  // Line rate runs: settings, a source paced at 400 Gb/s over the sealed
+  // VOQs, and the drain and page check that end them
+  function automatic real line_rate_setup(int size);
+    ready_percent      = 100;
+    rsp_delay_max      = 4;
+    err_percent        = 0;
+    free_gap_percent   = 0;
+    idle_percent       = 0;
+    pack_mode          = 2;
+    seal_percent       = 0;
+    seal_timed         = 1;
+    seal_take_wait_max = 0;
+    seal_answer_max    = 0;
+    seal_offered       = 0;
+    seal_pacing        = 1;
+    starts_accepted    = 0;
+    return 400.0e9 / (real'(size + 20) * 8.0) / 600.0e6;
+  endfunction
+
+  // The reset run offers in the first cycle, so it adds credit before it waits
+  task automatic line_rate_pacer(int size, real rate, bit wait_first);
+    fork
+      begin
+        real credit = 0.0;
+        while (seal_pacing) begin
+          if (wait_first) @(posedge clk);
+          credit += rate;
+          while (credit >= 1.0) begin
+            tx_queue.push_back(
+                make_packet(
+                make_voq(1 + $urandom % SealCards, $urandom % 8, $urandom % 8), size, 1'b0));
+            seal_offered++;
+            credit -= 1.0;
+          end
+          if (!wait_first) @(posedge clk);
+        end
+      end
+    join_none
+  endtask
+
+  task automatic line_rate_finish(string what);
+    wait_idle(100000);
+    seal_timed = 0;
+    parks.delete();
+    drain(100000);
+    check_pages(what);
+  endtask
+
   task automatic seal_rate_case(int size);
     real    line_rate;
     real    offered_rate;
@@ -1149,20 +1197,7 @@ module tb_fl_adm;
     int     granted;
     longint taken;
 
-    ready_percent      = 100;
-    rsp_delay_max      = 4;
-    err_percent        = 0;
-    free_gap_percent   = 0;
-    idle_percent       = 0;
-    pack_mode          = 2;
-    seal_percent       = 0;
-    seal_timed         = 1;
-    seal_take_wait_max = 0;
-    seal_answer_max    = 0;
-    seal_offered       = 0;
-    seal_pacing        = 1;
-    starts_accepted    = 0;
-    line_rate          = 400.0e9 / (real'(size + 20) * 8.0) / 600.0e6;
+    line_rate = line_rate_setup(size);
 
     // every VOQ takes its first page and is sealed before the line is paced
     for (int card = 1; card <= SealCards; card++) begin
@@ -1176,22 +1211,7 @@ module tb_fl_adm;
     repeat (4 * seal_wait) @(posedge clk);
     seal_offered = starts_accepted;
 
-    fork
-      begin
-        real credit = 0.0;
-        while (seal_pacing) begin
-          @(posedge clk);
-          credit += line_rate;
-          while (credit >= 1.0) begin
-            tx_queue.push_back(
-                make_packet(
-                make_voq(1 + $urandom % SealCards, $urandom % 8, $urandom % 8), size, 1'b0));
-            seal_offered++;
-            credit -= 1.0;
-          end
-        end
-      end
-    join_none
+    line_rate_pacer(size, line_rate, 1'b1);
 
     repeat (SealWarmup) @(posedge clk);
     offered_start  = seal_offered;
@@ -1250,11 +1270,7 @@ module tb_fl_adm;
                             ));
     end
 
-    wait_idle(100000);
-    seal_timed = 0;
-    parks.delete();
-    drain(100000);
-    check_pages("after the seal rate run");
+    line_rate_finish("after the seal rate run");
   endtask
 
   // ==========================================================================
@@ -1280,38 +1296,10 @@ module tb_fl_adm;
 
     do_reset(5);
     granted_start      = seals_ok;
-    ready_percent      = 100;
-    rsp_delay_max      = 4;
-    err_percent        = 0;
-    free_gap_percent   = 0;
-    idle_percent       = 0;
-    pack_mode          = 2;
-    seal_percent       = 0;
-    seal_timed         = 1;
-    seal_take_wait_max = 0;
-    seal_answer_max    = 0;
-    seal_offered       = 0;
-    seal_pacing        = 1;
-    starts_accepted    = 0;
-    line_rate          = 400.0e9 / (real'(size + 20) * 8.0) / 600.0e6;
+    line_rate = line_rate_setup(size);
     repeat (ResetEdges - 1) @(posedge clk);
 
-    fork
-      begin
-        real credit = 0.0;
-        while (seal_pacing) begin
-          credit += line_rate;
-          while (credit >= 1.0) begin
-            tx_queue.push_back(
-                make_packet(
-                make_voq(1 + $urandom % SealCards, $urandom % 8, $urandom % 8), size, 1'b0));
-            seal_offered++;
-            credit -= 1.0;
-          end
-          @(posedge clk);
-        end
-      end
-    join_none
+    line_rate_pacer(size, line_rate, 1'b0);
 
     offered_start = seal_offered;
     taken_start   = starts_accepted;
@@ -1342,11 +1330,7 @@ module tb_fl_adm;
                             "%0d B: line ready low for more than single cycles after reset", size));
     end
 
-    wait_idle(100000);
-    seal_timed = 0;
-    parks.delete();
-    drain(100000);
-    check_pages("after the reset rate run");
+    line_rate_finish("after the reset rate run");
   endtask
 
   // Reads are held from the reuse until the lone tail has closed, so the
