@@ -313,6 +313,8 @@ package fl_tb_pkg;
     static int       ctrl_wait     = -1;
     // A quarter of the reset value, which takes 9,000 cycles off a bring-up
     static int       refresh       = 1024;
+    // Written once every FIC has delivered a packet from every FIC
+    static int       refresh_after = -1;
     static int       pair_fcc      = -1;
     static int       pair_gap      = 0;
     static int       irq_trials    = 0;

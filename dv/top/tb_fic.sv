@@ -36,6 +36,7 @@ module tb_fic #(
   bit   passed = 1'b0;
   int   adm_seen[FICS][8];
   longint released_at;
+  bit   refresh_moved = 1'b0;
   int   run_wants[$];
 
   localparam int FateDelivered = 2;
@@ -769,6 +770,7 @@ module tb_fic #(
     if ($value$plusargs("adm_limit=%d", value)) fl_tb_cfg::adm_limit = value;
     if ($value$plusargs("ctrl_wait=%d", value)) fl_tb_cfg::ctrl_wait = value;
     if ($value$plusargs("refresh=%d", value)) fl_tb_cfg::refresh = value;
+    if ($value$plusargs("refresh_after=%d", value)) fl_tb_cfg::refresh_after = value;
     if ($value$plusargs("pair_fcc=%d", value)) fl_tb_cfg::pair_fcc = value;
     if ($value$plusargs("pair_gap=%d", value)) fl_tb_cfg::pair_gap = value;
     if ($value$plusargs("irq_trials=%d", value)) fl_tb_cfg::irq_trials = value;
@@ -1159,9 +1161,23 @@ module tb_fic #(
     return fl_tb_cfg::lifetime + 1000;
   endfunction
 
+  // The interval in force, the later one once it is written
   function automatic int refresh_cycles();
-    return fl_tb_cfg::refresh;
+    return refresh_moved ? fl_tb_cfg::refresh_after : fl_tb_cfg::refresh;
   endfunction
+
+  function automatic bit every_pair_delivered();
+    for (int g = 0; g < fl_tb_cfg::fics; g++)
+      for (int f = 0; f < fl_tb_cfg::fics; f++) if (fl_tb_cfg::first_at[g][fl_tb_cfg::cards[f]] < 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The run's own REFRESH_INTERVAL, once the bring-up at the first one is over
+  task automatic move_refresh();
+    for (int f = 0; f < fl_tb_cfg::fics; f++) apb_write(f, RegRefresh, fl_tb_cfg::refresh_after);
+    refresh_moved = 1'b1;
+    $display("[%0d] REFRESH_INTERVAL set to %0d", fl_tb_cfg::now, fl_tb_cfg::refresh_after);
+  endtask
 
   task automatic first_access(int f);
     logic [31:0] value;
@@ -1322,6 +1338,7 @@ module tb_fic #(
           apb_write(f, RegPeakAdm, 0);
         end
       if (fl_tb_cfg::reset_fic >= 0 && fl_tb_cfg::now == fl_tb_cfg::at) reset_one(fl_tb_cfg::reset_fic, 16);
+      if (fl_tb_cfg::refresh_after >= 0 && !refresh_moved && every_pair_delivered()) move_refresh();
     end
     fl_tb_cfg::sources_stop = 1;
     fl_tb_cfg::cell_corrupt = 0.0;
@@ -1871,7 +1888,7 @@ module tb_fic #(
   // a memory read, reassembly and its own time on the line.
   task automatic check_bringup();
     int     lifetime = lifetime_cycles();
-    int     refresh = refresh_cycles();
+    int     refresh = fl_tb_cfg::refresh;
     real    port_bytes = real'(fl_tb_cfg::port_rate) / 65536.0;
     int     grant_wait = int'(8.0 * 240.0 / (port_bytes * (1.0 + 4.0 / 64.0)));
     int     line_wait = int'(real'(fl_tb_cfg::size_max + 20) / port_bytes);
