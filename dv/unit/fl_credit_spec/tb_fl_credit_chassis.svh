@@ -29,6 +29,14 @@
   longint loop_start = 0;
   longint taken_count = 0;
   longint offered_count = 0;
+  // Statuses taken in the window and not yet in the flow record, per flow
+  Entry   unmerged[int][$];
+  int     unmerged_count = 0;
+  int     unmerged_peak = 0;
+  longint merge_peak = 0;
+  longint merged_count = 0;
+  Entry   answer_taken[int];  // flow: the status that answers its grant
+  Entry   in_record[int];  // flow: newest counts merged into its record
 
   function automatic fl_regs_t reset_regs();
     fl_regs_t r;
@@ -80,29 +88,113 @@
     end
   endfunction
 
-  // Loops that opened before the window close unchecked
+  // A status counts as taken at the port and as merged once the flow record
+  // holds counts none older than its own, whether an operation of the flow
+  // pipeline carried them in then or earlier. The waits and the credit loop
+  // are checked up to the merge.
   function automatic void chassis_taken(Entry e);
-    int     key = key_of(int'(e.st.card), int'(e.st.port), int'(e.st.cls));
-    longint loop;
-    if (answer_since.exists(key) && answer_delivered.exists(key)) begin
-      loop = cycle - answer_since[key];
-      answer_since.delete(key);
-      answer_delivered.delete(key);
-      if (chassis_measuring && loop_start <= cycle - loop) begin
-        loops++;
-        if (loop > loop_peak) loop_peak = loop;
-        if (loop > 2 * delay_max + IntakeWait)
-          violation($sformatf("chassis credit loop long: %0d/%0d/%0d took %0d cycles", e.st.card,
-                              e.st.port, e.st.cls, loop));
-      end
+    int key = key_of(int'(e.st.card), int'(e.st.port), int'(e.st.cls));
+    bit known = in_record.exists(key) &&
+        merged_into(e, in_record[key].st.demand, in_record[key].st.sent, in_record[key].st.returned);
+    if (answer_since.exists(key) && answer_delivered.exists(key) && !answer_taken.exists(key)) begin
+      if (known) close_loop(key, int'(e.st.card), int'(e.st.port), int'(e.st.cls));
+      else answer_taken[key] = e;
     end
     if (!chassis_measuring) return;
     taken_count++;
+    if (known) begin
+      merged_count++;
+      if (cycle - e.due > merge_peak) merge_peak = cycle - e.due;
+      if (cycle - e.due > IntakeWait)
+        violation($sformatf("chassis status merged late: %0d/%0d/%0d merged %0d cycles after arrival",
+                            e.st.card, e.st.port, e.st.cls, cycle - e.due));
+    end else begin
+      unmerged[key].push_back(e);
+      unmerged_count++;
+      if (unmerged_count > unmerged_peak) unmerged_peak = unmerged_count;
+    end
     if (cycle - e.due > wait_peak) wait_peak = cycle - e.due;
     if (cycle - e.due > IntakeWait)
       violation($sformatf("chassis status wait long: %0d/%0d/%0d waited %0d cycles", e.st.card,
                           e.st.port, e.st.cls, cycle - e.due));
   endfunction
+
+  function automatic bit merged_into(Entry e, count_t demand, count_t sent, count_t returned);
+    return !count_after(e.st.demand, demand) && !count_after(e.st.sent, sent) &&
+        !count_after(e.st.returned, returned);
+  endfunction
+
+  function automatic void close_loop(int key, int card, int port, int cls);
+    longint loop = cycle - answer_since[key];
+    answer_since.delete(key);
+    answer_delivered.delete(key);
+    answer_taken.delete(key);
+    if (chassis_measuring && loop_start <= cycle - loop) begin
+      loops++;
+      if (loop > loop_peak) loop_peak = loop;
+      if (loop > 2 * delay_max + IntakeWait)
+        violation($sformatf("chassis credit loop long: %0d/%0d/%0d took %0d cycles", card, port,
+                            cls, loop));
+    end
+  endfunction
+
+  function automatic void record_counts(int key, int card, int port, int cls, count_t demand,
+                                        count_t sent, count_t returned);
+    Entry r;
+    if (!in_record.exists(key)) begin
+      r = new;
+      r.st.demand   = demand;
+      r.st.sent     = sent;
+      r.st.returned = returned;
+      in_record[key] = r;
+      return;
+    end
+    r = in_record[key];
+    if (count_after(demand, r.st.demand)) r.st.demand = demand;
+    if (count_after(sent, r.st.sent)) r.st.sent = sent;
+    if (count_after(returned, r.st.returned)) r.st.returned = returned;
+  endfunction
+
+  // Loops that opened before the window close unchecked
+  always @(posedge clk)
+    if (rst_n && chassis_mode && dut.u_flow.d1_q.valid && dut.u_flow.d1_q.op == fl_credit_pkg::OP_STATUS) begin
+      int     key;
+      count_t demand;
+      count_t sent;
+      count_t returned;
+      int     card;
+      int     port;
+      int     cls;
+      card     = int'(dut.u_flow.d1_q.src);
+      port     = int'(dut.u_flow.d1_q.port);
+      cls      = int'(dut.u_flow.d1_q.cls);
+      key      = key_of(card, port, cls);
+      demand   = dut.u_flow.d1_demand_q;
+      sent     = dut.u_flow.d1_sent_q;
+      returned = dut.u_flow.d1_returned_q;
+      record_counts(key, card, port, cls, demand, sent, returned);
+      if (answer_taken.exists(key) && merged_into(answer_taken[key], demand, sent, returned))
+        close_loop(key, card, port, cls);
+      if (unmerged.exists(key)) begin
+        Entry left[$];
+        Entry e;
+        left.delete();
+        foreach (unmerged[key][i]) begin
+          e = unmerged[key][i];
+          if (!merged_into(e, demand, sent, returned)) begin
+            left.push_back(e);
+            continue;
+          end
+          merged_count++;
+          unmerged_count--;
+          if (cycle - e.due > merge_peak) merge_peak = cycle - e.due;
+          if (cycle - e.due > IntakeWait)
+            violation($sformatf("chassis status merged late: %0d/%0d/%0d merged %0d cycles after arrival",
+                                e.st.card, e.st.port, e.st.cls, cycle - e.due));
+        end
+        unmerged[key] = left;
+      end
+    end
 
   // Statuses that have reached the intake and wait there
   always @(negedge clk)
@@ -156,7 +248,17 @@
              window, offered_count, taken_count, real'(taken_count) / real'(window));
     $display("chassis: at most %0d statuses waiting (%0d held), longest wait %0d cycles (bound %0d)",
              waiting_peak, IntakeHold, wait_peak, IntakeWait);
-    $display("chassis: %0d credit loops, the longest %0d cycles (bound %0d)", loops, loop_peak,
+    // the window's last statuses are given the wait bound to be merged
+    repeat (IntakeWait) @(posedge clk);
+    foreach (unmerged[key])
+      foreach (unmerged[key][i])
+        violation($sformatf("chassis status not merged: %0d/%0d/%0d arrived at %0d",
+                            unmerged[key][i].st.card, unmerged[key][i].st.port,
+                            unmerged[key][i].st.cls, unmerged[key][i].due));
+    $display("chassis: %0d statuses merged into the flow record, the longest %0d cycles after arrival (bound %0d), at most %0d taken and not merged",
+             merged_count, merge_peak, IntakeWait, unmerged_peak);
+    $display("chassis: %0d credit loops to the merge, the longest %0d cycles (bound %0d)", loops, loop_peak,
              2 * delay_max + IntakeWait);
-    if (taken_count == 0 || loops == 0) fail("chassis: no status taken or no credit loop closed");
+    if (taken_count == 0 || loops == 0 || merged_count == 0)
+      fail("chassis: no status taken, merged or no credit loop closed");
   endtask
