@@ -111,6 +111,7 @@ module fl_credit_formal
       .pick_valid       (pick_valid),
       .pick_flow        (pick_flow),
       .pick_open        (pick_open),
+      .pick_hold        (1'b0),
       .pick_take        (pick_take),
       .clear_valid      (1'b0),
       .clear_flow       ('0),

@@ -97,6 +97,11 @@ module fl_credit #(
   logic                                       pick_take;
   logic        [   FlowW-1:0]                 pick_flow;
   logic                                       pick_open;
+  logic                                       pick_hold;
+
+  logic                                       held_valid;
+  logic                                       held_ready;
+  status_t                                    held_status;
 
   logic                                       clear_req_valid;
   logic                                       clear_req_ready;
@@ -169,6 +174,24 @@ module fl_credit #(
       .pick_open             (pick_open)
   );
 
+  fl_credit_intake #(
+      .CFG     (CFG),
+      .status_t(status_t)
+  ) u_intake (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .up        (up),
+      .in_valid  (status_valid),
+      .in_ready  (status_ready),
+      .in_status (status),
+      .out_valid (held_valid),
+      .out_ready (held_ready),
+      .out_status(held_status),
+      .pick_valid(pick_valid),
+      .pick_flow (pick_flow),
+      .pick_hold (pick_hold)
+  );
+
   fl_credit_flow #(
       .CFG     (CFG),
       .status_t(status_t),
@@ -179,14 +202,15 @@ module fl_credit #(
       .regs             (regs_q),
       .occ              (occ),
       .up               (up),
-      .status_valid     (status_valid),
-      .status_ready     (status_ready),
-      .status           (status),
+      .status_valid     (held_valid),
+      .status_ready     (held_ready),
+      .status           (held_status),
       .open_valid       (open_valid),
       .open             (open),
       .pick_valid       (pick_valid),
       .pick_flow        (pick_flow),
       .pick_open        (pick_open),
+      .pick_hold        (pick_hold),
       .pick_take        (pick_take),
       .clear_valid      (clear_valid),
       .clear_flow       (clear_flow),

@@ -26,6 +26,7 @@ module fl_credit_issue
     input  status_t             status,
     input  logic                pick_valid,
     input  logic    [FlowW-1:0] pick_flow,
+    input  logic                pick_hold,
     output logic                pick_take,
     input  logic                clear_valid,
     input  logic    [FlowW-1:0] clear_flow,
@@ -221,7 +222,7 @@ module fl_credit_issue
   assign visit_request  = !clear_valid && visit_valid && up[visit_flow[FlowW-1-:SrcW]]
                         && visit_bank_ok;
   assign status_request = live_q && !clear_valid && status_valid && !status_drop && status_bank_ok;
-  assign grant_request = !clear_valid && pick_valid && entry_room && grant_bank_ok;
+  assign grant_request = !clear_valid && pick_valid && !pick_hold && entry_room && grant_bank_ok;
 
   always_comb begin
     pick_take    = 1'b0;
