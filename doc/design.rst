@@ -1200,24 +1200,23 @@ Status entries     128      RAM wrapper, register-  The entry is dropped.
 Grant entries      60       RAM wrapper, in flops   The entry is dropped.
 =================  =======  ======================  ========================
 
-The consumers set the rate. fl_credit takes at most one status entry a cycle,
-and less while reassembly steps and grants share its flow pipeline, and fl_deq
-takes at most one grant entry a cycle. The splitter sustains one status and
-one grant entry a cycle, which is what they take, and splitting more entries
-a cycle would only move the wait into the entry queues. The split does not wait for room in an entry queue, so under a status
-load that stays above the intake the entries are dropped rather than delayed,
-and a status that is taken has waited no longer than the status queue takes
-to drain.
+The consumers set the rate. fl_credit takes one status entry a cycle
+(section 12.2) and fl_deq at most one grant entry a cycle. The splitter
+sustains one status and one grant entry a cycle, which is what they take,
+and splitting more entries a cycle would only move the wait into the entry
+queues. The split does not wait for room in an entry queue. fl_credit holds
+its intake for a few cycles at a time only, so the status queue stays nearly
+empty, and entries wait as cells in the cell queue while control cells
+arrive faster than one entry a cycle.
 
 The depths are set by bring-up. A peer that comes up owes a status entry for
 every backlogged VOQ toward this card, up to 64, and fills a cell at one entry
 a cycle. When four cards come up together, each card receives three cells of
 30 entries at once, three more about 30 cycles later, then the last entries
 and the grants. The cell queue holds these cells while the splitter works
-through them, and the status queue holds what the split runs ahead of the
-intake: 96 of the 192 status entries when the intake takes an entry every
-other cycle. Part of a larger burst can be dropped, and the refresh sweep
-repairs it (specification, section 8.3).
+through them. The status queue covers the intake's short holds. Part of a
+burst of more than 32 cells can be dropped, and the refresh sweep repairs it
+(specification, section 8.3).
 
 Every dropped item and entry counts once in ``ENTRY_DROP``. Since a whole cell
 of entries can be dropped in one cycle and the counter takes one event a
@@ -1794,10 +1793,12 @@ more remaining cells than coverage) and sweep (outstanding credit or
 coverage). A seventh bitmap marks the flows whose record has been written
 since reset, and a record not yet written reads as zero, so reset needs no
 sweep of the RAM. An eighth does the same for the step RAM and is cleared
-with the card. The scheduler never searches a RAM.
+with the card. The status intake keeps a third RAM of 54 bits a flow with
+the newest ``demand``, ``sent`` and ``returned`` it has taken, and two more
+bitmaps, known and held (section 12.2). The scheduler never searches a RAM.
 It picks from the bitmaps with two round-robin arbiters per (port, class)
-and reads the RAMs only for the flow it picked. The unit is split into ten
-modules, listed below.
+and reads the RAMs only for the flow it picked. The unit is split into
+eleven modules, listed below.
 
 ===================  ========================================================
 Module               Contents
@@ -1806,6 +1807,8 @@ fl_credit_pick       Bitmaps, active-flow counts, shut-out and giving-way
                      flags, source arbiters, class choice, token buckets,
                      the pick register.
 fl_credit_arb        Source round robin whose pointer a grant moves.
+fl_credit_intake     Count RAM, known and held flags, repeat filter,
+                     service of held flows, grant hold.
 fl_credit_issue      Step RAM, visit queue, choice of the operation.
 fl_credit_flow       Flow state RAM, read-modify-write pipeline, grant
                      entry FIFO.
@@ -1874,11 +1877,60 @@ token bucket, deficit counters and arbiter pointers therefore need no
 forwarding, and the pick after it sees the updated bitmaps. A port can take
 one grant every eight cycles, 240 bytes a cycle with full grants.
 
-Restart events enter through a register slice, and retire events and
-reassembly steps through a register. A status is chosen in R as it arrives,
-and the RAMs are read from registers in A, so no input of the unit reaches a
-RAM address or the 128 reservations in its own cycle. The configuration
-registers and the card number are registered once for the whole unit.
+Restart events enter through a register slice, retire events and
+reassembly steps through a register, and statuses through the intake's
+input slots. The RAMs are read from registers in A, so no input of the unit
+reaches a RAM address or the 128 reservations in its own cycle. The
+configuration registers and the card number are registered once for the
+whole unit.
+
+Statuses reach R through fl_credit_intake, which takes one a cycle. Its
+count RAM holds, for every known flow, the newest ``demand``, ``sent`` and
+``returned`` taken since the flow's card came up, either those already
+passed to the record or newer ones held until the flow's turn. A flow is
+known once counts of it have been written, and held while they wait for
+the pipeline. The
+flags of a card that is not up are cleared, because its records are cleared
+only then, and its held counts are dropped with them. The stages of the
+intake are listed below.
+
+=====  =====================================================================
+Stage  Work
+=====  =====================================================================
+In     Two input slots, whose ready comes from a register. A status of a
+       card that is not up when it is taken is dropped.
+A1     Check the known flag and read the counts of a known flow. A status
+       waits while another status of its flow is in A2 to A4.
+A2     Register the counts read.
+A3     Merge the status into them, each count kept if newer. A status with
+       no newer count is dropped.
+A4     Write the counts, set the known and held flags.
+S0     Choose a held flow, read its counts and clear its held flag.
+S1     Put the flow and its counts behind those waiting in three output
+       slots, the first of which drives the status toward R.
+=====  =====================================================================
+
+A status with no count newer than those taken before it is a repeat, which
+would change nothing in the record, so it takes no slot of the flow
+pipeline. Most refresh statuses of a backlogged flow are repeats. The test
+is exact because the record holds the counts passed to it, except after a
+status dropped whole as a protocol error, whose repeats are then dropped
+here. Statuses merged while their flow is held reach the record as one, so
+a flow waits for the pipeline at most once however many of its statuses
+arrive meanwhile, and a protocol error drops the statuses merged with it.
+
+The count RAM has one read port, which A1 and S0 share, taking turns when
+both wait, and S0 never reads the flow that A4 writes in the same cycle. S0
+serves the held flows a card at a time. A round robin over the cards with a
+held flow chooses the next card while the held flags of the current card,
+loaded into a row register, are served in flow order, so a card change
+costs one cycle. The output slots are counted from registers alone, and
+three of them keep one status a cycle going out.
+
+A pick waits in R while a status of its flow is held or in A1 to A4, S1 or
+the output slots, and S0 serves the picked flow ahead of the card rows. A
+grant therefore sees every status of its flow that reached A1 before it,
+and a pick waits only until that status has entered the pipeline.
 
 12.3 Grant decision
 -------------------
@@ -2039,10 +2091,11 @@ they would be stale once it comes back.
 12.7 Area notes
 ---------------
 
-The eight bitmaps take 65,536 flops in the full build and the 128 source
-arbiters 128 inputs each. Two bit selects of 8,192 to 1 read the open and
-covered bits of the flow that changes in a cycle, to keep the active-flow
-counts exact.
+The eight bitmaps of section 12.1 and the two of the intake take 81,920
+flops in the full build, and the 128 source arbiters 128 inputs each. The
+intake's count RAM holds 8,192 words of 54 bits. Two bit selects of 8,192
+to 1 read the open and covered bits of the flow that changes in a cycle, to
+keep the active-flow counts exact.
 
 12.8 Event outputs
 ------------------

@@ -245,10 +245,11 @@ on the full unit. A flow record reads as zero until it is first written, so
 the proof starts at reset and does not depend on the memories' contents.
 Picks, refresh requests and the open-packet state are free inputs, except
 that a port has one decision in flight from its pick until the pipeline
-releases the port, as ``fl_credit_pick`` ensures. Statuses concern one
-tracked flow and arrive in order, and none reports more cells sent and
-returned together than were granted to the flow. Retires are tied to the
-grants: for each source, the cells retired plus the cells the tracked flow
+releases the port, as ``fl_credit_pick`` ensures. Statuses enter the flow
+pipeline directly, without the status intake, so the grant hold is tied
+off. They concern one tracked flow and arrive in order, and none reports
+more cells sent and returned together than were granted to the flow.
+Retires are tied to the grants: for each source, the cells retired plus the cells the tracked flow
 has returned never exceed the cells granted to the source in earlier cycles,
 because every cell sent or returned was granted first.
 

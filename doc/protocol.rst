@@ -271,22 +271,30 @@ Status load
    Event entries come on top: the answer to each grant entry and the other
    triggers of section 8.2. A credit scheduler grants at most the ports'
    token rate, 0.37 cells a cycle at the reset ``PORT_RATE``, so answers to
-   full grants add about 0.05 entries a cycle. The credit scheduler takes at
-   most one status entry a cycle, and less while reassembly steps and
-   grants share its flow pipeline. Entries that arrive faster wait in the
-   receive side's queues of 128 status entries and 32 control cells, and
-   an entry that finds them full is dropped and counted in
-   ``ENTRY_DROP``. At 4,096 the refresh alone is twice the most the intake
-   can take, and the queue would stay full. At the reset value of 32,768
-   the offered load is about 0.30 entries a cycle. A smaller chassis may
-   program ``REFRESH_INTERVAL`` down in proportion to its flows.
+   full grants add about 0.05 entries a cycle. The credit scheduler takes
+   one status entry a cycle, as the receive side splits them from control
+   cells, and keeps for each flow the newest counts it has taken. An entry
+   with no count newer than those is a repeat, changes nothing and is
+   dropped on intake. Any other entry is merged count by count into the
+   counts kept for its flow, which then wait for the flow's turn in the
+   flow pipeline that reassembly steps and grants share. A flow waits there
+   at most once however many of its entries arrive, and a grant is decided
+   only after every entry of its flow taken before it has reached the flow
+   record. Entries wait in the receive side's queues of 128 status entries
+   and 32 control cells while control cells bring more than one entry a
+   cycle, and an entry that finds them full is dropped and counted in
+   ``ENTRY_DROP``. At 4,096 the refresh alone offers twice the entries the
+   receive side splits, and the queues would stay full. At the reset value
+   of 32,768 the offered load is about 0.30 entries a cycle. A smaller
+   chassis may program ``REFRESH_INTERVAL`` down in proportion to its
+   flows.
 
    With every VOQ of a 128-card chassis backlogged at the reset settings
    and the sources' sweeps at independent phases, at most 120 status
-   entries wait for the credit scheduler, every entry is taken within 512
-   cycles of its arrival, and the status that answers a grant entry is
-   taken within 512 cycles plus the transit of the grant entry and of the
-   status.
+   entries wait for the credit scheduler, every entry reaches its flow
+   record within 512 cycles of its arrival, and the status that answers a
+   grant entry does so within 512 cycles plus the transit of the grant
+   entry and of the status.
 
 8.4 Open packets and active flows
 ---------------------------------
