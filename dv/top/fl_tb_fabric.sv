@@ -319,9 +319,10 @@ module fl_tb_fabric #(
   endfunction
 
   // A card taken down clears its sequence numbers toward the peer without a
-  // reset, so the check of the pair ends there as well
+  // reset, so the check of the pair ends there and a new session begins
   function automatic void numbers_end(int f, int g);
     number_on[f][g] = 1'b0;
+    session[f][g]++;
   endfunction
 
   function automatic int numbers_missing_from(int f);
