@@ -385,19 +385,26 @@ module fl_egq_free #(
   // Occupancy
   // ==========================================================================
 
-  // Allocations are counted a cycle late. The allocation comes straight from
-  // the intake handshake at the unit's input, and the counters' carry chains
-  // behind it left no room in the cycle; a page is freed far later than that.
+  // Allocations and frees are both counted a cycle late. An allocation comes
+  // from the intake handshake at the unit's input and a free from the select
+  // over the owner table's macros, and the counters' carry chains fit behind
+  // neither in the same cycle.
   logic  alloc_count_q;
   port_t alloc_count_port_q;
+  logic  free_count_valid_q;
+  port_t free_count_port_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_count_q      <= 1'b0;
       alloc_count_port_q <= '0;
+      free_count_valid_q <= 1'b0;
+      free_count_port_q  <= '0;
     end else begin
       alloc_count_q      <= alloc_valid;
       alloc_count_port_q <= alloc_port;
+      free_count_valid_q <= stage_valid_q;
+      free_count_port_q  <= stage_port;
     end
   end
 
@@ -409,16 +416,16 @@ module fl_egq_free #(
         logic up;
         logic down;
         up   = alloc_count_q && (alloc_count_port_q == PortW'(p));
-        down = stage_valid_q && (stage_port == PortW'(p));
+        down = free_count_valid_q && (free_count_port_q == PortW'(p));
         if (up && !down) begin
           occ.port_pages[p] <= occ.port_pages[p] + 1'b1;
         end else if (down && !up) begin
           occ.port_pages[p] <= occ.port_pages[p] - 1'b1;
         end
       end
-      if (alloc_count_q && !stage_valid_q) begin
+      if (alloc_count_q && !free_count_valid_q) begin
         occ.total_pages <= occ.total_pages + 1'b1;
-      end else if (stage_valid_q && !alloc_count_q) begin
+      end else if (free_count_valid_q && !alloc_count_q) begin
         occ.total_pages <= occ.total_pages - 1'b1;
       end
     end
