@@ -34,6 +34,7 @@ module fl_egq_lists #(
 
   logic [   Lists-1:0][FlowW-1:0] list_head_q;
   logic [   Lists-1:0][FlowW-1:0] list_tail_q;
+  logic [   Lists-1:0]            list_single_q;
   logic [   ListW-1:0]            append_list;
   logic [   PortW-1:0]            pop_port;
   logic [   ListW-1:0]            pop_list;
@@ -42,6 +43,9 @@ module fl_egq_lists #(
   logic [NumPorts-1:0][FlowW-1:0] head_flow;
   logic [NumPorts-1:0]            head_last;
   logic                           append_emptied;
+  logic [   Lists-1:0]            list_emptied;
+  logic [   Lists-1:0]            head_write;
+  logic                           pending_single;
 
   assign append_list = ListW'(append_flow);
 
@@ -91,11 +95,13 @@ module fl_egq_lists #(
   );
 
   // Each port looks up the head of its chosen list beside the arbiter, so
-  // only an eight-way choice follows the grant
+  // only an eight-way choice follows the grant. Whether the head is also the
+  // tail is kept in a flag per list, so no compare of the selected head and
+  // tail lies between the class choice and the head writes.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       head_flow[p] = list_head_q[{PortW'(p), class_pick[p]}];
-      head_last[p] = head_flow[p] == list_tail_q[{PortW'(p), class_pick[p]}];
+      head_last[p] = list_single_q[{PortW'(p), class_pick[p]}];
     end
   end
 
@@ -104,27 +110,40 @@ module fl_egq_lists #(
   assign pop_flow  = head_flow[pop_port];
   assign pop_last  = head_last[pop_port];
 
-  // A pop that takes the last flow of the list being appended to. The port
-  // of the append is known ahead of the grant, so the grant only selects.
+  // Pops that take the last flow of a list, and appends that write the head
+  // of an empty or emptied list, are worked out for every list. The append's
+  // list then only enables its own, and no select over the list state
+  // follows it.
   always_comb begin
-    logic [PortW-1:0] port;
-    port = PortW'(append_list >> ClassW);
-    append_emptied = pop_grant[port] && class_pick[port] == ClassW'(append_list) && head_last[port];
+    for (int l = 0; l < Lists; l++) begin
+      logic [PortW-1:0] port;
+      port = PortW'(l >> ClassW);
+      list_emptied[l] = pop_grant[port] && class_pick[port] == ClassW'(l) && head_last[port];
+      head_write[l] = append_valid && append_list == ListW'(l) &&
+          (!list_nonempty[l] || list_emptied[l]);
+    end
   end
+
+  assign append_emptied = list_emptied[append_list];
+  assign pending_single = next_flow_rdata == list_tail_q[pending_list];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_nonempty <= '0;
+      list_single_q <= '0;
       pending_head  <= 1'b0;
     end else begin
       pending_head <= pop_valid && !pop_last;
-      for (int p = 0; p < NumPorts; p++) begin
-        if (pop_grant[p] && head_last[p]) begin
-          list_nonempty[{PortW'(p), class_pick[p]}] <= 1'b0;
+      for (int l = 0; l < Lists; l++) begin
+        if (list_emptied[l]) begin
+          list_nonempty[l] <= 1'b0;
         end
-      end
-      if (append_valid) begin
-        list_nonempty[append_list] <= 1'b1;
+        if (append_valid && append_list == ListW'(l)) begin
+          list_nonempty[l] <= 1'b1;
+          list_single_q[l] <= head_write[l];
+        end else if (pending_head && pending_list == ListW'(l)) begin
+          list_single_q[l] <= pending_single;
+        end
       end
     end
   end
@@ -133,13 +152,14 @@ module fl_egq_lists #(
     if (pop_valid) begin
       pending_list <= pop_list;
     end
-    if (pending_head) begin
-      list_head_q[pending_list] <= next_flow_rdata;
-    end
     if (append_valid) begin
       list_tail_q[append_list] <= append_flow;
-      if (!list_nonempty[append_list] || append_emptied) begin
-        list_head_q[append_list] <= append_flow;
+    end
+    for (int l = 0; l < Lists; l++) begin
+      if (head_write[l]) begin
+        list_head_q[l] <= append_flow;
+      end else if (pending_head && pending_list == ListW'(l)) begin
+        list_head_q[l] <= next_flow_rdata;
       end
     end
   end
@@ -152,6 +172,13 @@ module fl_egq_lists #(
   a_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> list_nonempty[pop_list])
   else $error("pop of an empty list");
+
+  for (genvar l = 0; l < Lists; l++) begin : g_single_check
+    a_single_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        list_nonempty[l] |-> list_single_q[l] == (list_head_q[l] == list_tail_q[l]))
+    else $error("list %0d single flag does not match its head and tail", l);
+  end
 
   a_one_pop_per_list :
   assert property (@(posedge clk) disable iff (!rst_n)
