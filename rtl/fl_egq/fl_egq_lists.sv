@@ -34,6 +34,7 @@ module fl_egq_lists #(
 
   logic [   Lists-1:0][FlowW-1:0] list_head_q;
   logic [   Lists-1:0][FlowW-1:0] list_tail_q;
+  logic [   Lists-1:0][FlowW-1:0] list_before_tail_q;
   logic [   Lists-1:0]            list_single_q;
   logic [   ListW-1:0]            append_list;
   logic [   PortW-1:0]            pop_port;
@@ -45,6 +46,7 @@ module fl_egq_lists #(
   logic                           append_emptied;
   logic [   Lists-1:0]            list_emptied;
   logic [   Lists-1:0]            head_write;
+  logic [   FlowW-1:0]            pending_flow_q;
   logic                           pending_single;
 
   assign append_list = ListW'(append_flow);
@@ -125,7 +127,10 @@ module fl_egq_lists #(
   end
 
   assign append_emptied = list_emptied[append_list];
-  assign pending_single = next_flow_rdata == list_tail_q[pending_list];
+  // The flow before the tail is kept per list, so a pop that leaves one flow
+  // is found from registers. Comparing the new head with the tail put the
+  // compare behind the link read.
+  assign pending_single = pending_flow_q == list_before_tail_q[pending_list];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,10 +155,12 @@ module fl_egq_lists #(
 
   always_ff @(posedge clk) begin
     if (pop_valid) begin
-      pending_list <= pop_list;
+      pending_list   <= pop_list;
+      pending_flow_q <= pop_flow;
     end
     if (append_valid) begin
-      list_tail_q[append_list] <= append_flow;
+      list_tail_q[append_list]        <= append_flow;
+      list_before_tail_q[append_list] <= list_tail_q[append_list];
     end
     for (int l = 0; l < Lists; l++) begin
       if (head_write[l]) begin
