@@ -1637,6 +1637,9 @@ count update uses it.
 
 Occupancy counts a page for the port of its cell from the write until the page
 is freed, so pages of incomplete packets count. ``occ.total_pages`` is the sum.
+The write and the free both reach the counts one cycle late, because neither
+the intake handshake nor the owner lookup leaves room for the counters in its
+own cycle.
 
 11.2 Flow queues
 ----------------
@@ -1644,7 +1647,9 @@ is freed, so pages of incomplete packets count. ``occ.total_pages`` is the sum.
 Completed packets are queued per flow as batches, one batch per reassembly
 step and keyed by its page, linked in a batch-link table. Flows with queued
 packets are linked in 64 lists, one per (port, class), with heads and tails in
-flops and a membership bit per flow in flops. The membership bits (8,192) are
+flops and a membership bit per flow in flops. Each list also has a flag that is
+set while its head is its tail, so a pop knows whether it empties the list
+without comparing the two. The membership bits (8,192) are
 read twice and written twice in a cycle, which no macro offers. A step whose flow is not a member
 appends the flow with its batch as head. A step whose flow is a member links
 its batch after the flow's tail, and a port serving that flow learns the new
