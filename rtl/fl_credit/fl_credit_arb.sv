@@ -21,16 +21,27 @@ module fl_credit_arb #(
 
   // The pointer is kept as a mask of the sources at or after it, so the
   // choice needs no compare
+  localparam int Leaves = 2 ** IndexW;
+
   logic [N-1:0] upper_q;
   logic [N-1:0] upper_req;
 
+  // Lowest set bit, found by a binary tree of pairs rather than a scan, so
+  // the depth grows with log2 N. Each pair keeps the lower half's index when
+  // it has a bit set, and gives index 0 when neither has.
   function automatic logic [IndexW-1:0] first_set(logic [N-1:0] bits);
-    first_set = '0;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        first_set = IndexW'(i);
+    logic [Leaves-1:0]             node_any;
+    logic [Leaves-1:0][IndexW-1:0] node_index;
+    node_any   = Leaves'(bits);
+    node_index = '0;
+    for (int level = 0; level < IndexW; level++) begin
+      for (int i = 0; i < (Leaves >> (level + 1)); i++) begin
+        node_index[i] = node_any[2*i] ? node_index[2*i] : node_index[2*i+1];
+        node_index[i][level] = !node_any[2*i] && node_any[2*i+1];
+        node_any[i] = node_any[2*i] || node_any[2*i+1];
       end
     end
+    return node_index[0];
   endfunction
 
   assign upper_req   = req & upper_q;
