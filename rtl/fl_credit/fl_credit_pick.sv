@@ -307,7 +307,10 @@ module fl_credit_pick #(
   logic   [  Ports-1:0]              lower_waiting;
   logic   [  Ports-1:0]              lower_entered;
   logic   [  Ports-1:0]              strict_left;
-  logic   [  Ports-1:0][Classes-1:0] held_back;
+  logic   [  Ports-1:0]              strict_full_next;
+  logic   [  Ports-1:0]              hand_down_next;
+  class_t [  Ports-1:0]              hand_class_next;
+  logic   [  Ports-1:0][Classes-1:0] held_back_q;
 
   assign strict_cap = (regs.active_flow_limit > 11'd1) ? ActiveW'(regs.active_flow_limit - 11'd1)
                                                       : ActiveW'(1);
@@ -324,8 +327,6 @@ module fl_credit_pick #(
         if (ClassW'(c) < hand_class_q[p]) begin
           lower_waiting[p] |= waiting_q[p][c];
         end
-        held_back[p][c] = c >= DrrClasses
-                        && (strict_full_q[p] || (hand_down_q[p] && !(ClassW'(c) < hand_class_q[p])));
       end
       lower_entered[p] = commit_valid && !commit_active && commit_port == PortW'(p)
                        && commit_cls < hand_class_q[p];
@@ -335,21 +336,38 @@ module fl_credit_pick #(
     end
   end
 
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      strict_full_next[p] = drr_waiting[p] && !(strict_active_q[p] < strict_cap);
+      hand_down_next[p]   = hand_down_q[p];
+      hand_class_next[p]  = hand_class_q[p];
+      if (strict_left[p]) begin
+        hand_down_next[p] = 1'b1;
+        if (!hand_down_q[p] || update_cls < hand_class_q[p]) begin
+          hand_class_next[p] = update_cls;
+        end
+      end else if (lower_entered[p] || !lower_waiting[p]) begin
+        hand_down_next[p] = 1'b0;
+      end
+    end
+  end
+
+  // The hold on classes 7 and 6 is registered from the next flags, which
+  // keeps the class compare off the paths into the source arbiters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       strict_full_q <= '0;
       hand_down_q   <= '0;
       hand_class_q  <= '0;
+      held_back_q   <= '0;
     end else begin
+      strict_full_q <= strict_full_next;
+      hand_down_q   <= hand_down_next;
+      hand_class_q  <= hand_class_next;
       for (int p = 0; p < Ports; p++) begin
-        strict_full_q[p] <= drr_waiting[p] && !(strict_active_q[p] < strict_cap);
-        if (strict_left[p]) begin
-          hand_down_q[p] <= 1'b1;
-          if (!hand_down_q[p] || update_cls < hand_class_q[p]) begin
-            hand_class_q[p] <= update_cls;
-          end
-        end else if (lower_entered[p] || !lower_waiting[p]) begin
-          hand_down_q[p] <= 1'b0;
+        for (int c = 0; c < Classes; c++) begin
+          held_back_q[p][c] <= c >= DrrClasses && (strict_full_next[p]
+              || (hand_down_next[p] && !(ClassW'(c) < hand_class_next[p])));
         end
       end
     end
@@ -384,7 +402,7 @@ module fl_credit_pick #(
         if (limit_reached_q[p]) begin
           masked &= active;
         end
-        if (held_back[p][c]) begin
+        if (held_back_q[p][c]) begin
           masked &= active;
         end
         if (give_way_q[p][c]) begin
@@ -740,6 +758,14 @@ module fl_credit_pick #(
     a_active_range :
     assert property (@(posedge clk) disable iff (!rst_n) int'(active_q[p]) <= Cards * Classes)
     else $error("active count of port %0d out of range", p);
+
+    for (genvar c = 0; c < Classes; c++) begin : g_class_check
+      a_held_back :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          held_back_q[p][c] == (c >= DrrClasses && (strict_full_q[p]
+          || (hand_down_q[p] && !(ClassW'(c) < hand_class_q[p])))))
+      else $error("hold of port %0d class %0d differs from its flags", p, c);
+    end
   end
 `endif
 
