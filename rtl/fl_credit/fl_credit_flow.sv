@@ -399,36 +399,48 @@ module fl_credit_flow
     end
   end
 
-  flow_record_t              d2_record_q;
-  logic                      merge_open_old;
-  flow_record_t              merge_record;
-  logic         [  OutW-1:0] merge_out_base;
-  logic         [ WantW-1:0] merge_want;
-  count_t                    merge_cover_old;
-  count_t                    merge_cover_base;
-  logic         [DeltaW-1:0] merge_returned_delta;
+  typedef struct packed {
+    logic              open_old;
+    flow_record_t      record;
+    logic [OutW-1:0]   out_base;
+    logic [WantW-1:0]  want;
+    count_t            cover_old;
+    count_t            cover_base;
+    logic [DeltaW-1:0] returned_delta;
+  } merge_t;
 
-  fl_credit_merge u_merge (
-      .now           (now_q),
-      .expiry        (expiry_q),
-      .op            (d1_q.op),
-      .demand        (d1_demand_q),
-      .sent          (d1_sent_q),
-      .returned      (d1_returned_q),
-      .rdata         (d1_rdata_q),
-      .step_known    (d1_step_known_q),
-      .step          (d1_step_q),
-      .hit_d2        (d1_hit_d2_q),
-      .d2_op         (d2_q.op),
-      .d2_record     (d2_record_q),
-      .open_old      (merge_open_old),
-      .record        (merge_record),
-      .out_base      (merge_out_base),
-      .want          (merge_want),
-      .cover_old     (merge_cover_old),
-      .cover_base    (merge_cover_base),
-      .returned_delta(merge_returned_delta)
-  );
+  flow_record_t       d2_record_q;
+  merge_t       [1:0] merge_by_hit;
+  merge_t             merge;
+
+  // The merge is built twice, from the read data and from D2's record, and
+  // the hit on D2 picks the result. This keeps the hit's fan-out off the
+  // compares and adders of the merge.
+  for (genvar hit = 0; hit < 2; hit++) begin : g_merge
+    fl_credit_merge u_merge (
+        .now           (now_q),
+        .expiry        (expiry_q),
+        .op            (d1_q.op),
+        .demand        (d1_demand_q),
+        .sent          (d1_sent_q),
+        .returned      (d1_returned_q),
+        .rdata         (d1_rdata_q),
+        .step_known    (d1_step_known_q),
+        .step          (d1_step_q),
+        .hit_d2        (1'(hit)),
+        .d2_op         (d2_q.op),
+        .d2_record     (d2_record_q),
+        .open_old      (merge_by_hit[hit].open_old),
+        .record        (merge_by_hit[hit].record),
+        .out_base      (merge_by_hit[hit].out_base),
+        .want          (merge_by_hit[hit].want),
+        .cover_old     (merge_by_hit[hit].cover_old),
+        .cover_base    (merge_by_hit[hit].cover_base),
+        .returned_delta(merge_by_hit[hit].returned_delta)
+    );
+  end
+
+  assign merge = merge_by_hit[d1_hit_d2_q];
 
   // reservation of the source, corrected in D2
   logic [RsvW-1:0] d1_reserve;
@@ -465,13 +477,13 @@ module fl_credit_flow
     end else begin
       d2_q                <= d1_q;
       d2_open_q           <= d1_open_q;
-      d2_open_old_q       <= merge_open_old;
-      d2_record_q         <= merge_record;
-      d2_out_base_q       <= merge_out_base;
-      d2_want_q           <= merge_want;
-      d2_cover_old_q      <= merge_cover_old;
-      d2_cover_base_q     <= merge_cover_base;
-      d2_returned_delta_q <= merge_returned_delta;
+      d2_open_old_q       <= merge.open_old;
+      d2_record_q         <= merge.record;
+      d2_out_base_q       <= merge.out_base;
+      d2_want_q           <= merge.want;
+      d2_cover_old_q      <= merge.cover_old;
+      d2_cover_base_q     <= merge.cover_base;
+      d2_returned_delta_q <= merge.returned_delta;
       d2_reserve_q        <= d1_reserve;
       d2_clear_last_q     <= d1_q.op == OP_CLEAR && d1_last_q;
     end
