@@ -46,13 +46,6 @@ module fl_credit_merge
   logic         bogus;
   logic         expired;
   time_t        age;
-  count_t       ahead;
-  count_t       out_old;
-  count_t       out_merged;
-  count_t       want_old;
-  count_t       want_merged;
-  count_t       cover_merged;
-  count_t       cover_stepped;
 
   // ===========================================================================
   // Forwarding from D2
@@ -163,33 +156,59 @@ module fl_credit_merge
   // ===========================================================================
 
   // A status claiming more than was granted, or a demand more than a full
-  // VOQ ahead of sent, is dropped whole. The check runs beside the merge and
-  // the outputs pick the old values after the clamps.
+  // VOQ ahead of sent, is dropped whole. Every sum is formed for both values
+  // of each status count it reads, beside the compares, and the compares and
+  // the check then only select among the clamped sums. A dropped status
+  // selects the record's own counts.
+  count_t [1:0]                 demand_choice;
+  count_t [1:0]                 sent_choice;
+  count_t [1:0]                 returned_choice;
+  count_t [1:0][1:0]            want_sum;
+  count_t [1:0][1:0]            out_sum;
+  count_t [1:0][1:0]            ahead_sum;
+  count_t [1:0]                 cover_sum;
+  logic   [1:0][1:0][WantW-1:0] want_clamped;
+  logic   [1:0][1:0][ OutW-1:0] out_clamped;
+  logic   [1:0][1:0]            ahead_far;
+  logic                         keep_demand;
+  logic                         keep_sent;
+  logic                         keep_returned;
+  logic                         clear;
+
+  assign demand_choice   = {demand, current.demand};
+  assign sent_choice     = {sent, current.sent};
+  assign returned_choice = {returned, current.returned};
+
   always_comb begin
-    out_old = current.granted - current.sent - current.returned;
-    out_merged = merged.granted - merged.sent - merged.returned;
-    want_old = current.demand - current.granted + current.returned;
-    want_merged = merged.demand - merged.granted + merged.returned;
+    for (int a = 0; a < 2; a++) begin
+      for (int b = 0; b < 2; b++) begin
+        want_sum[a][b]     = demand_choice[a] - current.granted + returned_choice[b];
+        out_sum[a][b]      = current.granted - sent_choice[a] - returned_choice[b];
+        ahead_sum[a][b]    = demand_choice[a] - sent_choice[b];
+        want_clamped[a][b] = WantW'(clamp_count(want_sum[a][b], WantW));
+        out_clamped[a][b]  = OutW'(clamp_count(out_sum[a][b], OutW));
+        ahead_far[a][b]    = !ahead_sum[a][b][CountW-1] && ahead_sum[a][b] > FullVoq;
+      end
+      cover_sum[a] = current.granted - returned_choice[a] - merged.received;
+    end
     cover_old = current.granted - current.returned - current.received;
-    cover_merged = merged.granted - merged.returned - merged.received;
-    cover_stepped = stepped.granted - stepped.returned - stepped.received;
-    ahead = merged.demand - merged.sent;
-    bogus = op == OP_STATUS && (out_merged[CountW-1] || (!ahead[CountW-1] && ahead > FullVoq));
+  end
+
+  // Choices
+  always_comb begin
+    bogus = op == OP_STATUS && (out_sum[newer_sent][newer_returned][CountW-1]
+        || ahead_far[newer_demand][newer_sent]);
+    keep_demand = op == OP_STATUS && newer_demand && !bogus;
+    keep_sent = op == OP_STATUS && newer_sent && !bogus;
+    keep_returned = op == OP_STATUS && newer_returned && !bogus;
+    clear = op == OP_CLEAR;
   end
 
   assign open_old = current.open;
   assign record = bogus ? stepped : merged;
-  assign out_base = bogus ? OutW'(clamp_count(
-      out_old, OutW
-  )) : OutW'(clamp_count(
-      out_merged, OutW
-  ));
-  assign want = bogus ? WantW'(clamp_count(
-      want_old, WantW
-  )) : WantW'(clamp_count(
-      want_merged, WantW
-  ));
-  assign cover_base = bogus ? cover_stepped : cover_merged;
+  assign out_base = clear ? '0 : out_clamped[keep_sent][keep_returned];
+  assign want = clear ? '0 : want_clamped[keep_demand][keep_returned];
+  assign cover_base = clear ? '0 : cover_sum[keep_returned];
   assign returned_delta = bogus ? '0 : DeltaW'(merged.returned - current.returned);
 
 endmodule
