@@ -318,7 +318,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 7 +test=random``
      - left the table
    * - m028
-     - ``fl_credit/fl_credit_pick.sv:577``
+     - ``fl_credit/fl_credit_pick.sv:613``
      - control
      - ``if (k_sum >= 4'(DrrClasses)) begin``
      - ``if (!(k_sum >= 4'(DrrClasses))) begin``
@@ -354,7 +354,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 7 +test=random``
      - killed
    * - m033
-     - ``fl_credit/fl_credit_pick.sv:689``
+     - ``fl_credit/fl_credit_pick.sv:725``
      - data
      - ``+ DeficitW'(regs.class_quantum[k]) - DeficitW'(commit_cells);``
      - ``+ DeficitW'(regs.class_quantum[k]) + DeficitW'(commit_cells);``

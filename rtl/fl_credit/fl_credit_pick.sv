@@ -190,13 +190,31 @@ module fl_credit_pick #(
   // Active flows per port
   // ===========================================================================
 
-  logic                          update_active_before;
-  logic                          update_active_after;
-  logic [Ports-1:0][ActiveW-1:0] active_q;
+  logic                            update_active_before;
+  logic                            update_active_after;
+  logic   [Ports-1:0][ActiveW-1:0] active_q;
+  logic   [ SrcW-1:0]              ahead_src;
+  port_t                           ahead_port;
+  class_t                          ahead_cls;
 
-  assign update_active_before = open_q[update_port][update_cls][update_src]
-                              || cover_q[update_port][update_cls][update_src];
+  assign ahead_src           = flow_update_flow[FlowW-1-:SrcW];
+  assign ahead_port          = flow_update_flow[ClassW+:PortW];
+  assign ahead_cls           = flow_update_flow[ClassW-1:0];
   assign update_active_after = update_open || update_cover;
+
+  // The bit before the update is read a cycle early, at the flow D2 holds,
+  // with the update of that cycle forwarded. This keeps the read of the
+  // bitmaps off the active counts and the hand-down flag.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_active_before <= 1'b0;
+    end else if (update_valid && update_flow == flow_update_flow) begin
+      update_active_before <= update_active_after;
+    end else begin
+      update_active_before <= open_q[ahead_port][ahead_cls][ahead_src]
+                           || cover_q[ahead_port][ahead_cls][ahead_src];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -744,6 +762,12 @@ module fl_credit_pick #(
   assert property (@(posedge clk) disable iff (!rst_n)
       update_valid && update_leave |-> !commit_valid)
   else $error("flow left the active set in the cycle of a grant");
+
+  a_active_before :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_active_before == (open_q[update_port][update_cls][update_src]
+      || cover_q[update_port][update_cls][update_src]))
+  else $error("active bit before the update differs from the bitmaps");
 
   a_active_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
