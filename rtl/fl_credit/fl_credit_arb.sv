@@ -52,12 +52,15 @@ module fl_credit_arb #(
   // Pointer: moves past move_index
   // ===========================================================================
 
+  // A move to the last source leaves the mask empty. The choice then falls
+  // to the first request, as with a full mask, so the mask needs no wrap
+  // term, which would drive every one of its enables.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upper_q <= '1;
     end else if (move) begin
       for (int i = 0; i < N; i++) begin
-        upper_q[i] <= (move_index == IndexW'(N - 1)) || (IndexW'(i) > move_index);
+        upper_q[i] <= IndexW'(i) > move_index;
       end
     end
   end
