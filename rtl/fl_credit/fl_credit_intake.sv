@@ -272,27 +272,36 @@ module fl_credit_intake
   // The next card is chosen while the current row is served
   assign card_request = card_held_q & up;
 
-  fl_rr_arb #(
+  fl_credit_arb #(
       .N(Cards)
   ) u_card_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (card_request),
-      .accept     (!next_valid_q),
-      .grant      (),
+      .move       (!next_valid_q && card_request != '0),
+      .move_index (card_index),
+      .any        (),
       .grant_index(card_index)
   );
 
   assign row_empty = row_q == '0 || !up[row_card_q];
   assign row_load  = row_empty && next_valid_q;
 
+  // First held flow of the row, by a binary tree of pairs rather than a
+  // scan, which synthesis builds as a chain over the 64 flows
   always_comb begin
-    row_index = '0;
-    for (int i = RowW - 1; i >= 0; i--) begin
-      if (row_q[i]) begin
-        row_index = RowIndexW'(i);
+    logic [RowW-1:0]                node_any;
+    logic [RowW-1:0][RowIndexW-1:0] node_index;
+    node_any   = row_q;
+    node_index = '0;
+    for (int level = 0; level < RowIndexW; level++) begin
+      for (int i = 0; i < (RowW >> (level + 1)); i++) begin
+        node_index[i] = node_any[2*i] ? node_index[2*i] : node_index[2*i+1];
+        node_index[i][level] = !node_any[2*i] && node_any[2*i+1];
+        node_any[i] = node_any[2*i] || node_any[2*i+1];
       end
     end
+    row_index = node_index[0];
   end
 
   assign row_flow  = {row_card_q, row_index};
