@@ -782,15 +782,23 @@ module fl_credit_pick #(
     a_active_range :
     assert property (@(posedge clk) disable iff (!rst_n) int'(active_q[p]) <= Cards * Classes)
     else $error("active count of port %0d out of range", p);
+  end
 
-    for (genvar c = 0; c < Classes; c++) begin : g_class_check
-      a_held_back :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          held_back_q[p][c] == (c >= DrrClasses && (strict_full_q[p]
-          || (hand_down_q[p] && !(ClassW'(c) < hand_class_q[p])))))
-      else $error("hold of port %0d class %0d differs from its flags", p, c);
+  // Hold formed from the flags
+  logic [Ports-1:0][Classes-1:0] held_back_check;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      for (int c = 0; c < Classes; c++) begin
+        held_back_check[p][c] = c >= DrrClasses
+            && (strict_full_q[p] || (hand_down_q[p] && !(ClassW'(c) < hand_class_q[p])));
+      end
     end
   end
+
+  a_held_back :
+  assert property (@(posedge clk) disable iff (!rst_n) held_back_q == held_back_check)
+  else $error("hold of classes 7 and 6 differs from its flags");
 `endif
 
 endmodule
