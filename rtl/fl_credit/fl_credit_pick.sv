@@ -190,13 +190,31 @@ module fl_credit_pick #(
   // Active flows per port
   // ===========================================================================
 
-  logic                          update_active_before;
-  logic                          update_active_after;
-  logic [Ports-1:0][ActiveW-1:0] active_q;
+  logic                            update_active_before;
+  logic                            update_active_after;
+  logic   [Ports-1:0][ActiveW-1:0] active_q;
+  logic   [ SrcW-1:0]              ahead_src;
+  port_t                           ahead_port;
+  class_t                          ahead_cls;
 
-  assign update_active_before = open_q[update_port][update_cls][update_src]
-                              || cover_q[update_port][update_cls][update_src];
+  assign ahead_src           = flow_update_flow[FlowW-1-:SrcW];
+  assign ahead_port          = flow_update_flow[ClassW+:PortW];
+  assign ahead_cls           = flow_update_flow[ClassW-1:0];
   assign update_active_after = update_open || update_cover;
+
+  // The bit before the update is read a cycle early, at the flow D2 holds,
+  // with the update of that cycle forwarded. This keeps the read of the
+  // bitmaps off the active counts and the hand-down flag.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_active_before <= 1'b0;
+    end else if (update_valid && update_flow == flow_update_flow) begin
+      update_active_before <= update_active_after;
+    end else begin
+      update_active_before <= open_q[ahead_port][ahead_cls][ahead_src]
+                           || cover_q[ahead_port][ahead_cls][ahead_src];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,7 +325,10 @@ module fl_credit_pick #(
   logic   [  Ports-1:0]              lower_waiting;
   logic   [  Ports-1:0]              lower_entered;
   logic   [  Ports-1:0]              strict_left;
-  logic   [  Ports-1:0][Classes-1:0] held_back;
+  logic   [  Ports-1:0]              strict_full_next;
+  logic   [  Ports-1:0]              hand_down_next;
+  class_t [  Ports-1:0]              hand_class_next;
+  logic   [  Ports-1:0][Classes-1:0] held_back_q;
 
   assign strict_cap = (regs.active_flow_limit > 11'd1) ? ActiveW'(regs.active_flow_limit - 11'd1)
                                                       : ActiveW'(1);
@@ -324,8 +345,6 @@ module fl_credit_pick #(
         if (ClassW'(c) < hand_class_q[p]) begin
           lower_waiting[p] |= waiting_q[p][c];
         end
-        held_back[p][c] = c >= DrrClasses
-                        && (strict_full_q[p] || (hand_down_q[p] && !(ClassW'(c) < hand_class_q[p])));
       end
       lower_entered[p] = commit_valid && !commit_active && commit_port == PortW'(p)
                        && commit_cls < hand_class_q[p];
@@ -335,21 +354,38 @@ module fl_credit_pick #(
     end
   end
 
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      strict_full_next[p] = drr_waiting[p] && !(strict_active_q[p] < strict_cap);
+      hand_down_next[p]   = hand_down_q[p];
+      hand_class_next[p]  = hand_class_q[p];
+      if (strict_left[p]) begin
+        hand_down_next[p] = 1'b1;
+        if (!hand_down_q[p] || update_cls < hand_class_q[p]) begin
+          hand_class_next[p] = update_cls;
+        end
+      end else if (lower_entered[p] || !lower_waiting[p]) begin
+        hand_down_next[p] = 1'b0;
+      end
+    end
+  end
+
+  // The hold on classes 7 and 6 is registered from the next flags, which
+  // keeps the class compare off the paths into the source arbiters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       strict_full_q <= '0;
       hand_down_q   <= '0;
       hand_class_q  <= '0;
+      held_back_q   <= '0;
     end else begin
+      strict_full_q <= strict_full_next;
+      hand_down_q   <= hand_down_next;
+      hand_class_q  <= hand_class_next;
       for (int p = 0; p < Ports; p++) begin
-        strict_full_q[p] <= drr_waiting[p] && !(strict_active_q[p] < strict_cap);
-        if (strict_left[p]) begin
-          hand_down_q[p] <= 1'b1;
-          if (!hand_down_q[p] || update_cls < hand_class_q[p]) begin
-            hand_class_q[p] <= update_cls;
-          end
-        end else if (lower_entered[p] || !lower_waiting[p]) begin
-          hand_down_q[p] <= 1'b0;
+        for (int c = 0; c < Classes; c++) begin
+          held_back_q[p][c] <= c >= DrrClasses && (strict_full_next[p]
+              || (hand_down_next[p] && !(ClassW'(c) < hand_class_next[p])));
         end
       end
     end
@@ -384,7 +420,7 @@ module fl_credit_pick #(
         if (limit_reached_q[p]) begin
           masked &= active;
         end
-        if (held_back[p][c]) begin
+        if (held_back_q[p][c]) begin
           masked &= active;
         end
         if (give_way_q[p][c]) begin
@@ -727,6 +763,12 @@ module fl_credit_pick #(
       update_valid && update_leave |-> !commit_valid)
   else $error("flow left the active set in the cycle of a grant");
 
+  a_active_before :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_active_before == (open_q[update_port][update_cls][update_src]
+      || cover_q[update_port][update_cls][update_src]))
+  else $error("active bit before the update differs from the bitmaps");
+
   a_active_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       update_valid && update_clear |-> !update_open && !update_cover)
@@ -741,6 +783,22 @@ module fl_credit_pick #(
     assert property (@(posedge clk) disable iff (!rst_n) int'(active_q[p]) <= Cards * Classes)
     else $error("active count of port %0d out of range", p);
   end
+
+  // Hold formed from the flags
+  logic [Ports-1:0][Classes-1:0] held_back_check;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      for (int c = 0; c < Classes; c++) begin
+        held_back_check[p][c] = c >= DrrClasses
+            && (strict_full_q[p] || (hand_down_q[p] && !(ClassW'(c) < hand_class_q[p])));
+      end
+    end
+  end
+
+  a_held_back :
+  assert property (@(posedge clk) disable iff (!rst_n) held_back_q == held_back_check)
+  else $error("hold of classes 7 and 6 differs from its flags");
 `endif
 
 endmodule
