@@ -61,6 +61,8 @@ const
   FIX_YIELD_CLASS  : 1;     -- give way only to a flow of the own class
   FIX_POINTER      : 1;     -- a flow leaving after giving way moves the pointer
   FIX_PLACES       : 1;     -- the lower class keeps a place and is handed freed ones
+  FIX_YIELD_UP     : 1;     -- give way also to a flow of a higher class
+  FIX_YIELD_ROOM   : 1;     -- to a higher class only while it can take the place
 
 -- Refresh sweeps only matter where an entry can be lost or dropped.
 const
@@ -353,11 +355,30 @@ begin
   return 0;
 end;
 
+-- The higher class has a place to take when the lower class frees one: it
+-- holds fewer than ACTIVE_LIMIT - 1 places (none at a limit of 1) and no
+-- place was handed down.
+function higher_room(c: card_t): boolean;
+var n: 0..FLOWS;
+begin
+  if FIX_PLACES = 0 then return true; endif;
+  if card[c].hand_down then return false; endif;
+  n := 0;
+  for h: flow_t do
+    if class_of(h) = 0 & active(c, h) then n := n + 1; endif;
+  end;
+  if ACTIVE_LIMIT = 1 then return n = 0; endif;
+  return n < ACTIVE_LIMIT - 1;
+end;
+
 -- a shut-out flow that can take a place freed in class k
 function port_waits(c: card_t; k: class_t): boolean;
 begin
   return exists h: flow_t do
-           shut_out(c, h) & (FIX_YIELD_CLASS = 0 | class_of(h) = k)
+           shut_out(c, h) &
+           (FIX_YIELD_CLASS = 0 | class_of(h) = k |
+            (FIX_YIELD_UP = 1 & class_of(h) < k &
+             (FIX_YIELD_ROOM = 0 | higher_room(c))))
          end;
 end;
 
@@ -675,7 +696,7 @@ begin
       if !active(c, f) then card[c].flow[f].used := 0; endif;
       if card[c].flow[f].need = 0 then card[c].flow[f].dead := false; endif;
       if !newer(card[c].flow[f].sent, card[c].flow[f].received) then
-        card[c].flow[f].quiet := 0;
+      card[c].flow[f].quiet := 0;
       endif;
       if !card[c].flow[f].marked then
         undefine card[c].flow[f].mark;

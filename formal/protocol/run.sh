@@ -122,6 +122,7 @@ OPEN="open packets bounded by the active limit"
 LATE="loss counted within 2E ticks"
 STARVE="needy flow waits a bounded number of grants"
 ENTRY="lower class enters within the active limit of higher entries"
+BACK="a flow that gave way takes its place back"
 FAULT="counters of both cards belong to one session|grant leaves a balance"
 FAULT="$FAULT|status reports more than was granted|data cell beyond the credit"
 
@@ -145,6 +146,13 @@ check give_way_pair     credit.m pass $PAIR
 # the lower class keeps a place and is handed the places the higher frees
 check places            credit.m pass $PAIR SPLIT_CLASS=1
 check strict_places     credit.m "$ENTRY" $GIVE_WAY FIX_PLACES=0
+
+# the lower class gives way to a shut-out flow of the higher one that can
+# take the place
+check strict_give_way   credit.m pass $SCHEDULER SPLIT_CLASS=1
+check strict_shut_out   credit.m "$STARVE" $SCHEDULER SPLIT_CLASS=1 FIX_YIELD_UP=0
+check needless_strict   credit.m "$BACK" $PAIR SPLIT_CLASS=1 FIX_YIELD_ROOM=0 \
+                        CHECK_STARVE=0 BOUND=23
 
 # losses named late or never, cells waiting at the source, timed expiry
 check expiry            credit.m pass $EXPIRY
