@@ -233,11 +233,13 @@ module fl_credit_pick #(
 
   // A flow is shut out when it needs credit and is not active while its
   // port is at the limit. An active flow past its quantum gives way to a
-  // shut-out flow of its own class, or when both are deficit classes.
+  // shut-out flow of its own class or of a higher one, the deficit classes
+  // counting as one.
   logic [Ports-1:0]              limit_now;
   logic [Ports-1:0][Classes-1:0] waiting_now;
   logic [Ports-1:0][Classes-1:0] shut_now;
   logic [Ports-1:0]              drr_shut;
+  logic [Ports-1:0][Classes-1:0] shut_above;
   logic [Ports-1:0]              limit_reached_q;
   logic [Ports-1:0][Classes-1:0] waiting_q;
   logic [Ports-1:0][Classes-1:0] shut_q;
@@ -266,7 +268,7 @@ module fl_credit_pick #(
       shut_q          <= shut_now;
       for (int p = 0; p < Ports; p++) begin
         for (int c = 0; c < Classes; c++) begin
-          give_way_q[p][c] <= shut_q[p][c] || (c < DrrClasses && drr_shut[p]);
+          give_way_q[p][c] <= shut_q[p][c] || (c < DrrClasses && drr_shut[p]) || shut_above[p][c];
         end
       end
     end
@@ -350,6 +352,27 @@ module fl_credit_pick #(
           end
         end else if (lower_entered[p] || !lower_waiting[p]) begin
           hand_down_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Giving way to classes 7 and 6
+  // A shut-out flow of class 7 or 6 makes lower classes give way only while
+  // it could take the freed place. Held back by the limit on strict places or
+  // by a hand-down, it would leave the place to the flow that gave way.
+  logic [Ports-1:0] strict_room;
+
+  always_comb begin
+    for (int p = 0; p < Ports; p++) begin
+      strict_room[p] = strict_active_q[p] < strict_cap;
+      for (int c = 0; c < Classes; c++) begin
+        shut_above[p][c] = 1'b0;
+        for (int k = DrrClasses; k < Classes; k++) begin
+          if (k > c && (c >= DrrClasses || strict_room[p])
+              && !(hand_down_q[p] && !(ClassW'(k) < hand_class_q[p]))) begin
+            shut_above[p][c] |= shut_q[p][k];
+          end
         end
       end
     end
