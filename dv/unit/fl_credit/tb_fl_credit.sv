@@ -130,6 +130,7 @@ module tb_fl_credit;
   int voq_cell_index[Sources][Flows];  // cell within the current packet at send
   int packet_sizes[Sources][Flows][$];  // queued packets in cells
   int voq_endless[Sources][Flows];
+  int voq_close[Sources][Flows];  // close flag of the newest grant entry
   int send_pointer[Sources];
   int peer_view_up[Sources];  // the source counts the DUT as up
   int peer_quarantine[Sources];  // cycles left before the source acks
@@ -170,6 +171,7 @@ module tb_fl_credit;
     int       src;
     int flow;
     int       granted;
+    int       close;
   } grant_msg_t;
 
   typedef struct {
@@ -380,6 +382,7 @@ module tb_fl_credit;
         voq_cell_index[s][f] = 0;
         packet_sizes[s][f].delete();
         voq_endless[s][f] = 0;
+        voq_close[s][f] = 0;
         granted_cells[s][f] = 0;
         view_sent[s][f] = 0;
         view_returned[s][f] = 0;
@@ -427,6 +430,7 @@ module tb_fl_credit;
       voq_recv[s][f] = 0;
       voq_sent[s][f] = 0;
       voq_returned[s][f] = 0;
+      voq_close[s][f] = 0;
     end
   endtask
 
@@ -531,6 +535,7 @@ module tb_fl_credit;
         g.src = d;
         g.flow = flow_index(int'(e.port), int'(e.cls));
         g.granted = int'(e.a);
+        g.close = int'(e.b[0]);
         // the flow cap as seen from the status delivered so far
         if (cdiff(
                 g.granted, (view_sent[d][g.flow] + view_returned[d][g.flow]) & ((1 << CountW) - 1)
@@ -577,7 +582,10 @@ module tb_fl_credit;
         s = g.src;
         f = g.flow;
         if (!peer_view_up[s]) continue;
-        if (count_newer(g.granted, voq_recv[s][f])) voq_recv[s][f] = g.granted;
+        if (count_newer(g.granted, voq_recv[s][f])) begin
+          voq_recv[s][f]  = g.granted;
+          voq_close[s][f] = g.close;
+        end
         if (balance(s, f) > Cap && balance(s, f) < (1 << (CountW - 1)))
           fail($sformatf("ingress balance %0d of flow %0d.%0d above the cap", balance(s, f), s, f));
         if (voq_queued[s][f] == 0 && balance(s, f) > 0 && balance(s, f) < (1 << (CountW - 1))) begin
@@ -611,6 +619,15 @@ module tb_fl_credit;
           c.src  = s;
           c.flow = f;
           cell_queue.push_back(c);
+
+          // under a closing grant the VOQ stops at the cell that ends a
+          // packet and returns the rest of its balance
+          if (voq_close[s][f] && c.index == c.size - 1 && voq_queued[s][f] > 0) begin
+            b = balance(s, f);
+            if (b > 0 && b < (1 << (CountW - 1)))
+              voq_returned[s][f] = (voq_returned[s][f] + b) & ((1 << CountW) - 1);
+          end
+
           if (voq_queued[s][f] == 0) begin
             b = balance(s, f);
             if (b > 0) voq_returned[s][f] = (voq_returned[s][f] + b) & ((1 << CountW) - 1);
@@ -1470,6 +1487,104 @@ module tb_fl_credit;
     if (light_granted != light_offered) fail("class 7 and 6 not granted what they offered");
   endtask
 
+  // Whole packets for the two holders of a port
+  task automatic top_up(int port, int cls, int packet);
+    for (int s = 0; s < 2; s++) begin
+      if (voq_queued[s][flow_index(port, cls)] < packet) enqueue(s, flow_index(port, cls), packet);
+    end
+  endtask
+
+  // Strict flows shut out behind other classes at ACTIVE_FLOW_LIMIT 2. Two
+  // backlogged flows of one class with 39-cell packets hold both places of a
+  // port, then a flow of a higher class needs credit. One holder must give
+  // way, and the newcomer is granted within the bound below. Data cells take
+  // longer than control entries and the ports run at one cell a cycle, so
+  // each grant to a holder is decided before its last cells land and the
+  // holders never leave on their own.
+  task automatic test_strict_shut_out();
+    int holder_class[3] = '{0, 6, 0};
+    int arrival_class[3] = '{7, 7, 6};
+    int only;
+    int packet;
+    real rate;
+    int loop;
+    int closes;
+    int bound;
+    packet = 39;
+    data_delay = 200;
+    for (int s = 0; s < 3; s++) present[s] = 1;
+    regs.active_flow_limit = 11'd2;
+    for (int p = 0; p < 3; p++) regs.port_rate[p] = 24'(CellPayload << 16);
+    bring_up();
+
+    // Bound on the wait, counted from the enqueue that sends the newcomer's
+    // status: the status on its way, a holder's ACTIVE_QUANTUM at the port's
+    // rate, one closing grant for each 8 cells left of its open packet, the
+    // last cells and the status that returns its balance, and the tokens of
+    // the newcomer's grant. A closing grant takes one credit loop (grant out,
+    // up to three VOQs of the source sending, status back) and the tokens of
+    // two grants, because the other holder takes its turns.
+    rate = real'(regs.port_rate[0]) / 65536.0 * (1.0 - real'(regs.credit_margin) / 64.0)
+         / real'(CellPayload);
+    loop = 2 * (control_delay + 32) + 3 * Cap + 32;
+    closes = (packet - 1 + Cap - 1) / Cap;
+    bound = (control_delay + 32 + StatusSettle)
+          + int'(real'(regs.active_quantum) / rate)
+          + closes * (loop + int'(2.0 * real'(Cap) / rate))
+          + data_delay + (control_delay + 32)
+          + int'(real'(Cap) / rate) + 64;
+
+    // +case=k runs case k alone
+    if (!$value$plusargs("case=%d", only)) only = -1;
+
+    for (int k = 0; k < 3; k++) begin
+      int port;
+      int holders;
+      int newcomer;
+      int start;
+      int wait_cycles;
+      if (only >= 0 && k != only) continue;
+      port = k;
+      holders = flow_index(port, holder_class[k]);
+      newcomer = flow_index(port, arrival_class[k]);
+
+      // both places taken, and kept for the last 3,000 cycles
+      for (int s = 0; s < 2; s++) voq_packet_cells[s][holders] = packet;
+      for (int i = 0; i < 5000; i++) begin
+        top_up(port, holder_class[k], packet);
+        run_cycles(1);
+        if (i >= 2000 && dut.u_pick.active_q[port] != 2)
+          fail($sformatf("port %0d has %0d active flows, not 2", port, dut.u_pick.active_q[port]));
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (granted_cells[s][holders] < int'(regs.active_quantum))
+          fail($sformatf("class %0d flow of source %0d below its quantum", holder_class[k], s));
+      end
+
+      // the newcomer
+      voq_endless[2][newcomer] = 1;
+      start = cycle;
+      enqueue(2, newcomer, 16);
+      while (granted_cells[2][newcomer] == 0 && cycle - start <= 4 * bound) begin
+        top_up(port, holder_class[k], packet);
+        run_cycles(1);
+      end
+      wait_cycles = cycle - start;
+      $display("port %0d: class %0d behind two class %0d flows, %0d cells granted after %0d cycles, bound %0d",
+               port, arrival_class[k], holder_class[k], granted_cells[2][newcomer], wait_cycles,
+               bound);
+      if (granted_cells[2][newcomer] == 0)
+        fail($sformatf("class %0d flow never granted behind class %0d", arrival_class[k],
+                       holder_class[k]));
+      if (wait_cycles > bound)
+        fail($sformatf("class %0d flow waited %0d cycles behind class %0d, bound %0d",
+                       arrival_class[k], wait_cycles, holder_class[k], bound));
+
+      // the newcomer stops, and the holders drain during the next case
+      voq_endless[2][newcomer] = 0;
+    end
+  endtask
+
   // ===========================================================================
   // Mutant checks
   // ===========================================================================
@@ -1581,6 +1696,7 @@ module tb_fl_credit;
       "peer_down": test_peer_down();
       "light":    test_light(4, 600, 2, 0);
       "light_many": test_light(6, 900, int'(ResetActiveLimit), 300);
+      "strict_shut_out": test_strict_shut_out();
       "random": begin
         test_random();
         check_quarantine(2);
