@@ -2050,15 +2050,21 @@ A grant commits when the card is up and all of the following hold:
 
 A flow is shut out when it is eligible, inactive, within its source window
 and its port is at ``ACTIVE_FLOW_LIMIT``. The pick module keeps a shut-out
-flag per (port, class) and from it a giving-way flag: set for a class with
-a shut-out flow, and for every class 0 to 5 when any of classes 0 to 5 has
-one. An active flow whose ``used`` has reached ``ACTIVE_QUANTUM`` in a
-class with the giving-way flag gives way. Its grants carry the close flag,
-and it is granted only while its open packet needs credit. ``used`` counts
-the cells granted since the flow became active, and a grant to an inactive
-flow sets it to the grant. A flow that gave way and leaves the active set is
-already behind the entry pointer, which passed it at its own entry, so the
-next flow in the order of entry takes the freed place.
+flag per (port, class) and from it a giving-way flag. The flag is set for
+a class with a shut-out flow, for every class 0 to 5 when any of classes 0
+to 5 has one, and for every class below 7 or 6 when that class has a
+shut-out flow that can take a place. A flow of class 7 or 6 can take a place
+while the hand-down flag does not hold it back and, toward classes 0 to 5,
+while the count of active flows of classes 7 and 6 is below
+``ACTIVE_FLOW_LIMIT - 1`` (1 at a limit of 1). Otherwise the lower flow
+would give way and then take its own place back, because the strict flow is
+still masked. An active flow whose ``used`` has reached ``ACTIVE_QUANTUM``
+in a class with the giving-way flag gives way. Its grants carry the close
+flag, and it is granted only while its open packet needs credit. ``used``
+counts the cells granted since the flow became active, and a grant to an
+inactive flow sets it to the grant. A flow that gave way and leaves the
+active set is already behind the entry pointer, which passed it at its own
+entry, so the next flow in the order of entry takes the freed place.
 
 The places of classes 7 and 6 are kept per port from registered flags. A
 second count beside the active-flow count holds the active flows of classes

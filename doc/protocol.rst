@@ -343,14 +343,20 @@ Giving way
    flow is shut out when it needs credit, is not active, and its port is at
    ``ACTIVE_FLOW_LIMIT``. While its port has a shut-out flow, an active flow
    whose ``used`` is at least ``ACTIVE_QUANTUM`` (64 cells at reset) gives
-   way, provided the shut-out flow is of the active flow's own class or both
-   are in the deficit round robin classes. A shut-out flow of a lower class
-   makes no flow of a higher class give way, so flows of classes 7 and 6
-   keep the places they use. A flow giving way gets only closing grants, and
-   only while its open packet has more remaining cells than its coverage.
-   Its VOQ stops at the next page that ends a packet, its coverage drains,
-   and it leaves the active set once its coverage is zero and no packet of
-   it is open. A flow that leaves after
+   way unless the shut-out flow is of a lower class. Classes 0 to 5 count as
+   one class for this rule, below class 6, which is below class 7. A
+   shut-out flow of a lower class makes no flow of a higher class give way,
+   so flows of classes 7 and 6 keep the places they use. A shut-out flow of
+   class 7 or 6 makes a flow of a lower class give way only while it can
+   take the freed place, because otherwise the place would go back to the
+   flow that gave way. It can take the place when no handed-down place
+   holds it back (Places of classes 7 and 6) and, if the flow that would
+   give way is of classes 0 to 5, when classes 7 and 6 hold fewer than
+   ``ACTIVE_FLOW_LIMIT - 1`` places, or none at a limit of 1. A flow giving
+   way gets only closing grants, and only while its open packet has more
+   remaining cells than its coverage. Its VOQ stops at the next page that
+   ends a packet, its coverage drains, and it leaves the active set once its
+   coverage is zero and no packet of it is open. A flow that leaves after
    giving way cannot take its own place back ahead of a waiting flow (see
    Order below).
 
@@ -427,7 +433,10 @@ Every backlogged VOQ is eventually credited
    sweep, and its flow then needs credit. An active flow that needs credit
    is granted in the scheduler's order once the gates pass. A shut-out flow
    waits for a place, and flows of higher classes leave it one or hand it
-   theirs (Places of classes 7 and 6). Every active flow is, after at most
+   theirs (Places of classes 7 and 6). Flows of its own class and of lower
+   classes give way to it (Giving way), except that a flow of class 6 waits
+   while flows of class 7 hold every place classes 7 and 6 can take, as
+   strict priority requires. Every active flow is, after at most
    ``ACTIVE_QUANTUM + 8`` granted cells, either idle or giving way. A flow
    giving way reaches a page that ends a packet within 72 pages and a
    bounded number of closing grants, and its last cells land or are counted
@@ -605,10 +614,11 @@ The model holds two cards. Card A sends data of one to three flows to card B,
 and both cards send control entries. For each flow it holds the VOQ at A, with
 its close flag, page ends and padding, the flow state at B, and the credit
 scheduler of B with full grants, closing grants, ``used``, the round-robin
-pointer, the gates and the active limit. In the giving-way and places
-configurations the last flow may sit in a lower class, which the rules for
-the places of classes 7 and 6 protect, and a flow that leaves after giving
-way moves the pointer past itself. Reassembly is reduced to the open packet
+pointer, the gates and the active limit. In the giving-way, places and
+strict configurations the last flow may sit in a lower class, which the
+rules for the places of classes 7 and 6 protect and which gives way to a
+shut-out flow of the higher class. A flow that leaves after giving way moves
+the pointer past itself. Reassembly is reduced to the open packet
 and the ``received`` count of each flow. Control entries are
 delivered in any order, lost or duplicated. Data cells arrive in order, as the
 resequencer releases them, or are lost. A loss reaches reassembly at once, or
@@ -674,79 +684,83 @@ bound. Stale entries are checked as they are applied: a grant that leaves a
 balance over the cap, a status beyond the credit granted and a cell out of
 step with its packet are errors.
 
-The configurations are listed below with one run each on the shared build
-machine while other jobs ran (load between 30 and 45 on 8 cores). Each ran
-as ``run.sh <name>`` with one verifier thread, two to four verifiers at
-once, because a serial ``make model`` at that load takes over an hour. A
-configuration that did not finish within five minutes at that load was cut
-to the sizes or depth given. The rows of give_way, places and
-strict_places are from runs one at a time at a load of about 10, after the
-rules for places were added.
+The configurations are listed below with the figures of one ``make model``
+run with ``VJOBS=2`` on the shared build machine, which ran other jobs at
+the same time (load between 2 and 17 on 8 cores). The states of a search
+with two threads vary a little from run to run. A configuration that did
+not finish within five minutes at a load of 30 to 45 was cut to the sizes
+or depth given.
 
 ==================  ======================================  =========  ============
 Configuration       Sizes and faults                        States     Result
 ==================  ======================================  =========  ============
-credit              1 flow, grant 2, cap 2, packets of up   203,832    223 s, pass
+credit              1 flow, grant 2, cap 2, packets of up   203,832    50 s, pass
                     to 2 cells, 2 cells queued, one data
                     cell in flight, counters modulo 16,
                     control loss and reordering, data
                     loss, liveness
-scheduler           2 flows on one port, active limit 1,    55,512     33 s, pass
+scheduler           2 flows on one port, active limit 1,    54,319     6 s, pass
                     quantum 2, grant 2, cap 2, packets of
                     up to 2 cells, page end every 2 cells,
                     depth 40 rules
-give_way            3 flows on one port, the third in a     196,723    59 s, pass
-                    lower class, active
-                    limit 1, otherwise as scheduler,
-                    control loss, depth 16 rules
-give_way_pair       3 flows of one class on one port,       82,508     56 s, pass
+give_way            3 flows on one port, the third in a     185,074    50 s, pass
+                    lower class, active limit 1,
+                    otherwise as scheduler, control loss,
+                    depth 16 rules
+give_way_pair       3 flows of one class on one port,       82,508     9 s, pass
                     active limit 2, otherwise as
                     scheduler, depth 16 rules
-places              As give_way_pair, the third flow in a   75,002     19 s, pass
+places              As give_way_pair, the third flow in a   75,002     9 s, pass
                     lower class
-expiry              1 flow, packets of up to 2 cells,       183,882    116 s, pass
+strict_give_way     As scheduler, the second flow in a      44,737     5 s, pass
+                    lower class
+expiry              1 flow, packets of up to 2 cells,       180,166    13 s, pass
                     cap 2, one cell and one control entry
                     in flight each way, lifetime 1 tick,
                     cells wait at the source, data loss
                     named late or never, E of 3 ticks,
                     depth 30 rules
-expiry_preload      As expiry, from a cell lost unnamed     156,566    110 s, pass
+expiry_preload      As expiry, from a cell lost unnamed     150,553    10 s, pass
                     whose status has landed, depth 22
                     rules
-restart_source      1 flow, grant 1, cap 1, counters        279,831    57 s, pass
+restart_source      1 flow, grant 1, cap 1, counters        278,956    16 s, pass
                     modulo 8, lifetime 1 tick, window
                     rounded up, one reset of A at any
                     point, control reordering, depth 30
                     rules
-restart_egress      As restart_source, one reset of B       220,323    34 s, pass
-restart_lossy       One reset of A or B, control loss and   430,890    144 s, pass
+restart_egress      As restart_source, one reset of B       220,323    11 s, pass
+restart_lossy       One reset of A or B, control loss and   430,189    26 s, pass
                     duplication, depth 26 rules
-restart_twice       Two resets of A or B, depth 26 rules    1,067,775  208 s, pass
+restart_twice       Two resets of A or B, depth 26 rules    1,017,332  48 s, pass
 ==================  ======================================  =========  ============
 
 The configurations that restore an earlier wording gave the results below.
-Each must fail on the property named.
+Each must fail on the property named. needless_strict keeps giving way to a
+higher class but drops the condition that the shut-out flow can take the
+place, and it checks no bound on waits (``CHECK_STARVE`` 0) so that it
+reaches the depth of 23 rules that the fault needs.
 
 ==================  =========  ======  ================================================
 Configuration       States     Time    Result
 ==================  =========  ======  ================================================
-starvation          33,074     16 s    fails: needy flow waits a bounded number of grants
-active_in_flight    8,325      3 s     fails: open packets bounded by the active limit
-closing_regrant     29,193     13 s    fails: needy flow waits a bounded number of grants
-strict_places       64,091     16 s    fails: lower class enters within the active limit of higher entries
-early_expiry        156        0 s     fails: counters of both cards belong to one session
-late_cell           2,327      1 s     fails: counters of both cards belong to one session
-mark_renewal        77,289     18 s    fails: loss counted within 2E ticks of the last status
-stale_grant         466        0 s     fails: grant leaves a balance over the flow cap
-quarantine_edge     34,713     4 s     fails: status reports more than was granted
-window_reopen       282,453    68 s    fails: counters of both cards belong to one session
-double_reset        109,782    13 s    fails: counters of both cards belong to one session
-both_reset          685,630    101 s   fails: counters of both cards belong to one session
-staggered_reset     214,232    77 s    fails: counters of both cards belong to one session
-partial_clear       11,212     2 s     fails: counters of both cards belong to one session
-silent_rounding     359,648    74 s    fails: counters of both cards belong to one session
+starvation          37,497     3 s     fails: needy flow waits a bounded number of grants
+active_in_flight    6,324      1 s     fails: open packets bounded by the active limit
+closing_regrant     20,888     2 s     fails: needy flow waits a bounded number of grants
+strict_places       47,772     6 s     fails: lower class enters within the active limit of higher entries
+strict_shut_out     29,977     3 s     fails: needy flow waits a bounded number of grants
+needless_strict     264,682    35 s    fails: a flow that gave way takes its place back
+early_expiry        207        0 s     fails: counters of both cards belong to one session
+late_cell           1,597      0 s     fails: counters of both cards belong to one session
+mark_renewal        105,170    6 s     fails: loss counted within 2E ticks of the last status
+stale_grant         355        0 s     fails: grant leaves a balance over the flow cap
+quarantine_edge     52,947     2 s     fails: status reports more than was granted
+window_reopen       309,570    20 s    fails: counters of both cards belong to one session
+double_reset        6,700      0 s     fails: counters of both cards belong to one session
+both_reset          197,711    7 s     fails: counters of both cards belong to one session
+staggered_reset     61,495     2 s     fails: counters of both cards belong to one session
+partial_clear       95         0 s     fails: counters of both cards belong to one session
+silent_rounding     194,319    8 s     fails: counters of both cards belong to one session
 ==================  =========  ======  ================================================
-
 
 The model leaves the following out, each covered elsewhere or argued here:
 
@@ -775,7 +789,10 @@ The model leaves the following out, each covered elsewhere or argued here:
   lower class. The lower class stands for class 6 below class 7 and for the
   deficit round robin classes below classes 7 and 6 in the rules for places.
   The deficit round robin classes, which count as one group for giving way,
-  are not modelled apart.
+  are not modelled apart. A flow of class 6 gives way to one of class 7
+  whatever places classes 7 and 6 hold, and this third level is not
+  modelled. The credit scheduler bench checks it (``strict_shut_out``
+  test).
 
 * Counters are modulo 16 or 8 instead of 2^18. Every rule and property uses
   only differences. The invariants, and a bound on how far a count may run
@@ -934,6 +951,26 @@ Pointer left at a flow that gave way
    passed the flow when it entered (section 8.4, ``protocol_pointer_return``).
    With the earlier wording give_way_pair did not fail within its depth
    (82,508 states).
+
+The faults below were found in the rules for giving way after that. Each
+has a configuration of the same name that restores the wording before the
+fix and fails.
+
+Strict flows shut out behind lower classes
+   A flow gave way only to its own class or, between deficit round robin
+   classes, to that group. While flows of classes 0 to 5 with continuous
+   backlog held every place of a port, a flow of class 7 or 6 that needed
+   credit was never granted, and a flow of class 7 waited in the same way
+   behind flows of class 6. A flow now gives way to a shut-out flow of a
+   higher class as well (``strict_shut_out``). The credit scheduler bench
+   checks the three cases (``strict_shut_out`` test).
+
+Giving way to a strict flow that cannot enter
+   With the rule above alone, a flow of classes 0 to 5 gave way to a flow of
+   class 7 or 6 that the limit on places of classes 7 and 6 then kept out,
+   and the freed place went back to the flow that gave way. A flow now gives
+   way to a higher class only while the shut-out flow can take the place
+   (``needless_strict``).
 
 Decisions taken while writing the model are listed below.
 
