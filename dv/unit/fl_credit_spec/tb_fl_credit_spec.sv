@@ -1216,6 +1216,7 @@ module tb_fl_credit_spec;
 
     void'($value$plusargs("test=%s", test_name));
     if (test_name == "light") light_regs();
+    if (test_name == "strict_wait") strict_regs();
 
     // peers: the card range edges and random ones, or every card
     peers = '{0, 127};
@@ -1276,6 +1277,9 @@ module tb_fl_credit_spec;
       finish_run();
     end else if (test_name == "light") begin
       light_flows();
+      finish_run();
+    end else if (test_name == "strict_wait") begin
+      strict_wait();
       finish_run();
     end else if (test_name != "") fail($sformatf("unknown test %s", test_name));
 
@@ -2220,6 +2224,7 @@ module tb_fl_credit_spec;
   `include "dv/unit/fl_credit_spec/tb_fl_credit_chassis.svh"
   `include "dv/unit/fl_credit_spec/tb_fl_credit_events.svh"
   `include "dv/unit/fl_credit_spec/tb_fl_credit_light.svh"
+  `include "dv/unit/fl_credit_spec/tb_fl_credit_strict.svh"
 
   // ==========================================================================
   // Stimulus digest
