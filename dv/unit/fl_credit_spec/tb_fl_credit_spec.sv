@@ -184,6 +184,7 @@ module tb_fl_credit_spec;
   Flow      flows                  [          $];
   int       flow_at                [int];
   int       peers                  [          $];
+  int       peer_count = 10;
   Entry     status_pool            [          $];
   Entry     restart_pool           [          $];
   Entry     grant_pool             [          $];
@@ -273,6 +274,10 @@ module tb_fl_credit_spec;
   // replaced by the newer counts, as a control cell would carry them
   function automatic void owe_status(Flow f, longint hold = 0);
     Entry e;
+    if (uniform_mode) begin
+      uniform_owe(f);
+      return;
+    end
     if (!peer.up[f.card] || lost()) return;
     foreach (status_pool[i])
       if (!status_pool[i].bogus && status_pool[i].card == f.card && status_pool[i].st.port == f.port &&
@@ -708,6 +713,7 @@ module tb_fl_credit_spec;
   // ==========================================================================
 
   function automatic void source_step();
+    if (uniform_mode) return;
     foreach (peers[p]) begin
       int card = peers[p];
       int list[$];
@@ -1217,6 +1223,7 @@ module tb_fl_credit_spec;
     void'($value$plusargs("test=%s", test_name));
     if (test_name == "light") light_regs();
     if (test_name == "strict_wait") strict_regs();
+    if (test_name == "uniform64") uniform_regs();
 
     // peers: the card range edges and random ones, or every card
     peers = '{0, 127};
@@ -1228,7 +1235,12 @@ module tb_fl_credit_spec;
       regs       = reset_regs();
       own_source = 1'b1;
     end
-    while (peers.size() < 10) begin
+    if (test_name == "uniform64") begin
+      peers.push_back(OwnCard);
+      own_source = 1'b1;
+      peer_count = UniformCards;
+    end
+    while (peers.size() < peer_count) begin
       automatic int card = $urandom_range(126, 1);
       automatic bit dup = (card == OwnCard);
       foreach (peers[i]) if (peers[i] == card) dup = 1'b1;
@@ -1280,6 +1292,9 @@ module tb_fl_credit_spec;
       finish_run();
     end else if (test_name == "strict_wait") begin
       strict_wait();
+      finish_run();
+    end else if (test_name == "uniform64") begin
+      uniform64();
       finish_run();
     end else if (test_name != "") fail($sformatf("unknown test %s", test_name));
 
@@ -2225,6 +2240,7 @@ module tb_fl_credit_spec;
   `include "dv/unit/fl_credit_spec/tb_fl_credit_events.svh"
   `include "dv/unit/fl_credit_spec/tb_fl_credit_light.svh"
   `include "dv/unit/fl_credit_spec/tb_fl_credit_strict.svh"
+  `include "dv/unit/fl_credit_spec/tb_fl_credit_uniform.svh"
 
   // ==========================================================================
   // Stimulus digest
