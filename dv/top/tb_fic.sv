@@ -929,6 +929,8 @@ module tb_fic #(
       else $display("  FIC %0d %-22s %10d", f, "RESEQ_WINDOW_DROP", value);
       apb_read(f, RegUnreachDrop, value);
       $display("  FIC %0d %-22s %10d", f, "UNREACH_DROP", value);
+      apb_read(f, RegEntryDrop, value);
+      $display("  FIC %0d %-22s %10d", f, "ENTRY_DROP", value);
       if (drained) begin
         for (int p = 0; p < Ports; p++) begin
           logic [31:0] bytes;
