@@ -199,6 +199,8 @@ package fl_tb_pkg;
   localparam logic [15:0] RegHoleTimeout   = 16'h015C;
   localparam logic [15:0] RegPortRate      = 16'h0160;
   localparam logic [15:0] RegCreditMargin  = 16'h0180;
+  localparam logic [15:0] RegActiveLimit   = 16'h0190;
+  localparam logic [15:0] RegActiveQuantum = 16'h01BC;
   localparam logic [15:0] RegRxPackets     = 16'h1000;
   localparam logic [15:0] RegRxMalformed   = 16'h1004;
   localparam logic [15:0] RegRxTruncated   = 16'h1008;
@@ -318,6 +320,7 @@ package fl_tb_pkg;
     static int       hold_release  = 0;
     static int       adm_limit     = -1;
     static int       ctrl_wait     = -1;
+    static int       active_limit  = -1;
     // A quarter of the reset value, which takes 9,000 cycles off a bring-up
     static int       refresh       = 1024;
     // Written once every FIC has delivered a packet from every FIC
@@ -399,6 +402,60 @@ package fl_tb_pkg;
       foreach (names[i]) if (hits[names[i]] > 0) covered++;
       $display("Cover points hit: %0d of %0d", covered, names.size());
       foreach (names[i]) $display("  cover %-28s %8d%s", names[i], hits[names[i]], hits[names[i]] > 0 ? "" : "  (not hit)");
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Strict-priority wait: packets of classes 7 and 6 behind backlogged flows
+  // ==========================================================================
+
+  // One strict packet is in flight at a time, and the next one starts at
+  // least 1,000 cycles after its delivery, once the flow that carried it has
+  // left the active set. Every strict packet then finds the places of the
+  // port held by deficit flows alone.
+  class fl_tb_strict;
+    static int     source          = -1;
+    static longint start_at        = 0;
+    static int     gap_min         = 1000;
+    static int     gap_max         = 4000;
+    static longint bound           = 0;
+
+    static longint offered_at[2][int];
+    static int     waiting         = 0;
+    static longint next_at         = 0;
+    static int     sent        [2] = '{0, 0};
+    static int     arrived     [2] = '{0, 0};
+    static longint worst       [2] = '{-1, -1};
+    static int     worst_number[2] = '{-1, -1};
+    static int     late            = 0;
+
+    static function bit due();
+      return waiting == 0 && fl_tb_cfg::now >= start_at && fl_tb_cfg::now >= next_at;
+    endfunction
+
+    static function void offer(int cls, int number);
+      offered_at[cls-6][number] = fl_tb_cfg::now;
+      sent[cls-6]++;
+      waiting++;
+    endfunction
+
+    static function void arrive(int src, int cls, int number);
+      longint took;
+      if (src != fl_tb_cfg::cards[source] || !offered_at[cls-6].exists(number)) return;
+      took = fl_tb_cfg::now - offered_at[cls-6][number];
+      offered_at[cls-6].delete(number);
+      arrived[cls-6]++;
+      waiting--;
+      if (took > worst[cls-6]) begin
+        worst[cls-6] = took;
+        worst_number[cls-6] = number;
+      end
+      if (took > bound) begin
+        late++;
+        fl_tb_cfg::fail($sformatf("class %0d packet %0d from card %0d offered at %0d took %0d cycles, bound %0d",
+                                  cls, number, src, fl_tb_cfg::now - took, took, bound));
+      end
+      next_at = fl_tb_cfg::now + $urandom_range(gap_max, gap_min);
     endfunction
   endclass
 

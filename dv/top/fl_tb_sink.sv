@@ -52,6 +52,8 @@ module fl_tb_sink #(
     void'(fl_model_deliver(FIC, pkt_port, pkt_src, pkt_cls, len, data, fl_tb_cfg::now));
     fl_tb_removal::left(FIC, pkt_src, pkt_port, pkt_cls, int'({data[3], data[2], data[1], data[0]}), pkt_start);
     fl_tb_removal::ended(FIC, pkt_port, pkt_cls);
+    if (fl_tb_cfg::test == "strict_wait" && pkt_cls >= 6)
+      fl_tb_strict::arrive(pkt_src, pkt_cls, int'({data[3], data[2], data[1], data[0]}));
     tx_packets[pkt_port]++;
     tx_bytes[pkt_port] += len;
     fl_tb_cfg::class_out[FIC][pkt_cls]++;

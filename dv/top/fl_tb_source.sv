@@ -62,6 +62,7 @@ module fl_tb_source #(
     if (fl_tb_cfg::packets > 0 && gen_count >= fl_tb_cfg::packets) return 1'b0;
     if (fl_tb_cfg::test == "incast") return FIC >= 1 && FIC <= fl_tb_cfg::sources;
     if (fl_tb_cfg::test == "late_grant_down" || fl_tb_cfg::test == "peer_restart") return FIC == 0;
+    if (fl_tb_cfg::test == "strict_wait") return FIC == fl_tb_strict::source ? fl_tb_strict::due() : FIC != 0;
     return 1'b1;
   endfunction
 
@@ -124,6 +125,10 @@ module fl_tb_source #(
     if (fl_tb_cfg::fixed_class >= 0) cls = fl_tb_cfg::fixed_class;
 
     pkt_len = pick_size(kind);
+    if (fl_tb_cfg::test == "strict_wait" && FIC == fl_tb_strict::source) begin
+      cls = $urandom_range(7, 6);
+      pkt_len = $urandom_range(512, 64);
+    end
     if (fl_tb_cfg::test == "uniform") share_bytes[fl_tb_cfg::card_fic(card)][port] += pkt_len + Overhead;
     if (fl_tb_cfg::pair_fcc >= 0) begin
       card = fl_tb_cfg::cards[1];
@@ -134,6 +139,7 @@ module fl_tb_source #(
       script_step++;
     end
     number = fl_model_offer(FIC, card, port, cls, pkt_len, kind, fl_tb_cfg::now);
+    if (fl_tb_cfg::test == "strict_wait" && FIC == fl_tb_strict::source) fl_tb_strict::offer(cls, number);
     adm = fl_model_adm_last();
     if (adm >= 0 && (adm & 15) == AdmDrop)
       for (int r = 0; r < 3; r++) if (adm[4+r]) adm_drops[r]++;
@@ -205,7 +211,8 @@ module fl_tb_source #(
       pkt_open = 1'b0;
     end else begin
       reset_held = 1'b0;
-      tokens += fl_tb_cfg::load * LineBytesPerCycle;
+      // strict_wait gives its load in parts of a port's rate
+      tokens += fl_tb_cfg::load * (fl_tb_cfg::test == "strict_wait" ? real'(fl_tb_cfg::port_rate) / 65536.0 : LineBytesPerCycle);
       if (tokens > TokenCap) tokens = TokenCap;
       if (!line_rx_valid || line_rx_ready) next_beat();
     end

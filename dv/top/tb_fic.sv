@@ -711,6 +711,20 @@ module tb_fic #(
         fl_tb_cfg::cycles = 250000;
         parse_sizes("64:1500");
       end
+      // FICs 1 and 2 keep a class 0 flow each backlogged toward port 2 of
+      // FIC 0, at 1.2 times the port's rate between them, and the last FIC
+      // sends one packet of class 7 or 6 at a time to the same port
+      "strict_wait": begin
+        fl_tb_cfg::active_limit = 2;
+        fl_tb_cfg::fixed_dst = 0;
+        fl_tb_cfg::fixed_port = 2;
+        fl_tb_cfg::fixed_class = 0;
+        fl_tb_cfg::load = 0.6;
+        fl_tb_cfg::at = 30000;
+        fl_tb_cfg::warmup = 30000;
+        fl_tb_cfg::cycles = 130000;
+        parse_sizes("9216");
+      end
       "bringup": begin
         fl_tb_cfg::bringup_check = 1;
         fl_tb_cfg::load = 0.2;
@@ -781,6 +795,7 @@ module tb_fic #(
     if ($value$plusargs("hold_port=%d", value)) fl_tb_cfg::hold_port = value;
     if ($value$plusargs("adm_limit=%d", value)) fl_tb_cfg::adm_limit = value;
     if ($value$plusargs("ctrl_wait=%d", value)) fl_tb_cfg::ctrl_wait = value;
+    if ($value$plusargs("active_limit=%d", value)) fl_tb_cfg::active_limit = value;
     if ($value$plusargs("refresh=%d", value)) fl_tb_cfg::refresh = value;
     if ($value$plusargs("refresh_after=%d", value)) fl_tb_cfg::refresh_after = value;
     if ($value$plusargs("pair_fcc=%d", value)) fl_tb_cfg::pair_fcc = value;
@@ -1139,6 +1154,7 @@ module tb_fic #(
       for (int c = 0; c < 8; c++) adm_apply(f, SetVoqLimit, c, fl_tb_cfg::adm_limit);
     end
     if (fl_tb_cfg::ctrl_wait >= 0) apb_write(f, RegCtrlWait, fl_tb_cfg::ctrl_wait);
+    if (fl_tb_cfg::active_limit >= 0 && f == fl_tb_cfg::fixed_dst) apb_write(f, RegActiveLimit, fl_tb_cfg::active_limit);
     apb_write(f, RegRefresh, refresh_cycles());
     if (fl_tb_cfg::irq_trials > 0) apb_write(f, RegIrqEnable, IrqAll);
   endtask
@@ -1294,6 +1310,10 @@ module tb_fic #(
       fl_tb_cfg::cards[f] = fl_tb_cfg::spread_cards != 0 ? (f * 127 / (fl_tb_cfg::fics > 1 ? fl_tb_cfg::fics - 1 : 1)) : f;
       card_id[f] = card_t'(fl_tb_cfg::cards[f]);
     end
+    if (fl_tb_cfg::test == "strict_wait") begin
+      fl_tb_strict::source   = fl_tb_cfg::fics - 1;
+      fl_tb_strict::start_at = fl_tb_cfg::at;
+    end
     if (fl_tb_cfg::test == "reach" && fl_tb_cfg::reach_card < fl_tb_cfg::fics) fl_tb_cfg::reach_card = fl_tb_cfg::cards[fl_tb_cfg::reach_card];
     fl_tb_removal::start();
     fl_tb_removal::enabled = fl_tb_cfg::reset_fic < 0;
@@ -1343,6 +1363,7 @@ module tb_fic #(
     if (fl_tb_cfg::adm_sweep != 0) fork
       admission_sweep();
     join_none
+    if (fl_tb_cfg::test == "strict_wait") strict_setup();
     if (fl_tb_cfg::test == "late_grant_down") fork
       late_grant_down();
     join_none
@@ -1404,6 +1425,7 @@ module tb_fic #(
     if (u_fabric.late_form >= 0) check_late();
     if (fl_tb_cfg::test == "peer_restart") check_restarts();
     if (fl_tb_cfg::test == "wrap_hole") check_wrap();
+    if (fl_tb_cfg::test == "strict_wait") check_strict();
     if (fl_model_errors() > 0) fl_tb_cfg::fail($sformatf("scoreboard: %s", fl_model_first_error()));
     fl_tb_cover::report();
     $display("Scoreboard: %0d packets delivered, %0d removed (%0d more ambiguous), %0d pending at the end",
@@ -1808,6 +1830,79 @@ module tb_fic #(
         fl_tb_cfg::fail($sformatf("FIC %0d: CRC_DROP[0] went from %0d to %0d for one bad cell", f, crc_before, crc_after));
     end
     $display("[%0d] FIC %0d: %0d clears of IRQ_STATUS around a CRC event", fl_tb_cfg::now, f, fl_tb_cfg::irq_trials);
+  endtask
+
+  // ==========================================================================
+  // Strict-priority wait behind deficit flows
+  // ==========================================================================
+
+  // Bound from a strict packet's first beat at its source to its last beat
+  // at the port, when the deficit flows hold every place of the port as it
+  // arrives. The intake wait is the 512 cycles of the full chassis.
+  task automatic strict_setup();
+    logic [31:0] limit;
+    logic [31:0] quantum;
+    logic [31:0] margin;
+    logic [31:0] ctrl;
+    real         rate = real'(fl_tb_cfg::port_rate) / 65536.0;
+    real         cell_cycles;
+    int          plane = 0;
+    int          status;
+    int          places;
+    int          drain;
+    int          leave;
+    int          grant;
+    int          line;
+
+    apb_read(fl_tb_cfg::fixed_dst, RegActiveLimit, limit);
+    apb_read(fl_tb_cfg::fixed_dst, RegActiveQuantum, quantum);
+    apb_read(fl_tb_cfg::fixed_dst, RegCreditMargin, margin);
+    apb_read(fl_tb_cfg::fixed_dst, RegCtrlWait, ctrl);
+    if (limit != 32'(fl_tb_cfg::active_limit))
+      fl_tb_cfg::fail($sformatf("ACTIVE_FLOW_LIMIT reads %0d after %0d was written", limit, fl_tb_cfg::active_limit));
+    for (int l = 0; l < Links; l++) if (u_fabric.delay[l] > plane) plane = u_fabric.delay[l];
+
+    // cycles a granted cell at the lower bucket rate
+    cell_cycles = 240.0 / (rate * (1.0 - real'(margin) / 64.0));
+
+    // Deficit flows stop only at a page that ends a packet, at most 72
+    // pages on, and their grants take turns with the other place's.
+    status = int'(532.0 / LineBytesPerCycle) + fl_tb_cfg::mem_lat_max + int'(ctrl) + plane + 512;
+    places = int'(real'(limit * quantum + 8) * cell_cycles);
+    drain  = int'(2.0 * 72.0 * cell_cycles);
+    leave  = 2 * (int'(ctrl) + plane) + fl_tb_cfg::mem_lat_max + 512;
+    grant  = int'(8.0 * cell_cycles) + int'(ctrl) + 2 * plane + fl_tb_cfg::mem_lat_max;
+    line   = EgressLatency + int'((9236.0 + 532.0) / rate);
+
+    fl_tb_strict::bound = status + places + drain + leave + grant + line;
+    $display("strict wait bound %0d cycles: status %0d, places %0d, drain %0d, leave %0d, grant %0d, line %0d",
+             fl_tb_strict::bound, status, places, drain, leave, grant, line);
+    $display("  ACTIVE_FLOW_LIMIT %0d, ACTIVE_QUANTUM %0d, CREDIT_MARGIN %0d, CTRL_WAIT %0d, %0.1f cycles a cell",
+             limit, quantum, margin, ctrl, cell_cycles);
+  endtask
+
+  task automatic check_strict();
+    int  port = fl_tb_cfg::fixed_port;
+    real window = real'(fl_tb_cfg::window_end - fl_tb_cfg::window_start);
+    real share = real'(sink_bits(fl_tb_cfg::fixed_dst, port)) /
+                 (real'(fl_tb_cfg::port_rate) / 65536.0 * 8.0 * window);
+
+    $display("Strict packets from card %0d to FIC %0d port %0d, bound %0d cycles:", fl_tb_cfg::cards[fl_tb_strict::source],
+             fl_tb_cfg::fixed_dst, port, fl_tb_strict::bound);
+    for (int c = 7; c >= 6; c--) begin
+      $display("  class %0d  %4d sent  %4d delivered  longest %6d cycles (packet %0d)", c, fl_tb_strict::sent[c-6],
+               fl_tb_strict::arrived[c-6], fl_tb_strict::worst[c-6], fl_tb_strict::worst_number[c-6]);
+      if (fl_tb_strict::arrived[c-6] == 0) fl_tb_cfg::fail($sformatf("no class %0d packet was delivered", c));
+    end
+    $display("  %0d late, %0d still waiting", fl_tb_strict::late, fl_tb_strict::waiting);
+    if (fl_tb_strict::waiting != 0)
+      fl_tb_cfg::fail($sformatf("%0d strict packets were never delivered", fl_tb_strict::waiting));
+    if (share < 0.99)
+      fl_tb_cfg::fail($sformatf("FIC %0d port %0d delivered %0.2f%% of its rate", fl_tb_cfg::fixed_dst, port, 100.0 * share));
+    for (int f = 0; f < fl_tb_cfg::fics; f++)
+      for (int c = 0; c < 8; c++)
+        if (adm_seen[f][c] != 0) fl_tb_cfg::fail($sformatf("FIC %0d dropped %0d packets of class %0d at admission", f,
+                                                           adm_seen[f][c], c));
   endtask
 
   // ==========================================================================
