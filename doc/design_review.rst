@@ -735,6 +735,30 @@ the design or in the benches, beyond the review findings above.
        buffer driving every input and 6 fF on every output.
      - ``make synth-units`` figures and ``make pnr``
      - Run, misses in the known issues
+   * - V29
+     - With 64-byte packets over classes 0 to 5 at the reset register
+       values, runs outside this tree reached 97.9 % of a port's rate, with
+       thousands of status entries dropped while the flow pipeline was busy,
+       so flows waited for the refresh sweep. The severity is serious.
+     - A status intake keeps the newest demand, sent and returned of every
+       flow, drops repeats, passes the rest one a cycle, and holds a grant
+       while a status of its flow waits. Neither bench of this tree
+       reproduced the fault, with this intake or the earlier one.
+     - ``make targets`` (``uniform/1``); fl_credit_spec seed 37
+       (``uniform64``) and seed 40 (chassis, listed)
+     - Passed, not reproduced
+   * - V30
+     - A class 7 or 6 flow shut out behind flows of classes 0 to 5 that
+       hold every active place with open packets waited without bound,
+       because a flow gave way only to its own class or within the deficit
+       classes. Found by reading. The severity is serious.
+     - A flow past its quantum gives way to a shut-out flow unless that
+       flow is of a lower class (classes 0 to 5 one level), and to class 7
+       or 6 only while that flow can take the place (protocol section).
+     - fl_credit unit test seed 16; fl_credit_spec seed 36; top-level
+       ``strict_wait`` seeds 41 and 42; ``make model``
+       (``strict_give_way``, ``strict_shut_out``, ``needless_strict``)
+     - Passed
 
 6 Review of exact removal
 =========================
