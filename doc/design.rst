@@ -681,9 +681,11 @@ In the sealed rows every partial tail page is sealed 32 cycles after its
 last commit, as with three destination cards granting all 192 of their
 VOQs, and about 0.8 seals are granted a packet. The 64-byte packets come one
 start a beat and the 65-byte packets fill both segments of a beat. The line
-takes every packet offered, and ready falls only for single cycles, on none
-to 5 of 20,000 cycles at 64 bytes and 22 to 48 at 65 bytes, when a packet's
-page event finds the event queue full behind the seals.
+takes every packet offered, and ready falls for single cycles at the line
+rate, on none to 5 of 20,000 cycles at 64 bytes and 22 to 48 at 65 bytes,
+when a packet's page event finds the event queue full behind the seals. It
+can fall for a few cycles in a row while the line offers more than one
+packet start a cycle.
 
 6 External memory ports (fl_mem)
 ================================

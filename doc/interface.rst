@@ -101,8 +101,9 @@ contiguous in time; a segment with ``sop`` may follow an ``eop`` segment in
 the same beat. Every segment except the last of a packet carries 64 bytes.
 
 ``line_rx_ready`` is low during reset (section 11). Outside reset,
-``line_rx_ready`` can be low for single cycles, never so often that the line
-rate of any packet size is lost. At 64-byte packets the block accepts
+``line_rx_ready`` can be low for single cycles at the line rate, and for a few
+cycles in a row while the line offers more than one packet start a cycle,
+never so often that the line rate of any packet size is lost. At 64-byte packets the block accepts
 595 Mpps.
 
 3.3 Line transmit

@@ -236,9 +236,9 @@ Rate and framing
    With a margin of 0 the bucket gains ``PORT_RATE`` either way. A grant
    that reaches a VOQ's partial tail page has it sealed (section 5.3), and
    the sealed page is sent part full at the cost of a whole cell. The margin
-   does not cover this, so a port reaches its rate only while its sources'
-   cells carry on average about 94 % of a cell's 240 bytes at the reset
-   ``CREDIT_MARGIN``.
+   does not cover this, so a port reaches its rate only while its granted
+   cells carry on average at least 240 / (1 + ``CREDIT_MARGIN`` / 64) line
+   bytes (packet plus 20 bytes each), 226 at the reset value.
 
 Backlog target
    The backlog target of a port is ``24 x (A + 3)`` pages, where ``A`` is
