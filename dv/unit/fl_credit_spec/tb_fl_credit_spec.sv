@@ -1281,6 +1281,9 @@ module tb_fl_credit_spec;
     end else if (test_name == "lag") begin
       received_lag(peers[2]);
       finish_run();
+    end else if (test_name == "bad_status") begin
+      bad_status();
+      finish_run();
     end else if (test_name == "restart_count") begin
       restart_count();
       finish_run();
@@ -2237,6 +2240,7 @@ module tb_fl_credit_spec;
 
   `include "dv/unit/fl_credit_spec/tb_fl_credit_rounds.svh"
   `include "dv/unit/fl_credit_spec/tb_fl_credit_chassis.svh"
+  `include "dv/unit/fl_credit_spec/tb_fl_credit_bad.svh"
   `include "dv/unit/fl_credit_spec/tb_fl_credit_events.svh"
   `include "dv/unit/fl_credit_spec/tb_fl_credit_light.svh"
   `include "dv/unit/fl_credit_spec/tb_fl_credit_strict.svh"
