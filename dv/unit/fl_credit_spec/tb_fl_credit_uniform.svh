@@ -1,13 +1,11 @@
 // ============================================================================
-// tb_fl_credit_uniform.svh : uniform 64-byte load of four cards
+// tb_fl_credit_uniform.svh : uniform full load of four cards
 // ============================================================================
 
-  // A 64-byte packet is a record of 9 words and 84 bytes on the line
-  localparam int RecordWords = 9;
   localparam int PageWords = 30;
-  localparam int LineBytes = 84;
+  localparam int CellBytes = 240;
+  localparam int PadPages = 32;
   localparam int UniformCards = 4;
-  localparam int UniformClasses = 6;
   localparam int UniformRefresh = 8192;
   // 400 Gb/s at 600 MHz in line bytes a cycle, 16 fraction bits
   localparam longint SourceRate = 64'd5461333;
@@ -15,23 +13,29 @@
   localparam int RxCells = 32;
   localparam int RxEntries = 128;
   localparam int Target = 99;
+  localparam int SampleCycles = 16;
 
   // ==========================================================================
   // Source VOQs toward the design
   // ==========================================================================
 
-  // Pages queued at a source: words used, records that end in the page, and
-  // whether the page's last record goes on in the next page
+  // Pages queued at a source: words used, records that end in the page,
+  // whether the page's last record goes on in the next page, and the words
+  // of that record still to come
   class Voq;
     int     flow;
     int     page_words [$];
     int     page_ends  [$];
     bit     page_cont  [$];
+    int     page_rest  [$];
     int     tail_words;
     int     tail_ends;
+    int     since_end;
     longint reached;
     bit     owed;
     bit     in_cell;
+    int     seen_granted;
+    int     egress_pages;
   endclass
 
   // A cell in flight toward the egress, or a control cell toward the design
@@ -40,6 +44,7 @@
     int     flow;
     int     ends;
     bit     cont;
+    int     rest;
   endclass
 
   class CtrlCell;
@@ -47,39 +52,63 @@
     fl_status_t entries[$];
   endclass
 
-  bit      uniform_mode = 1'b0;
-  bit      uniform_measuring = 1'b0;
-  int      uniform_cards[UniformCards];
-  Voq      voq_of[int];
-  int      card_voqs[int][$];
-  int      card_pointer[int];
-  int      owe_queue[int][$];
-  int      cell_flows[int][$];
-  longint  cell_start[int];
-  longint  line_acc[int];
-  longint  packet_count[int];
-  longint  refresh_phase[int];
-  DataCell in_flight[$];
-  CtrlCell ctrl_flight[$];
-  CtrlCell rx_cells[$];
+  // A complete packet waiting for its port's line, and the pages it frees
+  class LinePacket;
+    int bytes;
+    int pages;
+  endclass
 
-  // egress pages per port, line bytes of the packets that end in each
-  int      egress_bytes[NumPorts][$];
-  longint  line_credit[NumPorts];
+  // traffic
+  int        packet_bytes = 64;
+  int        record_words = 9;
+  int        line_bytes = 84;
+  int        uniform_classes = 6;
+  bit        random_classes = 1'b0;
+  bit        entry_per_event = 1'b0;
 
-  // figures over the window
-  longint  sent_bytes[NumPorts];
-  longint  line_bytes_out[NumPorts];
-  longint  cells_granted[NumPorts];
-  longint  waiting_sum[NumPorts];
-  longint  samples = 0;
-  longint  offered_entries = 0;
-  longint  dropped_entries = 0;
-  longint  taken_entries = 0;
-  longint  seals = 0;
-  longint  cells_sent = 0;
-  int      rx_cells_peak = 0;
-  int      rx_entries_peak = 0;
+  bit        uniform_mode = 1'b0;
+  bit        uniform_measuring = 1'b0;
+  int        uniform_cards[UniformCards];
+  Voq        voq_of[int];
+  int        card_voqs[int][$];
+  int        card_pointer[int];
+  int        owe_queue[int][$];
+  int        cell_flows[int][$];
+  longint    cell_start[int];
+  longint    line_acc[int];
+  longint    packet_count[int];
+  longint    refresh_phase[int];
+  DataCell   in_flight[$];
+  CtrlCell   ctrl_flight[$];
+  CtrlCell   rx_cells[$];
+
+  // egress: complete packets per port in completion order
+  LinePacket line_queue[NumPorts][$];
+  longint    line_credit[NumPorts];
+
+  // figures over the window, per port
+  longint    sent_bytes[NumPorts];
+  longint    line_bytes_out[NumPorts];
+  longint    cells_granted[NumPorts];
+  longint    grant_count[NumPorts];
+  longint    port_cells[NumPorts];
+  longint    port_words[NumPorts];
+  longint    port_seals[NumPorts];
+  longint    waiting_sum[NumPorts];
+  longint    covered_sum[NumPorts];
+  longint    active_sum[NumPorts];
+  longint    at_target[NumPorts];
+  longint    samples = 0;
+  longint    offered_entries = 0;
+  longint    dropped_entries = 0;
+  longint    taken_entries = 0;
+  longint    stalled = 0;
+  longint    stall_run = 0;
+  longint    stall_longest = 0;
+  longint    seals = 0;
+  longint    cells_sent = 0;
+  int        rx_cells_peak = 0;
+  int        rx_entries_peak = 0;
 
   function automatic int pages_queued(Voq v);
     return v.page_words.size() + ((v.tail_words > 0) ? 1 : 0);
@@ -96,31 +125,43 @@
     f.demand = next;
   endfunction
 
-  // A VOQ owes a status: it joins its card's queue of entries to write
-  // unless it already waits there or sits in the control cell being built,
-  // whose counts are taken when the cell leaves
+  // A VOQ owes a status entry. Merged, it joins its card's queue of entries
+  // unless it already waits there or sits in the control cell being built.
+  // Per event, every event writes an entry of its own. The counts are taken
+  // when the cell leaves either way.
   function automatic void uniform_owe(Flow f);
     Voq v = voq_of[flow_at[key_of(f.card, f.port, f.cls)]];
-    if (v.owed || v.in_cell) return;
+    if (!entry_per_event && (v.owed || v.in_cell)) return;
     v.owed = 1'b1;
     owe_queue[f.card].push_back(v.flow);
   endfunction
 
-  // A 64-byte packet joins its VOQ's byte stream
+  // Pages that end a packet restart the count toward padding
+  function automatic void push_page(Voq v, int words, int ends, bit cont, int rest);
+    v.page_words.push_back(words);
+    v.page_ends.push_back(ends);
+    v.page_cont.push_back(cont);
+    v.page_rest.push_back(rest);
+    v.since_end = (ends > 0 && !cont) ? 0 : v.since_end + 1;
+    v.tail_words = 0;
+    v.tail_ends  = 0;
+  endfunction
+
+  // A packet's record joins its VOQ's stream of 30-word pages. The tail page
+  // is padded at the packet end once 32 pages have gone without an end.
   function automatic void add_packet(Voq v);
     Flow f = flows[v.flow];
-    int  room = PageWords - v.tail_words;
+    int  words = record_words;
     bit  was_empty = pages_queued(v) == 0;
-    if (RecordWords < room) begin
-      v.tail_words += RecordWords;
-      v.tail_ends++;
-    end else begin
-      v.page_words.push_back(PageWords);
-      v.page_ends.push_back(v.tail_ends + ((RecordWords == room) ? 1 : 0));
-      v.page_cont.push_back(RecordWords != room);
-      v.tail_words = RecordWords - room;
-      v.tail_ends  = (RecordWords == room) ? 0 : 1;
+    while (words > 0) begin
+      int room = PageWords - v.tail_words;
+      int take = (words < room) ? words : room;
+      v.tail_words += take;
+      words -= take;
+      if (words == 0) v.tail_ends++;
+      if (v.tail_words == PageWords) push_page(v, PageWords, v.tail_ends, words > 0, words);
     end
+    if (v.since_end >= PadPages && v.tail_words > 0) push_page(v, v.tail_words, v.tail_ends, 1'b0, 0);
     v.reached = -1;
     update_demand(f, v);
     if (was_empty) uniform_owe(f);
@@ -130,17 +171,17 @@
   // Sources
   // ==========================================================================
 
-  // Each card sends 400 Gb/s of 64-byte packets, every fourth to the design,
-  // and those go to ports and classes in turn
+  // Each card sends 400 Gb/s, every fourth packet to the design, those to
+  // ports in turn, and to classes in turn or at random
   function automatic void uniform_packets(int card);
     line_acc[card] += SourceRate;
-    while (line_acc[card] >= (longint'(LineBytes) << 16)) begin
-      line_acc[card] -= longint'(LineBytes) << 16;
+    while (line_acc[card] >= (longint'(line_bytes) << 16)) begin
+      line_acc[card] -= longint'(line_bytes) << 16;
       packet_count[card]++;
       if (packet_count[card] % UniformCards == 0) begin
         longint n = packet_count[card] / UniformCards;
         int     port = int'(n % NumPorts);
-        int     cls = int'((n / NumPorts) % UniformClasses);
+        int     cls = random_classes ? $urandom_range(uniform_classes - 1) : int'((n / NumPorts) % uniform_classes);
         add_packet(voq_of[flow_at[key_of(card, port, cls)]]);
       end
     end
@@ -151,16 +192,17 @@
   function automatic void uniform_voq_step(Voq v);
     Flow f = flows[v.flow];
     int  balance = balance_of(f);
+    if (f.granted != v.seen_granted) begin
+      if (uniform_measuring) grant_count[f.port]++;
+      v.seen_granted = f.granted;
+    end
     if (balance > 0 && v.page_words.size() == 0 && v.tail_words > 0) begin
       if (v.reached < 0) v.reached = cycle;
       if (cycle - v.reached >= int'(regs.seal_wait)) begin
-        v.page_words.push_back(v.tail_words);
-        v.page_ends.push_back(v.tail_ends);
-        v.page_cont.push_back(1'b0);
-        v.tail_words = 0;
-        v.tail_ends  = 0;
-        v.reached    = -1;
+        push_page(v, v.tail_words, v.tail_ends, 1'b0, 0);
+        v.reached = -1;
         seals++;
+        if (uniform_measuring) port_seals[f.port]++;
       end
     end else begin
       v.reached = -1;
@@ -176,6 +218,7 @@
   function automatic void uniform_send(int card);
     int      list[$] = card_voqs[card];
     int      pick = -1;
+    int      words;
     Voq      v;
     Flow     f;
     DataCell c;
@@ -197,11 +240,16 @@
     c.flow = v.flow;
     c.ends = v.page_ends.pop_front();
     c.cont = v.page_cont.pop_front();
-    void'(v.page_words.pop_front());
+    c.rest = v.page_rest.pop_front();
+    words  = v.page_words.pop_front();
     in_flight.push_back(c);
     f.sent++;
     cells_sent++;
-    if (uniform_measuring) sent_bytes[f.port] += longint'(c.ends) * LineBytes;
+    if (uniform_measuring) begin
+      sent_bytes[f.port] += longint'(c.ends) * line_bytes;
+      port_cells[f.port]++;
+      port_words[f.port] += words;
+    end
 
     // under a closing grant the VOQ stops after a page that ends a packet
     if (f.close && !c.cont && balance_of(f) > 0) begin
@@ -283,52 +331,85 @@
     end
   endfunction
 
-  // A cell lands: reassembly retires it, each record it ends is a step of
-  // the flow, and its page waits for the line
+  // A cell lands: reassembly retires it, and each record it ends is a
+  // complete packet for the line. A page is freed with the last packet
+  // that has words in it.
   function automatic void uniform_arrivals();
     for (int i = in_flight.size() - 1; i >= 0; i--) begin
       DataCell  c = in_flight[i];
       Flow      f;
+      Voq       v;
       fl_open_t ev;
       if (c.due > cycle) continue;
       in_flight.delete(i);
       f = flows[c.flow];
+      v = voq_of[c.flow];
       f.received++;
       cells_arrived++;
       retire_queue.push_back(f.card);
       port_pages[f.port]++;
       total_pages++;
-      egress_bytes[f.port].push_back(c.ends * LineBytes);
-      f.open_now  = c.cont;
-      f.remaining = c.cont ? 1 : 0;
-      ev.src      = card_t'(f.card);
-      ev.port     = f.port;
-      ev.cls      = f.cls;
-      ev.received = count_t'(f.received);
+      v.egress_pages++;
       for (int r = 0; r < c.ends; r++) begin
-        ev.open      = (r == c.ends - 1) && c.cont;
-        ev.remaining = ev.open ? 6'd1 : 6'd0;
-        post_open(ev);
+        LinePacket lp = new;
+        lp.bytes = line_bytes;
+        lp.pages = (r == 0) ? v.egress_pages - 1 : 0;
+        if (r == c.ends - 1 && !c.cont) lp.pages++;
+        line_queue[f.port].push_back(lp);
+      end
+      if (c.ends > 0) v.egress_pages = c.cont ? 1 : 0;
+      f.open_now   = c.cont;
+      f.remaining  = c.cont ? (c.rest + PageWords - 1) / PageWords : 0;
+      ev.src       = card_t'(f.card);
+      ev.port      = f.port;
+      ev.cls       = f.cls;
+      ev.received  = count_t'(f.received);
+      ev.open      = f.open_now;
+      ev.remaining = 6'(f.remaining);
+      post_open(ev);
+    end
+  endfunction
+
+  // Ports send their complete packets at PORT_RATE
+  function automatic void uniform_line();
+    for (int p = 0; p < NumPorts; p++) begin
+      line_credit[p] += longint'(regs.port_rate[p]);
+      if (line_queue[p].size() == 0) begin
+        if (line_credit[p] > (longint'(line_bytes) << 16)) line_credit[p] = longint'(line_bytes) << 16;
+        continue;
+      end
+      if (line_credit[p] >= (longint'(line_queue[p][0].bytes) << 16)) begin
+        LinePacket lp = line_queue[p].pop_front();
+        line_credit[p] -= longint'(lp.bytes) << 16;
+        if (uniform_measuring) line_bytes_out[p] += lp.bytes;
+        port_pages[p] -= lp.pages;
+        total_pages -= lp.pages;
       end
     end
   endfunction
 
-  // Ports send their complete packets at PORT_RATE; a page leaves with the
-  // last packet that ends in it
-  function automatic void uniform_line();
+  // Flows waiting without credit, flows holding coverage, and whether the
+  // port's pages and coverage are at or above 24 x (active flows + 3)
+  function automatic void uniform_sample();
+    samples++;
     for (int p = 0; p < NumPorts; p++) begin
-      line_credit[p] += longint'(regs.port_rate[p]);
-      if (egress_bytes[p].size() == 0) begin
-        if (line_credit[p] > (longint'(LineBytes) << 16)) line_credit[p] = longint'(LineBytes) << 16;
-        continue;
+      int covered = 0;
+      int holding = 0;
+      int actives = 0;
+      foreach (port_flows[p][i]) begin
+        Flow f = flows[port_flows[p][i]];
+        int  flow_cover = coverage(f);
+        if (!voq_of.exists(port_flows[p][i])) continue;
+        if (pages_queued(voq_of[port_flows[p][i]]) > 0 && balance_of(f) <= 0) waiting_sum[p]++;
+        if (flow_cover > 0) begin
+          holding++;
+          covered += flow_cover;
+        end
+        if (active(f)) actives++;
       end
-      if (line_credit[p] >= (longint'(egress_bytes[p][0]) << 16)) begin
-        line_credit[p] -= longint'(egress_bytes[p][0]) << 16;
-        if (uniform_measuring) line_bytes_out[p] += egress_bytes[p][0];
-        void'(egress_bytes[p].pop_front());
-        port_pages[p]--;
-        total_pages--;
-      end
+      covered_sum[p] += holding;
+      active_sum[p] += actives;
+      if (port_pages[p] + covered >= 24 * (actives + 3)) at_target[p]++;
     end
   endfunction
 
@@ -346,16 +427,21 @@
       uniform_receive();
       uniform_arrivals();
       uniform_line();
-      if (uniform_measuring && cycle % 16 == 0) begin
-        samples++;
-        foreach (voq_of[k]) begin
-          automatic Flow f = flows[k];
-          if (pages_queued(voq_of[k]) > 0 && balance_of(f) <= 0) waiting_sum[f.port]++;
-        end
-      end
+      if (uniform_measuring && cycle % SampleCycles == 0) uniform_sample();
     end
 
-  always @(posedge clk) if (rst_n && uniform_measuring && status_valid && status_ready) taken_entries++;
+  // Entries taken, and cycles an offered entry was refused
+  always @(posedge clk)
+    if (rst_n && uniform_measuring && status_valid) begin
+      if (status_ready) begin
+        taken_entries++;
+        stall_run = 0;
+      end else begin
+        stalled++;
+        stall_run++;
+        if (stall_run > stall_longest) stall_longest = stall_run;
+      end
+    end
 
   // ==========================================================================
   // Test
@@ -366,15 +452,30 @@
     regs.refresh_interval = 20'(UniformRefresh);
   endfunction
 
-  // Three source cards and the design's own send uniform 64-byte traffic at
-  // 400 Gb/s, a quarter of it to the design, over 8 ports and classes 0 to 5
+  // Three source cards and the design's own send uniform traffic of one
+  // packet size at 400 Gb/s, a quarter of it to the design. Every status
+  // entry crosses the receive side's queues.
   task automatic uniform64();
-    int     warmup = 40000;
-    int     window = 200000;
-    real    lowest = 100.0;
-    real    highest = 0.0;
+    int  warmup = 40000;
+    int  window = 200000;
+    real lowest = 1000.0;
+    real highest = 0.0;
+    int  flows_per_port;
     void'($value$plusargs("warmup=%d", warmup));
     void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("classes=%d", uniform_classes));
+    void'($value$plusargs("sizes=%d", packet_bytes));
+    void'($value$plusargs("data_delay=%d", data_delay));
+    void'($value$plusargs("ctrl_delay=%d", ctrl_delay));
+    random_classes  = $test$plusargs("random_classes");
+    entry_per_event = $test$plusargs("entry_per_event");
+    if (uniform_classes < 1 || uniform_classes > NumClasses) fail($sformatf("uniform: %0d classes", uniform_classes));
+    if (packet_bytes < 64 || packet_bytes > 9216) fail($sformatf("uniform: %0d-byte packets", packet_bytes));
+
+    // a record is the packet and its 8-byte delimiter in whole words
+    record_words   = (packet_bytes + 8 + 7) / 8;
+    line_bytes     = packet_bytes + 20;
+    flows_per_port = UniformCards * uniform_classes;
     watchdog_cycles = cycle + warmup + window + 10000;
     source_sees_up[OwnCard] = 1'b1;
     foreach (peers[i]) uniform_cards[i] = peers[i];
@@ -382,11 +483,11 @@
     foreach (uniform_cards[i]) begin
       int card = uniform_cards[i];
       refresh_phase[card] = $urandom_range(int'(regs.refresh_interval) - 1);
-      line_acc[card]      = longint'($urandom_range(LineBytes - 1)) << 16;
+      line_acc[card]      = longint'($urandom_range(line_bytes - 1)) << 16;
       packet_count[card]  = $urandom_range(UniformCards - 1);
       card_pointer[card]  = 0;
       for (int p = 0; p < NumPorts; p++)
-        for (int c = 0; c < UniformClasses; c++) begin
+        for (int c = 0; c < uniform_classes; c++) begin
           automatic Flow f = add_flow(card, p, c);
           automatic Voq  v = new;
           v.flow    = flow_at[key_of(card, p, c)];
@@ -396,9 +497,12 @@
         end
     end
     for (int p = 0; p < NumPorts; p++) line_credit[p] = 0;
-    $display("uniform64: cards %p, %0d flows, CTRL_WAIT %0d, SEAL_WAIT %0d, REFRESH_INTERVAL %0d, ACTIVE_FLOW_LIMIT %0d",
-             uniform_cards, flows.size(), regs.ctrl_wait, regs.seal_wait, regs.refresh_interval,
-             regs.active_flow_limit);
+    $display("uniform: cards %p, %0d flows, %0d-byte packets (records of %0d words, %0d line bytes), %0d classes %s, %s",
+             uniform_cards, flows.size(), packet_bytes, record_words, line_bytes, uniform_classes,
+             random_classes ? "at random" : "in turn", entry_per_event ? "an entry per event" : "owed entries merged");
+    $display("uniform: CTRL_WAIT %0d, SEAL_WAIT %0d, REFRESH_INTERVAL %0d, ACTIVE_FLOW_LIMIT %0d, CREDIT_MARGIN %0d, warm-up %0d, window %0d",
+             regs.ctrl_wait, regs.seal_wait, regs.refresh_interval, regs.active_flow_limit,
+             regs.credit_margin, warmup, window);
     uniform_mode = 1'b1;
 
     repeat (warmup) @(posedge clk);
@@ -413,21 +517,29 @@
     foreach (flows[i]) cells_granted[flows[i].port] += flows[i].measured;
     for (int p = 0; p < NumPorts; p++) begin
       real rate = real'(regs.port_rate[p]) / 65536.0;
-      real granted = 100.0 * real'(sent_bytes[p]) / (rate * real'(window));
+      real tokens = rate * (1.0 + real'(regs.credit_margin) / 64.0) * real'(window) / real'(CellBytes);
+      real carried = 100.0 * real'(sent_bytes[p]) / (rate * real'(window));
       real line = 100.0 * real'(line_bytes_out[p]) / (rate * real'(window));
-      real tokens = 100.0 * real'(cells_granted[p]) * 240.0 / (rate * real'(window));
-      real waiting = real'(waiting_sum[p]) / real'(samples);
-      $display("uniform64: port %0d granted %0d cells carrying %6.2f %% of its rate, %6.2f %% of PORT_RATE in cells, %6.2f %% sent on the line, %5.2f of %0d flows waiting without credit",
-               p, cells_granted[p], granted, tokens, line, waiting, UniformCards * UniformClasses);
-      if (granted < lowest) lowest = granted;
-      if (granted > highest) highest = granted;
-      if (granted < real'(Target))
-        violation($sformatf("uniform64: port %0d granted %5.2f %% of its rate, target %0d %%", p, granted, Target));
+      real per_grant = (grant_count[p] > 0) ? real'(cells_granted[p]) / real'(grant_count[p]) : 0.0;
+      real fill = (port_cells[p] > 0) ? real'(port_words[p]) / real'(port_cells[p]) : 0.0;
+      real sealed = (grant_count[p] > 0) ? real'(port_seals[p]) / real'(grant_count[p]) : 0.0;
+      $display("uniform: port %0d granted %0d cells of a token rate of %0.0f, %0d grants of %4.2f cells, cells of %5.2f words, %4.2f seals a grant",
+               p, cells_granted[p], tokens, grant_count[p], per_grant, fill, sealed);
+      $display("uniform: port %0d cells sent carry %6.2f %% of its rate, %6.2f %% delivered on the line, of %0d flows %5.2f wait without credit, %5.2f hold coverage, %5.2f active, at or above the backlog target %5.1f %% of the time",
+               p, carried, line, flows_per_port, real'(waiting_sum[p]) / real'(samples),
+               real'(covered_sum[p]) / real'(samples), real'(active_sum[p]) / real'(samples),
+               100.0 * real'(at_target[p]) / real'(samples));
+      if (line < lowest) lowest = line;
+      if (line > highest) highest = line;
+      if (line < real'(Target))
+        violation($sformatf("uniform: port %0d delivered %5.2f %% of its rate, target %0d %%", p, line, Target));
     end
-    $display("uniform64: over %0d cycles %0d status entries offered, %0d taken (%5.3f a cycle), %0d dropped with the receive queues full",
+    $display("uniform: over %0d cycles %0d status entries offered, %0d taken (%5.3f a cycle), ENTRY_DROP %0d",
              window, offered_entries, taken_entries, real'(taken_entries) / real'(window), dropped_entries);
-    $display("uniform64: at most %0d control cells and %0d status entries waiting (queues of %0d and %0d), %0d cells sent, %0d seals",
+    $display("uniform: status_ready low under a waiting entry in %0d cycles, at most %0d in a row",
+             stalled, stall_longest);
+    $display("uniform: at most %0d control cells and %0d status entries waiting (queues of %0d and %0d), %0d cells sent, %0d seals",
              rx_cells_peak, rx_entries_peak, RxCells, RxEntries, cells_sent, seals);
-    $display("uniform64: ports granted %6.2f %% to %6.2f %% of their rate", lowest, highest);
+    $display("uniform: ports delivered %6.2f %% to %6.2f %% of their rate", lowest, highest);
     uniform_mode = 1'b0;
   endtask
