@@ -1988,7 +1988,8 @@ In     Two input slots, whose ready comes from a register. A status of a
        card that is not up when it is taken is dropped.
 A1     Check the known flag and read the counts of a known flow. A status
        waits while another status of its flow is in A2 to A4.
-A2     Register the counts read.
+A2     Register the counts read, or take the record's counts of a status
+       that R dropped.
 A3     Merge the status into them, each count kept if newer. A status with
        no newer count is dropped.
 A4     Write the counts, set the known and held flags.
@@ -1999,12 +2000,21 @@ S1     Put the flow and its counts behind those waiting in three output
 
 A status with no count newer than those taken before it is a repeat, which
 would change nothing in the record, so it takes no slot of the flow
-pipeline. Most refresh statuses of a backlogged flow are repeats. The test
-is exact because the record holds the counts passed to it, except after a
-status dropped whole as a protocol error, whose repeats are then dropped
-here. Statuses merged while their flow is held reach the record as one, so
-a flow waits for the pipeline at most once however many of its statuses
-arrive meanwhile, and a protocol error drops the statuses merged with it.
+pipeline. Most refresh statuses of a backlogged flow are repeats. Statuses
+merged while their flow is held reach the record as one, so a flow waits
+for the pipeline at most once however many of its statuses arrive
+meanwhile.
+
+A status that D1 drops as a protocol error was merged into the kept counts
+first. D2 therefore hands the record's ``demand``, ``sent`` and
+``returned`` back to the intake, where they take the A2 slot in the next
+cycle while A1 waits, pass A3 unmerged and are written in A4 over the kept
+counts. The kept counts then equal the record's again, so the repeat test
+stays exact and later statuses of the flow are merged with counts the
+record has accepted. Statuses of the flow merged between the S0 read of the
+dropped status and that write are lost with it. Note that the source's
+next status of the flow carries the same counts, so such a loss delays the
+flow until its next event or refresh pass and never corrupts it.
 
 The count RAM has one read port, which A1 and S0 share, taking turns when
 both wait, and S0 never reads the flow that A4 writes in the same cycle. S0

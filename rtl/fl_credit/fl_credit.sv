@@ -101,6 +101,8 @@ module fl_credit #(
   logic                                       held_valid;
   logic                                       held_ready;
   status_t                                    held_status;
+  logic                                       drop_valid;
+  status_t                                    drop_status;
 
   logic                                       clear_req_valid;
   logic                                       clear_req_ready;
@@ -177,18 +179,20 @@ module fl_credit #(
       .CFG     (CFG),
       .status_t(status_t)
   ) u_intake (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .up        (up),
-      .in_valid  (status_valid),
-      .in_ready  (status_ready),
-      .in_status (status),
-      .out_valid (held_valid),
-      .out_ready (held_ready),
-      .out_status(held_status),
-      .pick_valid(pick_valid),
-      .pick_flow (pick_flow),
-      .pick_hold (pick_hold)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .up         (up),
+      .in_valid   (status_valid),
+      .in_ready   (status_ready),
+      .in_status  (status),
+      .out_valid  (held_valid),
+      .out_ready  (held_ready),
+      .out_status (held_status),
+      .drop_valid (drop_valid),
+      .drop_status(drop_status),
+      .pick_valid (pick_valid),
+      .pick_flow  (pick_flow),
+      .pick_hold  (pick_hold)
   );
 
   fl_credit_flow #(
@@ -204,6 +208,8 @@ module fl_credit #(
       .status_valid     (held_valid),
       .status_ready     (held_ready),
       .status           (held_status),
+      .drop_valid       (drop_valid),
+      .drop_status      (drop_status),
       .open_valid       (open_valid),
       .open             (open),
       .pick_valid       (pick_valid),

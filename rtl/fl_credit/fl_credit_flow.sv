@@ -29,6 +29,8 @@ module fl_credit_flow
     input  logic    status_valid,
     output logic    status_ready,
     input  status_t status,
+    output logic    drop_valid,
+    output status_t drop_status,
 
     // reassembly steps
     input logic  open_valid,
@@ -407,6 +409,7 @@ module fl_credit_flow
     count_t            cover_old;
     count_t            cover_base;
     logic [DeltaW-1:0] returned_delta;
+    logic              dropped;
   } merge_t;
 
   flow_record_t       d2_record_q;
@@ -436,7 +439,8 @@ module fl_credit_flow
         .want          (merge_by_hit[hit].want),
         .cover_old     (merge_by_hit[hit].cover_old),
         .cover_base    (merge_by_hit[hit].cover_base),
-        .returned_delta(merge_by_hit[hit].returned_delta)
+        .returned_delta(merge_by_hit[hit].returned_delta),
+        .dropped       (merge_by_hit[hit].dropped)
     );
   end
 
@@ -460,6 +464,7 @@ module fl_credit_flow
   logic   [DeltaW-1:0] d2_returned_delta_q;
   logic   [  RsvW-1:0] d2_reserve_q;
   logic                d2_clear_last_q;
+  logic                d2_dropped_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -474,6 +479,7 @@ module fl_credit_flow
       d2_returned_delta_q <= '0;
       d2_reserve_q        <= '0;
       d2_clear_last_q     <= 1'b0;
+      d2_dropped_q        <= 1'b0;
     end else begin
       d2_q                <= d1_q;
       d2_open_q           <= d1_open_q;
@@ -486,6 +492,7 @@ module fl_credit_flow
       d2_returned_delta_q <= merge.returned_delta;
       d2_reserve_q        <= d1_reserve;
       d2_clear_last_q     <= d1_q.op == OP_CLEAR && d1_last_q;
+      d2_dropped_q        <= merge.dropped;
     end
   end
 
@@ -581,6 +588,19 @@ module fl_credit_flow
   assign update_clear  = d2_q.op == OP_CLEAR;
 
   assign clear_done    = d2_q.valid && d2_clear_last_q;
+
+  // A dropped status hands the record's own counts back to the intake
+  always_comb begin
+    drop_status          = '0;
+    drop_status.card     = d2_q.src;
+    drop_status.port     = d2_port;
+    drop_status.cls      = d2_cls;
+    drop_status.demand   = d2_record_q.demand;
+    drop_status.sent     = d2_record_q.sent;
+    drop_status.returned = d2_record_q.returned;
+  end
+
+  assign drop_valid = d2_q.valid && d2_dropped_q;
 
   // ===========================================================================
   // Grant entries

@@ -25,6 +25,10 @@ module fl_credit_intake
     input  logic    out_ready,
     output status_t out_status,
 
+    // a status the flow record dropped, with the record's own counts
+    input logic    drop_valid,
+    input status_t drop_status,
+
     // the picked flow has a status held here
     input  logic             pick_valid,
     input  logic [FlowW-1:0] pick_flow,
@@ -95,10 +99,36 @@ module fl_credit_intake
   // Arrival: A1 reads the counts, A2 registers them, A3 merges, A4 writes
   // ===========================================================================
 
+  // A status that the flow record drops as a protocol error was merged here
+  // first, and later statuses would merge with its counts. The record's
+  // counts therefore replace the kept ones. The replacement takes the A2 slot
+  // in the cycle after the drop, as a status of an unknown flow, so it is
+  // written as it is and orders with the arrivals of its flow.
+  logic                fix_valid_q;
+  status_t             fix_q;
+  logic    [FlowW-1:0] fix_flow;
+  counts_t             fix_counts;
+  logic                fix_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_valid_q <= 1'b0;
+      fix_q       <= '0;
+    end else begin
+      fix_valid_q <= drop_valid;
+      fix_q       <= drop_status;
+    end
+  end
+
+  assign fix_flow   = flow_of(SrcW'(fix_q.card), fix_q.port, fix_q.cls);
+  assign fix_counts = '{demand: fix_q.demand, sent: fix_q.sent, returned: fix_q.returned};
+  assign fix_take   = fix_valid_q && up[SrcW'(fix_q.card)];
+
   logic                  a1_valid;
   status_t               a1_status;
   logic                  a1_pop;
   logic    [  FlowW-1:0] a1_flow;
+  counts_t               a1_counts;
   logic                  a1_keep;
   logic                  a1_known;
   logic                  a1_block;
@@ -176,11 +206,16 @@ module fl_credit_intake
   // reads the counts of the arrival before it. A card that went down since
   // drops its statuses here.
   assign a1_flow = flow_of(SrcW'(a1_status.card), a1_status.port, a1_status.cls);
+  assign a1_counts = '{
+          demand: a1_status.demand,
+          sent: a1_status.sent,
+          returned: a1_status.returned
+      };
   assign a1_keep = up[SrcW'(a1_status.card)];
   assign a1_known = known_q[a1_flow];
   assign a1_block = (a2_valid_q && a2_flow_q == a1_flow) || (a3_valid_q && a3_flow_q == a1_flow)
                  || (a4_valid_q && a4_flow_q == a1_flow);
-  assign arrival_wants = a1_valid && a1_keep && !a1_block && a1_known;
+  assign arrival_wants = a1_valid && a1_keep && !a1_block && a1_known && !fix_valid_q;
 
   // A status with no count newer than those taken before would change
   // nothing in the flow record, so it is dropped here instead of taking a
@@ -210,14 +245,10 @@ module fl_credit_intake
       a4_flow_q   <= '0;
       a4_counts_q <= '0;
     end else begin
-      a2_valid_q <= a1_pop && a1_keep;
-      a2_flow_q <= a1_flow;
-      a2_counts_q <= '{
-          demand: a1_status.demand,
-          sent: a1_status.sent,
-          returned: a1_status.returned
-      };
-      a2_known_q <= a1_known;
+      a2_valid_q <= (a1_pop && a1_keep) || fix_take;
+      a2_flow_q <= fix_valid_q ? fix_flow : a1_flow;
+      a2_counts_q <= fix_valid_q ? fix_counts : a1_counts;
+      a2_known_q <= a1_known && !fix_valid_q;
       a3_valid_q <= a2_valid_q;
       a3_flow_q <= a2_flow_q;
       a3_counts_q <= a2_counts_q;
@@ -324,7 +355,8 @@ module fl_credit_intake
   assign serve_wins = serve_ok && (prefer_serve_q || !arrival_wants);
   assign serve_take = serve_wins;
   assign arrival_read = arrival_wants && !serve_wins;
-  assign a1_pop = a1_valid && (!a1_keep || (!a1_block && (!a1_known || arrival_read)));
+  assign a1_pop = a1_valid
+      && (!a1_keep || (!a1_block && ((!a1_known && !fix_valid_q) || arrival_read)));
 
   assign ram_read = arrival_read || serve_take;
   assign ram_raddr = arrival_read ? a1_flow : serve_flow;
@@ -519,6 +551,10 @@ module fl_credit_intake
       out_status
   ))
   else $error("status changed before it was taken");
+
+  a_fix_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_valid_q |-> !(a1_pop && a1_keep))
+  else $error("arrival and count replacement in A2 at once");
 
   a_served_known :
   assert property (@(posedge clk) disable iff (!rst_n) serve_take |-> known_q[serve_flow])

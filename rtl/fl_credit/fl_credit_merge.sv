@@ -33,7 +33,8 @@ module fl_credit_merge
     output logic           [ WantW-1:0] want,
     output fl_pkg::count_t              cover_old,
     output fl_pkg::count_t              cover_base,
-    output logic           [DeltaW-1:0] returned_delta
+    output logic           [DeltaW-1:0] returned_delta,
+    output logic                        dropped
 );
 
   import fl_pkg::*;
@@ -210,5 +211,6 @@ module fl_credit_merge
   assign want = clear ? '0 : want_clamped[keep_demand][keep_returned];
   assign cover_base = clear ? '0 : cover_sum[keep_returned];
   assign returned_delta = bogus ? '0 : DeltaW'(merged.returned - current.returned);
+  assign dropped = bogus;
 
 endmodule

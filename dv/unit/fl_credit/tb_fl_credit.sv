@@ -146,6 +146,9 @@ module tb_fl_credit;
   int view_demand[Sources][Flows];
   int status_cycle[Sources][Flows];  // cycle the newest status was taken
   int view_granted[Sources][Flows];  // last grant entry seen on the output
+  int last_status[Sources][Flows][3];  // demand, sent and returned last sent
+  int bad_sent;
+  int bad_taken;
   int retired[Sources];
   int reservations[Sources];
 
@@ -164,6 +167,7 @@ module tb_fl_credit;
   typedef struct {
     int         due;
     fl_status_t value;
+    int         bad;  // a protocol error, dropped by the egress
   } status_msg_t;
 
   typedef struct {
@@ -208,6 +212,7 @@ module tb_fl_credit;
     st.demand   = count_t'(voq_sent[s][f] + voq_queued[s][f]);
     st.sent     = count_t'(voq_sent[s][f]);
     st.returned = count_t'(voq_returned[s][f]);
+    last_status[s][f] = '{int'(st.demand), int'(st.sent), int'(st.returned)};
     if (chance(loss_ppm)) return;
     m.due   = cycle + lossy_delay();
     m.value = st;
@@ -389,6 +394,7 @@ module tb_fl_credit;
         view_demand[s][f] = 0;
         status_cycle[s][f] = -100;
         view_granted[s][f] = 0;
+        last_status[s][f] = '{0, 0, 0};
         flow_arrived_index[s][f] = 0;
         flow_open[s][f] = 0;
         flow_received[s][f] = 0;
@@ -421,6 +427,8 @@ module tb_fl_credit;
     restart_pending.delete();
     retire_pointer = 0;
     occ_bias = 0;
+    bad_sent = 0;
+    bad_taken = 0;
   endtask
 
   // Restart the peer's view of one source: the source clears its VOQ credit
@@ -481,7 +489,9 @@ module tb_fl_credit;
       int f;
       s = int'(x_status_value.card);
       f = flow_index(int'(x_status_value.port), int'(x_status_value.cls));
-      if (peer.up[s] && s < Sources) begin
+      if (status_pending[0].bad) begin
+        bad_taken++;
+      end else if (peer.up[s] && s < Sources) begin
         if (count_newer(int'(x_status_value.sent), view_sent[s][f]))
           view_sent[s][f] = int'(x_status_value.sent);
         if (count_newer(int'(x_status_value.demand), view_demand[s][f]))
@@ -1591,6 +1601,73 @@ module tb_fl_credit;
 
   // A source asking to restart is cleared no sooner than one cell lifetime
   // after its request, once, and acknowledged
+  // A status that is a protocol error, built from the source's last status:
+  // a demand more than a full VOQ ahead of its sent, or a sent past the
+  // cells granted to the flow
+  task automatic send_bad_status(int s, int f, int far_demand);
+    status_msg_t m;
+    m.value.card     = card_t'(s);
+    m.value.port     = port_t'(f / NumClasses);
+    m.value.cls      = class_t'(f % NumClasses);
+    m.value.demand   = count_t'(last_status[s][f][0]);
+    m.value.sent     = count_t'(last_status[s][f][1]);
+    m.value.returned = count_t'(last_status[s][f][2]);
+    if (far_demand) begin
+      m.value.demand = count_t'(last_status[s][f][1] + 65537 + $urandom % 101);
+    end else begin
+      m.value.sent = count_t'(granted_cells[s][f] + 200 + $urandom % 21);
+    end
+    m.due = cycle + lossy_delay();
+    m.bad = 1;
+    status_queue.push_back(m);
+    bad_sent++;
+  endtask
+
+  // One flow of packets of 64 to 3,000 bytes, each followed by a status that
+  // is a protocol error, then the source's true statuses. The egress must
+  // drop every bad status and grant the flow until its queue is empty.
+  task automatic test_bad_status();
+    string kind;
+    int s;
+    int f;
+    int far_demand;
+    if (!$value$plusargs("bad=%s", kind)) kind = "both";
+    s = 0;
+    f = flow_index(5, 2);
+    present[s] = 1;
+    bring_up();
+    far_demand = $urandom % 2;
+    for (int n = 0; n < 40; n++) begin
+      int bytes;
+      int gap;
+      int lag;
+      bytes = 64 + $urandom % 2937;
+      gap = 300 + $urandom % 701;
+      lag = 100 + $urandom % 301;
+      voq_packet_cells[s][f] = (bytes + CellPayload - 1) / CellPayload;
+      enqueue(s, f, voq_packet_cells[s][f]);
+      run_cycles(lag);
+      case (kind)
+        "demand": far_demand = 1;
+        "sent":   far_demand = 0;
+        default:  far_demand = !far_demand;
+      endcase
+      send_bad_status(s, f, far_demand);
+      if (gap > lag) run_cycles(gap - lag);
+    end
+    settle_check(20000);
+    if (granted_cells[s][f] - cdiff(view_returned[s][f], 0) != voq_demand_total[s][f])
+      fail($sformatf(
+           "flow %0d.%0d kept %0d of %0d cells granted",
+           s,
+           f,
+           granted_cells[s][f] - cdiff(view_returned[s][f], 0),
+           voq_demand_total[s][f]
+           ));
+    $display("%0d bad statuses sent, %0d taken", bad_sent, bad_taken);
+    if (bad_taken != bad_sent) fail("bad statuses not all taken");
+  endtask
+
   task automatic check_quarantine(int s);
     int start;
     int acks;
@@ -1697,6 +1774,7 @@ module tb_fl_credit;
       "light":    test_light(4, 600, 2, 0);
       "light_many": test_light(6, 900, int'(ResetActiveLimit), 300);
       "strict_shut_out": test_strict_shut_out();
+      "bad_status": test_bad_status();
       "random": begin
         test_random();
         check_quarantine(2);
