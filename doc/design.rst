@@ -1120,7 +1120,8 @@ Input      A status or credit cell is taken ahead of a data cell, the two
            two-entry skid buffer.
 Lookup     A cell taken back from a link has priority over a new cell. The
            destination's bit of each link's reachability map and
-           ``peer.up`` are read into a register.
+           ``peer.up`` are read into a register, and read again every cycle
+           while the cell waits in the place stage.
 Place      A new cell is stamped from its destination's sequence state. The
            cell is pushed to the least backlogged eligible link, ties broken
            round robin, or discarded (8.3).
@@ -1160,15 +1161,17 @@ cell in the place stage.
 ==========================================  =================================
 Case                                        Outcome
 ==========================================  =================================
-New data cell to a card whose               Discarded without a sequence
-``peer.up`` bit is clear                    number. Not counted.
+Data cell to a card whose ``peer.up``       Discarded, not counted. A new
+bit is clear                                cell takes no sequence number.
 Data cell with no usable link               Takes its sequence number (new
                                             cell) and is discarded, counted in
                                             ``UNREACH_DROP``.
 Control cell with no usable link            Discarded, not counted. The
                                             protocol repeats its content.
 A usable link but none eligible             The cell waits, and the cells
-                                            behind it wait too.
+                                            behind it wait too. The outcome
+                                            is decided again every cycle
+                                            from bits at most one cycle old.
 Otherwise                                   Placed on the eligible link with
                                             the fewest queued cells.
 ==========================================  =================================
@@ -1177,13 +1180,23 @@ Otherwise                                   Placed on the eligible link with
 -------------------
 
 At a cell boundary the serializer starts the head of its queue when the link
-is up, enabled, reaches the cell's destination and has no flow control.
-Otherwise it sends an idle cell. A head that the link can no longer carry (the
-link is down or disabled, or its map lost the destination) is taken back to
-the lookup stage with its header unchanged and placed again, so it keeps its
-sequence number. Such a head is chosen among the links in one cycle and taken
-in the next, and only if its link still cannot carry it then. A head held only
-by flow control stays in its queue.
+is up, enabled, reaches the cell's destination and has no flow control, and
+for a data cell when ``peer.up`` of the destination is set. Otherwise it sends
+an idle cell. A head that the link can no longer carry (the link is down or
+disabled, its map lost the destination, or the destination of a data cell is
+not up) is taken back to the lookup stage with its header unchanged and
+placed again, so it keeps its sequence number. A data cell whose card is not
+up is dropped there, so no cell numbered before a peer clear can leave after
+it. Such a head is chosen among the links in one cycle and taken in the next,
+and only if its link still cannot carry it then. A head held only by flow
+control stays in its queue. ``peer.up`` is registered for the serializers.
+
+While a taken-back cell waits in the lookup stage, a further head is taken
+back only from a full link, free of flow control, that the waiting cell in
+the place stage could use. The taken-back cells wait behind that cell, so
+filling the skid buffer from other links could leave the head it needs with
+nowhere to go and stop the transmit path. Other heads are therefore taken
+back at most one every two cycles.
 
 When a link goes down while a cell is partly sent, that cell is abandoned and
 the link continues with idle cells from beat 0. The beat already in the

@@ -65,19 +65,22 @@ module fl_spray #(
   // because they fan out to every link, the respray arbiter and the place
   // stage. Flow control then acts one cycle later, which adds at most one
   // cell to what a link has in flight.
-  logic [NumLinks-1:0] link_up_q;
-  logic [NumLinks-1:0] link_mask_q;
-  logic [NumLinks-1:0] link_fc_q;
+  logic [ NumLinks-1:0] link_up_q;
+  logic [ NumLinks-1:0] link_mask_q;
+  logic [ NumLinks-1:0] link_fc_q;
+  logic [CFG.cards-1:0] peer_up_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_up_q   <= '0;
       link_mask_q <= '0;
       link_fc_q   <= '0;
+      peer_up_q   <= '0;
     end else begin
       link_up_q   <= link_up;
       link_mask_q <= regs.link_mask;
       link_fc_q   <= link_fc;
+      peer_up_q   <= peer.up[CFG.cards-1:0];
     end
   end
 
@@ -191,6 +194,8 @@ module fl_spray #(
   // ===========================================================================
 
   logic       [NumLinks-1:0] respray_request;
+  logic       [NumLinks-1:0] respray_allowed;
+  logic       [NumLinks-1:0] blocked_q;
   logic       [NumLinks-1:0] respray_grant;
   logic       [LinkIdxW-1:0] respray_index;
   logic       [NumLinks-1:0] respray_pop;
@@ -206,18 +211,24 @@ module fl_spray #(
   logic                      respray_choose;
   logic                      respray_take;
 
+  // While a taken-back cell waits in the skid buffer, a further head is
+  // taken only from a full link that the cell in the place stage waits for.
+  // The cells in the skid buffer wait behind that cell, so filling the
+  // buffer from other links would leave the head it needs with nowhere to go.
+  assign respray_allowed = respray_request & (respray_out_valid ? blocked_q : '1);
+
   // A head is chosen in one cycle and taken in the next, so the wide cell
-  // select runs from a register. It is taken only if its link still asks,
-  // because the head may have become sendable in between.
-  assign respray_take   = respray_chosen_q && respray_in_ready;
-  assign respray_choose = (|respray_request) && (!respray_chosen_q || respray_in_ready);
+  // select runs from a register. It is taken only if its link may still
+  // give it back, because the head may have become sendable in between.
+  assign respray_take = respray_chosen_q && respray_in_ready;
+  assign respray_choose = (|respray_allowed) && (!respray_chosen_q || respray_in_ready);
 
   fl_rr_arb #(
       .N(NumLinks)
   ) u_respray_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (respray_request),
+      .req        (respray_allowed),
       .accept     (respray_choose),
       .grant      (respray_grant),
       .grant_index(respray_index)
@@ -237,7 +248,7 @@ module fl_spray #(
     end
   end
 
-  assign respray_in_valid = respray_take && respray_request[respray_index_q];
+  assign respray_in_valid = respray_take && respray_allowed[respray_index_q];
   assign respray_pop      = respray_in_valid ? respray_grant_q : '0;
 
   fl_skid #(
@@ -260,6 +271,8 @@ module fl_spray #(
   link_cell_t                candidate;
   logic       [NumLinks-1:0] candidate_reach;
   logic                      candidate_peer_up;
+  logic       [NumLinks-1:0] held_reach;
+  logic                      held_peer_up;
   logic                      place_ready;
 
   logic                      place_valid_q;
@@ -282,6 +295,18 @@ module fl_spray #(
     end
   end
 
+  // A cell waiting in the place stage reads its card's bits again every
+  // cycle, so it sees a card lost or taken down one cycle later.
+  always_comb begin
+    held_reach   = '0;
+    held_peer_up = peer.up[place_cell_q.hdr.dst];
+    if (int'(place_cell_q.hdr.dst) < CFG.cards) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        held_reach[l] = reach_map[l][CardIdxW'(place_cell_q.hdr.dst)];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       place_valid_q <= 1'b0;
@@ -292,11 +317,14 @@ module fl_spray #(
 
   always_ff @(posedge clk) begin
     if (place_ready) begin
-      place_cell_q    <= candidate;
-      place_new_q     <= !respray_out_valid;
-      place_reach_q   <= candidate_reach;
-      place_peer_up_q <= candidate_peer_up;
+      place_cell_q <= candidate;
+      place_new_q  <= !respray_out_valid;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    place_reach_q   <= place_ready ? candidate_reach : held_reach;
+    place_peer_up_q <= place_ready ? candidate_peer_up : held_peer_up;
   end
 
   // ===========================================================================
@@ -336,11 +364,20 @@ module fl_spray #(
   assign reach_now = place_reach_q & link_up_q & link_mask_q;
   assign eligible = reach_now & ~link_fc_q & push_ready;
 
-  assign drop_peer_down = place_new_q && place_data && !place_peer_up_q;
+  assign drop_peer_down = place_data && !place_peer_up_q;
   assign discard = !drop_peer_down && (reach_now == '0);
   assign place = place_valid_q && !drop_peer_down && (eligible != '0);
   assign place_done = place_valid_q && (drop_peer_down || discard || place);
   assign place_ready = !place_valid_q || place_done;
+
+  // full links, free of flow control, that the waiting cell could use
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q <= '0;
+    end else begin
+      blocked_q <= (place_valid_q && !place_done) ? (reach_now & ~link_fc_q & ~push_ready) : '0;
+    end
+  end
 
   // An unreachable data cell still takes its number, so the receiver
   // retires it as a hole.
@@ -466,6 +503,7 @@ module fl_spray #(
         .link_enabled   (link_mask_q[l]),
         .link_fc        (link_fc_q[l]),
         .reach_map      (reach_map[l]),
+        .peer_up        (peer_up_q),
         .push_valid     (push_valid[l]),
         .push_ready     (push_ready[l]),
         .push_cell      (stamped),
@@ -546,8 +584,7 @@ module fl_spray #(
   else $error("resprayed cell stamped again");
 
   a_data_needs_peer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      place && place_new_q && place_data |-> place_peer_up_q)
+  assert property (@(posedge clk) disable iff (!rst_n) place && place_data |-> place_peer_up_q)
   else $error("data cell sent to a card that is not up");
 
   logic                check_take_q;

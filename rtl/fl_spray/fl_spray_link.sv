@@ -14,6 +14,7 @@ module fl_spray_link #(
     input  logic                         link_enabled,
     input  logic                         link_fc,
     input  logic  [       CFG.cards-1:0] reach_map,
+    input  logic  [       CFG.cards-1:0] peer_up,
     input  logic                         push_valid,
     output logic                         push_ready,
     input  cell_t                        push_cell,
@@ -40,6 +41,7 @@ module fl_spray_link #(
   logic                               head_valid;
   logic                               head_pop;
   logic                               head_reaches;
+  logic                               head_allowed;
   logic                               head_sendable;
   logic                               sending_head;
   logic                               start_head;
@@ -86,7 +88,10 @@ module fl_spray_link #(
 
   assign head_reaches = (int'(head_cell.hdr.dst) < CFG.cards) ?
       reach_map[CardIdxW'(head_cell.hdr.dst)] : 1'b0;
-  assign head_sendable = link_up && link_enabled && head_reaches;
+  // A data cell to a card that is not up goes back and is dropped there
+  assign head_allowed = (head_cell.hdr.ctype != CELL_DATA) ||
+      ((int'(head_cell.hdr.dst) < CFG.cards) && peer_up[CardIdxW'(head_cell.hdr.dst)]);
+  assign head_sendable = link_up && link_enabled && head_reaches && head_allowed;
   assign sending_head = real_q && (beat_q != '0);
 
   // A head that this link can no longer carry goes back to be placed again

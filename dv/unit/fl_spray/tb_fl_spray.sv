@@ -104,12 +104,14 @@ module tb_fl_spray;
   prev_t                   prev             [   Cards];
   prev_t                   prev2            [   Cards];
   expect_t                 expect_data      [int];
+  longint                  accepted_at      [int];
   expect_t                 expect_ctrl      [int];
   bit                      ctrl_may_drop    [int];
   bit                      partial_seen     [int];
   bit          [Cards-1:0] unreach_seen;
   int unsigned             ctrl_tag;
   int                      errors;
+  longint                  offered_at;
 
   // counts since the last accounting
   int                      unreach_count;
@@ -211,6 +213,7 @@ module tb_fl_spray;
       fail($sformatf("sequence %0d to card %0d reused while still expected", next_seq[dst], dst));
     end
     expect_data[key] = e;
+    accepted_at[key] = cycle;
     next_seq[dst]    = next_seq[dst] + 1'b1;
     prev2[dst]       = prev[dst];
     prev[dst]        = '{1'b1, item.voq.port, item.voq.cls, item.fcc};
@@ -442,6 +445,7 @@ module tb_fl_spray;
       if (!dcell_valid || dcell_ready) begin
         dcell_valid <= $urandom_range(99) < data_percent;
         dcell       <= make_dcell();
+        offered_at  <= cycle + 1;
       end
       if (!status_cell_valid || status_cell_ready) begin
         status_cell_valid <= $urandom_range(999) < ctrl_percent;
@@ -618,10 +622,258 @@ module tb_fl_spray;
   endtask
 
   // ===========================================================================
+  // Removed card
+  // ===========================================================================
+
+  localparam int Removed = 4;
+  localparam int Kept = 5;
+  localparam int HeldLink = 2;
+
+  // A data cell to a card that stays reachable leaves within this many
+  // cycles of being taken. Ahead of it wait at most the cells of the input,
+  // lookup and place stages and of one link queue, each about 12 cycles on
+  // a link whose PCS is ready on 69 % of beats.
+  localparam int KeptBound = 256;
+
+  function automatic int pending_cells(int dst);
+    int count = 0;
+    foreach (expect_data[key]) begin
+      if (int'(expect_data[key].hdr.dst) == dst) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic longint oldest_pending(int dst);
+    longint oldest = 0;
+    foreach (expect_data[key]) begin
+      if (int'(expect_data[key].hdr.dst) == dst && cycle - accepted_at[key] > oldest) begin
+        oldest = cycle - accepted_at[key];
+      end
+    end
+    return oldest;
+  endfunction
+
+  // Cells the block must never send once their card is down
+  function automatic int forget_cells(int dst);
+    int keys[$];
+    foreach (expect_data[key]) begin
+      if (int'(expect_data[key].hdr.dst) == dst) begin
+        keys.push_back(key);
+      end
+    end
+    foreach (keys[k]) begin
+      expect_data.delete(keys[k]);
+    end
+    return keys.size();
+  endfunction
+
+  task automatic clear_card(int dst);
+    @(negedge clk);
+    peer.clear_valid = 1'b1;
+    peer.clear_card  = card_t'(dst);
+    next_seq[dst]    = '0;
+    prev[dst]        = '0;
+    prev2[dst]       = '0;
+    @(negedge clk);
+    peer.clear_valid = 1'b0;
+  endtask
+
+  // A cell that only link 4 can carry waits for room there while the heads
+  // of link 4 must be placed again. The kept card's cells must keep leaving.
+  task automatic full_link_given_back();
+    longint released_at;
+    reach_refresh = 0;
+    ctrl_percent  = 0;
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l] = '0;
+    end
+    bench_map[4][Kept]    = 1'b1;
+    bench_map[4][Removed] = 1'b1;
+    bench_map[6][Removed] = 1'b1;
+    bench_map[7][Removed] = 1'b1;
+    send_reach();
+    ready_hold_low = 8'hD0;
+    dst_low        = Removed;
+    dst_high       = Removed;
+    data_percent   = 100;
+    wait_cycles(200);
+
+    // Link 7 drains the cells waiting for it until a cell to the kept card
+    // waits for link 4 in the place stage
+    dst_low           = Kept;
+    dst_high          = Kept;
+    ready_hold_low[7] = 1'b0;
+    for (int tries = 0; tries < 2000; tries++) begin
+      @(negedge clk);
+      if (dut.place_valid_q && int'(dut.place_cell_q.hdr.dst) == Kept) begin
+        break;
+      end
+    end
+    if (!(dut.place_valid_q && int'(dut.place_cell_q.hdr.dst) == Kept)) begin
+      fail("no cell to the kept card waiting for link 4");
+    end
+
+    // The heads of link 6 go back behind that cell
+    bench_map[6][Removed] = 1'b0;
+    bench_map[7][Removed] = 1'b0;
+    send_reach();
+    wait_cycles(100);
+
+    // Link 4 keeps the kept card only, so its heads must go back too, and
+    // link 0 takes over the removed card
+    bench_map[4][Removed] = 1'b0;
+    bench_map[0][Removed] = 1'b1;
+    send_reach();
+    ready_hold_low = '0;
+    released_at    = cycle;
+    data_percent   = 50;
+    for (int step = 0; step < 20; step++) begin
+      longint kept_wait;
+      wait_cycles(50);
+      if (dcell_valid && cycle - offered_at > KeptBound && cycle - released_at > KeptBound) begin
+        fail($sformatf("data cell offered %0d cycles ago not taken", cycle - offered_at));
+      end
+      kept_wait = oldest_pending(Kept);
+      if (cycle - released_at > KeptBound && kept_wait > KeptBound) begin
+        fail($sformatf("cell to the kept card waiting for %0d cycles", kept_wait));
+      end
+    end
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l] = '1;
+    end
+    send_reach();
+    account("full link given back");
+  endtask
+
+  task automatic removed_card();
+    longint removed_at;
+    int     forgotten;
+    reach_refresh = 0;
+    ctrl_percent  = 0;
+
+    // Links 4, 6 and 7 reach the card to be removed, every link the kept
+    // card. The PCS of those three links takes nothing, so their queues
+    // fill with cells to the removed card and the cells behind wait.
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l]       = '0;
+      bench_map[l][Kept] = 1'b1;
+    end
+    bench_map[4][Removed] = 1'b1;
+    bench_map[6][Removed] = 1'b1;
+    bench_map[7][Removed] = 1'b1;
+    send_reach();
+    ready_hold_low = 8'hD0;
+    dst_low        = Removed;
+    dst_high       = Removed;
+    data_percent   = 100;
+    wait_cycles(200);
+
+    // Links 6 and 7 lose the card first: their cells go back to be placed
+    // again and find link 4, full, as the only link left.
+    bench_map[6][Removed] = 1'b0;
+    bench_map[7][Removed] = 1'b0;
+    send_reach();
+    wait_cycles(100);
+
+    // Then every plane loses it while the kept card's traffic starts
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l][Removed] = 1'b0;
+    end
+    dst_low      = Kept;
+    dst_high     = Kept;
+    data_percent = 50;
+    send_reach();
+    ready_hold_low = '0;
+    removed_at     = cycle;
+    for (int step = 0; step < 40; step++) begin
+      longint kept_wait;
+      int     removed_left;
+      wait_cycles(50);
+      if (dcell_valid && cycle - offered_at > KeptBound && cycle - removed_at > KeptBound) begin
+        fail($sformatf("data cell offered %0d cycles ago not taken", cycle - offered_at));
+      end
+      kept_wait = oldest_pending(Kept);
+      if (kept_wait > KeptBound) begin
+        fail($sformatf("cell to the kept card waiting for %0d cycles", kept_wait));
+      end
+      removed_left = pending_cells(Removed);
+      if (cycle - removed_at > KeptBound && removed_left != unreach_count) begin
+        fail($sformatf(
+             "%0d cells to the removed card pending, %0d counted unreachable",
+             removed_left,
+             unreach_count
+             ));
+      end
+    end
+    if (unreach_count == 0) begin
+      fail("no cell to the unreachable card counted");
+    end
+
+    // The card is taken down and cleared while unreachable, then returns.
+    // Every cell of the old session was discarded and counted above, so
+    // any of them leaving now is unexpected.
+    peer.up[Removed] = 1'b0;
+    forgotten        = forget_cells(Removed);
+    unreach_count -= forgotten;
+    wait_cycles(100);
+    clear_card(Removed);
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l][Removed] = 1'b1;
+    end
+    send_reach();
+    peer.up[Removed] = 1'b1;
+    dst_low          = Removed;
+    dst_high         = Kept;
+    wait_cycles(500);
+    account("removed card");
+
+    // Cells held in a link queue when their card goes down while still
+    // reachable must not leave in the old session either.
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l] = '1;
+    end
+    bench_map[HeldLink][Removed] = 1'b1;
+    for (int l = 0; l < NumLinks; l++) begin
+      if (l != HeldLink) begin
+        bench_map[l][Removed] = 1'b0;
+      end
+    end
+    send_reach();
+    ready_hold_low[HeldLink] = 1'b1;
+    dst_low                  = Removed;
+    dst_high                 = Removed;
+    data_percent             = 100;
+    wait_cycles(100);
+    data_percent = 0;
+    wait_cycles(20);
+    if (pending_cells(Removed) == 0) begin
+      fail("no cell held for the card behind the stopped link");
+    end
+    peer.up[Removed] = 1'b0;
+    void'(forget_cells(Removed));
+    wait_cycles(20);
+    ready_hold_low = '0;
+    wait_cycles(200);
+    clear_card(Removed);
+    peer.up[Removed] = 1'b1;
+    dst_low          = Removed;
+    dst_high         = Kept;
+    data_percent     = 50;
+    wait_cycles(500);
+    account("down while held");
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
 
   initial begin
+    string test_case;
+    if (!$value$plusargs("test=%s", test_case)) begin
+      test_case = "";
+    end
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -674,6 +926,16 @@ module tb_fl_spray;
     // first cycle after reset: an offer must wait for ready, never be lost
     @(negedge clk);
     reach_all();
+
+    if (test_case == "removed_card") begin
+      full_link_given_back();
+      removed_card();
+      fl_tb_digest_pkg::digest_report();
+      $display("PASS");
+      $finish;
+    end else if (test_case != "") begin
+      fail($sformatf("unknown test %s", test_case));
+    end
 
     // ---------------------------------------------------------------------
     // Basic traffic with control cells
