@@ -219,13 +219,6 @@ final outcome. Line numbers are those of the draw.
      - ``assign owed_free = owed & busy;``
      - ``fl_deq 1``
      - killed
-   * - m014
-     - ``fl_spray/fl_spray.sv:339``
-     - control
-     - ``assign drop_peer_down = place_new_q && place_data && !place_peer_up_q;``
-     - ``assign drop_peer_down = place_new_q && place_data && place_peer_up_q;``
-     - ``fl_spray 3``
-     - killed
    * - m015
      - ``fl_spray/fl_spray.sv:392``
      - data
@@ -360,6 +353,13 @@ final outcome. Line numbers are those of the draw.
      - ``+ DeficitW'(regs.class_quantum[k]) + DeficitW'(commit_cells);``
      - ``fl_credit 2 +test=priority``
      - killed
+   * - m034
+     - ``fl_spray/fl_spray.sv:525``
+     - control
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``fl_spray 3``
+     - killed
 
 3.1 Later changes to the table
 ------------------------------
@@ -429,6 +429,15 @@ m028 and m033 in ``fl_credit_pick.sv``, and moving the pick's port
 conditions, token sums and rate terms out of its sequential blocks moved
 them again. Both rows name the new lines with the same text and were run
 again there and killed.
+
+A waiting cell of the fabric transmit is now dropped when its card is down
+whether or not it is new to the place stage, which rewrote the line of m014,
+so that row left the table and one row was drawn in its place with the
+following command.
+
+.. code-block:: text
+
+    dv/mutants/draw.sh fl_spray  1 2026-12-23-spray  "unit fl_spray 3"
 
 4 Survivors
 ===========
