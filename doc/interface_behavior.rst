@@ -132,8 +132,11 @@ controlled, and reach the destination card. A data cell that no up and
 enabled link reaches is counted in ``UNREACH_DROP`` and discarded after its
 sequence number is taken, so the receiver retires the number as a hole. When a
 link goes down, the cells queued for it are placed on the other links with the
-same sequence numbers. Each link sends idle cells whenever it has nothing
-else. Control cells to a card go on any up and enabled link that reaches it,
+same sequence numbers, and so are the cells at the head of a link that no
+longer reaches their card. A waiting cell follows the reach maps as they
+change, and is discarded as above once no link reaches its card. A data cell
+queued or placed again for a card that is not up (section 8.5) is discarded
+and never sent. Each link sends idle cells whenever it has nothing else. Control cells to a card go on any up and enabled link that reaches it,
 flow control permitting. A control cell that no up and enabled link reaches is
 discarded.
 
