@@ -1843,6 +1843,21 @@ void fl_model_count_restart(int src_fic, int dst_fic) {
     }
 }
 
+/* Cells of the old session that the source discarded as unreachable never
+   reached the fabric, so a flow's first cell in the new session can start
+   anywhere in its stream. The walk restarts at the next record, and the
+   packets it passes were lost. */
+void fl_model_stream_break(int src_fic, int dst_fic) {
+  int src = g_card_of[src_fic & 7];
+  int dst = g_card_of[dst_fic & 7];
+  int port, cls;
+  for (port = 0; port < 8; port++)
+    for (cls = 0; cls < 8; cls++) {
+      fl_flow_t *f = g_flows[fl_key(src, dst, port, cls)];
+      if (f && f->npkt > 0) fl_walk_gap(f, 0);
+    }
+}
+
 /* ==========================================================================
  * Scoreboard
  * ========================================================================== */

@@ -109,6 +109,7 @@ void      fl_model_tick(long long now);
 void      fl_model_reset_fic(int fic, long long reset_start);
 void      fl_model_session_restart(int src_fic, int dst_fic);
 void      fl_model_count_restart(int src_fic, int dst_fic);
+void      fl_model_stream_break(int src_fic, int dst_fic);
 void      fl_model_flush(void);
 int       fl_model_outstanding(void);
 void      fl_model_set_adm(int fic, int cls, int count);

@@ -325,6 +325,18 @@ module fl_tb_fabric #(
     session[f][g]++;
   endfunction
 
+  // A card taken down and brought back numbers its cells toward the peer
+  // from 0 again without a reset. The numbers of the old session that no
+  // plane took are counted first.
+  function automatic void numbers_restart(int f, int g);
+    number_advance(f, g, 0);
+    for (int q = 0; q < 16384; q++) number_seen[f][g][q] = 1'b0;
+    number_low[f][g] = 0;
+    number_top[f][g] = 0;
+    session[f][g]++;
+    for (int i = name_wait[f].size() - 1; i >= 0; i--) if (name_wait[f][i].dst == g) name_wait[f].delete(i);
+  endfunction
+
   function automatic int numbers_missing_from(int f);
     int sum = 0;
     for (int g = 0; g < fl_tb_cfg::fics; g++) sum += numbers_missing[f][g];
@@ -1017,6 +1029,84 @@ module fl_tb_fabric #(
   endfunction
 
   // ==========================================================================
+  // Cards no link reaches, and cards taken down
+  // ==========================================================================
+
+  // The map each plane last sent each FIC, and the cycle from which none of
+  // them has held a card that one of them held before. A FIC must send such
+  // a card no data cell once the last of those maps has arrived (interface,
+  // fabric transmit). ReachSlack covers the eight beats of that map and of
+  // a cell whose first beat left before it.
+  localparam int ReachSlack = 96;
+
+  bit  [127:0] map_out      [Planes][FICS];
+  bit          card_reached [FICS][FICS];
+  longint      lost_since   [FICS][FICS];
+  int          unreach_sent [FICS][FICS];
+
+  function automatic void reach_seen(int g);
+    for (int d = 0; d < fl_tb_cfg::fics; d++) begin
+      bit held = 1'b0;
+      for (int l = 0; l < Planes; l++) if (map_out[l][g][fl_tb_cfg::cards[d]]) held = 1'b1;
+      if (held) lost_since[g][d] = -1;
+      else if (card_reached[g][d] && lost_since[g][d] < 0) lost_since[g][d] = fl_tb_cfg::now;
+      card_reached[g][d] = held;
+    end
+  endfunction
+
+  // From the cycle a FIC is seen to take a card down until the card's
+  // acknowledgement reaches it, the FIC sends the card no data cell, and
+  // after it numbers them from 0 with no earlier cell (protocol, restart).
+  // Cells placed on other links after number 0 can reach a plane ahead of
+  // it, so it must come within the first FreshCells.
+  localparam int FreshCells = 32;
+  longint      taken_down   [FICS][FICS];
+  longint      acked_at     [FICS][FICS];
+  bit          renumbered   [FICS][FICS];
+  int          early_cells  [FICS][FICS];
+  int          later_cells  [FICS][FICS];
+  int          pair_cells   [FICS][FICS];
+
+  function automatic void peer_taken_down(int s, int d);
+    taken_down[s][d]  = fl_tb_cfg::now;
+    acked_at[s][d]    = -1;
+    renumbered[s][d]  = 1'b0;
+    early_cells[s][d] = 0;
+    later_cells[s][d] = 0;
+  endfunction
+
+  function automatic void peer_ack_out(int g, bit [2047:0] cell_bits);
+    int d = fl_tb_cfg::card_fic(int'(cell_bits[8:2]));
+    if (d < 0 || cell_bits[71:70] != 2'd2 || taken_down[g][d] < 0 || acked_at[g][d] >= 0) return;
+    acked_at[g][d] = fl_tb_cfg::now;
+  endfunction
+
+  function automatic void peer_data_in(int l, int f, int g, bit [2047:0] cell_bits);
+    int seq = int'(cell_bits[29:16]);
+    pair_cells[f][g]++;
+    if (lost_since[f][g] >= 0 && fl_tb_cfg::now > lost_since[f][g] + ReachSlack) begin
+      unreach_sent[f][g]++;
+      if (unreach_sent[f][g] == 1)
+        fl_tb_cfg::fail($sformatf("FIC %0d sent data cell seq %0d toward FIC %0d on link %0d, though no plane's map has held the card since cycle %0d",
+                                  f, seq, g, l, lost_since[f][g]));
+    end
+    if (taken_down[f][g] < 0) return;
+    if (acked_at[f][g] < 0) begin
+      early_cells[f][g]++;
+      if (early_cells[f][g] <= 4)
+        fl_tb_cfg::fail($sformatf("FIC %0d sent data cell seq %0d toward FIC %0d on link %0d after taking the card down (seen at cycle %0d) and before its acknowledgement",
+                                  f, seq, g, l, taken_down[f][g]));
+      return;
+    end
+    later_cells[f][g]++;
+    if (renumbered[f][g]) return;
+    if (seq == 0 && !cell_bits[68] && !cell_bits[79]) renumbered[f][g] = 1'b1;
+    else if (later_cells[f][g] == FreshCells)
+      fl_tb_cfg::fail($sformatf("none of FIC %0d's first %0d data cells toward FIC %0d after the card came back is seq 0 with no earlier cell (the last is seq %0d)",
+                                f, FreshCells, g, seq));
+  endfunction
+
+  // ==========================================================================
   // Intake from a FIC
   // ==========================================================================
 
@@ -1054,6 +1144,10 @@ module fl_tb_fabric #(
       data_cells_in++;
       data_cells_from[f]++;
       data_cells_to[dst_card]++;
+      if (fl_tb_cfg::card_fic(dst_card) >= 0) begin
+        fl_tb_cfg::offer_wait[f][fl_tb_cfg::card_fic(dst_card)] = -1;
+        peer_data_in(l, f, fl_tb_cfg::card_fic(dst_card), cell_bits);
+      end
       if (pair_drop(h)) return;
       if (run_drop(h)) return;
       if (seq_drop(h)) return;
@@ -1122,6 +1216,8 @@ module fl_tb_fabric #(
       cell_bits[96+:128] = reach_map[l];
       ctype = 3;
       found = 1'b1;
+      map_out[l][g] = reach_map[l];
+      reach_seen(g);
     end
 
     while (!found && queue_q[l][g].size() > 0 &&
@@ -1146,7 +1242,10 @@ module fl_tb_fabric #(
       end
     end
     if (!found) cell_bits = idle_cell(0);
-    if (ctype == 2) fl_model_ctrl_out(g, cell_bits, fl_tb_cfg::now);
+    if (ctype == 2) begin
+      fl_model_ctrl_out(g, cell_bits, fl_tb_cfg::now);
+      peer_ack_out(g, cell_bits);
+    end
     out_id[l][g] = 0;
     out_good[l][g] = found;
 
@@ -1239,6 +1338,8 @@ module fl_tb_fabric #(
       data_from[l][g] = 0;
       in_beat[l][g]   = 0;
       in_sync[l][g]   = 1'b0;
+      map_out[l][g]   = '0;
+      if (g < fl_tb_cfg::fics) reach_seen(g);
     end
     $display("[%0d] fabric: plane %0d down", fl_tb_cfg::now, l);
   endtask
@@ -1271,7 +1372,22 @@ module fl_tb_fabric #(
         marked[l][f]       = 1'b0;
       end
     end
-    for (int l = 0; l < Planes; l++) plane_up[l] = 1'b0;
+    for (int l = 0; l < Planes; l++) begin
+      plane_up[l] = 1'b0;
+      for (int g = 0; g < FICS; g++) map_out[l][g] = '0;
+    end
+    for (int s = 0; s < FICS; s++)
+      for (int d = 0; d < FICS; d++) begin
+        card_reached[s][d] = 1'b0;
+        lost_since[s][d]   = -1;
+        unreach_sent[s][d] = 0;
+        taken_down[s][d]   = -1;
+        acked_at[s][d]     = -1;
+        renumbered[s][d]   = 1'b0;
+        early_cells[s][d]  = 0;
+        later_cells[s][d]  = 0;
+        pair_cells[s][d]   = 0;
+      end
     for (int r = 0; r < 5; r++) lost_cells[r] = 0;
     for (int r = 0; r < 3; r++) names_checked[r] = 0;
     for (int f = 0; f < FICS; f++) in_reset[f] = 1'b0;
@@ -1442,7 +1558,8 @@ module fl_tb_fabric #(
           link_rx_valid[f][l] <= 1'b0;
         end
 
-        link_tx_ready[f][l] <= rst_n && plane_up[l] && fl_tb_cfg::urand() < BeatShare;
+        link_tx_ready[f][l] <= rst_n && plane_up[l] &&
+                               fl_tb_cfg::urand() < (f == 0 && fl_tb_cfg::first_tx_share >= 0.0 ? fl_tb_cfg::first_tx_share : BeatShare);
         link_up[f][l]       <= rst_n && plane_up[l];
       end
     end

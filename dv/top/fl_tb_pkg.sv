@@ -79,6 +79,10 @@ package fl_tb_pkg;
     input int src_fic,
     input int dst_fic
   );
+  import "DPI-C" function void fl_model_stream_break(
+    input int src_fic,
+    input int dst_fic
+  );
   import "DPI-C" function void fl_model_flush();
   import "DPI-C" function int fl_model_outstanding();
   import "DPI-C" function void fl_model_set_adm(
@@ -303,6 +307,9 @@ package fl_tb_pkg;
     static int       reach_period  = 1024;
     static int       reach_card    = -1;
     static longint   reach_until   = -1;
+    static int       reach_stagger = 0;
+    // Share of beats the first FIC's links take, the fabric's own if negative
+    static real      first_tx_share = -1.0;
     static int       reset_fic     = -1;
     static int       slow_plane    = -1;
     static int       slow_delay    = 1500;
@@ -339,6 +346,10 @@ package fl_tb_pkg;
     static longint   words_in      [8];
     static longint   words_out     [8];
     static int       line_packets  [8];
+
+    // First packet offered by a FIC toward a FIC since its last data cell
+    // toward it, or -1
+    static longint   offer_wait    [8][8];
 
     // Line bytes per egress port (FIC, port), before and inside the window
     static longint   offered_early [8][8];

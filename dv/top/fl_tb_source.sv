@@ -98,6 +98,16 @@ module fl_tb_source #(
     return best;
   endfunction
 
+  // The removed card sends to the other cards only, and the first FIC sends
+  // it half of its packets, more than one link can carry
+  function automatic int removed_card_dst();
+    int removed = fl_tb_cfg::reach_card;
+    int pick;
+    if (FIC == 0 && FIC != removed && fl_tb_cfg::urand() < 0.5) return fl_tb_cfg::cards[removed];
+    do pick = $urandom_range(fl_tb_cfg::fics - 1, 0); while (FIC == removed && pick == removed);
+    return fl_tb_cfg::cards[pick];
+  endfunction
+
   task automatic start_packet();
     int card;
     int port;
@@ -115,6 +125,9 @@ module fl_tb_source #(
       int share = pick_share();
       card = fl_tb_cfg::cards[share/8];
       port = share % 8;
+    end else if (fl_tb_cfg::test == "removed_card") begin
+      card = removed_card_dst();
+      port = $urandom_range(7, 0);
     end else begin
       card = fl_tb_cfg::cards[$urandom_range(fl_tb_cfg::fics - 1, 0)];
       port = $urandom_range(7, 0);
@@ -141,6 +154,8 @@ module fl_tb_source #(
     number = fl_model_offer(FIC, card, port, cls, pkt_len, kind, fl_tb_cfg::now);
     if (fl_tb_cfg::test == "strict_wait" && FIC == fl_tb_strict::source) fl_tb_strict::offer(cls, number);
     adm = fl_model_adm_last();
+    if (kind == KindNormal && fl_tb_cfg::card_fic(card) >= 0 && fl_tb_cfg::offer_wait[FIC][fl_tb_cfg::card_fic(card)] < 0)
+      fl_tb_cfg::offer_wait[FIC][fl_tb_cfg::card_fic(card)] = fl_tb_cfg::now;
     if (adm >= 0 && (adm & 15) == AdmDrop)
       for (int r = 0; r < 3; r++) if (adm[4+r]) adm_drops[r]++;
     pkt_bytes = new[pkt_len];

@@ -725,6 +725,22 @@ module tb_fic #(
         fl_tb_cfg::cycles = 130000;
         parse_sizes("9216");
       end
+      // From at, the planes stop reaching the card of FIC reach_card one
+      // after another, reach_stagger cycles apart, and all reach it again at
+      // reach_until. FIC 0 sends the card half its packets and its links
+      // take 30 % of beats, so the queues of the last links to reach the
+      // card are full of its cells when their maps lose it.
+      "removed_card": begin
+        fl_tb_cfg::reach_card = 1;
+        fl_tb_cfg::reach_period = 128;
+        fl_tb_cfg::reach_stagger = 16;
+        fl_tb_cfg::first_tx_share = 0.3;
+        fl_tb_cfg::at = 25000;
+        fl_tb_cfg::reach_until = 40000;
+        fl_tb_cfg::load = 0.8;
+        fl_tb_cfg::cycles = 52000;
+        parse_sizes("64:1500");
+      end
       "bringup": begin
         fl_tb_cfg::bringup_check = 1;
         fl_tb_cfg::load = 0.2;
@@ -779,6 +795,9 @@ module tb_fic #(
     if ($value$plusargs("lifetime=%d", value)) fl_tb_cfg::lifetime = value;
     if ($value$plusargs("reach_card=%d", value)) fl_tb_cfg::reach_card = value;
     if ($value$plusargs("reach_until=%d", big)) fl_tb_cfg::reach_until = big;
+    if ($value$plusargs("reach_period=%d", value)) fl_tb_cfg::reach_period = value;
+    if ($value$plusargs("reach_stagger=%d", value)) fl_tb_cfg::reach_stagger = value;
+    if ($value$plusargs("first_tx_share=%f", number)) fl_tb_cfg::first_tx_share = number;
     if ($value$plusargs("reset_fic=%d", value)) fl_tb_cfg::reset_fic = value;
     if ($value$plusargs("slow_plane=%d", value)) fl_tb_cfg::slow_plane = value;
     if ($value$plusargs("slow_delay=%d", value)) fl_tb_cfg::slow_delay = value;
@@ -825,7 +844,8 @@ module tb_fic #(
     logic [31:0] value;
     real         window = real'(fl_tb_cfg::window_end - fl_tb_cfg::window_start);
     real         rate_bits = real'(fl_tb_cfg::port_rate) / 65536.0 * 8.0;
-    bit          exact = fl_tb_cfg::reset_fic < 0 && fl_tb_cfg::test != "late_grant_down";
+    bit          exact = fl_tb_cfg::reset_fic < 0 && fl_tb_cfg::test != "late_grant_down" &&
+                         fl_tb_cfg::test != "removed_card";
     bit          holes_exact = exact && fl_tb_cfg::test != "link_down" && fl_tb_cfg::test != "reach" &&
                                fl_tb_cfg::mem_rd_err == 0.0 && fl_tb_cfg::mem_wr_err == 0.0;
 
@@ -1278,6 +1298,7 @@ module tb_fic #(
       fl_tb_cfg::words_in[f]     = 0;
       fl_tb_cfg::words_out[f]    = 0;
       fl_tb_cfg::line_packets[f] = 0;
+      for (int g = 0; g < FICS; g++) fl_tb_cfg::offer_wait[f][g] = -1;
       for (int c = 0; c < 8; c++) begin
         fl_tb_cfg::class_out[f][c] = 0;
         adm_seen[f][c]             = 0;
@@ -1316,7 +1337,8 @@ module tb_fic #(
     end
     if (fl_tb_cfg::test == "reach" && fl_tb_cfg::reach_card < fl_tb_cfg::fics) fl_tb_cfg::reach_card = fl_tb_cfg::cards[fl_tb_cfg::reach_card];
     fl_tb_removal::start();
-    fl_tb_removal::enabled = fl_tb_cfg::reset_fic < 0;
+    // Removal is not timed while a card is cut off with holes open toward it
+    fl_tb_removal::enabled = fl_tb_cfg::reset_fic < 0 && fl_tb_cfg::test != "removed_card";
     fl_tb_removal::trace = $test$plusargs("trace_removal");
     fl_model_set_limit(0, SetPages, 0, FL_CFG.ext_pages, 0);
     fl_model_init(fl_tb_cfg::fics, 8000);
@@ -1370,6 +1392,9 @@ module tb_fic #(
     if (fl_tb_cfg::test == "late_grant_restart" || fl_tb_cfg::test == "late_grant_reset") late_grant_reset();
     if (fl_tb_cfg::test == "peer_restart") fork
       peer_restarts();
+    join_none
+    if (fl_tb_cfg::test == "removed_card") fork
+      removed_card();
     join_none
 
     // traffic
@@ -1426,6 +1451,7 @@ module tb_fic #(
     if (fl_tb_cfg::test == "peer_restart") check_restarts();
     if (fl_tb_cfg::test == "wrap_hole") check_wrap();
     if (fl_tb_cfg::test == "strict_wait") check_strict();
+    if (fl_tb_cfg::test == "removed_card") check_removed();
     if (fl_model_errors() > 0) fl_tb_cfg::fail($sformatf("scoreboard: %s", fl_model_first_error()));
     fl_tb_cover::report();
     $display("Scoreboard: %0d packets delivered, %0d removed (%0d more ambiguous), %0d pending at the end",
@@ -1507,7 +1533,9 @@ module tb_fic #(
       end
       apb_read(f, RegUnreachDrop, value);
       $display("  FIC %0d %10d  UNREACH_DROP %0d", f, missing, value);
-      if (complete ? missing != value : missing > value)
+      // A card taken down restarts its numbers, so no plane shows the last
+      // numbers it gave before that
+      if (complete && fl_tb_cfg::test != "removed_card" ? missing != value : missing > value)
         fl_tb_cfg::fail($sformatf("FIC %0d gave %0d sequence numbers to cells no plane took, UNREACH_DROP %0d", f,
                                   missing, value));
     end
@@ -2049,6 +2077,154 @@ module tb_fic #(
       fl_tb_cfg::fail($sformatf("FIC 0 acknowledged %0d restarts of card 1 with a clear", u_fabric.ack_sessions[0][1]));
     if (u_fabric.firsts_of[0][1] < Restarts || u_fabric.first_cells[0][1] < Restarts)
       fl_tb_cfg::fail("too few first statuses or first cells of FIC 0's sessions toward card 1 were checked");
+  endtask
+
+  // ==========================================================================
+  // A card that no plane reaches under traffic
+  // ==========================================================================
+
+  longint removed_lost_at[FICS];
+  longint removed_down_at[FICS];
+  int     removed_last = -1;
+  bit     gap_on = 1'b0;
+  bit     gap_told[FICS][FICS];
+
+  // The planes drop the card from their maps one after another in an order
+  // the seed picks, each sending its new map at its next cell boundary. Each
+  // other FIC must take the card down a lifetime after the last of those
+  // maps reached it, and each session toward and from the card starts again
+  // once every plane reaches it.
+  task automatic removed_card();
+    int          gone = fl_tb_cfg::reach_card;
+    int          card;
+    int          pending;
+    int          order[Links];
+    longint      changed;
+    logic [31:0] earlier[FICS];
+    logic [31:0] value;
+
+    if (fl_tb_cfg::fics != 3 || gone < 1 || gone > 2) begin
+      fl_tb_cfg::fail("removed_card runs with three FICs and +reach_card=1 or 2");
+      return;
+    end
+    card = fl_tb_cfg::cards[gone];
+    for (int f = 0; f < FICS; f++) begin
+      removed_lost_at[f] = -1;
+      removed_down_at[f] = -1;
+      for (int g = 0; g < FICS; g++) gap_told[f][g] = 1'b0;
+    end
+    for (int l = 0; l < Links; l++) order[l] = l;
+    order.shuffle();
+    removed_last = order[Links-1];
+    gap_on = 1'b1;
+
+    while (fl_tb_cfg::now < fl_tb_cfg::at) @(negedge clk);
+    for (int f = 0; f < fl_tb_cfg::fics; f++) if (f != gone) apb_read(f, RegPeerDown, earlier[f]);
+    if (u_fabric.data_in_flight() > 0) u_fabric.cov_reach_change++;
+    for (int k = 0; k < Links; k++) begin
+      while (fl_tb_cfg::now < fl_tb_cfg::at + k * fl_tb_cfg::reach_stagger) @(negedge clk);
+      u_fabric.reach_map[order[k]][card] = 1'b0;
+      for (int f = 0; f < fl_tb_cfg::fics; f++) u_fabric.last_reach[order[k]][f] = fl_tb_cfg::now - fl_tb_cfg::reach_period;
+      $display("[%0d] fabric: plane %0d stops reaching card %0d", fl_tb_cfg::now, order[k], card);
+    end
+    changed = fl_tb_cfg::now;
+
+    // the first map of the last plane without the card, toward each FIC
+    pending = fl_tb_cfg::fics - 1;
+    while (pending > 0 && fl_tb_cfg::now < changed + 4 * fl_tb_cfg::reach_period) begin
+      @(negedge clk);
+      for (int f = 0; f < fl_tb_cfg::fics; f++)
+        if (f != gone && removed_lost_at[f] < 0 && u_fabric.last_reach[removed_last][f] >= changed) begin
+          removed_lost_at[f] = u_fabric.last_reach[removed_last][f];
+          pending--;
+        end
+    end
+
+    pending = fl_tb_cfg::fics - 1;
+    while (pending > 0 && fl_tb_cfg::now < changed + 3 * lifetime_cycles()) begin
+      for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+        if (f == gone || removed_down_at[f] >= 0) continue;
+        apb_read(f, RegPeerDown, value);
+        if (value == earlier[f]) continue;
+        removed_down_at[f] = fl_tb_cfg::now;
+        u_fabric.peer_taken_down(f, gone);
+        pending--;
+        $display("[%0d] FIC %0d took card %0d down, its last map with the card was replaced at %0d", fl_tb_cfg::now, f,
+                 card, removed_lost_at[f]);
+      end
+      repeat (8) @(negedge clk);
+    end
+    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+      if (f == gone) continue;
+      if (removed_down_at[f] < 0) fl_tb_cfg::fail($sformatf("FIC %0d never took card %0d down", f, card));
+      else if (removed_lost_at[f] < 0 || removed_down_at[f] < removed_lost_at[f] + lifetime_cycles() ||
+               removed_down_at[f] > removed_lost_at[f] + lifetime_cycles() + DownSlack)
+        fl_tb_cfg::fail($sformatf("FIC %0d took card %0d down by %0d, its last map with the card was replaced at %0d",
+                                  f, card, removed_down_at[f], removed_lost_at[f]));
+    end
+
+    // Old sessions end here. Cells toward the card that its FIC discarded
+    // as unreachable leave holes in their flows' streams.
+    while (fl_tb_cfg::now < fl_tb_cfg::reach_until) @(negedge clk);
+    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+      if (f == gone) continue;
+      fl_model_session_restart(f, gone);
+      u_fabric.voq_restart(f, gone, 1'b1);
+      fl_model_stream_break(f, gone);
+      u_fabric.numbers_restart(f, gone);
+      fl_model_session_restart(gone, f);
+      u_fabric.numbers_end(gone, f);
+    end
+    for (int l = 0; l < Links; l++) u_fabric.reach_map[l][card] = 1'b1;
+    $display("[%0d] fabric: every plane reaches card %0d again", fl_tb_cfg::now, card);
+  endtask
+
+  // A packet offered toward a card must be followed by a data cell toward
+  // it within two lifetimes: a cell decided at its source waits at most one
+  // lifetime for its read and a link (protocol, expiry), and its status and
+  // grant take less than another. Pairs with the removed card are left out.
+  always @(posedge clk)
+    if (gap_on)
+      for (int s = 0; s < fl_tb_cfg::fics; s++)
+        for (int d = 0; d < fl_tb_cfg::fics; d++) begin
+          longint since;
+          since = fl_tb_cfg::offer_wait[s][d];
+          if (s == fl_tb_cfg::reach_card || d == fl_tb_cfg::reach_card || gap_told[s][d]) continue;
+          if (since < 0 || u_fabric.pair_cells[s][d] == 0 || fl_tb_cfg::now - since <= 2 * lifetime_cycles()) continue;
+          gap_told[s][d] = 1'b1;
+          fl_tb_cfg::fail($sformatf("FIC %0d sent no data cell toward FIC %0d in the %0d cycles after a packet offered at %0d",
+                                    s, d, 2 * lifetime_cycles(), since));
+        end
+
+  task automatic check_removed();
+    logic [31:0] value;
+    int          gone = fl_tb_cfg::reach_card;
+    $display("Card %0d removed from cycle %0d, plane %0d last, every plane back at %0d:", fl_tb_cfg::cards[gone],
+             fl_tb_cfg::at, removed_last, fl_tb_cfg::reach_until);
+    for (int f = 0; f < fl_tb_cfg::fics; f++) begin
+      if (f == gone) continue;
+      apb_read(f, RegUnreachDrop, value);
+      $display("  FIC %0d  map lost at %0d, down at %0d, acknowledged at %0d  UNREACH_DROP %0d, %0d numbers toward it no plane took, %0d cells after the acknowledgement",
+               f, removed_lost_at[f], removed_down_at[f], u_fabric.acked_at[f][gone], value,
+               u_fabric.numbers_missing[f][gone], u_fabric.later_cells[f][gone]);
+      if (u_fabric.acked_at[f][gone] < 0)
+        fl_tb_cfg::fail($sformatf("card %0d never acknowledged FIC %0d after it came back", fl_tb_cfg::cards[gone], f));
+      else if (u_fabric.later_cells[f][gone] == 0)
+        fl_tb_cfg::fail($sformatf("FIC %0d sent no data cell toward card %0d after its acknowledgement", f,
+                                  fl_tb_cfg::cards[gone]));
+    end
+
+    // FIC 0's cells toward the card fill the last links, so some of them
+    // find no link when their maps lose the card. Every number toward the
+    // other cards reached a plane.
+    apb_read(0, RegUnreachDrop, value);
+    if (value == 0)
+      fl_tb_cfg::fail($sformatf("FIC 0 discarded no cell toward card %0d as unreachable", fl_tb_cfg::cards[gone]));
+    for (int f = 0; f < fl_tb_cfg::fics; f++)
+      for (int g = 0; g < fl_tb_cfg::fics; g++)
+        if (f != gone && g != gone && u_fabric.numbers_missing[f][g] != 0)
+          fl_tb_cfg::fail($sformatf("FIC %0d gave %0d numbers toward FIC %0d, which every plane reaches, to cells no plane took",
+                                    f, u_fabric.numbers_missing[f][g], g));
   endtask
 
   // ==========================================================================
