@@ -43,6 +43,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_csr/fl_csr.sv" -match "*_stat'*"
 // low bits of the card number
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_credit/fl_credit_peer.sv" -match "*'card_id'[6:4]*"
 
+// The spare words of a reassembly step go to the token bucket, not to the
+// flow record
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_credit/fl_credit_issue.sv" -match "*'open_q'[4:0]*"
+
 // The reduced build has 16 cards, so the dequeue flags read only the low bits
 // of the reachability vector
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fl_deq/fl_deq_flags.sv" -match "*'dst_reachable'[127:16]*"

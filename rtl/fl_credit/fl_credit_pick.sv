@@ -41,6 +41,11 @@ module fl_credit_pick #(
     input logic                                  flow_commit_active,
     input logic           [fl_pkg::NumPorts-1:0] flow_release_port,
 
+    // spare words of a cell taken by reassembly
+    input logic              refund_valid,
+    input fl_pkg::port_t     refund_port,
+    input fl_pkg::word_idx_t refund_words,
+
     // coverage rows toward the refresh sweep
     input  logic [SrcW-1:0] row_src,
     output logic [    63:0] row_sweep,
@@ -504,6 +509,10 @@ module fl_credit_pick #(
   logic [ Ports-1:0][ProductW-1:0] margin_part_q;
   logic [ Ports-1:0][ProductW-1:0] margin_sum_q;
   logic [ Ports-1:0][   FillW-1:0] fill_q;
+  logic [ Ports-1:0][   FillW-1:0] gain_q;
+  logic                            refund_q;
+  logic [ PortW-1:0]               refund_port_q;
+  logic [ FillW-1:0]               refund_tokens_q;
   logic [ Ports-1:0][  TokenW-1:0] tokens_q;
   logic [ Ports-1:0]               tokens_ready;
   logic [TokenW-1:0]               charge_q;
@@ -550,11 +559,31 @@ module fl_credit_pick #(
     end
   end
 
+  // A cell costs the bytes of its records. Grants pay whole cells ahead, and
+  // the spare words come back once reassembly takes the cell. The refund
+  // joins the gain a cycle early to keep the bucket's adder at three operands.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refund_q        <= 1'b0;
+      refund_port_q   <= '0;
+      refund_tokens_q <= '0;
+      gain_q          <= '0;
+    end else begin
+      refund_q        <= refund_valid && refund_words != '0;
+      refund_port_q   <= refund_port;
+      refund_tokens_q <= FillW'(refund_words) << (3 + FracBits);
+      for (int p = 0; p < Ports; p++) begin
+        gain_q[p] <= (refund_q && refund_port_q == PortW'(p)) ? fill_q[p] + refund_tokens_q
+                                                               : fill_q[p];
+      end
+    end
+  end
+
   logic [Ports-1:0][TokenW:0] tokens_next;
 
   always_comb begin
     for (int p = 0; p < Ports; p++) begin
-      tokens_next[p] = {1'b0, tokens_q[p]} + (TokenW + 1)'(fill_q[p]);
+      tokens_next[p] = {1'b0, tokens_q[p]} + (TokenW + 1)'(gain_q[p]);
       if (commit_valid && commit_port == PortW'(p)) begin
         tokens_next[p] = tokens_next[p] - (TokenW + 1)'(charge_q);
       end
@@ -774,6 +803,11 @@ module fl_credit_pick #(
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid |-> commit_cells != '0 && commit_cells <= GrantW'(GrantCells))
   else $error("grant size out of range");
+
+  a_refund_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refund_valid |-> refund_words <= word_idx_t'(PayloadWords))
+  else $error("refund of more words than a cell holds");
 
   a_commit_tokens :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -135,6 +135,7 @@ module fl_reseq_flow #(
   logic         [                 10:0] o1_was_rem_q;
   logic         [                 10:0] o1_is_rem_q;
   count_t                               o1_received_q;
+  word_idx_t                            o1_spare_q;
   logic         [                  5:0] o1_was_cells;
   logic         [                  5:0] o1_is_cells;
 
@@ -638,6 +639,10 @@ module fl_reseq_flow #(
       o1_was_rem_q  <= old_state.rem;
       o1_is_rem_q   <= new_state.rem;
       o1_received_q <= (f1_q.kind != OP_FREE && new_valid) ? new_state.received : '0;
+      o1_spare_q    <= '0;
+      if (f1_q.kind == OP_CELL && f1_q.meta.fill < word_idx_t'(PayloadWords)) begin
+        o1_spare_q <= word_idx_t'(PayloadWords) - f1_q.meta.fill;
+      end
     end
     if (o1_valid_q) begin
       open.src       <= card_t'(o1_flow_q >> (PortW + ClassW));
@@ -646,6 +651,7 @@ module fl_reseq_flow #(
       open.open      <= o1_is_open_q;
       open.remaining <= o1_is_cells;
       open.received  <= o1_received_q;
+      open.spare     <= o1_spare_q;
     end
   end
 

@@ -405,7 +405,8 @@ package fl_pkg;
   } fl_retire_t;
 
   // received: cumulative cells of the flow retired by reassembly, received
-  // or lost, modulo 2^18
+  // or lost, modulo 2^18. spare: words of the retired data cell that carry
+  // no record (30 - fill), zero on reports of no received cell.
   typedef struct packed {
     card_t      src;
     port_t      port;
@@ -413,6 +414,7 @@ package fl_pkg;
     logic       open;
     logic [5:0] remaining;
     count_t     received;
+    word_idx_t  spare;
   } fl_open_t;
 
   typedef struct packed {

@@ -41,6 +41,7 @@ module tb_fl_credit;
   int                             dup_ppm;
   int                             ready_pct;
   int                             drain_millionths;
+  int                             cell_words;
 
   // ===========================================================================
   // DUT
@@ -269,6 +270,7 @@ module tb_fl_credit;
     ev.open = 1'b0;
     ev.remaining = '0;
     ev.received = count_t'(flow_received[s][f]);
+    ev.spare = word_idx_t'(30 - cell_words);
     if (index == 0 && size == 1) begin
       port_complete[p]++;
     end else if (index == 0) begin
@@ -315,6 +317,7 @@ module tb_fl_credit;
       ev.open = 1'b0;
       ev.remaining = '0;
       ev.received = count_t'(flow_received[s][f]);
+      ev.spare = '0;
       open_queue.push_back(ev);
     end
   endtask
@@ -1047,6 +1050,35 @@ module tb_fl_credit;
     if (port_drained[2] < capacity * 99 / 100) fail("port drained below 99 % of its rate");
   endtask
 
+  // Seven sources backlogged on four classes of port 2, every cell carrying
+  // 17 of its 30 words, and the port draining freely below its backlog
+  // target. A cell costs the bytes it carries, so the record bytes granted
+  // must reach the bucket's gain of PORT_RATE x (1 + CREDIT_MARGIN / 64).
+  task automatic test_part_fill();
+    int  window;
+    real gain;
+    real bytes;
+    for (int s = 0; s < 7; s++) present[s] = 1;
+    cell_words = 17;
+    bring_up();
+    for (int s = 0; s < 7; s++) begin
+      for (int c = 0; c < 4; c++) begin
+        voq_endless[s][flow_index(2, c)] = 1;
+        enqueue(s, flow_index(2, c), 32);
+      end
+    end
+    run_cycles(4000);
+    port_cells[2] = 0;
+    window = 40000;
+    run_cycles(window);
+    bytes = real'(port_cells[2]) * cell_words * 8;
+    gain = (real'(regs.port_rate[2]) / 65536.0) * (1.0 + real'(regs.credit_margin) / 64.0) * window;
+    $display("port 2: %0d cells of %0d words granted, %.0f record bytes against a gain of %.0f",
+             port_cells[2], cell_words, bytes, gain);
+    if (bytes < 0.97 * gain) fail("record bytes granted below the bucket's gain");
+    if (bytes > gain + 2.0 * GrantCells * CellPayload) fail("record bytes granted above the bucket's gain");
+  endtask
+
   // Strict priority for classes 7 and 6, deficit round robin below
   task automatic test_priority();
     int quantum[6] = '{8, 16, 24, 8, 32, 8};
@@ -1653,6 +1685,7 @@ module tb_fl_credit;
     dup_ppm             = 0;
     ready_pct           = 80;
     drain_millionths = 1000000;
+    cell_words          = 30;
     for (int s = 0; s < Sources; s++) begin
       ack_cells[s] = 0;
       request_cells[s] = 0;
@@ -1685,6 +1718,7 @@ module tb_fl_credit;
     case (test_name)
       "fair":     test_fair();
       "backlog":  test_backlog();
+      "part_fill": test_part_fill();
       "priority": test_priority();
       "jumbo":    test_jumbo();
       "mixed":    test_mixed();

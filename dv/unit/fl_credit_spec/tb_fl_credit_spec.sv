@@ -802,18 +802,23 @@ module tb_fl_credit_spec;
       ev.open      = f.open_now;
       ev.remaining = 6'(f.remaining);
       ev.received  = count_t'(f.received);
+      ev.spare     = '0;
       post_open(ev);
     end
   endfunction
 
-  // One open event a cycle leaves; a newer step of a flow replaces one
-  // still waiting, as it carries the newer counts
+  // One open event a cycle leaves; a newer step of a flow replaces the
+  // newest one still waiting, as it carries the newer counts, unless that
+  // one returns spare words of its cell
   function automatic void post_open(fl_open_t ev);
     int key = key_of(int'(ev.src), int'(ev.port), int'(ev.cls));
-    foreach (open_queue[i])
+    for (int i = open_queue.size() - 1; i >= 0; i--)
       if (key_of(int'(open_queue[i].src), int'(open_queue[i].port), int'(open_queue[i].cls)) == key) begin
-        open_queue[i] = ev;
-        return;
+        if (open_queue[i].spare == '0) begin
+          open_queue[i] = ev;
+          return;
+        end
+        break;
       end
     open_queue.push_back(ev);
   endfunction

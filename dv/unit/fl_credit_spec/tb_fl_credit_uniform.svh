@@ -305,6 +305,7 @@
       ev.port     = f.port;
       ev.cls      = f.cls;
       ev.received = count_t'(f.received);
+      ev.spare    = '0;
       for (int r = 0; r < c.ends; r++) begin
         ev.open      = (r == c.ends - 1) && c.cont;
         ev.remaining = ev.open ? 6'd1 : 6'd0;
