@@ -2103,8 +2103,12 @@ jumbo packets.
 The token bucket of a port gains ``PORT_RATE + PORT_RATE * CREDIT_MARGIN /
 64`` each cycle while the port is below its backlog target, and ``PORT_RATE -
 PORT_RATE * CREDIT_MARGIN / 64`` otherwise (section 12.9). It is capped at
-two full grants (3,840 bytes) and charged 240 bytes a granted cell. A port
-may pick when it holds one full grant of tokens. Classes 7 and 6 are served strictly first. Classes 0 to 5 share by
+two full grants (3,840 bytes) and charged 240 bytes a granted cell. Every
+reassembly step of a received data cell carries the cell's spare words
+(``fl_open_t.spare``, 30 less its ``fill``), and the bucket of the step's
+port gets back 8 bytes a word. The refund is registered and added to the
+port's gain a cycle ahead of the bucket, so the bucket's adder keeps its
+three operands. A port may pick when it holds one full grant of tokens. Classes 7 and 6 are served strictly first. Classes 0 to 5 share by
 deficit round robin in cells: a class newly visited adds ``CLASS_QUANTUM``
 to its deficit, each grant subtracts its cells, the class is left when its
 deficit is not positive, and a class passed over with no request loses a

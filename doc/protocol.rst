@@ -226,19 +226,19 @@ Rate and framing
    The token bucket of a port gains ``PORT_RATE x (1 + CREDIT_MARGIN / 64)``
    bytes a cycle while the port's egress pages plus its coverage are below
    its backlog target, and ``PORT_RATE x (1 - CREDIT_MARGIN / 64)`` while
-   they are at or above it. It pays 240 bytes a granted cell. ``PORT_RATE``
-   counts the line's bytes, including the 20 bytes of preamble and gap of
-   each packet. A record costs at most its packet plus 15 bytes (the 8-byte
-   delimiter and up to 7 bytes to the next word boundary), so framing costs
-   less than the line's own overhead (a 64-byte packet is a 72-byte record
-   and 84 line bytes). Padding costs at most one page in 32 (3.2 %).
-   ``CREDIT_MARGIN`` resets to 4 (6.25 %), which covers the padding twice.
-   With a margin of 0 the bucket gains ``PORT_RATE`` either way. A grant
-   that reaches a VOQ's partial tail page has it sealed (section 5.3), and
-   the sealed page is sent part full at the cost of a whole cell. The margin
-   does not cover this, so a port reaches its rate only while its sources'
-   cells carry on average about 94 % of a cell's 240 bytes at the reset
-   ``CREDIT_MARGIN``.
+   they are at or above it. It pays 240 bytes a granted cell. When
+   reassembly takes a data cell as received, the bucket of the cell's port
+   gets back ``(30 - fill) x 8`` bytes for the payload words the cell does
+   not use (``fill`` from its header), up to the bucket's cap. A received
+   cell therefore costs the bytes of its records, whether its page was
+   full, padded or sealed (section 5.3), and a lost cell costs 240 bytes.
+   ``PORT_RATE`` counts the line's bytes, including the 20 bytes of
+   preamble and gap of each packet. A record costs at most its packet plus
+   15 bytes (the 8-byte delimiter and up to 7 bytes to the next word
+   boundary), so framing costs less than the line's own overhead (a 64-byte
+   packet is a 72-byte record and 84 line bytes), and a port reaches its
+   rate at any cell fill. ``CREDIT_MARGIN`` resets to 4 (6.25 %). With a
+   margin of 0 the bucket gains ``PORT_RATE`` either way.
 
 Backlog target
    The backlog target of a port is ``24 x (A + 3)`` pages, where ``A`` is
