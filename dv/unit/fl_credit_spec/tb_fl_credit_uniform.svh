@@ -45,6 +45,7 @@
     int     ends;
     bit     cont;
     int     rest;
+    int     words;
   endclass
 
   class CtrlCell;
@@ -242,6 +243,7 @@
     c.cont = v.page_cont.pop_front();
     c.rest = v.page_rest.pop_front();
     words  = v.page_words.pop_front();
+    c.words = words;
     in_flight.push_back(c);
     f.sent++;
     cells_sent++;
@@ -366,6 +368,7 @@
       ev.received  = count_t'(f.received);
       ev.open      = f.open_now;
       ev.remaining = 6'(f.remaining);
+      ev.spare     = word_idx_t'(PageWords - c.words);
       post_open(ev);
     end
   endfunction
