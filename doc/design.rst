@@ -1859,7 +1859,11 @@ packet that starts in the held page needs none for its first page. The
 transmit side therefore keeps one 64-byte packet a cycle only while these
 reads average at most one a packet. This holds when a port's consecutive
 packets mostly share pages, as they do when a flow has several packets
-queued.
+queued. It does not hold when a visit often starts with a packet that runs
+from a page its port does not hold into a second page. With every line free,
+32 flows a port and turns that end inside a record (``+test=rate
++line_free +split_turns``, seed 11), 64-byte packets leave at 0.982 a cycle,
+below the 0.992 a cycle of eight lines at the reset ``PORT_RATE``.
 
 12 Credit scheduler (fl_credit)
 ===============================

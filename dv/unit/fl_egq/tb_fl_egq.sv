@@ -51,6 +51,7 @@ module tb_fl_egq;
 
   string               test_name;
   bit                  rate_mode;
+  bit                  line_free;
   bit                  in_window;
   real                 rate_bytes;
   real                 bucket             [  NumPorts];
@@ -230,7 +231,7 @@ module tb_fl_egq;
           if (in_window && occ.port_pages[p] == '0) begin
             window_dry[p]++;
           end
-          tx_port_ready[p] <= bucket[p] >= 0.0;
+          tx_port_ready[p] <= line_free ? (in_window || rate_stop) : bucket[p] >= 0.0;
         end
       end
     end
@@ -402,7 +403,27 @@ module tb_fl_egq;
     e.page       = page;
     e.refs       = EgqRefsW'(refs);
     e.count      = 3'(count);
-    send_step(e);
+    if (step_behind) begin
+      step_queue.push_back(e);
+    end else begin
+      send_step(e);
+    end
+  endtask
+
+  // Steps sent from a queue trail their writes, so a cell can go in every
+  // cycle
+  bit         step_behind;
+  fl_egq_ev_t step_queue  [$];
+
+  task automatic send_queued_steps();
+    forever begin
+      if (step_queue.size() == 0) begin
+        @(cb);
+      end else begin
+        send_step(step_queue[0]);
+        void'(step_queue.pop_front());
+      end
+    end
   endtask
 
   // Packets to flows; a few are marked for removal at the egress
@@ -577,6 +598,8 @@ module tb_fl_egq;
   int  rate_min_len;
   int  rate_max_len;
   int  rate_backlog;
+  int  turn_cells;
+  bit  split_turns;
   bit  rate_stop;
   int  flow_turn     [NumPorts];
 
@@ -599,16 +622,25 @@ module tb_fl_egq;
         words += t.flows[id].pending[k].record_words();
       end
     end
-    while (words < 2 * PayloadWords) begin
+    while (words < turn_cells * PayloadWords) begin
       packet_c p;
       p = t.add_packet(src, port, cls, $urandom_range(rate_min_len, rate_max_len), 0);
       board.add(p);
       words += p.record_words();
     end
-    do begin
-      c = t.emit(src, port, cls);
-      cell_step(t, c);
-    end while (t.flows[id].word_in_record != 0);
+    // A flow's turn may also end inside a record, as a grant does on the
+    // card, so the next visit starts in a page its port no longer holds
+    if (split_turns) begin
+      repeat (turn_cells) begin
+        c = t.emit(src, port, cls);
+        cell_step(t, c);
+      end
+    end else begin
+      do begin
+        c = t.emit(src, port, cls);
+        cell_step(t, c);
+      end while (t.flows[id].word_in_record != 0);
+    end
   endtask
 
   // The port with the fewest pages below the backlog target gets the next
@@ -642,18 +674,29 @@ module tb_fl_egq;
     real      bucket_end  [NumPorts];
     real      worst;
     int       low_ports;
+    int       seal_percent;
+    int       starts_before;
+    int       starts_in_window;
+    bit       line_free_run;
     rate_sources = 4;
     rate_classes = 8;
     rate_min_len = 64;
     rate_max_len = 9216;
     rate_backlog = 256;
+    turn_cells   = 2;
     warmup       = 20000;
     window       = 60000;
     void'($value$plusargs("sources=%d", rate_sources));
     void'($value$plusargs("classes=%d", rate_classes));
     void'($value$plusargs("backlog=%d", rate_backlog));
+    void'($value$plusargs("turn_cells=%d", turn_cells));
+    split_turns = $test$plusargs("split_turns");
     void'($value$plusargs("warmup=%d", warmup));
     void'($value$plusargs("cycles=%d", window));
+    seal_percent = 0;
+    void'($value$plusargs("seal=%d", seal_percent));
+    line_free     = $test$plusargs("line_free");
+    line_free_run = line_free;
     if ($value$plusargs("sizes=%s", sizes)) begin
       rate_min_len = sizes.atoi();
       rate_max_len = rate_min_len;
@@ -665,7 +708,7 @@ module tb_fl_egq;
     end
     foreach (flow_turn[p]) flow_turn[p] = 0;
     t = new(rate_sources);
-    t.seal_percent = 0;
+    t.seal_percent = seal_percent;
     rate_bytes = real'(regs.port_rate[0]) / 65536.0;
     for (int p = 0; p < NumPorts; p++) begin
       bucket[p]         = 0.0;
@@ -676,21 +719,34 @@ module tb_fl_egq;
     in_window = 1'b0;
     rate_stop = 1'b0;
     rate_mode = 1'b1;
-    $display("rate test: %0d sources x %0d classes a port, %0d to %0d bytes, backlog %0d pages",
-             rate_sources, rate_classes, rate_min_len, rate_max_len, rate_backlog);
+    $display("rate test: %0d sources x %0d classes a port, %0d to %0d bytes, backlog %0d pages, seal %0d %%%s",
+             rate_sources, rate_classes, rate_min_len, rate_max_len, rate_backlog, seal_percent,
+             line_free ? ", line free" : "");
 
+    step_behind = 1'b1;
+    fork
+      send_queued_steps();
+    join_none
     fork
       rate_feed(t);
       begin
         repeat (warmup) @(cb);
-        bucket_start = bucket;
-        in_window    = 1'b1;
+        bucket_start  = bucket;
+        starts_before = packets_out;
+        in_window     = 1'b1;
         repeat (window) @(cb);
-        in_window  = 1'b0;
-        bucket_end = bucket;
-        rate_stop  = 1'b1;
+        in_window        = 1'b0;
+        bucket_end       = bucket;
+        starts_in_window = packets_out - starts_before;
+        rate_stop        = 1'b1;
       end
     join
+
+    while (step_queue.size() != 0) begin
+      @(cb);
+    end
+    disable send_queued_steps;
+    step_behind = 1'b0;
 
     // packets still waiting for a cell go in after the window
     foreach (t.flows[id]) begin
@@ -712,18 +768,41 @@ module tb_fl_egq;
       real share;
       raw   = window_sent[p] / (rate_bytes * real'(window));
       share = (window_sent[p] + bucket_end[p] - bucket_start[p]) / (rate_bytes * real'(window));
+      if (line_free) begin
+        share = raw;
+      end
       $display("port %0d: %0.2f %% of its rate (%0.2f %% by bytes sent alone), %0.0f bytes lost at the cap, %0d cycles with no page",
                p, 100.0 * share, 100.0 * raw, window_clipped[p], window_dry[p]);
       if (share < worst) begin
         worst = share;
       end
-      if (share < 0.99) begin
+      if (share < (line_free ? 1.0 : 0.99)) begin
         low_ports++;
       end
     end
+    $display("%0d packet starts in %0d cycles, %0.4f a cycle", starts_in_window, window,
+             real'(starts_in_window) / real'(window));
     wait_drained("rate", 400000);
     rate_mode = 1'b0;
-    if (low_ports != 0) begin
+    line_free = 1'b0;
+
+    // With every line free, each port must leave at its line rate at least
+    // while it keeps a backlog
+    if (line_free_run) begin
+      int dry_ports;
+      dry_ports = 0;
+      foreach (window_dry[p]) begin
+        if (window_dry[p] != 0) dry_ports++;
+      end
+      if (dry_ports != 0) begin
+        fail($sformatf("%0d ports ran out of pages, so the window does not measure the egress",
+                       dry_ports));
+      end
+      if (low_ports != 0) begin
+        fail($sformatf("%0d ports below their line rate with every line free, lowest %0.2f %%",
+                       low_ports, 100.0 * worst));
+      end
+    end else if (low_ports != 0) begin
       fail($sformatf("%0d ports below 99 %% of their rate, lowest %0.2f %%", low_ports,
                      100.0 * worst));
     end
