@@ -759,6 +759,54 @@ the design or in the benches, beyond the review findings above.
        ``strict_wait`` seeds 41 and 42; ``make model``
        (``strict_give_way``, ``strict_shut_out``, ``needless_strict``)
      - Passed
+   * - V31
+     - A data cell waiting in the transmit place stage kept the reach bits it
+       entered with. When every plane dropped a card while the cell's only
+       link was full and that link's head had to be placed again, neither
+       could move, so no data cell left for any card until the card was
+       reachable again, and the held cells then left with numbers of the
+       cleared session. The severity is serious.
+     - A waiting cell reads its card's reach bits and up state every cycle
+       and is discarded once no link reaches the card. While the skid of
+       returned heads holds a cell, only the full link that the waiting
+       cell can use gives back its head. A link starts no data cell for a
+       card that is not up, and such a cell is discarded when placed
+       again.
+     - fl_spray unit seed 4 (``removed_card``); top-level ``removed_card``
+       seeds 4 and 12 (three FICs), which failed before
+     - Passed, one case left in the known issues
+   * - V32
+     - The status intake merged every status into the counts it keeps per
+       flow, so a status that was a protocol error stayed in them, every
+       later status of the flow merged with it was dropped as an error, and
+       the flow was never granted again in its session. The severity is
+       serious.
+     - A status that the flow record drops as a protocol error hands the
+       record's own counts back to the intake, which writes them over its
+       kept counts in order with the flow's other statuses.
+     - fl_credit seeds 17 to 19 (``bad_status``); fl_credit_spec seeds 41
+       to 49 (``bad_status``), which failed before
+     - Passed, one case left in the known issues
+   * - V33
+     - The token bucket paid 240 bytes a granted cell whatever the cell
+       carried, so with 257-byte packets over eight classes, where most
+       grants seal a part-full tail page, ports were granted their whole
+       token rate and delivered 98.4 % to 99.2 % of their rate. The severity
+       is moderate.
+     - Reassembly reports the unused words of each received cell, and the
+       cell's port gets back 8 bytes a word, so a received cell costs the
+       bytes of its records.
+     - fl_credit seed 20 (``part_fill``); fl_credit_spec seeds 61 and 62,
+       which failed before; ``make targets`` (``uniform/14``)
+     - Passed
+   * - V34
+     - With 64-byte packets over eight classes at the reset register values,
+       ports delivered down to 98.86 % of their rate in runs outside this
+       tree, granted below the token rate while most of their flows waited.
+       The severity is moderate.
+     - EGQ_ROW
+     - EGQ_TEST
+     - EGQ_STATUS
 
 6 Review of exact removal
 =========================
