@@ -804,9 +804,15 @@ the design or in the benches, beyond the review findings above.
        ports delivered down to 98.86 % of their rate in runs outside this
        tree, granted below the token rate while most of their flows waited.
        The severity is moderate.
-     - EGQ_ROW
-     - EGQ_TEST
-     - EGQ_STATUS
+     - Not mended. The egress fetch reads one page a cycle, so a 64-byte
+       packet that starts in a page its port does not hold and runs into a
+       second page takes two reads, the job queue fills and the pick loses
+       the cycle. With flow turns that end inside a record, 64-byte packets
+       leave at 0.982 a cycle against the lines' 0.992. A mend needs two
+       page reads a cycle or a next job beside a second read.
+     - fl_egq seed 11 (listed); fl_credit_spec seeds 60, 64 and 65 (65
+       listed)
+     - Open, in the known issues
 
 6 Review of exact removal
 =========================
