@@ -2421,13 +2421,15 @@ on 30 % of cycles for ``bp_line_tx``, and the fast memory test
 (``mem_fast``) answers writes within three cycles of their last beat, before
 ``fl_mem`` has its record of the burst, for ``bp_mem_b``.
 
-``voq_empty_credit`` is excluded as unreachable. A flow is granted only
-while its merged ``demand`` plus ``returned`` exceeds ``granted``, and a VOQ
-never sends past ``recv - returned``. Every status built up to the first one
-that reports the VOQ empty therefore shows ``demand`` plus ``returned`` at
-most ``granted``, and control cells enter the fabric in the order they are
-built, so no grant newer than ``recv`` can be in the fabric when that status
-enters it. A VOQ meets a grant that its state no longer expects only when
+By sending alone a VOQ cannot empty while a newer grant is in the fabric
+(``voq_empty_credit``). A flow is granted only while its merged ``demand``
+plus ``returned`` exceeds ``granted``, and a VOQ never sends past ``recv -
+returned``. Every status built up to the first one that reports the VOQ
+empty therefore shows ``demand`` plus ``returned`` at most ``granted``, and
+control cells enter the fabric in the order they are built, so no grant
+newer than ``recv`` can be in the fabric when that status enters it. The
+removed-card test hits the point with a card removed under traffic. A VOQ
+meets a grant that its state no longer expects only when
 the state is cleared or the grant's sender is not up. The late grant tests
 hold such a grant in a plane across the event (``late_grant_down``,
 ``late_grant_restart`` and ``late_grant_reset``, one for each case of the
