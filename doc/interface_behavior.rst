@@ -62,10 +62,15 @@ Free pages      The external pages less the counts of all VOQs,
 
 A packet that meets all three conditions at every value within these bounds
 is admitted, a packet that fails one of them at every value within them is
-dropped, and any other packet may go either way. A limit written within 32
-cycles before or after the packet start may or may not apply to it. A VOQ with no credit in
-hand and no partial tail page waiting for a seal is thus decided exactly. The
-bounds hold only within one session of a card and its peer (section 8.5).
+dropped, and any other packet may go either way. A packet is decided with
+the limits in force in a cycle after the block takes its start segment from
+the line and before it takes the 17th later segment that is not dropped or
+discarded by the rules above. A limit written before the start therefore
+applies to the packet, and one written in that time may or may not. The start
+can wait for any number of cycles while the memory holds the ingress back. A
+VOQ with no credit in hand and no partial tail page waiting for a seal is thus
+decided exactly. The bounds hold only within one session of a card and its
+peer (section 8.5).
 
 5.2 Queueing
 ------------
