@@ -41,6 +41,13 @@ module fl_spray #(
   localparam int BacklogBits = $clog2(LinkDepth + 1);
   localparam int CardIdxW = (CFG.cards > 1) ? $clog2(CFG.cards) : 1;
 
+  // Room for every cell the link queues hold and the one in the place
+  // stage. A new cell enters the place stage only while no taken-back cell
+  // waits, so the queue of taken-back cells can never fill, and a take-back
+  // never waits for the place stage, which may itself wait for that link.
+  localparam int RespraySlots = NumLinks * LinkDepth + 1;
+  localparam int RespraySlotBits = $clog2(RespraySlots + 1);
+
   typedef struct packed {
     logic [PayloadBits-1:0] payload;
     fl_hdr_t                hdr;
@@ -193,42 +200,36 @@ module fl_spray #(
   // Cells taken back from links that can no longer carry them
   // ===========================================================================
 
-  logic       [NumLinks-1:0] respray_request;
-  logic       [NumLinks-1:0] respray_allowed;
-  logic       [NumLinks-1:0] blocked_q;
-  logic       [NumLinks-1:0] respray_grant;
-  logic       [LinkIdxW-1:0] respray_index;
-  logic       [NumLinks-1:0] respray_pop;
-  link_cell_t [NumLinks-1:0] head_cell;
-  logic                      respray_in_valid;
-  logic                      respray_in_ready;
-  logic                      respray_out_valid;
-  logic                      respray_out_ready;
-  link_cell_t                respray_out;
-  logic                      respray_chosen_q;
-  logic       [NumLinks-1:0] respray_grant_q;
-  logic       [LinkIdxW-1:0] respray_index_q;
-  logic                      respray_choose;
-  logic                      respray_take;
-
-  // While a taken-back cell waits in the skid buffer, a further head is
-  // taken only from a full link that the cell in the place stage waits for.
-  // The cells in the skid buffer wait behind that cell, so filling the
-  // buffer from other links would leave the head it needs with nowhere to go.
-  assign respray_allowed = respray_request & (respray_out_valid ? blocked_q : '1);
+  logic       [       NumLinks-1:0] respray_request;
+  logic       [       NumLinks-1:0] respray_grant;
+  logic       [       LinkIdxW-1:0] respray_index;
+  logic       [       NumLinks-1:0] respray_pop;
+  link_cell_t [       NumLinks-1:0] head_cell;
+  logic                             respray_in_valid;
+  logic                             respray_in_ready;
+  logic                             respray_out_valid;
+  logic                             respray_out_ready;
+  link_cell_t                       respray_out;
+  logic       [RespraySlotBits-1:0] respray_count;
+  logic                             respray_empty;
+  logic                             respray_chosen_q;
+  logic       [       NumLinks-1:0] respray_grant_q;
+  logic       [       LinkIdxW-1:0] respray_index_q;
+  logic                             respray_choose;
+  logic                             respray_take;
 
   // A head is chosen in one cycle and taken in the next, so the wide cell
   // select runs from a register. It is taken only if its link may still
   // give it back, because the head may have become sendable in between.
-  assign respray_take = respray_chosen_q && respray_in_ready;
-  assign respray_choose = (|respray_allowed) && (!respray_chosen_q || respray_in_ready);
+  assign respray_take   = respray_chosen_q && respray_in_ready;
+  assign respray_choose = (|respray_request) && (!respray_chosen_q || respray_in_ready);
 
   fl_rr_arb #(
       .N(NumLinks)
   ) u_respray_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (respray_allowed),
+      .req        (respray_request),
       .accept     (respray_choose),
       .grant      (respray_grant),
       .grant_index(respray_index)
@@ -248,12 +249,13 @@ module fl_spray #(
     end
   end
 
-  assign respray_in_valid = respray_take && respray_allowed[respray_index_q];
+  assign respray_in_valid = respray_take && respray_request[respray_index_q];
   assign respray_pop      = respray_in_valid ? respray_grant_q : '0;
 
-  fl_skid #(
-      .T(link_cell_t)
-  ) u_respray_skid (
+  fl_fifo #(
+      .T    (link_cell_t),
+      .Depth(RespraySlots)
+  ) u_respray_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (respray_in_valid),
@@ -261,8 +263,11 @@ module fl_spray #(
       .in_data  (head_cell[respray_index_q]),
       .out_valid(respray_out_valid),
       .out_ready(respray_out_ready),
-      .out_data (respray_out)
+      .out_data (respray_out),
+      .count    (respray_count)
   );
+
+  assign respray_empty = respray_count == '0;
 
   // ===========================================================================
   // Lookup stage: resprayed cells first
@@ -283,7 +288,7 @@ module fl_spray #(
 
   assign candidate         = respray_out_valid ? respray_out : new_out;
   assign respray_out_ready = place_ready;
-  assign new_out_ready     = place_ready && !respray_out_valid;
+  assign new_out_ready     = place_ready && respray_empty;
 
   always_comb begin
     candidate_reach   = '0;
@@ -311,7 +316,7 @@ module fl_spray #(
     if (!rst_n) begin
       place_valid_q <= 1'b0;
     end else if (place_ready) begin
-      place_valid_q <= respray_out_valid || new_out_valid;
+      place_valid_q <= respray_out_valid || (new_out_valid && respray_empty);
     end
   end
 
@@ -369,15 +374,6 @@ module fl_spray #(
   assign place = place_valid_q && !drop_peer_down && (eligible != '0);
   assign place_done = place_valid_q && (drop_peer_down || discard || place);
   assign place_ready = !place_valid_q || place_done;
-
-  // full links, free of flow control, that the waiting cell could use
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      blocked_q <= '0;
-    end else begin
-      blocked_q <= (place_valid_q && !place_done) ? (reach_now & ~link_fc_q & ~push_ready) : '0;
-    end
-  end
 
   // An unreachable data cell still takes its number, so the receiver
   // retires it as a hole.
@@ -582,6 +578,26 @@ module fl_spray #(
   a_respray_unchanged :
   assert property (@(posedge clk) disable iff (!rst_n) place && !place_new_q |-> stamped == place_cell_q)
   else $error("resprayed cell stamped again");
+
+  // Cells enter the link queues, the taken-back queue and the place stage
+  // only as new cells through the place stage, and only while no cell is
+  // taken back, which bounds them to the room of the queues and one more.
+  int cells_held;
+
+  always_comb begin
+    cells_held = int'(respray_count) + int'(place_valid_q);
+    for (int l = 0; l < NumLinks; l++) begin
+      cells_held += int'(backlog[l]);
+    end
+  end
+
+  a_cells_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) cells_held <= RespraySlots)
+  else $error("%0d cells held past the room of the taken-back queue", cells_held);
+
+  a_respray_room :
+  assert property (@(posedge clk) disable iff (!rst_n) respray_chosen_q |-> respray_in_ready)
+  else $error("taken-back head waits for room");
 
   a_data_needs_peer :
   assert property (@(posedge clk) disable iff (!rst_n) place && place_data |-> place_peer_up_q)
