@@ -83,6 +83,9 @@ module tb_fl_spray;
   bit          [Cards-1:0] bench_up;
   int                      reach_refresh;
   bit                      reach_send_now;
+  int                      reach_single;
+  int                      alt_card;
+  int                      alt_percent;
 
   // ===========================================================================
   // Reference model
@@ -121,6 +124,7 @@ module tb_fl_spray;
   int                      ctrl_received;
   int                      down_events;
   int                      partial_count;
+  int                      received_to      [   Cards];
   longint                  data_accepted;
   longint                  phase_accepted;
 
@@ -132,6 +136,7 @@ module tb_fl_spray;
   longint                  fc_since;
   int                      fc_violations;
   longint                  last_reach       [NumLinks] [Cards];
+  bit                      beat_held        [int];
 
   function automatic void fail(string reason);
     $display("FAIL: %s (cycle %0d)", reason, cycle);
@@ -247,6 +252,9 @@ module tb_fl_spray;
   function automatic fl_dcell_t make_dcell();
     fl_dcell_t item;
     item.voq.dst   = card_t'($urandom_range(dst_high, dst_low));
+    if (alt_percent > 0 && $urandom_range(99) < alt_percent) begin
+      item.voq.dst = card_t'(alt_card);
+    end
     item.voq.port  = port_t'($urandom());
     item.voq.cls   = class_t'($urandom());
     item.fcc       = fcc_t'($urandom());
@@ -298,7 +306,9 @@ module tb_fl_spray;
     if (hdr.src != OwnCard || hdr.fc) begin
       fail($sformatf("bad header fields on link %0d: %p", l, hdr));
     end
-    if (!(bench_map[l][hdr.dst] || (last_reach[l][hdr.dst] + 64 > cycle))) begin
+    // a cell whose last beat the PCS held was started while the link reached its card
+    if (!(bench_map[l][hdr.dst] || (last_reach[l][hdr.dst] + 64 > cycle) ||
+          (hdr.ctype == CELL_DATA && beat_held.exists(data_key(hdr.dst, hdr.seq))))) begin
       fail($sformatf(
            "cell to card %0d on link %0d that does not reach it (last reached at %0d, map %0d, up %0d)",
            hdr.dst,
@@ -331,6 +341,9 @@ module tb_fl_spray;
       end
       expect_data.delete(key);
       data_received++;
+      if (int'(hdr.dst) < Cards) begin
+        received_to[hdr.dst]++;
+      end
     end else if (hdr.ctype == CELL_CTRL) begin
       int        tag;
       expect_t   e;
@@ -492,6 +505,12 @@ module tb_fl_spray;
         reach.cards     <= MaxCards'(bench_map[reach_link_next]);
         reach_link_next <= reach_link_next + 1;
       end
+      if (reach_single >= 0) begin
+        reach_valid  <= 1'b1;
+        reach.link   <= LinkIdxW'(reach_single);
+        reach.cards  <= MaxCards'(bench_map[reach_single]);
+        reach_single <= -1;
+      end
       if (reach_send_now || (reach_refresh > 0 && reach_timer >= reach_refresh)) begin
         reach_timer <= 0;
         reach_send_now <= 1'b0;
@@ -529,6 +548,12 @@ module tb_fl_spray;
   task automatic send_reach();
     reach_send_now = 1'b1;
     wait_cycles(NumLinks + 4);
+  endtask
+
+  // The map of one link alone, with no refresh of the others
+  task automatic send_reach_link(int l);
+    reach_single = l;
+    wait_cycles(2);
   endtask
 
   task automatic reach_all();
@@ -866,6 +891,193 @@ module tb_fl_spray;
   endtask
 
   // ===========================================================================
+  // Place stage behind full links whose heads go back
+  // ===========================================================================
+
+  localparam int WideCard = 4;
+  localparam int NarrowCard = 5;
+
+  logic [NumLinks-1:0] beat_zero;
+
+  for (genvar l = 0; l < NumLinks; l++) begin : g_probe
+    assign beat_zero[l] = dut.g_link[l].u_link.beat_q == '0;
+  end
+
+  // The PCS stops while the last beat of a cell waits, so the cells queued
+  // behind it have not started and can still be taken back. The cell of
+  // that beat leaves only once the PCS takes beats again.
+  task automatic hold_between_cells(int l);
+    for (int tries = 0; tries < 2000; tries++) begin
+      @(negedge clk);
+      if (beat_zero[l] && !link_tx_ready[l]) begin
+        ready_hold_low[l] = 1'b1;
+        if (rx_beats[l].size() > 0) begin
+          fl_hdr_t hdr;
+          hdr = fl_hdr_t'(rx_beats[l][0][HeaderBits-1:0]);
+          if (hdr.ctype == CELL_DATA) begin
+            beat_held[data_key(hdr.dst, hdr.seq)] = 1'b1;
+          end
+        end
+        return;
+      end
+    end
+    fail($sformatf("link %0d never waited between cells", l));
+  endtask
+
+  function automatic longint oldest_not_held(int dst);
+    longint oldest = 0;
+    foreach (expect_data[key]) begin
+      if (int'(expect_data[key].hdr.dst) == dst && !beat_held.exists(key) &&
+          cycle - accepted_at[key] > oldest) begin
+        oldest = cycle - accepted_at[key];
+      end
+    end
+    return oldest;
+  endfunction
+
+  task automatic wait_respray(int l);
+    for (int tries = 0; tries < 2000; tries++) begin
+      @(negedge clk);
+      if (dut.respray_pop[l]) begin
+        return;
+      end
+    end
+    fail($sformatf("head of link %0d never taken back", l));
+  endtask
+
+  // Planes 0 and 1 reach the narrow card, planes 0, 1, 2 and 7 the wide
+  // card. A cell to the narrow card waits for links 0 and 1, both full of
+  // cells to the wide card, while the heads of link 2 and of one of the two
+  // go back behind it. That link then falls or is masked in the cycle its
+  // head is taken, and the other one loses the wide card, so its heads must
+  // go back as well before the waiting cell finds room.
+  task automatic place_stall();
+    int     fall_link;
+    int     full_link;
+    bit     by_mask;
+    bit     hold_fc;
+    bit     release_two;
+    longint released_at;
+    reach_refresh = 0;
+    ctrl_percent  = 0;
+    fall_link     = $urandom_range(1);
+    full_link     = 1 - fall_link;
+    by_mask       = 1'($urandom_range(1));
+    hold_fc       = 1'($urandom_range(1));
+    release_two   = 1'($urandom_range(1));
+    beat_held.delete();
+    $display("place stall: link %0d %s, link %0d full, link 7 flow control %0d, link 2 freed %0d",
+             fall_link, by_mask ? "masked" : "down", full_link, hold_fc, release_two);
+
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l] = '0;
+    end
+    bench_map[0][NarrowCard] = 1'b1;
+    bench_map[1][NarrowCard] = 1'b1;
+    bench_map[0][WideCard]   = 1'b1;
+    bench_map[1][WideCard]   = 1'b1;
+    bench_map[2][WideCard]   = 1'b1;
+    bench_map[7][WideCard]   = 1'b1;
+    send_reach();
+    dst_low      = WideCard;
+    dst_high     = WideCard;
+    data_percent = 100;
+    wait_cycles(100);
+
+    // Links 0 to 2 fill with cells to the wide card
+    hold_between_cells(0);
+    hold_between_cells(1);
+    hold_between_cells(2);
+    for (int tries = 0; tries < 2000; tries++) begin
+      @(negedge clk);
+      if (dut.backlog[0] == 2 && dut.backlog[1] == 2 && dut.backlog[2] == 2) begin
+        break;
+      end
+    end
+    if (!(dut.backlog[0] == 2 && dut.backlog[1] == 2 && dut.backlog[2] == 2)) begin
+      fail("links 0 to 2 did not fill");
+    end
+
+    // A cell to the narrow card comes to the place stage and waits
+    alt_card    = NarrowCard;
+    alt_percent = 30;
+    for (int tries = 0; tries < 2000; tries++) begin
+      @(negedge clk);
+      if (dut.place_valid_q && int'(dut.place_cell_q.hdr.dst) == NarrowCard) begin
+        break;
+      end
+    end
+    if (!(dut.place_valid_q && int'(dut.place_cell_q.hdr.dst) == NarrowCard)) begin
+      fail("no cell to the narrow card waiting for links 0 and 1");
+    end
+    link_fc[7] = hold_fc;
+    wait_cycles($urandom_range(30, 1));
+
+    // Plane 2 loses the wide card
+    bench_map[2][WideCard] = 1'b0;
+    send_reach_link(2);
+    wait_respray(2);
+    wait_cycles($urandom_range(40, 5));
+
+    // The link losing the wide card goes away as its head is taken back
+    bench_map[fall_link][WideCard] = 1'b0;
+    send_reach_link(fall_link);
+    wait_respray(fall_link);
+    if (by_mask) begin
+      regs.link_mask[fall_link] = 1'b0;
+    end else begin
+      link_up[fall_link]   = 1'b0;
+      bench_map[fall_link] = '0;
+    end
+    wait_cycles($urandom_range(40, 10));
+
+    // The other link loses the wide card, then its PCS takes beats again
+    bench_map[full_link][WideCard] = 1'b0;
+    send_reach_link(full_link);
+    wait_cycles($urandom_range(40, 10));
+    ready_hold_low[full_link] = 1'b0;
+    ready_hold_low[2]         = !release_two;
+    link_fc[7]                = 1'b0;
+    released_at = cycle;
+    data_percent = 50;
+    for (int c = 0; c < Cards; c++) begin
+      received_to[c] = 0;
+    end
+
+    // Cells to both cards keep leaving, the wide card's on link 7 alone
+    for (int step = 0; step < 40; step++) begin
+      wait_cycles(50);
+      if (dcell_valid && cycle - offered_at > KeptBound && cycle - released_at > KeptBound) begin
+        fail($sformatf("data cell offered %0d cycles ago not taken", cycle - offered_at));
+      end
+      if (cycle - released_at > KeptBound) begin
+        longint narrow_wait;
+        longint wide_wait;
+        narrow_wait = oldest_not_held(NarrowCard);
+        wide_wait   = oldest_not_held(WideCard);
+        if (narrow_wait > KeptBound || wide_wait > KeptBound) begin
+          fail($sformatf("cells waiting for %0d cycles to the narrow card, %0d to the wide card",
+                         narrow_wait, wide_wait));
+        end
+      end
+    end
+    if (received_to[NarrowCard] == 0 || received_to[WideCard] == 0) begin
+      fail($sformatf("%0d cells left to the narrow card and %0d to the wide card",
+                     received_to[NarrowCard], received_to[WideCard]));
+    end
+
+    alt_percent    = 0;
+    link_up        = '1;
+    regs.link_mask = '1;
+    ready_hold_low = '0;
+    for (int l = 0; l < NumLinks; l++) begin
+      bench_map[l] = '1;
+    end
+    send_reach();
+    account("place stall");
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
 
@@ -902,6 +1114,9 @@ module tb_fl_spray;
     ready_always      = '0;
     reach_refresh     = 2000;
     reach_send_now    = 1'b0;
+    reach_single      = -1;
+    alt_card          = 0;
+    alt_percent       = 0;
     reach_link_next   = NumLinks;
     reach_timer       = 0;
     dcell_valid       = 1'b0;
@@ -927,7 +1142,12 @@ module tb_fl_spray;
     @(negedge clk);
     reach_all();
 
-    if (test_case == "removed_card") begin
+    if (test_case == "place_stall") begin
+      place_stall();
+      fl_tb_digest_pkg::digest_report();
+      $display("PASS");
+      $finish;
+    end else if (test_case == "removed_card") begin
       full_link_given_back();
       removed_card();
       fl_tb_digest_pkg::digest_report();
