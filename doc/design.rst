@@ -239,9 +239,10 @@ fl_reseq slot maps (two)       2      2048x64       32            256x64       r
 fl_reseq slot metadata         1      4096x131      192           1024x131     regfile 64x64, 48
 fl_reseq source names          1      128x36        2             \-           \-
 fl_reseq window slots          1      131072x12     2048          16384x12     regfile 64x64, 256
+fl_spray taken-back cells      1      32x2016       32            32x2016      regfile 64x64, 32
 =============================  =====  ============  ============  ===========  =============================
 
-The arrays of the table hold 11,674 macros in the full build and 1,364 in
+The arrays of the table hold 11,706 macros in the full build and 1,396 in
 the reduced build. Every array on register files takes fakeregfile 64x64,
 and every one-port array and bank takes fakeram7 64x256. Deep and narrow
 arrays (the fl_adm error bits, page tables and free page FIFO, and the
@@ -1120,10 +1121,11 @@ Input      A status or credit cell is taken ahead of a data cell, the two
            control sources in round robin. Payload words past ``fill`` (data)
            or past the entry count (control) are cleared. The cell enters a
            two-entry skid buffer.
-Lookup     A cell taken back from a link has priority over a new cell. The
-           destination's bit of each link's reachability map and
-           ``peer.up`` are read into a register, and read again every cycle
-           while the cell waits in the place stage.
+Lookup     Cells taken back from the links wait in a queue of 17 cells and
+           go ahead of new cells. A new cell is taken only while that queue
+           is empty. The destination's bit of each link's reachability map
+           and ``peer.up`` are read into a register, and read again every
+           cycle while the cell waits in the place stage.
 Place      A new cell is stamped from its destination's sequence state. The
            cell is pushed to the least backlogged eligible link, ties broken
            round robin, or discarded (8.3).
@@ -1193,12 +1195,16 @@ it. Such a head is chosen among the links in one cycle and taken in the next,
 and only if its link still cannot carry it then. A head held only by flow
 control stays in its queue. ``peer.up`` is registered for the serializers.
 
-While a taken-back cell waits in the lookup stage, a further head is taken
-back only from a full link, free of flow control, that the waiting cell in
-the place stage could use. The taken-back cells wait behind that cell, so
-filling the skid buffer from other links could leave the head it needs with
-nowhere to go and stop the transmit path. Other heads are therefore taken
-back at most one every two cycles.
+The queue of taken-back cells has room for every cell that the link queues
+and the place stage can hold together (8 x 2 + 1). Cells enter that set only
+as new cells, and a new cell is taken only while the queue is empty, so the
+queue never fills and a head is taken back in the cycle after it is chosen,
+one a cycle. The cell waiting in the place stage therefore never depends on
+a take-back that needs the place stage, whatever the order of link falls,
+map changes and flow control, and a full link frees its room as soon as its
+heads can no longer be sent. The queue is held in ``fl_fifo`` on
+register-file macros (3.2), and the design asserts the bound and that a
+chosen head always finds room.
 
 When a link goes down while a cell is partly sent, that cell is abandoned and
 the link continues with idle cells from beat 0. The beat already in the
