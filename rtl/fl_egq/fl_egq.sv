@@ -37,24 +37,24 @@ module fl_egq #(
   logic                                         take_ev;
   logic                                         drop_ready;
   logic                                         walk_ready;
-  logic                                         rd_valid;
-  egq_page_t                                    rd_page;
-  logic         [PayloadBits-1:0]               rd_data;
+  logic         [         1:0]                  rd_valid;
+  egq_page_t    [         1:0]                  rd_page;
+  logic         [         1:0][PayloadBits-1:0] rd_data;
   logic                                         free_valid;
   egq_page_t                                    free_page;
-  logic         [            1:0]               rel_valid;
+  logic         [         1:0]                  rel_valid;
   logic                                         rel_ready;
-  egq_page_t    [            1:0]               rel_page;
-  logic         [            1:0][EgqRefsW-1:0] rel_count;
+  egq_page_t    [         1:0]                  rel_page;
+  logic         [         1:0][   EgqRefsW-1:0] rel_count;
   logic                                         job_valid;
   logic                                         job_ready;
   fl_egq_job_t                                  job;
-  logic         [   NumPorts-1:0]               port_busy;
-  fl_tx_event_t [            1:0]               tx_events;
-  logic         [            1:0]               sent_valid;
-  port_t        [            1:0]               sent_port;
-  logic         [            1:0][         6:0] sent_bytes;
-  logic         [      FlowW-1:0]               ev_flow;
+  logic         [NumPorts-1:0]                  port_busy;
+  fl_tx_event_t [         1:0]                  tx_events;
+  logic         [         1:0]                  sent_valid;
+  port_t        [         1:0]                  sent_port;
+  logic         [         1:0][            6:0] sent_bytes;
+  logic         [   FlowW-1:0]                  ev_flow;
 
   // ==========================================================================
   // Buffer and free lists

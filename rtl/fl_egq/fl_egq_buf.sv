@@ -10,20 +10,20 @@ module fl_egq_buf #(
     localparam int BankW = (Banks > 1) ? $clog2(Banks) : 1,
     localparam int RowW = $clog2(BankPages)
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
+    input  logic                                                                 clk,
+    input  logic                                                                 rst_n,
     // cell write, page returned in the transfer cycle
-    input  logic                                        wr_valid,
-    output logic                                        wr_ready,
-    input  logic              [fl_pkg::PayloadBits-1:0] wr_data,
-    output fl_pkg::egq_page_t                           wr_page,
-    // page read, data one cycle later
-    input  logic                                        rd_valid,
-    input  fl_pkg::egq_page_t                           rd_page,
-    output logic              [fl_pkg::PayloadBits-1:0] rd_data,
+    input  logic                                                                 wr_valid,
+    output logic                                                                 wr_ready,
+    input  logic              [fl_pkg::PayloadBits-1:0]                          wr_data,
+    output fl_pkg::egq_page_t                                                    wr_page,
+    // two page reads in different banks, data one cycle later
+    input  logic              [                    1:0]                          rd_valid,
+    input  fl_pkg::egq_page_t [                    1:0]                          rd_page,
+    output logic              [                    1:0][fl_pkg::PayloadBits-1:0] rd_data,
     // freed page
-    input  logic                                        free_valid,
-    input  fl_pkg::egq_page_t                           free_page
+    input  logic                                                                 free_valid,
+    input  fl_pkg::egq_page_t                                                    free_page
 );
 
   import fl_pkg::*;
@@ -40,17 +40,19 @@ module fl_egq_buf #(
   logic                              chosen_any;
 
   logic [Banks-1:0][PayloadBits-1:0] bank_rdata;
-  logic [BankW-1:0]                  read_bank_q;
+  logic [      1:0][      BankW-1:0] read_bank_q;
 
   // ==========================================================================
   // Write steering
   // ==========================================================================
 
-  // A write never takes the bank that the read uses in the same cycle
+  // A write never takes a bank that a read uses in the same cycle
   always_comb begin
     read_bank = '0;
-    if (rd_valid) begin
-      read_bank[BankW'(rd_page)] = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      if (rd_valid[k]) begin
+        read_bank[BankW'(rd_page[k])] = 1'b1;
+      end
     end
   end
 
@@ -105,8 +107,9 @@ module fl_egq_buf #(
     row_t          read_row;
 
     assign free_row = row_t'(free_page >> BankW);
-    assign read_row = row_t'(rd_page >> BankW);
-    assign push     = free_valid && (BankW'(free_page) == BankW'(b));
+    assign read_row = (rd_valid[1] && BankW'(rd_page[1]) == BankW'(b)) ? row_t'(rd_page[1] >> BankW) :
+                                                                        row_t'(rd_page[0] >> BankW);
+    assign push = free_valid && (BankW'(free_page) == BankW'(b));
 
     fl_fifo #(
         .T    (row_t),
@@ -180,30 +183,41 @@ module fl_egq_buf #(
   // ==========================================================================
 
   always_ff @(posedge clk) begin
-    if (rd_valid) begin
-      read_bank_q <= BankW'(rd_page);
+    for (int k = 0; k < 2; k++) begin
+      if (rd_valid[k]) begin
+        read_bank_q[k] <= BankW'(rd_page[k]);
+      end
     end
   end
 
-  assign rd_data = bank_rdata[read_bank_q];
+  for (genvar k = 0; k < 2; k++) begin : g_read_data
+    assign rd_data[k] = bank_rdata[read_bank_q[k]];
+  end
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_page_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> int'(rd_page) < Pages)
-  else $error("read of page %0d past the buffer", rd_page);
+  for (genvar k = 0; k < 2; k++) begin : g_read_checks
+    a_page_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_valid[k] |-> int'(rd_page[k]) < Pages)
+    else $error("read of page %0d past the buffer", rd_page[k]);
+
+    a_write_not_read_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (wr_valid && wr_ready && rd_valid[k]) |-> BankW'(wr_page) != BankW'(rd_page[k]))
+    else $error("write steered into the bank being read");
+  end
+
+  a_reads_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid == 2'b11 |-> BankW'(rd_page[0]) != BankW'(rd_page[1]))
+  else $error("two reads of bank %0d in one cycle", BankW'(rd_page[0]));
 
   a_free_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> int'(free_page) < Pages)
   else $error("free of page %0d past the buffer", free_page);
-
-  a_write_not_read_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (wr_valid && wr_ready && rd_valid) |-> BankW'(wr_page) != BankW'(rd_page))
-  else $error("write steered into the bank being read");
 
   a_wr_page_stable :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_ready |-> !$isunknown(

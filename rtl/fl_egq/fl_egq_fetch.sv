@@ -23,12 +23,12 @@ module fl_egq_fetch #(
     input  fl_pkg::egq_page_t                        link_prev,
     // verilator lint_on UNUSEDSIGNAL
     input  fl_pkg::egq_page_t                        link_page,
-    // buffer read port, data arrives with data_valid
-    output logic                                     rd_valid,
-    output fl_pkg::egq_page_t                        rd_page,
-    output logic                                     data_valid,
-    output fl_pkg::egq_page_t                        data_page,
-    input  logic              [                 2:0] page_count,
+    // two buffer read ports in packet order, data arrives with data_valid
+    output logic              [                 1:0] rd_valid,
+    output fl_pkg::egq_page_t [                 1:0] rd_page,
+    output logic              [                 1:0] data_valid,
+    output fl_pkg::egq_page_t [                 1:0] data_page,
+    input  logic              [                 3:0] page_count,
     input  logic              [                 1:0] page_pop,
     // commands toward assembly, one per packet or held page to give back
     output logic                                     cmd_valid,
@@ -40,43 +40,53 @@ module fl_egq_fetch #(
 
   localparam int JobDepth = 4;
   localparam int CmdDepth = 4;
-  localparam int PageSlots = 4;
+  localparam int PageSlots = 8;
+  localparam int Banks = CFG.egq_banks;
+  localparam int BankW = (Banks > 1) ? $clog2(Banks) : 1;
 
-  logic                      fifo_job_valid;
-  logic                      fifo_job_pop;
-  job_t                      fifo_job;
+  logic                                     fifo_job_valid;
+  logic                                     fifo_job_pop;
+  job_t                                     fifo_job;
 
-  logic                      cmd_push;
-  logic                      cmd_ready;
-  cmd_t                      cmd_in;
+  logic                                     cmd_push;
+  logic                                     cmd_ready;
+  cmd_t                                     cmd_in;
 
-  logic                      fetch_active_q;
-  job_t                      fetch_job_q;
-  logic      [EgqPagesW-1:0] fetch_index_q;
-  egq_page_t                 fetch_page_q;
-  logic                      fetch_link_q;
-  egq_page_t                 fetch_page;
-  egq_page_t                 link_rdata;
-  logic                      fetch_step;
-  logic                      fetch_read;
-  logic                      fetch_last;
-  logic                      fetch_start;
-  logic                      fetch_flush;
-  job_t                      fetch_job;
-  logic      [EgqPagesW-1:0] fetch_index;
-  logic                      fetch_hit;
-  logic                      fetch_free;
-  logic                      fetch_link;
-  logic      [    PortW-1:0] flush_port;
+  logic                                     fetch_active_q;
+  job_t                                     fetch_job_q;
+  logic      [EgqPagesW-1:0]                fetch_index_q;
+  egq_page_t                                fetch_page_q;
+  logic                                     fetch_link_q;
+  egq_page_t                                link_rdata;
+  logic                                     active_last;
+  egq_page_t                                active_page;
+  logic                                     fetch_hit;
+  logic      [EgqPagesW-1:0]                new_index;
+  egq_page_t                                new_page;
+  logic                                     new_read;
+  logic                                     new_last;
+  logic                                     fetch_flush;
+  logic      [    PortW-1:0]                flush_port;
 
-  logic      [ NumPorts-1:0] tag_valid_q;
-  egq_page_t [ NumPorts-1:0] tag_page_q;
+  job_t      [          1:0]                step_job;
+  logic      [          1:0][EgqPagesW-1:0] step_index;
+  egq_page_t [          1:0]                step_page;
+  logic      [          1:0]                step_read;
+  logic      [          1:0]                step_last;
+  logic      [          1:0]                step_want;
+  logic      [          1:0]                step_go;
+  logic                                     same_bank;
+  logic                                     link_read;
+  logic      [ PageIdxW-1:0]                link_addr;
 
-  logic                      read_q;
-  egq_page_t                 read_page_q;
-  logic                      data_q;
-  egq_page_t                 data_page_q;
-  logic      [          2:0] in_flight;
+  logic      [ NumPorts-1:0]                tag_valid_q;
+  egq_page_t [ NumPorts-1:0]                tag_page_q;
+
+  logic      [          1:0]                read_q;
+  egq_page_t [          1:0]                read_page_q;
+  logic      [          1:0]                data_q;
+  egq_page_t [          1:0]                data_page_q;
+  logic      [          3:0]                in_flight;
 
   // ==========================================================================
   // Job queue
@@ -109,18 +119,15 @@ module fl_egq_fetch #(
       .we   (link_valid),
       .waddr(PageIdxW'(link_prev)),
       .wdata(link_page),
-      .re   (fetch_link),
-      .raddr(PageIdxW'(fetch_page)),
+      .re   (link_read),
+      .raddr(link_addr),
       .rdata(link_rdata)
   );
 
-  // One read a cycle. A job's first page is not read when the port holds
-  // it, its second page comes with the job, later ones through the links. A
-  // job that reads nothing starts beside the last read of the job before it,
-  // taking the page that job leaves its port as the held one.
+  // Job in progress and the first read of the job at the head. A job's first
+  // page is not read when the port holds it, and its second page comes with
+  // the job.
   always_comb begin
-    logic      active_last;
-    egq_page_t active_page;
     active_last = fetch_active_q && fetch_index_q + 1'b1 >= fetch_job_q.pkt.pages;
     active_page = (fetch_index_q == EgqPagesW'(1)) ? fetch_job_q.pkt.next :
                   fetch_link_q ? link_rdata : fetch_page_q;
@@ -129,29 +136,67 @@ module fl_egq_fetch #(
     end else begin
       fetch_hit = tag_valid_q[fifo_job.port] && tag_page_q[fifo_job.port] == fifo_job.pkt.page;
     end
-    fetch_free  = fetch_hit && fifo_job.pkt.pages == EgqPagesW'(1);
-    fetch_start = fifo_job_valid && cmd_ready && (!fetch_active_q || (active_last && fetch_free));
-    fetch_job   = fetch_active_q ? fetch_job_q : fifo_job;
-    if (fetch_active_q) begin
-      fetch_index = fetch_index_q;
-      fetch_page  = active_page;
-    end else if (fetch_hit && fifo_job.pkt.pages > EgqPagesW'(1)) begin
-      fetch_index = EgqPagesW'(1);
-      fetch_page  = fifo_job.pkt.next;
-    end else begin
-      fetch_index = '0;
-      fetch_page  = fifo_job.pkt.page;
-    end
-    fetch_read = fetch_active_q || !fetch_hit || fifo_job.pkt.pages > EgqPagesW'(1);
-    fetch_last = fetch_index + 1'b1 >= fetch_job.pkt.pages;
-    fetch_step = (fetch_active_q || fetch_start) && (!fetch_read || in_flight < 3'(PageSlots));
-    fetch_link = fetch_step && !fetch_last && fetch_index != '0;
+    new_index = (fetch_hit && fifo_job.pkt.pages > EgqPagesW'(1)) ? EgqPagesW'(1) : '0;
+    new_page  = (new_index == EgqPagesW'(1)) ? fifo_job.pkt.next : fifo_job.pkt.page;
+    new_read  = !fetch_hit || fifo_job.pkt.pages > EgqPagesW'(1);
+    new_last  = new_index + 1'b1 >= fifo_job.pkt.pages;
   end
 
-  // Pages leaving the queue in this cycle free their entries for the read
-  // issued now, which lands two cycles later
-  assign in_flight    = 3'(read_q) + 3'(data_q) + page_count - 3'(page_pop);
-  assign fifo_job_pop = fetch_start && (fetch_step || fetch_active_q);
+  // Two reads a cycle in packet order. The first continues the job in
+  // progress or starts the job at the head. The second starts the next job
+  // beside the last read of the one in progress, or reads the second page of
+  // a job that starts now. Later pages follow the links at one a cycle.
+  always_comb begin
+    if (fetch_active_q) begin
+      step_job[0]   = fetch_job_q;
+      step_index[0] = fetch_index_q;
+      step_page[0]  = active_page;
+      step_read[0]  = 1'b1;
+      step_last[0]  = active_last;
+      step_want[0]  = 1'b1;
+      step_job[1]   = fifo_job;
+      step_index[1] = new_index;
+      step_page[1]  = new_page;
+      step_read[1]  = new_read;
+      step_last[1]  = new_last;
+      step_want[1]  = active_last && fifo_job_valid && cmd_ready;
+    end else begin
+      step_job[0]   = fifo_job;
+      step_index[0] = new_index;
+      step_page[0]  = new_page;
+      step_read[0]  = new_read;
+      step_last[0]  = new_last;
+      step_want[0]  = fifo_job_valid && cmd_ready;
+      step_job[1]   = fifo_job;
+      step_index[1] = EgqPagesW'(1);
+      step_page[1]  = fifo_job.pkt.next;
+      step_read[1]  = 1'b1;
+      step_last[1]  = fifo_job.pkt.pages <= EgqPagesW'(2);
+      step_want[1]  = new_index == '0 && !new_last;
+    end
+
+    // The banks have one port each, so a second read of the first read's
+    // bank waits for the next cycle
+    same_bank = Banks == 1 || BankW'(step_page[0]) == BankW'(step_page[1]);
+    step_go[0] = step_want[0] && (!step_read[0] || in_flight < 4'(PageSlots));
+    step_go[1] = step_go[0] && step_want[1] &&
+                 (!step_read[1] || (!(step_read[0] && same_bank) &&
+                                    in_flight + 4'(step_read[0]) < 4'(PageSlots)));
+
+    if (step_go[1]) begin
+      link_read = !step_last[1] && step_index[1] != '0;
+      link_addr = PageIdxW'(step_page[1]);
+    end else begin
+      link_read = step_go[0] && !step_last[0] && step_index[0] != '0;
+      link_addr = PageIdxW'(step_page[0]);
+    end
+  end
+
+  // Pages leaving the queue in this cycle free their entries for the reads
+  // issued now, which land two cycles later
+  assign in_flight = 4'(read_q[0]) + 4'(read_q[1]) + 4'(data_q[0]) + 4'(data_q[1]) +
+                     page_count - 4'(page_pop);
+  assign fifo_job_pop = fetch_active_q ? step_go[1] : step_go[0];
 
   always_comb begin
     fetch_flush = 1'b0;
@@ -180,16 +225,20 @@ module fl_egq_fetch #(
       fetch_active_q <= 1'b0;
       fetch_link_q   <= 1'b0;
       tag_valid_q    <= '0;
-      read_q         <= 1'b0;
-      data_q         <= 1'b0;
+      read_q         <= '0;
+      data_q         <= '0;
     end else begin
-      read_q       <= fetch_step && fetch_read;
+      read_q       <= step_go & step_read;
       data_q       <= read_q;
-      fetch_link_q <= fetch_link;
-      if (fetch_step) begin
-        fetch_active_q <= !fetch_last;
-        if (fetch_last) begin
-          tag_valid_q[fetch_job.port] <= 1'b1;
+      fetch_link_q <= link_read;
+      if (step_go[1]) begin
+        fetch_active_q <= !step_last[1];
+      end else if (step_go[0]) begin
+        fetch_active_q <= !step_last[0];
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (step_go[k] && step_last[k]) begin
+          tag_valid_q[step_job[k].port] <= 1'b1;
         end
       end
       if (fetch_flush) begin
@@ -199,21 +248,26 @@ module fl_egq_fetch #(
   end
 
   always_ff @(posedge clk) begin
-    if (fetch_link_q && !fetch_step) begin
+    if (fetch_link_q && !step_go[0]) begin
       fetch_page_q <= link_rdata;
     end
-    if (fetch_step) begin
-      fetch_job_q   <= fetch_job;
-      fetch_index_q <= fetch_index + 1'b1;
-      if (fetch_last) begin
-        tag_page_q[fetch_job.port] <= fetch_page;
+    if (step_go[1]) begin
+      fetch_job_q   <= step_job[1];
+      fetch_index_q <= step_index[1] + 1'b1;
+    end else if (step_go[0]) begin
+      fetch_job_q   <= step_job[0];
+      fetch_index_q <= step_index[0] + 1'b1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (step_go[k] && step_last[k]) begin
+        tag_page_q[step_job[k].port] <= step_page[k];
       end
-    end
-    if (fetch_step && fetch_read) begin
-      read_page_q <= fetch_page;
-    end
-    if (read_q) begin
-      data_page_q <= read_page_q;
+      if (step_go[k] && step_read[k]) begin
+        read_page_q[k] <= step_page[k];
+      end
+      if (read_q[k]) begin
+        data_page_q[k] <= read_page_q[k];
+      end
     end
   end
 
@@ -243,8 +297,17 @@ module fl_egq_fetch #(
 
 `ifndef SYNTHESIS
   a_in_flight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 3'(PageSlots))
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 4'(PageSlots))
   else $error("%0d pages in flight", in_flight);
+
+  a_reads_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) read_q[1] |-> read_q[0])
+  else $error("second read without a first");
+
+  a_reads_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_q == 2'b11 |-> BankW'(read_page_q[0]) != BankW'(read_page_q[1]))
+  else $error("two reads of bank %0d in one cycle", BankW'(read_page_q[0]));
 `endif
 
 endmodule

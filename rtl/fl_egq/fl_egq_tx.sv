@@ -13,35 +13,35 @@ module fl_egq_tx #(
     input  logic                                                                 job_valid,
     output logic                                                                 job_ready,
     input  job_t                                                                 job,
-    input  logic                 [   fl_pkg::NumPorts-1:0]                       port_busy,
+    input  logic                 [fl_pkg::NumPorts-1:0]                          port_busy,
     // page links, written by intake
     input  logic                                                                 link_valid,
     input  fl_pkg::egq_page_t                                                    link_prev,
     input  fl_pkg::egq_page_t                                                    link_page,
-    // buffer read port
-    output logic                                                                 rd_valid,
-    output fl_pkg::egq_page_t                                                    rd_page,
-    input  logic                 [fl_pkg::PayloadBits-1:0]                       rd_data,
+    // buffer read ports
+    output logic                 [                 1:0]                          rd_valid,
+    output fl_pkg::egq_page_t    [                 1:0]                          rd_page,
+    input  logic                 [                 1:0][fl_pkg::PayloadBits-1:0] rd_data,
     // page releases: a port's held page and a page left behind
-    output logic                 [                    1:0]                       rel_valid,
+    output logic                 [                 1:0]                          rel_valid,
     input  logic                                                                 rel_ready,
-    output fl_pkg::egq_page_t    [                    1:0]                       rel_page,
-    output logic                 [                    1:0][fl_pkg::EgqRefsW-1:0] rel_count,
+    output fl_pkg::egq_page_t    [                 1:0]                          rel_page,
+    output logic                 [                 1:0][   fl_pkg::EgqRefsW-1:0] rel_count,
     // line transmit
     output logic                                                                 tx_valid,
     input  logic                                                                 tx_ready,
     output tx_t                                                                  tx,
-    input  logic                 [   fl_pkg::NumPorts-1:0]                       tx_port_ready,
-    output fl_pkg::fl_tx_event_t [                    1:0]                       tx_events,
-    output logic                 [                    1:0]                       sent_valid,
-    output fl_pkg::port_t        [                    1:0]                       sent_port,
-    output logic                 [                    1:0][                 6:0] sent_bytes
+    input  logic                 [fl_pkg::NumPorts-1:0]                          tx_port_ready,
+    output fl_pkg::fl_tx_event_t [                 1:0]                          tx_events,
+    output logic                 [                 1:0]                          sent_valid,
+    output fl_pkg::port_t        [                 1:0]                          sent_port,
+    output logic                 [                 1:0][                    6:0] sent_bytes
 );
 
   import fl_pkg::*;
 
-  localparam int PageSlots = 4;
-  localparam int PageSlotW = 2;
+  localparam int PageSlots = 8;
+  localparam int PageSlotW = 3;
   localparam int WindowWords = 64;
   localparam int TakeWords = 16;
   localparam int SegWords = 8;
@@ -72,22 +72,16 @@ module fl_egq_tx #(
   logic                                                cmd_valid;
   logic                                                cmd_pop;
   cmd_t                                                cmd;
-  logic                                                data_q;
-  egq_page_t                                           data_page_q;
+  logic       [                     1:0]               data_q;
+  egq_page_t  [                     1:0]               data_page_q;
 
-  logic       [                     1:0]               page_bank_write;
-  logic       [                     1:0]               page_bank_read;
-  logic       [                     1:0]               page_bank_raddr;
-  page_data_t [                     1:0]               page_bank_rdata;
-  logic       [                     1:0]               lane_bypass_q;
-  page_data_t                                          bypass_data_q;
-  page_data_t [                     1:0]               lane_data;
-  egq_page_t                                           page_id_q        [PageSlots];
+  page_data_t                                          page_data_q    [PageSlots];
+  egq_page_t                                           page_id_q      [PageSlots];
+  page_data_t [                     3:0]               page_near;
+  page_data_t [                     1:0]               lane_q;
   logic       [           PageSlotW-1:0]               page_head_q;
   logic       [           PageSlotW-1:0]               page_tail_q;
   logic       [             PageSlotW:0]               page_count_q;
-  logic       [           PageSlotW-1:0]               page_head_next;
-  logic       [             PageSlotW:0]               page_stored_next;
   logic       [                     1:0]               page_pop;
 
   logic                                                stage_valid_q;
@@ -170,7 +164,7 @@ module fl_egq_tx #(
       .rd_page   (rd_page),
       .data_valid(data_q),
       .data_page (data_page_q),
-      .page_count(3'(page_count_q)),
+      .page_count(4'(page_count_q)),
       .page_pop  (page_pop),
       .cmd_valid (cmd_valid),
       .cmd_pop   (cmd_pop),
@@ -187,65 +181,43 @@ module fl_egq_tx #(
       page_tail_q  <= '0;
       page_count_q <= '0;
     end else begin
-      page_head_q  <= page_head_q + page_pop;
-      page_tail_q  <= page_tail_q + PageSlotW'(data_q);
-      page_count_q <= page_count_q + (PageSlotW + 1)'(data_q) - (PageSlotW + 1)'(page_pop);
+      page_head_q <= page_head_q + PageSlotW'(page_pop);
+      page_tail_q <= page_tail_q + PageSlotW'(data_q[0]) + PageSlotW'(data_q[1]);
+      page_count_q <= page_count_q + (PageSlotW + 1)'(data_q[0]) + (PageSlotW + 1)'(data_q[1]) -
+                      (PageSlotW + 1)'(page_pop);
     end
   end
 
-  assign page_head_next   = page_head_q + page_pop;
-  assign page_stored_next = page_count_q - (PageSlotW + 1)'(page_pop);
-
+  // The second read of a cycle is always behind the first
   always_ff @(posedge clk) begin
-    if (data_q) begin
-      page_id_q[page_tail_q] <= data_page_q;
-      bypass_data_q          <= rd_data;
-    end
-  end
-
-  // The two visible entries are read a cycle ahead. An entry written in that
-  // same cycle is not in its bank yet and comes from the bypass register.
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      logic                 lane;
-      logic [PageSlotW-1:0] slot;
-      lane               = page_head_next[0] != 1'(b);
-      slot               = page_head_next + PageSlotW'(lane);
-      page_bank_read[b]  = (PageSlotW + 1)'(lane) < page_stored_next;
-      page_bank_raddr[b] = slot[PageSlotW-1];
-      page_bank_write[b] = data_q && page_tail_q[0] == 1'(b);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_bypass_q <= '0;
-    end else begin
-      for (int k = 0; k < 2; k++) begin
-        lane_bypass_q[k] <= data_q && page_tail_q == page_head_next + PageSlotW'(k);
+    for (int k = 0; k < 2; k++) begin
+      if (data_q[k]) begin
+        page_data_q[page_tail_q+PageSlotW'(k)] <= rd_data[k];
+        page_id_q[page_tail_q+PageSlotW'(k)]   <= data_page_q[k];
       end
     end
   end
 
-  for (genvar b = 0; b < 2; b++) begin : g_page_bank
-    fl_ram_1r1w #(
-        .Depth(PageSlots / 2),
-        .Width(PayloadBits)
-    ) u_page (
-        .clk  (clk),
-        .we   (page_bank_write[b]),
-        .waddr(page_tail_q[PageSlotW-1]),
-        .wdata(rd_data),
-        .re   (page_bank_read[b]),
-        .raddr(page_bank_raddr[b]),
-        .rdata(page_bank_rdata[b])
-    );
+  // The two head entries are loaded into lane registers a cycle ahead, from
+  // the four entries the pop can bring to the head. A page arriving in that
+  // cycle is taken from the read data, as its entry is not written yet.
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      logic [PageSlotW-1:0] slot;
+      slot = page_head_q + PageSlotW'(i);
+      if (data_q[0] && slot == page_tail_q) begin
+        page_near[i] = rd_data[0];
+      end else if (data_q[1] && slot == page_tail_q + 1'b1) begin
+        page_near[i] = rd_data[1];
+      end else begin
+        page_near[i] = page_data_q[slot];
+      end
+    end
   end
 
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      lane_data[k] = lane_bypass_q[k] ? bypass_data_q : page_bank_rdata[page_head_q[0]^1'(k)];
-    end
+  always_ff @(posedge clk) begin
+    lane_q[0] <= page_near[page_pop];
+    lane_q[1] <= page_near[page_pop+1'b1];
   end
 
   // ==========================================================================
@@ -334,7 +306,7 @@ module fl_egq_tx #(
         run_a_page  = reg_page_q[stage_q.job.port];
         run_a_count = reg_count_q[stage_q.job.port];
       end else begin
-        run_a         = lane_data[0];
+        run_a         = lane_q[0];
         run_a_page    = page_id_q[page_head_q];
         run_a_count   = '0;
         run_from_fifo = 1'b1;
@@ -346,7 +318,7 @@ module fl_egq_tx #(
     logic [1:0] b_index;
     b_index    = run_from_fifo ? 2'd1 : 2'd0;
     b_valid    = page_count_q > (PageSlotW + 1)'(b_index);
-    run_b      = lane_data[b_index[0]];
+    run_b      = lane_q[b_index[0]];
     run_b_page = page_id_q[page_head_q+b_index];
   end
 

@@ -25,9 +25,9 @@ module fl_egq_tx_bench (
   logic                          wr_ready;
   page_data_t                    wr_data;
   egq_page_t                     wr_page;
-  logic                          rd_valid;
-  egq_page_t                     rd_page;
-  page_data_t                    rd_data;
+  logic       [           1:0]   rd_valid;
+  egq_page_t  [           1:0]   rd_page;
+  page_data_t [           1:0]   rd_data;
   logic                          free_valid;
   egq_page_t                     free_page;
   logic                          init_valid;

@@ -278,7 +278,7 @@ module tb_fl_egq;
     if (cw_valid && !cw_ready) begin
       write_stalls++;
     end
-    if (cw_valid && cw_ready && u_egq.rd_valid) begin
+    if (cw_valid && cw_ready && u_egq.rd_valid != 2'b00) begin
       write_read_cycles++;
     end
   end
