@@ -1625,9 +1625,10 @@ The 4,096 pages are spread over four banks of one-port arrays, page ``p`` in
 bank ``p mod 4``. Each bank hands out never-used pages from a counter, then
 freed ones from its own FIFO, and keeps the next free page in a register. A
 write takes the next free page of a bank, chosen round robin among the banks
-not read in that cycle. The read address is registered a cycle ahead, so the
-choice needs no arbitration, and one write and one read proceed every cycle.
-``cw_ready`` is low only when every free page lies in the bank being read.
+not read in that cycle. The two read addresses are registered a cycle ahead,
+so the choice needs no arbitration, and one write and two reads proceed every
+cycle. ``cw_ready`` is low only when every free page lies in the banks being
+read.
 
 Each page has a 3-bit reference count, set by the step that names the page.
 Two release ports lower the counts. Port A takes the held page of a transmit
@@ -1748,20 +1749,28 @@ results that are ready.
 11.4 Transmit
 -------------
 
-Fetch reads one page a cycle in packet order. Each port holds the last page of
-its last packet, and a packet starting in that page reads nothing. A packet's
-second page comes with the packet, and later pages follow the page links. A
-packet that reads nothing starts beside the last read of the packet before
-it. A port's held page is given back when the port has no more packets.
+Fetch reads up to two pages a cycle in packet order, one on each read port
+of the buffer. Each port holds the last page of its last packet, and a packet
+starting in that page reads nothing for it. A packet's second page comes with
+the packet, so a packet that starts outside the held page reads its first two
+pages in the cycle it starts. Later pages follow the page links at one a
+cycle, because each link read takes a cycle. The next packet starts beside
+the last read of the packet before it, so one packet starts every cycle
+whatever page it starts in. The two reads of a cycle must use different
+banks, and a second read of the first read's bank waits for the next cycle.
+A port's held page is given back when the port has no more packets.
 
-Fetched pages enter a four-entry page queue, kept in two ``fl_ram_1r1w``
-banks by entry parity (two entries of 1,920 bits each, built in flops). The
-two entries at the head are read a cycle ahead, and an entry written in that
-same cycle comes from a bypass register. The held pages of the eight ports
-are kept in one ``fl_ram_1r1w`` of 8 x 1,920 bits. A packet waits one cycle in
-a start stage while its port's held page is read. When the packet before it
-ran on the same port, the page is taken from the assembly window instead,
-because its write may not have landed.
+Fetched pages enter an eight-entry page queue in flops, which takes two pages
+a cycle. The two entries at the head are loaded into two lane registers a
+cycle ahead, selected by the pop of that cycle from the four entries that it
+can bring to the head. A page arriving in the same cycle is taken from the
+read data, as its entry is not written yet. Two reads a cycle over the two
+cycles of a read, and the two pages that a packet start needs queued, take six
+of the eight entries. The held pages of the eight ports are kept in one
+``fl_ram_1r1w`` of 8 x 1,920 bits. A packet waits one cycle in a start stage
+while its port's held page is read. When the packet before it ran on the same
+port, the page is taken from the assembly window instead, because its write
+may not have landed.
 
 Assembly takes one packet a cycle and produces two 512-bit segments a cycle
 from a window of two pages. It starts a packet only when the pages it needs
@@ -1801,9 +1810,9 @@ batch reads of the visit. A class of 0 to 5 whose deficit is not positive
 first needs a class round for each 1,920 bytes of overdraft at the reset
 ``CLASS_QUANTUM``, up to five after a 9,216-byte packet, and a port whose
 deficit is not positive one port round, each a cycle. From the pick, the job
-queue takes 1 cycle, the first page read 3, a packet of three or more pages 2
-more for the pages it waits for, the segment queue 2 and the output register
-1, so the first beat is offered within 9 cycles. A packet of one segment
+queue takes 1 cycle, the first page read 3, a packet of three or more pages
+up to 2 more for the pages it waits for, the segment queue 2 and the output
+register 1, so the first beat is offered within 9 cycles. A packet of one segment
 across two pages takes as long, as it also waits a cycle for a partner. This
 gives the egress latency bound of 23 cycles. The output register adds one
 cycle to every packet.
@@ -1811,54 +1820,64 @@ cycle to every packet.
 11.5 Results
 ------------
 
-The unit testbench (``dv/unit/fl_egq``) measured the following with seed 1,
-with every port ready and the buffer filled before the output opens. In the
-last case the first packet of each visit starts in a page its port does not
+The unit testbench (``dv/unit/fl_egq``) measured the following, with every
+port ready and the buffer filled before the output opens. In the transmit
+side case the first packet of each visit starts in a page its port does not
 hold and runs into a second page, and jobs enter the transmit side directly.
 Seeds 1 to 10 gave 0.993 to 0.997 packets a cycle in the first case.
 
-================================================  ============================
-Case                                              Result
-================================================  ============================
-64-byte packets, 8 ports, line always ready       0.997 packets a cycle, two
+================================================  ============================  ============
+Case                                              Result                        Run
+================================================  ============================  ============
+64-byte packets, 8 ports, line always ready       0.997 packets a cycle, two    ``fl_egq/1``
                                                   starts in 4,496 beats
-64-byte packets, line ready every other cycle     0.985 packets a cycle
-Cell writes during reads                          no write stall
-Port rates 1:2:3:4, shares of the bytes           0.102, 0.208, 0.299, 0.391
-Same, port 0 ready 24 cycles in 32                0.100, 0.197, 0.304, 0.399
-Classes 7 and 6 ahead of 0 to 5                   no class 0 to 5 byte in the
+64-byte packets, line ready every other cycle     0.985 packets a cycle         ``fl_egq/1``
+Cell writes during reads                          no write stall in 4,419       ``fl_egq/1``
+                                                  cycles
+Port rates 1:2:3:4, shares of the bytes           0.101, 0.209, 0.299, 0.391    ``fl_egq/1``
+Same, port 0 ready 24 cycles in 32                0.099, 0.196, 0.303, 0.402    ``fl_egq/1``
+Classes 7 and 6 ahead of 0 to 5                   no class 0 to 5 byte in the   ``fl_egq/1``
                                                   first 1,000 cycles, no
                                                   class 6 packet before the
                                                   last class 7 packet
-Class quanta 1:2:3:4:5:6, shares of the bytes     0.052, 0.084, 0.148, 0.190,
-                                                  0.243, 0.283
-Transmit side alone, 64-byte packets of eight     960 packets in 959 cycles
+Class quanta 1:2:3:4:5:6, shares of the bytes     0.051, 0.093, 0.164, 0.184,   ``fl_egq/1``
+                                                  0.236, 0.274
+Transmit side alone, 64-byte packets of eight     960 packets in 959 cycles     ``fl_egq/1``
 flows taking turns on one port, two a visit
-================================================  ============================
+================================================  ============================  ============
 
 The rate test of the same testbench (``+test=rate``) drains every port
 through a token bucket at ``PORT_RATE`` with a 9,236-byte cap, as the
 top-level sink does, and keeps 256 pages queued per port. A port's share is
 its bytes sent plus 20 per packet over 60,000 cycles after a 20,000-cycle
 warm-up, corrected by the change of its bucket over the window, and it must
-be at least 99 %. The following table gives the lowest port share of each
-case, with seeds 4 to 8.
+be at least 99 %. With ``+line_free`` every port is always ready and its
+bytes sent alone must reach its rate. The following table gives the lowest
+port share of each case.
 
-================================================  ============================
-Case                                              Lowest port share
-================================================  ============================
-4 sources x 8 classes a port, 64 to 9,216 bytes   100.00 %
-4 sources x 8 classes a port, 64 bytes            100.00 %
-One flow a port, 64 bytes                         100.00 %
-Two flows a port taking turns, 64 bytes           100.00 %
-4 sources x 8 classes a port, 257 bytes           100.00 %
-================================================  ============================
+================================================  ============================  ============
+Case                                              Lowest port share             Run
+================================================  ============================  ============
+4 sources x 8 classes a port, 64 to 9,216 bytes   100.00 %                      ``fl_egq/4``
+4 sources x 8 classes a port, 64 bytes            100.00 %                      ``fl_egq/5``
+One flow a port, 64 bytes                         100.00 %                      ``fl_egq/6``
+Two flows a port taking turns, 64 bytes           100.00 %                      ``fl_egq/7``
+4 sources x 8 classes a port, 257 bytes           100.00 %                      ``fl_egq/8``
+Every line free, 32 flows a port, turns that      100.61 %, 0.9983 packets a    ``fl_egq/11``
+end inside a record, 64 bytes                     cycle
+Same, 64 and 65 bytes                             101.14 %, 0.9980 packets a    ``fl_egq/12``
+                                                  cycle
+================================================  ============================  ============
+
+The last two cases use 400 pages a port and a 30,000-cycle window after
+6,000 cycles of warm-up, and a cell ends early at each record start with a
+chance of 25 % (``+seal=25``), as a sealed page does.
 
 The latency test of the same testbench (``+test=latency``) releases packets
 of 64 to 9,216 bytes one at a time, each once the block has sent everything
 before it, with every port and the line ready. Seed 2 with 2,000 packets
-measured 16 to 23 cycles from the step to the first beat, 8 to 14 of them to
-the pick.
+measured 15 to 22 cycles from the step to the first beat, 8 to 14 of them to
+the pick and at most 8 from the pick to the line (``fl_egq/2``).
 
 The resequencer testbench (``dv/unit/fl_reseq``) measured packet removal
 between 400 and 420 cycles after each loss became visible with
@@ -1868,17 +1887,15 @@ losses, and a lost last cell exposed by a control cell.
 11.6 Limits
 -----------
 
-Fetch reads one page a cycle. A packet that starts outside its port's held
-page needs one read for its first page and one for each further page, and a
-packet that starts in the held page needs none for its first page. The
-transmit side therefore keeps one 64-byte packet a cycle only while these
-reads average at most one a packet. This holds when a port's consecutive
-packets mostly share pages, as they do when a flow has several packets
-queued. It does not hold when a visit often starts with a packet that runs
-from a page its port does not hold into a second page. With every line free,
-32 flows a port and turns that end inside a record (``+test=rate
-+line_free +split_turns``, seed 11), 64-byte packets leave at 0.982 a cycle,
-below the 0.992 a cycle of eight lines at the reset ``PORT_RATE``.
+Fetch starts at most one packet a cycle. A packet that starts outside its
+port's held page needs one read for its first page and one for each further
+page, and a packet that starts in the held page needs none for its first
+page. Two reads a cycle cover any mix of these for packets of up to two
+pages. The second read of a cycle waits for the next one when it falls in the
+bank of the first, which costs a start only when the packet before it also
+needed two reads. Pages from the third on follow the links at one a cycle,
+which is faster than assembly consumes them (30 words a page against 16 words
+a cycle).
 
 12 Credit scheduler (fl_credit)
 ===============================
