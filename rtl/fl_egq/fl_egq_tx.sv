@@ -75,7 +75,8 @@ module fl_egq_tx #(
   logic       [                     1:0]               data_q;
   egq_page_t  [                     1:0]               data_page_q;
 
-  page_data_t                                          page_data_q    [PageSlots];
+  // two writes and four reads a cycle, so the queue is a packed flop array
+  page_data_t [           PageSlots-1:0]               page_data_q;
   egq_page_t                                           page_id_q      [PageSlots];
   page_data_t [                     3:0]               page_near;
   page_data_t [                     1:0]               lane_q;
