@@ -1107,6 +1107,59 @@ module fl_tb_fabric #(
   endfunction
 
   // ==========================================================================
+  // Place-stage stall sequence
+  // ==========================================================================
+
+  // Links of FIC 0 whose PCS holds back the last beat of every cell, the
+  // start of the next reachability cell toward FIC 0 on a watched plane,
+  // and the beats, data cells and payload words FIC 0 has sent
+  bit  [7:0]   hold_last;
+  bit          reach_watch  [Planes];
+  bit          reach_rush   [Planes];
+  bit          rushing      [Planes];
+  longint      reach_start  [Planes];
+  longint      beats_first  [Planes];
+  int          first_data   [Planes][FICS];
+  longint      first_words  [FICS];
+
+  initial begin
+    hold_last = '0;
+    for (int l = 0; l < Planes; l++) begin
+      reach_watch[l] = 1'b0;
+      reach_rush[l]  = 1'b0;
+      rushing[l]     = 1'b0;
+      reach_start[l] = -1;
+      beats_first[l] = 0;
+      for (int g = 0; g < FICS; g++) first_data[l][g] = 0;
+    end
+    for (int g = 0; g < FICS; g++) first_words[g] = 0;
+  end
+
+  function automatic void first_sent(int l, int g, int fill);
+    first_data[l][g]++;
+    first_words[g] += fill;
+  endfunction
+
+  // The plane's next map toward each FIC goes out at its next cell boundary
+  function automatic void reach_drop(int l, int card, bit rush);
+    reach_map[l][card] = 1'b0;
+    for (int f = 0; f < fl_tb_cfg::fics; f++) last_reach[l][f] = fl_tb_cfg::now - fl_tb_cfg::reach_period;
+    if (data_in_flight() > 0) cov_reach_change++;
+    reach_watch[l] = 1'b1;
+    reach_rush[l]  = rush;
+    reach_start[l] = -1;
+    $display("[%0d] fabric: plane %0d stops reaching card %0d", fl_tb_cfg::now, l, card);
+  endfunction
+
+  // A rushed map goes to FIC 0 in eight beats back to back
+  function automatic void reach_started(int l);
+    reach_watch[l] = 1'b0;
+    reach_start[l] = fl_tb_cfg::now;
+    rushing[l]     = reach_rush[l];
+    $display("[%0d] fabric: plane %0d map %h starts toward FIC 0", fl_tb_cfg::now, l, reach_map[l]);
+  endfunction
+
+  // ==========================================================================
   // Intake from a FIC
   // ==========================================================================
 
@@ -1144,6 +1197,7 @@ module fl_tb_fabric #(
       data_cells_in++;
       data_cells_from[f]++;
       data_cells_to[dst_card]++;
+      if (f == 0 && fl_tb_cfg::card_fic(dst_card) >= 0) first_sent(l, fl_tb_cfg::card_fic(dst_card), int'(cell_bits[53:49]));
       if (fl_tb_cfg::card_fic(dst_card) >= 0) begin
         fl_tb_cfg::offer_wait[f][fl_tb_cfg::card_fic(dst_card)] = -1;
         peer_data_in(l, f, fl_tb_cfg::card_fic(dst_card), cell_bits);
@@ -1218,6 +1272,7 @@ module fl_tb_fabric #(
       found = 1'b1;
       map_out[l][g] = reach_map[l];
       reach_seen(g);
+      if (g == 0 && reach_watch[l]) reach_started(l);
     end
 
     while (!found && queue_q[l][g].size() > 0 &&
@@ -1529,7 +1584,7 @@ module fl_tb_fabric #(
           // held beat is lost to the receiver; the cell restarts after reset
           link_rx_valid[f][l] <= 1'b0;
           cut_out(l, f, LossDrop);
-        end else if (link_rx_ready[f][l] && (marked[l][f] || fl_tb_cfg::urand() < BeatShare)) begin
+        end else if (link_rx_ready[f][l] && (marked[l][f] || (f == 0 && rushing[l]) || fl_tb_cfg::urand() < BeatShare)) begin
           if (out_beat[l][f] == 0) out_cell[l][f] = next_cell(l, f);
           link_rx_valid[f][l] <= 1'b1;
           link_rx_data[f][l]  <= out_cell[l][f][out_beat[l][f]*256+:256];
@@ -1548,6 +1603,7 @@ module fl_tb_fabric #(
               run_seen(out_cell[l][f]);
             end
             out_id[l][f] = 0;
+            if (f == 0) rushing[l] = 1'b0;
             pair_watch(out_cell[l][f]);
             if (marked[l][f]) begin
               marked[l][f] = 1'b0;
@@ -1561,6 +1617,8 @@ module fl_tb_fabric #(
         link_tx_ready[f][l] <= rst_n && plane_up[l] &&
                                fl_tb_cfg::urand() < (f == 0 && fl_tb_cfg::first_tx_share >= 0.0 ? fl_tb_cfg::first_tx_share : BeatShare);
         link_up[f][l]       <= rst_n && plane_up[l];
+        if (f == 0 && hold_last[l] && in_beat[l][f] == Beats - 1) link_tx_ready[f][l] <= 1'b0;
+        if (f == 0 && rst_n && plane_up[l] && fic_rst_n[f] && link_tx_valid[f][l] && link_tx_ready[f][l]) beats_first[l]++;
       end
     end
   end

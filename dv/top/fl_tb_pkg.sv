@@ -724,4 +724,33 @@ package fl_tb_pkg;
     endfunction
   endclass
 
+  // ==========================================================================
+  // Place-stage stall, FIC 0 toward cards P (FIC 1) and Q (FIC 2)
+  // ==========================================================================
+
+  class fl_tb_stall;
+    localparam real ShareP = 0.7;
+
+    static bit     only_p     = 1'b0;
+    static longint line_from  = 0;
+    static int     fall_after = -1;
+    static real    least_share = 0.25;
+    static longint words_to[8];
+
+    static function void start();
+      only_p = 1'b0;
+      for (int g = 0; g < 8; g++) words_to[g] = 0;
+    endfunction
+
+    static function int card();
+      if (only_p || fl_tb_cfg::urand() < ShareP) return fl_tb_cfg::cards[1];
+      return fl_tb_cfg::cards[2];
+    endfunction
+
+    // Memory words of a packet toward FIC g, its delimiter included
+    static function void offered(int g, int len);
+      if (g >= 0) words_to[g] += 1 + (len + 7) / 8;
+    endfunction
+  endclass
+
 endpackage

@@ -62,6 +62,7 @@ module fl_tb_source #(
     if (fl_tb_cfg::packets > 0 && gen_count >= fl_tb_cfg::packets) return 1'b0;
     if (fl_tb_cfg::test == "incast") return FIC >= 1 && FIC <= fl_tb_cfg::sources;
     if (fl_tb_cfg::test == "late_grant_down" || fl_tb_cfg::test == "peer_restart") return FIC == 0;
+    if (fl_tb_cfg::test == "place_stall") return FIC == 0 && fl_tb_cfg::now >= fl_tb_stall::line_from;
     if (fl_tb_cfg::test == "strict_wait") return FIC == fl_tb_strict::source ? fl_tb_strict::due() : FIC != 0;
     return 1'b1;
   endfunction
@@ -128,6 +129,9 @@ module fl_tb_source #(
     end else if (fl_tb_cfg::test == "removed_card") begin
       card = removed_card_dst();
       port = $urandom_range(7, 0);
+    end else if (fl_tb_cfg::test == "place_stall") begin
+      card = fl_tb_stall::card();
+      port = $urandom_range(7, 0);
     end else begin
       card = fl_tb_cfg::cards[$urandom_range(fl_tb_cfg::fics - 1, 0)];
       port = $urandom_range(7, 0);
@@ -179,6 +183,7 @@ module fl_tb_source #(
     gen_count++;
     offered_bytes += pkt_len;
     fl_tb_cfg::words_in[FIC] += 1 + (pkt_len + 7) / 8;
+    if (fl_tb_cfg::test == "place_stall") fl_tb_stall::offered(fl_tb_cfg::card_fic(card), pkt_len);
     fl_tb_cfg::line_packets[FIC]++;
     if (kind == KindRunt) runts_sent++;
     if (kind == KindOversize) oversize_sent++;

@@ -741,6 +741,16 @@ module tb_fic #(
         fl_tb_cfg::cycles = 52000;
         parse_sizes("64:1500");
       end
+      // FIC 0 sends to cards P (FIC 1) and Q (FIC 2). Planes 0 and 1 reach
+      // both, planes 2 and 7 reach P alone, and the sequence of stalls, map
+      // changes and a link fall starts at at.
+      "place_stall": begin
+        fl_tb_cfg::at = 28000;
+        fl_tb_cfg::hole_timeout = 3000;
+        fl_tb_cfg::load = 0.8;
+        fl_tb_cfg::cycles = 33200;
+        parse_sizes("64:600");
+      end
       "bringup": begin
         fl_tb_cfg::bringup_check = 1;
         fl_tb_cfg::load = 0.2;
@@ -821,6 +831,8 @@ module tb_fic #(
     if ($value$plusargs("pair_gap=%d", value)) fl_tb_cfg::pair_gap = value;
     if ($value$plusargs("irq_trials=%d", value)) fl_tb_cfg::irq_trials = value;
     if ($test$plusargs("spread")) fl_tb_cfg::spread_cards = 1;
+    if ($value$plusargs("fall_after=%d", value)) fl_tb_stall::fall_after = value;
+    if ($value$plusargs("least_share=%f", number)) fl_tb_stall::least_share = number;
     if (fl_tb_cfg::test == "reach" && fl_tb_cfg::reach_card < 0) fl_tb_cfg::reach_card = 1;
     if (fl_tb_cfg::test == "jumbo_drop" && fl_tb_cfg::drop_nth < 0) fl_tb_cfg::drop_nth = 20;
   endfunction
@@ -1344,6 +1356,7 @@ module tb_fic #(
     fl_model_init(fl_tb_cfg::fics, 8000);
     for (int f = 0; f < fl_tb_cfg::fics; f++) fl_model_set_card(f, fl_tb_cfg::cards[f]);
     u_fabric.setup();
+    if (fl_tb_cfg::test == "place_stall") stall_setup();
     u_fabric.restart_window = 2 * lifetime_cycles() + refresh_cycles();
     fl_tb_cfg::window_start = fl_tb_cfg::warmup;
     fl_tb_cfg::window_end   = fl_tb_cfg::cycles;
@@ -1395,6 +1408,9 @@ module tb_fic #(
     join_none
     if (fl_tb_cfg::test == "removed_card") fork
       removed_card();
+    join_none
+    if (fl_tb_cfg::test == "place_stall") fork
+      place_stall();
     join_none
 
     // traffic
@@ -2225,6 +2241,133 @@ module tb_fic #(
         if (f != gone && g != gone && u_fabric.numbers_missing[f][g] != 0)
           fl_tb_cfg::fail($sformatf("FIC %0d gave %0d numbers toward FIC %0d, which every plane reaches, to cells no plane took",
                                     f, u_fabric.numbers_missing[f][g], g));
+  endtask
+
+  // ==========================================================================
+  // Place-stage stall
+  // ==========================================================================
+
+  // Steps after at, in cycles
+  localparam int StallHold    = 1500;
+  localparam int StallBoth    = 1800;
+  localparam int StallPlane2  = 2600;
+  localparam int StallPlane1  = 2663;
+  localparam int StallMap0    = 30;
+  localparam int StallResume  = 60;
+  localparam int StallLine    = 6000;
+  localparam int StallWindow  = 2000;
+  localparam int StallBins    = 8;
+  localparam int StallBacklog = 8;
+
+  // Planes 0 and 1 reach both cards, planes 2 and 7 reach P alone, and the
+  // others neither. Every plane reaches FIC 0. The line starts once the
+  // cards are up, so that no backlog from the bring-up lasts into the run.
+  function automatic void stall_setup();
+    fl_tb_stall::start();
+    fl_tb_stall::line_from = fl_tb_cfg::at - StallLine;
+    for (int l = 0; l < Links; l++) begin
+      u_fabric.reach_map[l][fl_tb_cfg::cards[1]] = l <= 2 || l == 7;
+      u_fabric.reach_map[l][fl_tb_cfg::cards[2]] = l <= 1;
+    end
+  endfunction
+
+  task automatic stall_wait(longint cycle);
+    while (fl_tb_cfg::now < cycle) @(negedge clk);
+  endtask
+
+  // The links of FIC 0 that reach Q fill with cells for P behind a held
+  // last beat, a cell for Q waits for them, and P then leaves the maps of
+  // planes 2, 1 and 0 while link 1 falls just after its map arrives
+  task automatic place_stall();
+    int     card_p = fl_tb_cfg::cards[1];
+    int     card_q = fl_tb_cfg::cards[2];
+    int     fall;
+    longint resumed;
+    longint beats_p;
+    longint beats_q;
+    int     cells_p;
+    int     cells_q;
+    int     slots_p;
+    int     slots_q;
+    longint waiting_p;
+    longint waiting_q;
+    string  summary;
+    string  profile = "";
+
+    if (fl_tb_cfg::fics != 3) begin
+      fl_tb_cfg::fail("place_stall runs with three FICs");
+      return;
+    end
+
+    stall_wait(fl_tb_cfg::at);
+    fl_tb_stall::only_p = 1'b1;
+    $display("[%0d] FIC 0 sends to card %0d alone", fl_tb_cfg::now, card_p);
+
+    stall_wait(fl_tb_cfg::at + StallHold);
+    u_fabric.hold_last = 8'b0000_0111;
+    $display("[%0d] links 0 to 2 of FIC 0 hold back the last beat of each cell", fl_tb_cfg::now);
+
+    stall_wait(fl_tb_cfg::at + StallBoth);
+    fl_tb_stall::only_p = 1'b0;
+    $display("[%0d] FIC 0 sends to cards %0d and %0d", fl_tb_cfg::now, card_p, card_q);
+
+    stall_wait(fl_tb_cfg::at + StallPlane2);
+    u_fabric.reach_drop(2, card_p, 1'b0);
+
+    stall_wait(fl_tb_cfg::at + StallPlane1);
+    u_fabric.reach_drop(1, card_p, 1'b1);
+    while (u_fabric.reach_start[1] < 0) @(negedge clk);
+    fall = fl_tb_stall::fall_after >= 0 ? fl_tb_stall::fall_after : $urandom_range(18, 13);
+    stall_wait(u_fabric.reach_start[1] + fall);
+    $display("[%0d] link 1 falls %0d cycles after its map started", fl_tb_cfg::now, fall);
+    u_fabric.plane_down(1);
+
+    stall_wait(fl_tb_cfg::now + StallMap0);
+    u_fabric.reach_drop(0, card_p, 1'b0);
+    while (u_fabric.reach_start[0] < 0) @(negedge clk);
+    stall_wait(u_fabric.reach_start[0] + StallResume);
+    u_fabric.hold_last = '0;
+    resumed = fl_tb_cfg::now;
+    $display("[%0d] links 0 and 2 of FIC 0 take beats again", fl_tb_cfg::now);
+
+    beats_p = u_fabric.beats_first[7];
+    beats_q = u_fabric.beats_first[0];
+    cells_p = u_fabric.first_data[7][1];
+    cells_q = u_fabric.first_data[0][2];
+    for (int b = 1; b <= StallBins; b++) begin
+      int before_p = u_fabric.first_data[7][1];
+      int before_q = u_fabric.first_data[0][2];
+      stall_wait(resumed + b * StallWindow / StallBins);
+      profile = {profile, $sformatf(" %0d/%0d", u_fabric.first_data[7][1] - before_p, u_fabric.first_data[0][2] - before_q)};
+    end
+    $display("[%0d] data cells on links 7 and 0 per %0d cycles:%s", fl_tb_cfg::now, StallWindow / StallBins, profile);
+    if (fl_tb_cfg::now > fl_tb_cfg::cycles) begin
+      fl_tb_cfg::fail($sformatf("the sources stopped at %0d, inside the window after the last change at %0d",
+                                fl_tb_cfg::cycles, resumed));
+      return;
+    end
+
+    // Link 7 alone reaches P and link 0 alone reaches Q. A card with cells
+    // waiting takes the cell slots of its link that control cells and the
+    // plane's flow control leave, so fewer data cells than least_share of
+    // the slots is a stall.
+    slots_p   = int'((u_fabric.beats_first[7] - beats_p) / 8);
+    slots_q   = int'((u_fabric.beats_first[0] - beats_q) / 8);
+    cells_p   = u_fabric.first_data[7][1] - cells_p;
+    cells_q   = u_fabric.first_data[0][2] - cells_q;
+    waiting_p = fl_tb_stall::words_to[1] - u_fabric.first_words[1];
+    waiting_q = fl_tb_stall::words_to[2] - u_fabric.first_words[2];
+    summary = $sformatf({"%0d data cells toward card %0d on link 7 in %0d cell slots and %0d toward card %0d on link 0 in %0d, ",
+                         "with about %0d and %0d cells still waiting"}, cells_p, card_p, slots_p, cells_q, card_q, slots_q,
+                        waiting_p / 30, waiting_q / 30);
+    $display("[%0d] after the last change at %0d, FIC 0 sent %s", fl_tb_cfg::now, resumed, summary);
+    if (cells_p >= fl_tb_stall::least_share * slots_p && cells_q >= fl_tb_stall::least_share * slots_q) return;
+    if (waiting_p < StallBacklog * 30 || waiting_q < StallBacklog * 30)
+      fl_tb_cfg::fail($sformatf("too few cells waited for a card to judge its link's rate after %0d (%s)", resumed, summary));
+    else
+      fl_tb_cfg::fail($sformatf("fabric transmit stalled after the last change at %0d: FIC 0 sent %s", resumed, summary));
+    fl_tb_cfg::report_fail();
+    fl_tb_exit(1);
   endtask
 
   // ==========================================================================
