@@ -734,7 +734,9 @@ package fl_tb_pkg;
     static bit     only_p     = 1'b0;
     static longint line_from  = 0;
     static int     fall_after = -1;
-    static real    least_share = 0.25;
+    static int     hold_links = 7;
+    static real    share_p    = 0.5;
+    static real    share_q    = 0.0625;
     static longint words_to[8];
 
     static function void start();

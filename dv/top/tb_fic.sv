@@ -832,7 +832,9 @@ module tb_fic #(
     if ($value$plusargs("irq_trials=%d", value)) fl_tb_cfg::irq_trials = value;
     if ($test$plusargs("spread")) fl_tb_cfg::spread_cards = 1;
     if ($value$plusargs("fall_after=%d", value)) fl_tb_stall::fall_after = value;
-    if ($value$plusargs("least_share=%f", number)) fl_tb_stall::least_share = number;
+    if ($value$plusargs("share_p=%f", number)) fl_tb_stall::share_p = number;
+    if ($value$plusargs("share_q=%f", number)) fl_tb_stall::share_q = number;
+    if ($value$plusargs("hold_links=%d", value)) fl_tb_stall::hold_links = value;
     if (fl_tb_cfg::test == "reach" && fl_tb_cfg::reach_card < 0) fl_tb_cfg::reach_card = 1;
     if (fl_tb_cfg::test == "jumbo_drop" && fl_tb_cfg::drop_nth < 0) fl_tb_cfg::drop_nth = 20;
   endfunction
@@ -859,6 +861,7 @@ module tb_fic #(
     bit          exact = fl_tb_cfg::reset_fic < 0 && fl_tb_cfg::test != "late_grant_down" &&
                          fl_tb_cfg::test != "removed_card";
     bit          holes_exact = exact && fl_tb_cfg::test != "link_down" && fl_tb_cfg::test != "reach" &&
+                               fl_tb_cfg::test != "place_stall" &&
                                fl_tb_cfg::mem_rd_err == 0.0 && fl_tb_cfg::mem_wr_err == 0.0;
 
     for (int f = 0; f < fl_tb_cfg::fics; f++)
@@ -2304,8 +2307,8 @@ module tb_fic #(
     $display("[%0d] FIC 0 sends to card %0d alone", fl_tb_cfg::now, card_p);
 
     stall_wait(fl_tb_cfg::at + StallHold);
-    u_fabric.hold_last = 8'b0000_0111;
-    $display("[%0d] links 0 to 2 of FIC 0 hold back the last beat of each cell", fl_tb_cfg::now);
+    u_fabric.hold_last = 8'(fl_tb_stall::hold_links);
+    $display("[%0d] links %b of FIC 0 hold back the last beat of each cell", fl_tb_cfg::now, u_fabric.hold_last);
 
     stall_wait(fl_tb_cfg::at + StallBoth);
     fl_tb_stall::only_p = 1'b0;
@@ -2328,7 +2331,7 @@ module tb_fic #(
     stall_wait(u_fabric.reach_start[0] + StallResume);
     u_fabric.hold_last = '0;
     resumed = fl_tb_cfg::now;
-    $display("[%0d] links 0 and 2 of FIC 0 take beats again", fl_tb_cfg::now);
+    $display("[%0d] every link of FIC 0 takes beats again", fl_tb_cfg::now);
 
     beats_p = u_fabric.beats_first[7];
     beats_q = u_fabric.beats_first[0];
@@ -2347,10 +2350,11 @@ module tb_fic #(
       return;
     end
 
-    // Link 7 alone reaches P and link 0 alone reaches Q. A card with cells
-    // waiting takes the cell slots of its link that control cells and the
-    // plane's flow control leave, so fewer data cells than least_share of
-    // the slots is a stall.
+    // Link 7 alone reaches P and link 0 alone reaches Q, and both cards
+    // have cells waiting. P takes most slots of link 7 but those of control
+    // cells and the plane's flow control. Q's cells share the dequeue and
+    // the place stage with P's, which wait for link 7, so Q's floor is far
+    // lower.
     slots_p   = int'((u_fabric.beats_first[7] - beats_p) / 8);
     slots_q   = int'((u_fabric.beats_first[0] - beats_q) / 8);
     cells_p   = u_fabric.first_data[7][1] - cells_p;
@@ -2361,7 +2365,7 @@ module tb_fic #(
                          "with about %0d and %0d cells still waiting"}, cells_p, card_p, slots_p, cells_q, card_q, slots_q,
                         waiting_p / 30, waiting_q / 30);
     $display("[%0d] after the last change at %0d, FIC 0 sent %s", fl_tb_cfg::now, resumed, summary);
-    if (cells_p >= fl_tb_stall::least_share * slots_p && cells_q >= fl_tb_stall::least_share * slots_q) return;
+    if (cells_p >= fl_tb_stall::share_p * slots_p && cells_q >= fl_tb_stall::share_q * slots_q) return;
     if (waiting_p < StallBacklog * 30 || waiting_q < StallBacklog * 30)
       fl_tb_cfg::fail($sformatf("too few cells waited for a card to judge its link's rate after %0d (%s)", resumed, summary));
     else
