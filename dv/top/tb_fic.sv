@@ -817,6 +817,7 @@ module tb_fic #(
     if ($value$plusargs("active_limit=%d", value)) fl_tb_cfg::active_limit = value;
     if ($value$plusargs("refresh=%d", value)) fl_tb_cfg::refresh = value;
     if ($value$plusargs("refresh_after=%d", value)) fl_tb_cfg::refresh_after = value;
+    if ($value$plusargs("backlog_every=%d", value)) backlog_every = value;
     if ($value$plusargs("pair_fcc=%d", value)) fl_tb_cfg::pair_fcc = value;
     if ($value$plusargs("pair_gap=%d", value)) fl_tb_cfg::pair_gap = value;
     if ($value$plusargs("irq_trials=%d", value)) fl_tb_cfg::irq_trials = value;
@@ -1411,6 +1412,7 @@ module tb_fic #(
         end
       if (fl_tb_cfg::reset_fic >= 0 && fl_tb_cfg::now == fl_tb_cfg::at) reset_one(fl_tb_cfg::reset_fic, 16);
       if (fl_tb_cfg::refresh_after >= 0 && !refresh_moved && every_pair_delivered()) move_refresh();
+      if (backlog_due()) sample_backlog();
     end
     fl_tb_cfg::sources_stop = 1;
     fl_tb_cfg::cell_corrupt = 0.0;
@@ -1452,6 +1454,7 @@ module tb_fic #(
     if (fl_tb_cfg::test == "wrap_hole") check_wrap();
     if (fl_tb_cfg::test == "strict_wait") check_strict();
     if (fl_tb_cfg::test == "removed_card") check_removed();
+    if (backlog_every > 0) check_backlog();
     if (fl_model_errors() > 0) fl_tb_cfg::fail($sformatf("scoreboard: %s", fl_model_first_error()));
     fl_tb_cover::report();
     $display("Scoreboard: %0d packets delivered, %0d removed (%0d more ambiguous), %0d pending at the end",
@@ -2225,6 +2228,150 @@ module tb_fic #(
         if (f != gone && g != gone && u_fabric.numbers_missing[f][g] != 0)
           fl_tb_cfg::fail($sformatf("FIC %0d gave %0d numbers toward FIC %0d, which every plane reaches, to cells no plane took",
                                     f, u_fabric.numbers_missing[f][g], g));
+  endtask
+
+  // ==========================================================================
+  // Incast backlog against the backlog target
+  // ==========================================================================
+
+  localparam logic [15:0] RegEgqPortLimit = 16'h0184;
+  localparam int          BacklogSettle   = 8;
+
+  int     backlog_every = 0;
+  longint backlog_next  = -1;
+  longint backlog_at   [$];
+  int     backlog_level[$];
+  int     backlog_peak [$];
+
+  // Samples fall on the warm-up's end and every period from it, so a
+  // sample never holds the loop past the cycle of the warm-up clear
+  function automatic bit backlog_due();
+    if (backlog_every <= 0) return 1'b0;
+    if (backlog_next < 0) begin
+      backlog_next = fl_tb_cfg::warmup % backlog_every;
+      if (backlog_next == 0) backlog_next = backlog_every;
+    end
+    return fl_tb_cfg::now >= backlog_next;
+  endfunction
+
+  // The first read gives the peak since the last sample, and the read after
+  // the clear gives the pages in use now. Only the incast port takes
+  // traffic at FIC 0, so the buffer's pages are the port's.
+  task automatic sample_backlog();
+    logic [31:0] peak;
+    logic [31:0] level;
+    longint      at = fl_tb_cfg::now;
+
+    apb_read(0, RegPeakEgq, peak);
+    apb_write(0, RegPeakEgq, 0);
+    repeat (BacklogSettle) @(negedge clk);
+    apb_read(0, RegPeakEgq, level);
+
+    backlog_at.push_back(at);
+    backlog_level.push_back(int'(level));
+    backlog_peak.push_back(int'(peak));
+    while (backlog_next <= fl_tb_cfg::now) backlog_next += backlog_every;
+  endtask
+
+  task automatic check_backlog();
+    logic [31:0] margin;
+    logic [31:0] limit;
+    logic [31:0] port_limit;
+    real         window = real'(fl_tb_cfg::window_end - fl_tb_cfg::window_start);
+    real         rate_bits = real'(fl_tb_cfg::port_rate) / 65536.0 * 8.0;
+    real         delivered;
+    real         sum_t = 0.0;
+    real         sum_p = 0.0;
+    real         sum_tt = 0.0;
+    real         sum_tp = 0.0;
+    real         slope = 0.0;
+    int          largest = 0;
+    int          flows;
+    int          target;
+    int          grants;
+    int          open_pages;
+    int          loop_pages;
+    int          low;
+    int          high;
+    int          checked = 0;
+    int          above = 0;
+    int          highest = 0;
+    longint      first_above = -1;
+    int          first_above_pages = 0;
+    longint      reached_at = -1;
+    longint      fell_at = -1;
+    int          fell_pages = 0;
+
+    apb_read(0, RegCreditMargin, margin);
+    apb_read(0, RegActiveLimit, limit);
+    apb_read(0, RegEgqPortLimit, port_limit);
+    foreach (fl_tb_cfg::size_list[i]) if (fl_tb_cfg::size_list[i] > largest) largest = fl_tb_cfg::size_list[i];
+    if (fl_tb_cfg::size_list.size() == 0) largest = fl_tb_cfg::size_max;
+    flows = fl_tb_cfg::sources * fl_tb_cfg::classes;
+    if (flows > int'(limit)) flows = int'(limit);
+    target = 24 * (flows + 3);
+
+    // The credit scheduler holds the port's pages plus its coverage at the
+    // target, so the pages alone sit below it by the coverage, one 8-cell
+    // grant per active flow in flight. Each flow also holds the pages of its
+    // open packet, and the largest record (packet plus 15 bytes) can span
+    // one page more than its length. A loop within the loop budget lasts at
+    // most 8 cells a flow at the port's rate, in which the backlog moves by
+    // the margin's part of them.
+    grants     = 8 * flows;
+    open_pages = flows * ((largest + 15 + 239) / 240 + 1);
+    loop_pages = (int'(margin) * grants + 63) / 64;
+    low        = target - grants - open_pages - loop_pages;
+    high       = target + grants + open_pages + loop_pages;
+    delivered  = window > 0.0 ? real'(sink_bits(0, fl_tb_cfg::port)) / (rate_bits * window) : 0.0;
+
+    $display("Egress pages of FIC 0 port %0d every %0d cycles, target %0d for %0d flows, band %0d to %0d, EGQ_PORT_LIMIT %0d:",
+             fl_tb_cfg::port, backlog_every, target, flows, low, high, port_limit);
+    $display("  (band: %0d pages of grants in flight, %0d of open packets, %0d of the loop; port delivered %0.2f%%)",
+             grants, open_pages, loop_pages, 100.0 * delivered);
+    foreach (backlog_at[i]) begin
+      bit in_window = backlog_at[i] >= fl_tb_cfg::window_start && backlog_at[i] < fl_tb_cfg::window_end;
+      int pages = backlog_level[i] > backlog_peak[i] ? backlog_level[i] : backlog_peak[i];
+      $display("  %7d  %5d pages  %5d peak since the last sample%s", backlog_at[i], backlog_level[i], backlog_peak[i],
+               in_window ? "" : "  (outside the window)");
+      if (!in_window) continue;
+
+      checked++;
+      sum_t  += real'(backlog_at[i]);
+      sum_p  += real'(backlog_level[i]);
+      sum_tt += real'(backlog_at[i]) * real'(backlog_at[i]);
+      sum_tp += real'(backlog_at[i]) * real'(backlog_level[i]);
+      if (pages > highest) highest = pages;
+      if (pages > high) begin
+        if (first_above < 0) begin
+          first_above       = backlog_at[i];
+          first_above_pages = pages;
+        end
+        above++;
+      end
+      if (reached_at < 0 && backlog_level[i] >= low) reached_at = backlog_at[i];
+      else if (reached_at >= 0 && fell_at < 0 && backlog_level[i] < low) begin
+        fell_at    = backlog_at[i];
+        fell_pages = backlog_level[i];
+      end
+    end
+    if (checked > 1) slope = (real'(checked) * sum_tp - sum_t * sum_p) / (real'(checked) * sum_tt - sum_t * sum_t);
+    $display("  %0d samples in the window, highest %0d pages, trend %0.3f pages per 100 cycles", checked, highest,
+             100.0 * slope);
+
+    if (checked < 2) fl_tb_cfg::fail($sformatf("only %0d egress page samples in the window", checked));
+    if (first_above >= 0)
+      fl_tb_cfg::fail($sformatf("egress pages of FIC 0 reach %0d at cycle %0d, above the band of %0d to %0d around the backlog target of %0d (%0d of %0d samples)",
+                                first_above_pages, first_above, low, high, target, above, checked));
+    if (fell_at >= 0)
+      fl_tb_cfg::fail($sformatf("egress pages of FIC 0 fall to %0d at cycle %0d, below the band of %0d to %0d they had reached",
+                                fell_pages, fell_at, low, high));
+
+    // A port that keeps its rate is granted above the line's rate below the
+    // target, so its backlog must have reached the band
+    if (reached_at < 0 && delivered >= 0.99)
+      fl_tb_cfg::fail($sformatf("egress pages of FIC 0 stay below the band of %0d to %0d around the backlog target of %0d, highest %0d",
+                                low, high, target, highest));
   endtask
 
   // ==========================================================================
