@@ -2286,6 +2286,9 @@ module tb_fic #(
     real         sum_tp = 0.0;
     real         slope = 0.0;
     int          largest = 0;
+    real         cell_line_bytes;
+    longint      fill_cycles;
+    longint      started = -1;
     int          flows;
     int          target;
     int          grants;
@@ -2298,9 +2301,11 @@ module tb_fic #(
     int          highest = 0;
     longint      first_above = -1;
     int          first_above_pages = 0;
-    longint      reached_at = -1;
-    longint      fell_at = -1;
-    int          fell_pages = 0;
+    int          below = 0;
+    longint      first_below = -1;
+    int          first_below_pages = 0;
+    longint      owed;
+    bit          owed_checked;
 
     apb_read(0, RegCreditMargin, margin);
     apb_read(0, RegActiveLimit, limit);
@@ -2325,10 +2330,29 @@ module tb_fic #(
     high       = target + grants + open_pages + loop_pages;
     delivered  = window > 0.0 ? real'(sink_bits(0, fl_tb_cfg::port)) / (rate_bits * window) : 0.0;
 
+    // Cycles to fill the target from empty at the margin's part of the
+    // line's rate, in cells of the largest packet's records
+    cell_line_bytes = 240.0 * real'(largest + 20) / real'((largest + 15) / 8 * 8);
+    fill_cycles = margin == 0 ? 64'd1 << 40 :
+                  longint'(real'(target) * cell_line_bytes * 64.0 / (real'(margin) * rate_bits / 8.0));
+    for (int s = 1; s <= fl_tb_cfg::sources; s++) begin
+      longint first = fl_tb_cfg::first_at[0][fl_tb_cfg::cards[s]];
+      if (first >= 0 && (started < 0 || first < started)) started = first;
+    end
+
+    // A port that keeps its rate gains at least the margin's part of its
+    // rate in backlog while below the target, so the band's lower edge is
+    // owed once that fill time has passed since the first packet. A port
+    // held below its rate by the loop owes no backlog.
+    owed         = started + fill_cycles;
+    owed_checked = delivered >= 0.99 && started >= 0 && owed < fl_tb_cfg::window_end;
+
     $display("Egress pages of FIC 0 port %0d every %0d cycles, target %0d for %0d flows, band %0d to %0d, EGQ_PORT_LIMIT %0d:",
              fl_tb_cfg::port, backlog_every, target, flows, low, high, port_limit);
     $display("  (band: %0d pages of grants in flight, %0d of open packets, %0d of the loop; port delivered %0.2f%%)",
              grants, open_pages, loop_pages, 100.0 * delivered);
+    $display("  (first packet at cycle %0d, lower edge owed from cycle %0d%s)", started, owed,
+             owed_checked ? "" : ", not checked in this run");
     foreach (backlog_at[i]) begin
       bit in_window = backlog_at[i] >= fl_tb_cfg::window_start && backlog_at[i] < fl_tb_cfg::window_end;
       int pages = backlog_level[i] > backlog_peak[i] ? backlog_level[i] : backlog_peak[i];
@@ -2349,10 +2373,12 @@ module tb_fic #(
         end
         above++;
       end
-      if (reached_at < 0 && backlog_level[i] >= low) reached_at = backlog_at[i];
-      else if (reached_at >= 0 && fell_at < 0 && backlog_level[i] < low) begin
-        fell_at    = backlog_at[i];
-        fell_pages = backlog_level[i];
+      if (owed_checked && backlog_at[i] >= owed && backlog_level[i] < low) begin
+        if (first_below < 0) begin
+          first_below       = backlog_at[i];
+          first_below_pages = backlog_level[i];
+        end
+        below++;
       end
     end
     if (checked > 1) slope = (real'(checked) * sum_tp - sum_t * sum_p) / (real'(checked) * sum_tt - sum_t * sum_t);
@@ -2363,15 +2389,9 @@ module tb_fic #(
     if (first_above >= 0)
       fl_tb_cfg::fail($sformatf("egress pages of FIC 0 reach %0d at cycle %0d, above the band of %0d to %0d around the backlog target of %0d (%0d of %0d samples)",
                                 first_above_pages, first_above, low, high, target, above, checked));
-    if (fell_at >= 0)
-      fl_tb_cfg::fail($sformatf("egress pages of FIC 0 fall to %0d at cycle %0d, below the band of %0d to %0d they had reached",
-                                fell_pages, fell_at, low, high));
-
-    // A port that keeps its rate is granted above the line's rate below the
-    // target, so its backlog must have reached the band
-    if (reached_at < 0 && delivered >= 0.99)
-      fl_tb_cfg::fail($sformatf("egress pages of FIC 0 stay below the band of %0d to %0d around the backlog target of %0d, highest %0d",
-                                low, high, target, highest));
+    if (first_below >= 0)
+      fl_tb_cfg::fail($sformatf("egress pages of FIC 0 are %0d at cycle %0d, below the band of %0d to %0d owed from cycle %0d (%0d of %0d samples)",
+                                first_below_pages, first_below, low, high, owed, below, checked));
   endtask
 
   // ==========================================================================
