@@ -2351,14 +2351,17 @@ module tb_fic #(
              fl_tb_cfg::port, backlog_every, target, flows, low, high, port_limit);
     $display("  (band: %0d pages of grants in flight, %0d of open packets, %0d of the loop; port delivered %0.2f%%)",
              grants, open_pages, loop_pages, 100.0 * delivered);
-    $display("  (first packet at cycle %0d, lower edge owed from cycle %0d%s)", started, owed,
-             owed_checked ? "" : ", not checked in this run");
+    if (owed_checked) $display("  (first packet at cycle %0d, lower edge owed from cycle %0d)", started, owed);
+    else $display("  (first packet at cycle %0d, lower edge owed from cycle %0d, not checked in this run)", started, owed);
     foreach (backlog_at[i]) begin
       bit in_window = backlog_at[i] >= fl_tb_cfg::window_start && backlog_at[i] < fl_tb_cfg::window_end;
       int pages = backlog_level[i] > backlog_peak[i] ? backlog_level[i] : backlog_peak[i];
-      $display("  %7d  %5d pages  %5d peak since the last sample%s", backlog_at[i], backlog_level[i], backlog_peak[i],
-               in_window ? "" : "  (outside the window)");
-      if (!in_window) continue;
+      if (!in_window) begin
+        $display("  %7d  %5d pages  %5d peak since the last sample  (outside the window)", backlog_at[i],
+                 backlog_level[i], backlog_peak[i]);
+        continue;
+      end
+      $display("  %7d  %5d pages  %5d peak since the last sample", backlog_at[i], backlog_level[i], backlog_peak[i]);
 
       checked++;
       sum_t  += real'(backlog_at[i]);
