@@ -37,6 +37,13 @@ module tb_fic #(
   int   adm_seen[FICS][8];
   longint released_at;
   bit   refresh_moved = 1'b0;
+
+  // incast backlog samples
+  int     backlog_every = 0;
+  longint backlog_next  = -1;
+  longint backlog_at   [$];
+  int     backlog_level[$];
+  int     backlog_peak [$];
   int   run_wants[$];
 
   localparam int FateDelivered = 2;
@@ -2384,11 +2391,6 @@ module tb_fic #(
   localparam logic [15:0] RegEgqPortLimit = 16'h0184;
   localparam int          BacklogSettle   = 8;
 
-  int     backlog_every = 0;
-  longint backlog_next  = -1;
-  longint backlog_at   [$];
-  int     backlog_level[$];
-  int     backlog_peak [$];
 
   // Samples fall on the warm-up's end and every period from it, so a
   // sample never holds the loop past the cycle of the warm-up clear
