@@ -626,6 +626,7 @@ module tb_fl_credit_spec;
         if (f.first_grant < 0) f.first_grant = cycle;
         if (measuring) f.measured += g;
         grants_seen += g;
+        if (uniform_mode) uniform_charge(f, g);
         if (close) begin
           closing_grants++;
           f.closing++;

@@ -110,6 +110,32 @@
   longint    cells_sent = 0;
   int        rx_cells_peak = 0;
   int        rx_entries_peak = 0;
+  longint    port_dropped[NumPorts];
+  longint    cells_landed = 0;
+  longint    cells_close = 0;
+  longint    landed_at = -1000;
+  int        landed_card = -1;
+
+  // Reference token bucket per port, in bytes with 16 fraction bits. It
+  // keeps no tokens over a cycle in which no flow of the port can be
+  // granted, so it shows only what the port earns while a flow waits with
+  // demand the design has taken.
+  bit        check_tokens = 1'b0;
+  int        token_lag = 512;
+  int        token_slack = 24;
+  bit        token_shown[NumPorts];
+  bit        flow_eligible[int];
+  longint    need_since[int];
+  longint    bucket[NumPorts];
+  bit        port_eligible[NumPorts];
+  longint    eligible_cycles[NumPorts];
+  longint    eligible_flows[NumPorts];
+  longint    eligible_granted[NumPorts];
+  longint    eligible_tokens[NumPorts];
+  longint    unspent[NumPorts];
+  longint    unspent_run[NumPorts];
+  longint    unspent_longest[NumPorts];
+  longint    bucket_peak[NumPorts];
 
   function automatic int pages_queued(Voq v);
     return v.page_words.size() + ((v.tail_words > 0) ? 1 : 0);
@@ -314,8 +340,19 @@
     int waiting;
     for (int i = ctrl_flight.size() - 1; i >= 0; i--)
       if (ctrl_flight[i].due <= cycle) begin
-        if (rx_cells.size() < RxCells) rx_cells.push_back(ctrl_flight[i]);
-        else if (uniform_measuring) dropped_entries += ctrl_flight[i].entries.size();
+        if (uniform_measuring && ctrl_flight[i].entries.size() > 0) begin
+          int from = int'(ctrl_flight[i].entries[0].card);
+          cells_landed++;
+          if (from != landed_card && cycle - landed_at <= 4) cells_close++;
+          landed_at   = cycle;
+          landed_card = from;
+        end
+        if (rx_cells.size() < RxCells) begin
+          rx_cells.push_back(ctrl_flight[i]);
+        end else if (uniform_measuring) begin
+          dropped_entries += ctrl_flight[i].entries.size();
+          foreach (ctrl_flight[i].entries[k]) port_dropped[ctrl_flight[i].entries[k].port]++;
+        end
         ctrl_flight.delete(i);
       end
     waiting = status_pool.size() + ((cur_status != null) ? 1 : 0);
@@ -370,6 +407,7 @@
       ev.remaining = 6'(f.remaining);
       ev.spare     = word_idx_t'(PageWords - c.words);
       post_open(ev);
+      if (uniform_measuring) bucket[f.port] += longint'((PageWords - c.words) * 8) << 16;
     end
   endfunction
 
@@ -416,6 +454,118 @@
     end
   endfunction
 
+  // A flow can be granted when its need by the counts the design has taken
+  // has been positive for token_lag cycles and every gate passes with a
+  // margin. Inactive flows count only in classes 0 to 5 and with two places
+  // free, and active flows near ACTIVE_QUANTUM only while no flow is shut
+  // out, so that giving way and handed-down places never make a port look
+  // idle that the design may rightly hold back.
+  function automatic void uniform_token_step();
+    int reservation[int];
+    int port_cover[NumPorts];
+    int actives[NumPorts];
+    bit shut_out[NumPorts];
+    int all_cover = 0;
+    int margin = 16;
+    for (int p = 0; p < NumPorts; p++) begin
+      port_cover[p] = 0;
+      actives[p] = 0;
+      shut_out[p] = 1'b0;
+      port_eligible[p] = 1'b0;
+    end
+    foreach (flows[i]) begin
+      Flow f = flows[i];
+      int  flow_cover = coverage(f);
+      if (!voq_of.exists(i)) continue;
+      if (!reservation.exists(f.card)) reservation[f.card] = 0;
+      reservation[f.card] += flow_cover;
+      port_cover[f.port] += flow_cover;
+      all_cover += flow_cover;
+      if (active(f)) actives[f.port]++;
+      if (need(f) > 0) begin
+        if (!need_since.exists(i)) need_since[i] = cycle;
+      end else if (need_since.exists(i)) begin
+        need_since.delete(i);
+      end
+    end
+    foreach (flows[i]) begin
+      Flow f = flows[i];
+      if (voq_of.exists(i) && need(f) > 0 && !active(f) && actives[f.port] >= int'(regs.active_flow_limit))
+        shut_out[f.port] = 1'b1;
+    end
+    foreach (flows[i]) begin
+      Flow f = flows[i];
+      int  p = f.port;
+      int  g;
+      bit  can;
+      flow_eligible[i] = 1'b0;
+      if (!voq_of.exists(i) || !need_since.exists(i) || cycle - need_since[i] < token_lag) continue;
+      if (!peer.up[f.card] || !source_sees_up[f.card]) continue;
+      g = min3(GrantCells, need(f), FlowCap - outstanding(f));
+      if (g <= 0) continue;
+      if (reservation[f.card] + g > WindowCells - margin) continue;
+      if (port_pages[p] + port_cover[p] + g >= int'(regs.egq_port_limit) - margin) continue;
+      if (total_pages + all_cover + g >= int'(regs.egq_global_limit) - margin) continue;
+      if (active(f)) can = (f.used < int'(regs.active_quantum) - GrantCells) || !shut_out[p];
+      else can = (f.cls <= 5) && (actives[p] <= int'(regs.active_flow_limit) - 2);
+      if (!can) continue;
+      flow_eligible[i] = 1'b1;
+      port_eligible[p] = 1'b1;
+      eligible_flows[p]++;
+    end
+
+    // gain at the high rate only while clearly below the backlog target
+    for (int p = 0; p < NumPorts; p++) begin
+      longint rate = longint'(regs.port_rate[p]);
+      longint slack = longint'(token_slack * CellBytes) << 16;
+      bit     below = port_pages[p] + port_cover[p] + 8 < 24 * (actives[p] + 3);
+      longint gain = below ? rate * (64 + longint'(regs.credit_margin)) / 64
+                           : rate * (64 - longint'(regs.credit_margin)) / 64;
+      bucket[p] += gain;
+      if (bucket[p] < -slack) bucket[p] = -slack;
+      if (!port_eligible[p]) begin
+        if (bucket[p] > 0) bucket[p] = 0;
+        unspent_run[p] = 0;
+        continue;
+      end
+      eligible_cycles[p]++;
+      eligible_tokens[p] += gain;
+      if (bucket[p] > bucket_peak[p]) bucket_peak[p] = bucket[p];
+      if (bucket[p] > slack) begin
+        if (!token_shown[p]) show_waiting(p);
+        unspent[p] += bucket[p] - slack;
+        bucket[p] = slack;
+        unspent_run[p]++;
+        if (unspent_run[p] > unspent_longest[p]) unspent_longest[p] = unspent_run[p];
+      end else begin
+        unspent_run[p] = 0;
+      end
+    end
+  endfunction
+
+  // The flows of a port that waited with taken demand when its tokens
+  // first passed the slack
+  function automatic void show_waiting(int p);
+    token_shown[p] = 1'b1;
+    $display("uniform: [%0d] port %0d holds %0d cells of tokens past the slack, flows with taken demand:",
+             cycle, p, token_slack);
+    foreach (port_flows[p][i]) begin
+      int  k = port_flows[p][i];
+      Flow f = flows[k];
+      if (!voq_of.exists(k) || !need_since.exists(k)) continue;
+      $display("uniform:   %0d/%0d/%0d%s need %0d for %0d cycles, outstanding %0d, coverage %0d, open %0b (%0d cells to come), used %0d, status taken %0d cycles ago, %0d pages at the source, balance %0d",
+               f.card, f.port, f.cls, flow_eligible[k] ? " (can be granted)" : "", need(f), cycle - need_since[k], outstanding(f), coverage(f),
+               f.open_now, f.remaining, f.used, cycle - f.status_at, pages_queued(voq_of[k]), balance_of(f));
+    end
+  endfunction
+
+  // Grants the design sends are paid from the reference bucket
+  function automatic void uniform_charge(Flow f, int g);
+    if (!uniform_measuring) return;
+    bucket[f.port] -= longint'(g * CellBytes) << 16;
+    if (port_eligible[f.port]) eligible_granted[f.port] += g;
+  endfunction
+
   always @(negedge clk)
     if (rst_n && uniform_mode) begin
       foreach (uniform_cards[i]) begin
@@ -430,6 +580,7 @@
       uniform_receive();
       uniform_arrivals();
       uniform_line();
+      if (uniform_measuring) uniform_token_step();
       if (uniform_measuring && cycle % SampleCycles == 0) uniform_sample();
     end
 
@@ -470,8 +621,11 @@
     void'($value$plusargs("sizes=%d", packet_bytes));
     void'($value$plusargs("data_delay=%d", data_delay));
     void'($value$plusargs("ctrl_delay=%d", ctrl_delay));
+    void'($value$plusargs("token_lag=%d", token_lag));
+    void'($value$plusargs("token_slack=%d", token_slack));
     random_classes  = $test$plusargs("random_classes");
     entry_per_event = $test$plusargs("entry_per_event");
+    check_tokens    = $test$plusargs("check_tokens");
     if (uniform_classes < 1 || uniform_classes > NumClasses) fail($sformatf("uniform: %0d classes", uniform_classes));
     if (packet_bytes < 64 || packet_bytes > 9216) fail($sformatf("uniform: %0d-byte packets", packet_bytes));
 
@@ -532,6 +686,15 @@
                p, carried, line, flows_per_port, real'(waiting_sum[p]) / real'(samples),
                real'(covered_sum[p]) / real'(samples), real'(active_sum[p]) / real'(samples),
                100.0 * real'(at_target[p]) / real'(samples));
+      $display("uniform: port %0d flows waited with taken demand in %5.2f %% of cycles (%5.2f such flows on average), granted %0d cells there against %0.0f tokens, %0.1f cells of tokens unspent past a slack of %0d, at most %0d cycles in a row, reference bucket peak %0.1f cells, %0d entries dropped",
+               p, 100.0 * real'(eligible_cycles[p]) / real'(window),
+               (eligible_cycles[p] > 0) ? real'(eligible_flows[p]) / real'(eligible_cycles[p]) : 0.0,
+               eligible_granted[p], real'(eligible_tokens[p]) / 65536.0 / real'(CellBytes),
+               real'(unspent[p]) / 65536.0 / real'(CellBytes), token_slack, unspent_longest[p],
+               real'(bucket_peak[p]) / 65536.0 / real'(CellBytes), port_dropped[p]);
+      if (check_tokens && unspent[p] > 0)
+        violation($sformatf("uniform: port %0d left %0.1f cells of tokens unspent while a flow waited with taken demand",
+                            p, real'(unspent[p]) / 65536.0 / real'(CellBytes)));
       if (line < lowest) lowest = line;
       if (line > highest) highest = line;
       if (line < real'(Target))
@@ -543,6 +706,8 @@
              stalled, stall_longest);
     $display("uniform: at most %0d control cells and %0d status entries waiting (queues of %0d and %0d), %0d cells sent, %0d seals",
              rx_cells_peak, rx_entries_peak, RxCells, RxEntries, cells_sent, seals);
+    $display("uniform: %0d control cells landed, %5.2f entries a cell, %0d within 4 cycles of a cell of another source",
+             cells_landed, (cells_landed > 0) ? real'(offered_entries) / real'(cells_landed) : 0.0, cells_close);
     $display("uniform: ports delivered %6.2f %% to %6.2f %% of their rate", lowest, highest);
     uniform_mode = 1'b0;
   endtask
