@@ -136,6 +136,10 @@
   longint    unspent_run[NumPorts];
   longint    unspent_longest[NumPorts];
   longint    bucket_peak[NumPorts];
+  longint    picks_refused = 0;
+  longint    stat_cells = 0;
+  longint    class_waiting[NumClasses];
+  longint    class_granted[NumClasses];
 
   function automatic int pages_queued(Voq v);
     return v.page_words.size() + ((v.tail_words > 0) ? 1 : 0);
@@ -512,6 +516,7 @@
       flow_eligible[i] = 1'b1;
       port_eligible[p] = 1'b1;
       eligible_flows[p]++;
+      class_waiting[f.cls]++;
     end
 
     // gain at the high rate only while clearly below the backlog target
@@ -563,6 +568,7 @@
   function automatic void uniform_charge(Flow f, int g);
     if (!uniform_measuring) return;
     bucket[f.port] -= longint'(g * CellBytes) << 16;
+    class_granted[f.cls] += g;
     if (port_eligible[f.port]) eligible_granted[f.port] += g;
   endfunction
 
@@ -582,6 +588,13 @@
       uniform_line();
       if (uniform_measuring) uniform_token_step();
       if (uniform_measuring && cycle % SampleCycles == 0) uniform_sample();
+    end
+
+  // Grants and refused picks the design signals on its statistics port
+  always @(posedge clk)
+    if (rst_n && uniform_measuring) begin
+      if (stat.refused) picks_refused++;
+      if (stat.grant) stat_cells += stat.grant_cells;
     end
 
   // Entries taken, and cycles an offered entry was refused
@@ -706,6 +719,10 @@
              stalled, stall_longest);
     $display("uniform: at most %0d control cells and %0d status entries waiting (queues of %0d and %0d), %0d cells sent, %0d seals",
              rx_cells_peak, rx_entries_peak, RxCells, RxEntries, cells_sent, seals);
+    $display("uniform: the design signalled %0d cells granted and %0d picks refused", stat_cells, picks_refused);
+    for (int c = 0; c < uniform_classes; c++)
+      $display("uniform: class %0d granted %0d cells, %5.2f flows of it on average can be granted and wait",
+               c, class_granted[c], real'(class_waiting[c]) / real'(window));
     $display("uniform: %0d control cells landed, %5.2f entries a cell, %0d within 4 cycles of a cell of another source",
              cells_landed, (cells_landed > 0) ? real'(offered_entries) / real'(cells_landed) : 0.0, cells_close);
     $display("uniform: ports delivered %6.2f %% to %6.2f %% of their rate", lowest, highest);
