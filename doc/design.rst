@@ -2130,9 +2130,11 @@ quarter, ``ACTIVE_FLOW_LIMIT`` must be lowered to 2 before traffic of
 jumbo packets.
 
 The token bucket of a port gains ``PORT_RATE + PORT_RATE * CREDIT_MARGIN /
-64`` each cycle while the port is below its backlog target, and ``PORT_RATE -
-PORT_RATE * CREDIT_MARGIN / 64`` otherwise (section 12.9). It is capped at
-two full grants (3,840 bytes) and charged 240 bytes a granted cell. Every
+64`` each cycle while the port is below its backlog target, and 27/32 of
+``PORT_RATE - PORT_RATE * CREDIT_MARGIN / 64`` otherwise (section 12.9). The
+lower gain takes two more register stages, the second subtracting its input
+shifted right by 3 and by 5. The bucket is capped at two full grants (3,840
+bytes) and charged 240 bytes a granted cell. Every
 reassembly step of a received data cell carries the cell's spare words
 (``fl_open_t.spare``, 30 less its ``fill``), and the bucket of the step's
 port gets back 8 bytes a word. The refund is registered and added to the
@@ -2301,13 +2303,16 @@ the window is decided by the egress flow order (whole packets up to
 ``FLOW_QUANTUM`` a visit), not by credit. Seed 13 gave the same picture,
 0.965 to 1.039 of equal.
 
-The fix is in the token bucket (section 12.3). fl_credit_totals registers
-a flag per port that is set while ``occ.port_pages[p]`` plus the port's
+The fix is in the token bucket (section 12.3). fl_credit_totals registers a
+flag per port that is set while ``occ.port_pages[p]`` plus the port's
 coverage is at or above ``24 x (active flows + 3)``, and the bucket then
-gains the rate less the margin instead of the rate plus the margin. The
-backlog is held near the target whatever the packet mix. The target is
-computed from the registered active-flow count with a constant multiplier,
-and the flag reaches the bucket two cycles after the occupancy it saw.
+gains 27/32 of the rate less the margin instead of the rate plus the margin.
+The bucket counts record bytes, and 64-byte packets take 7/6 of their record
+bytes on the line, so the lower gain stays below the line's rate at every
+packet size. The backlog is held near the target whatever the packet mix.
+The target is computed from the registered active-flow count with a constant
+multiplier, and the flag reaches the bucket two cycles after the occupancy
+it saw.
 
 The following table gives the incast runs over 200,000 cycles with the
 target, against the design before it. The runs are ``make test TEST=incast

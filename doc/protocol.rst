@@ -225,8 +225,8 @@ Dead packets
 Rate and framing
    The token bucket of a port gains ``PORT_RATE x (1 + CREDIT_MARGIN / 64)``
    bytes a cycle while the port's egress pages plus its coverage are below
-   its backlog target, and ``PORT_RATE x (1 - CREDIT_MARGIN / 64)`` while
-   they are at or above it. It pays 240 bytes a granted cell. When
+   its backlog target, and ``PORT_RATE x (1 - CREDIT_MARGIN / 64) x 27 / 32``
+   while they are at or above it. It pays 240 bytes a granted cell. When
    reassembly takes a data cell as received, the bucket of the cell's port
    gets back ``(30 - fill) x 8`` bytes for the payload words the cell does
    not use (``fill`` from its header), up to the bucket's cap. A received
@@ -237,8 +237,14 @@ Rate and framing
    15 bytes (the 8-byte delimiter and up to 7 bytes to the next word
    boundary), so framing costs less than the line's own overhead (a 64-byte
    packet is a 72-byte record and 84 line bytes), and a port reaches its
-   rate at any cell fill. ``CREDIT_MARGIN`` resets to 4 (6.25 %). With a
-   margin of 0 the bucket gains ``PORT_RATE`` either way.
+   rate at any cell fill. The line takes at most 7/6 of a record's bytes,
+   at 64 bytes, so the gain at or above the target keeps the port below its
+   line's rate for every packet size and margin. That gain is formed in
+   units of ``PORT_RATE`` (16 fraction bits) as ``L - floor(L / 8) -
+   floor(L / 32)``, where ``L`` is ``PORT_RATE - floor(PORT_RATE x
+   CREDIT_MARGIN / 64)``. ``CREDIT_MARGIN`` resets to 4 (6.25 %). With a
+   margin of 0 the bucket gains ``PORT_RATE`` below the target and 27/32 of
+   it at or above.
 
 Backlog target
    The backlog target of a port is ``24 x (A + 3)`` pages, where ``A`` is

@@ -508,6 +508,8 @@ module fl_credit_pick #(
   logic [ Ports-1:0][ProductW-1:0] margin_high_q;
   logic [ Ports-1:0][ProductW-1:0] margin_part_q;
   logic [ Ports-1:0][ProductW-1:0] margin_sum_q;
+  logic [ Ports-1:0][   FillW-1:0] low_fill_q;
+  logic [ Ports-1:0][   FillW-1:0] held_fill_q;
   logic [ Ports-1:0][   FillW-1:0] fill_q;
   logic [ Ports-1:0][   FillW-1:0] gain_q;
   logic                            refund_q;
@@ -526,7 +528,9 @@ module fl_credit_pick #(
   end
 
   // The rate and margin are static, so the product is summed from two bits
-  // of the margin at a time, one adder a cycle
+  // of the margin at a time, one adder a cycle. At or above the backlog
+  // target the low rate is scaled by 27/32, because the bucket counts record
+  // bytes and a 64-byte packet takes 7/6 of its record on the line.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       margin_low_q  <= '0;
@@ -534,6 +538,8 @@ module fl_credit_pick #(
       margin_high_q <= '0;
       margin_part_q <= '0;
       margin_sum_q  <= '0;
+      low_fill_q    <= '0;
+      held_fill_q   <= '0;
       fill_q        <= '0;
     end else begin
       for (int p = 0; p < Ports; p++) begin
@@ -545,7 +551,9 @@ module fl_credit_pick #(
                           + (regs.credit_margin[5] ? rate[p] << 5 : '0);
         margin_part_q[p] <= margin_low_q[p] + margin_mid_q[p];
         margin_sum_q[p] <= margin_part_q[p] + margin_high_q[p];
-        fill_q[p] <= backlog_high[p] ? FillW'(regs.port_rate[p]) - FillW'(margin_sum_q[p] >> 6)
+        low_fill_q[p] <= FillW'(regs.port_rate[p]) - FillW'(margin_sum_q[p] >> 6);
+        held_fill_q[p] <= low_fill_q[p] - (low_fill_q[p] >> 3) - (low_fill_q[p] >> 5);
+        fill_q[p] <= backlog_high[p] ? held_fill_q[p]
                                      : FillW'(regs.port_rate[p]) + FillW'(margin_sum_q[p] >> 6);
       end
     end
