@@ -1089,6 +1089,72 @@ module tb_fl_credit;
     if (bytes > gain + 2.0 * GrantCells * CellPayload) fail("record bytes granted above the bucket's gain");
   endtask
 
+  // Seven sources backlogged on port 2, class 0, with records of one packet
+  // size packed into cells of cell_words words, and the port held at its
+  // backlog target by pages of other traffic. The grant rate must stay below
+  // the line's rate in cells for that size and match the bucket's gain at or
+  // above the target, PORT_RATE x (1 - CREDIT_MARGIN / 64) x 27/32.
+  task automatic test_above_target();
+    int      packet;
+    int      record;
+    int      line;
+    int      margin;
+    int      rate;
+    int      window;
+    int      target;
+    int      below;
+    longint  low_gain;
+    longint  held_gain;
+    real     cell_line_bytes;
+    real     line_cells;
+    real     gain_bytes;
+    real     bytes;
+    if (!$value$plusargs("packet=%d", packet)) packet = 64;
+    if (!$value$plusargs("margin=%d", margin)) margin = int'(regs.credit_margin);
+    if (!$value$plusargs("rate=%d", rate)) rate = int'(regs.port_rate[2]);
+    if (!$value$plusargs("words=%d", cell_words)) cell_words = 30;
+    if (!$value$plusargs("window=%d", window)) window = 100000;
+    record = (packet + 7) / 8 * 8 + 8;
+    line   = packet + 20;
+    regs.credit_margin = 6'(margin);
+    regs.port_rate[2]  = 24'(rate);
+
+    // the port's pages alone reach the target of its seven flows
+    target   = 3 * GrantCells * (7 + 3);
+    occ_bias = NumPorts * target;
+    for (int s = 0; s < 7; s++) present[s] = 1;
+    bring_up();
+    for (int s = 0; s < 7; s++) begin
+      voq_endless[s][flow_index(2, 0)] = 1;
+      enqueue(s, flow_index(2, 0), 32);
+    end
+    run_cycles(6000);
+
+    port_cells[2] = 0;
+    below = 0;
+    repeat (window) begin
+      @(cycle_done);
+      if (!dut.u_totals.backlog_high[2]) below++;
+    end
+    if (below != 0) fail($sformatf("port 2 below its backlog target for %0d cycles", below));
+
+    // line's rate in cells, and the gain at or above the target in register units
+    cell_line_bytes = real'(cell_words) * 8.0 * real'(line) / real'(record);
+    line_cells = real'(rate) / 65536.0 / cell_line_bytes * window;
+    low_gain   = longint'(rate) - (longint'(rate) * margin >> 6);
+    held_gain  = low_gain - (low_gain >> 3) - (low_gain >> 5);
+    gain_bytes = real'(held_gain) / 65536.0 * window;
+    bytes      = real'(port_cells[2]) * cell_words * 8;
+    $display("port 2: %0d cells granted, line takes %.0f cells of %0d-byte packets",
+             port_cells[2], line_cells, packet);
+    $display("port 2: %.0f record bytes granted against a gain of %.0f", bytes, gain_bytes);
+    if (real'(port_cells[2]) >= line_cells)
+      fail("port at its backlog target granted at or above the line's rate");
+    if (bytes > gain_bytes + 2.0 * GrantCells * CellPayload)
+      fail("record bytes granted above the bucket's gain at the target");
+    if (bytes < 0.97 * gain_bytes) fail("record bytes granted below the bucket's gain at the target");
+  endtask
+
   // Strict priority for classes 7 and 6, deficit round robin below
   task automatic test_priority();
     int quantum[6] = '{8, 16, 24, 8, 32, 8};
@@ -1796,6 +1862,7 @@ module tb_fl_credit;
       "fair":     test_fair();
       "backlog":  test_backlog();
       "part_fill": test_part_fill();
+      "above_target": test_above_target();
       "priority": test_priority();
       "jumbo":    test_jumbo();
       "mixed":    test_mixed();
