@@ -194,7 +194,7 @@
     // lowest rate for one full grant to the flow and two to the other flow
     // of its class, which round robin among sources allows
     grant_time = real'(GrantCells * 240) * 65536.0 /
-        (real'(regs.port_rate[port]) * (1.0 - real'(regs.credit_margin) / 64.0));
+        (real'(regs.port_rate[port]) * (1.0 - real'(regs.credit_margin) / 64.0) * 27.0 / 32.0);
     wait_bound = GrantLag + longint'(3.0 * grant_time);
     // One credit loop: grant decision, grant and status through the fabric,
     // and eight cells of each of the card's two flows

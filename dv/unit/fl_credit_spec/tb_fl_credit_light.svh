@@ -83,8 +83,9 @@
     foreach (heavy[i]) heavy_cells += heavy[i].measured;
     foreach (light[i]) light_cells += light[i].measured;
     rate = real'(regs.port_rate[port]) / 65536.0 / 240.0;
-    // The bucket gains at least PORT_RATE x (1 - CREDIT_MARGIN / 64) a cycle
-    lowest = (1.0 - real'(regs.credit_margin) / 64.0) * rate * real'(window) - real'(BucketSlack);
+    // The bucket gains at least PORT_RATE x (1 - CREDIT_MARGIN / 64) x 27/32 a cycle
+    lowest = (1.0 - real'(regs.credit_margin) / 64.0) * 27.0 / 32.0 * rate * real'(window)
+        - real'(BucketSlack);
     $display("light: over %0d cycles %0d cells granted (%5.1f %% of the port's rate), class 0 %0d, classes 7 and 6 %0d, %0d pages drained (%5.1f %%)",
              window, heavy_cells + light_cells,
              100.0 * real'(heavy_cells + light_cells) / (rate * real'(window)), heavy_cells,

@@ -137,7 +137,7 @@
     Flow    strict;
     int     places = int'(regs.active_flow_limit);
     real    rate = real'(regs.port_rate[port]) / 65536.0 / 240.0;
-    real    rate_low = rate * (1.0 - real'(regs.credit_margin) / 64.0);
+    real    rate_low = rate * (1.0 - real'(regs.credit_margin) / 64.0) * 27.0 / 32.0;
     real    lowest;
     longint bound = strict_bound(places, rate_low);
     longint start;
