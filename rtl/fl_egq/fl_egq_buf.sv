@@ -102,6 +102,7 @@ module fl_egq_buf #(
     row_t          list_row;
     logic          refill;
     logic          write_here;
+    logic          write_bank;
     logic          read_here;
     row_t          free_row;
     row_t          read_row;
@@ -154,15 +155,19 @@ module fl_egq_buf #(
 
     assign write_here = take[b];
     assign read_here  = read_bank[b];
+    assign write_bank = chosen_any && (chosen == BankW'(b));
 
+    // The chosen bank is never read, so it is enabled and addressed for the
+    // write whether or not one comes, which keeps the write valid input off
+    // the address and enable pins of every macro.
     fl_ram_1p #(
         .Depth(BankPages),
         .Width(PayloadBits)
     ) u_array (
         .clk  (clk),
-        .en   (write_here || read_here),
+        .en   (write_bank || read_here),
         .we   (write_here),
-        .addr (write_here ? avail_row_q[b] : read_row),
+        .addr (write_bank ? avail_row_q[b] : read_row),
         .wdata(wr_data),
         .rdata(bank_rdata[b])
     );
@@ -173,8 +178,8 @@ module fl_egq_buf #(
     else $error("bank %0d free list overflow", b);
 
     a_one_access :
-    assert property (@(posedge clk) disable iff (!rst_n) !(write_here && read_here))
-    else $error("bank %0d written and read in one cycle", b);
+    assert property (@(posedge clk) disable iff (!rst_n) !(write_bank && read_here))
+    else $error("bank %0d chosen for the write and read in one cycle", b);
 `endif
   end
 
