@@ -157,15 +157,15 @@ module fl_egq_buf #(
     assign read_here  = read_bank[b];
     assign write_bank = chosen_any && (chosen == BankW'(b));
 
-    // The chosen bank is never read, so it is enabled and addressed for the
-    // write whether or not one comes, which keeps the write valid input off
-    // the address and enable pins of every macro.
+    // The chosen bank is never read, so it is addressed for the write
+    // whether or not one comes, which keeps the write valid input off the
+    // address pins of every macro.
     fl_ram_1p #(
         .Depth(BankPages),
         .Width(PayloadBits)
     ) u_array (
         .clk  (clk),
-        .en   (write_bank || read_here),
+        .en   (write_here || read_here),
         .we   (write_here),
         .addr (write_bank ? avail_row_q[b] : read_row),
         .wdata(wr_data),
