@@ -178,6 +178,8 @@ module fl_credit_flow
   step_t                   step_rdata;
   logic                    entry_room;
   logic  [EntryCountW-1:0] entry_count;
+  logic                    w_next_blocked;
+  logic                    d2_bank;
 
   // An entry slot is reserved for every grant or refresh in flight
   always_comb begin
@@ -222,8 +224,8 @@ module fl_credit_flow
       .refresh_flow (refresh_flow),
       .refresh_take (refresh_take),
       .entry_room   (entry_room),
-      .w_writes     (d2_q.valid),
-      .w_bank       (bank_of(d2_flow[ClassW+PortW:0])),
+      .w_writes     (w_next_blocked),
+      .w_bank       (d2_bank),
       .read_valid   (a_q.valid),
       .read_op      (a_q.op),
       .read_flow    (a_flow),
@@ -284,7 +286,77 @@ module fl_credit_flow
     end
   end
 
+  // ===========================================================================
+  // Write buffer
+  // ===========================================================================
+
+  // A write that meets a read of its bank waits in a one-record buffer and
+  // is written in a later cycle, when the read goes to the other bank or
+  // there is none. A write of the buffered flow replaces it. When both
+  // could be written, the buffer keeps the record whose bank differs from
+  // the next write's, because a read of the bank that W and a full buffer
+  // of another flow both hold must wait in R.
+  logic                     buffer_valid_q;
+  logic         [FlowW-1:0] buffer_flow_q;
+  flow_record_t             buffer_record_q;
+  logic                     buffer_stale;
+  logic                     buffer_held;
+  logic                     read_bank;
+  logic                     w_free;
+  logic                     buffer_free;
+  logic                     swap;
+  logic                     write_w;
+  logic                     write_buffer;
+  logic                     buffer_valid_next;
+  logic         [FlowW-1:0] buffer_flow_next;
+  logic                     ram_we;
+  logic         [FlowW-1:0] ram_wflow;
+  flow_record_t             ram_wdata;
+
+  always_comb begin
+    read_bank = bank_of(a_flow[ClassW+PortW:0]);
+    buffer_stale = w_q.valid && buffer_flow_q == w_flow;
+    buffer_held = buffer_valid_q && !buffer_stale;
+    w_free = !a_q.valid || bank_of(w_flow[ClassW+PortW:0]) != read_bank;
+    buffer_free = !a_q.valid || bank_of(buffer_flow_q[ClassW+PortW:0]) != read_bank;
+    swap = buffer_held && buffer_free && d2_q.valid && bank_of(buffer_flow_q[ClassW+PortW:0]) ==
+        d2_bank && bank_of(w_flow[ClassW+PortW:0]) != d2_bank;
+    write_w = w_q.valid && w_free && !swap;
+    write_buffer = buffer_held && !write_w && buffer_free;
+    buffer_valid_next = (w_q.valid && !write_w) || (buffer_held && !write_buffer);
+    buffer_flow_next = (w_q.valid && !write_w) ? w_flow : buffer_flow_q;
+    ram_we = write_w || write_buffer;
+    ram_wflow = write_w ? w_flow : buffer_flow_q;
+    ram_wdata = write_w ? w_record_q : buffer_record_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_valid_q  <= 1'b0;
+      buffer_flow_q   <= '0;
+      buffer_record_q <= '0;
+    end else begin
+      buffer_valid_q <= buffer_valid_next;
+      buffer_flow_q  <= buffer_flow_next;
+      if (w_q.valid && !write_w) begin
+        buffer_record_q <= w_record_q;
+      end
+    end
+  end
+
+  // The operation in D2 writes next cycle, so R holds back only a read of
+  // its bank while the buffer keeps a record of another flow in that bank
+  logic buffer_bank_next;
+
+  assign buffer_bank_next = bank_of(buffer_flow_next[ClassW+PortW:0]);
+  assign d2_bank = bank_of(d2_flow[ClassW+PortW:0]);
+  assign w_next_blocked = d2_q.valid && buffer_valid_next && buffer_flow_next != d2_flow
+                       && buffer_bank_next == d2_bank;
+
   flow_record_t ram_rdata;
+  logic         a_hit_buffer;
+
+  assign a_hit_buffer = buffer_valid_q && buffer_flow_q == a_flow;
 
   fl_ram_1r1w #(
       .Depth       (Flows),
@@ -292,10 +364,10 @@ module fl_credit_flow
       .EvenOddBanks(1'b1)
   ) u_state_ram (
       .clk  (clk),
-      .we   (w_q.valid),
-      .waddr(address_of(w_flow)),
-      .wdata(w_record_q),
-      .re   (a_q.valid && known_q[a_flow]),
+      .we   (ram_we),
+      .waddr(address_of(ram_wflow)),
+      .wdata(ram_wdata),
+      .re   (a_q.valid && known_q[a_flow] && !a_hit_buffer),
       .raddr(address_of(a_flow)),
       .rdata(ram_rdata)
   );
@@ -304,39 +376,45 @@ module fl_credit_flow
   // D0: read data registered
   // ===========================================================================
 
-  logic   d0_open_q;
+  logic d0_open_q;
   count_t d0_demand_q;
   count_t d0_sent_q;
   count_t d0_returned_q;
-  logic   d0_last_q;
-  logic   d0_hit_d2_q;
-  logic   d0_hit_w_q;
-  logic   d0_hit_w1_q;
-  logic   d0_hit_w2_q;
+  logic d0_last_q;
+  logic d0_hit_d2_q;
+  logic d0_hit_w_q;
+  logic d0_hit_w1_q;
+  logic d0_hit_w2_q;
+  logic d0_hit_buffer_q;
+  flow_record_t d0_buffer_record_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d0_q          <= StageIdle;
-      d0_open_q     <= 1'b0;
-      d0_demand_q   <= '0;
-      d0_sent_q     <= '0;
-      d0_returned_q <= '0;
-      d0_last_q     <= 1'b0;
-      d0_hit_d2_q   <= 1'b0;
-      d0_hit_w_q    <= 1'b0;
-      d0_hit_w1_q   <= 1'b0;
-      d0_hit_w2_q   <= 1'b0;
+      d0_q               <= StageIdle;
+      d0_open_q          <= 1'b0;
+      d0_demand_q        <= '0;
+      d0_sent_q          <= '0;
+      d0_returned_q      <= '0;
+      d0_last_q          <= 1'b0;
+      d0_hit_d2_q        <= 1'b0;
+      d0_hit_w_q         <= 1'b0;
+      d0_hit_w1_q        <= 1'b0;
+      d0_hit_w2_q        <= 1'b0;
+      d0_hit_buffer_q    <= 1'b0;
+      d0_buffer_record_q <= '0;
     end else begin
-      d0_q          <= a_q;
-      d0_open_q     <= a_open_q;
-      d0_demand_q   <= a_demand_q;
-      d0_sent_q     <= a_sent_q;
-      d0_returned_q <= a_returned_q;
-      d0_last_q     <= a_last_q;
-      d0_hit_d2_q   <= d0_q.valid && d0_flow == a_flow;
-      d0_hit_w_q    <= d1_q.valid && d1_flow == a_flow;
-      d0_hit_w1_q   <= d2_q.valid && d2_flow == a_flow;
-      d0_hit_w2_q   <= w_q.valid && w_flow == a_flow;
+      d0_q               <= a_q;
+      d0_open_q          <= a_open_q;
+      d0_demand_q        <= a_demand_q;
+      d0_sent_q          <= a_sent_q;
+      d0_returned_q      <= a_returned_q;
+      d0_last_q          <= a_last_q;
+      d0_hit_d2_q        <= d0_q.valid && d0_flow == a_flow;
+      d0_hit_w_q         <= d1_q.valid && d1_flow == a_flow;
+      d0_hit_w1_q        <= d2_q.valid && d2_flow == a_flow;
+      d0_hit_w2_q        <= w_q.valid && w_flow == a_flow;
+      d0_hit_buffer_q    <= a_hit_buffer;
+      d0_buffer_record_q <= buffer_record_q;
     end
   end
 
@@ -366,6 +444,8 @@ module fl_credit_flow
       d0_record = w_record_q;
     end else if (d0_hit_w2_q) begin
       d0_record = w1_record_q;
+    end else if (d0_hit_buffer_q) begin
+      d0_record = d0_buffer_record_q;
     end else if (d0_known_q) begin
       d0_record = ram_rdata;
     end else begin
@@ -684,6 +764,11 @@ module fl_credit_flow
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_held && w_q.valid && !write_w |-> write_buffer)
+  else $error("flow record write with the write buffer full");
+
   a_entry_room :
   assert property (@(posedge clk) disable iff (!rst_n) entry_push |-> entry_fifo_ready)
   else $error("grant entry with the entry FIFO full");
