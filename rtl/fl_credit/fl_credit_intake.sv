@@ -294,6 +294,11 @@ module fl_credit_intake
 
   logic                    s1_valid_q;
   logic    [    FlowW-1:0] s1_flow_q;
+  logic                    s1_direct_q;
+  counts_t                 s1_counts_q;
+  logic                    direct_want;
+  logic                    direct_take;
+  logic                    a4_waiting;
 
   logic    [ OutDepth-1:0] out_valid_q;
   status_t [ OutDepth-1:0] out_q;
@@ -349,9 +354,25 @@ module fl_credit_intake
     out_room = int'(out_count) + int'(s1_valid_q) < OutDepth;
   end
 
+  // A status written in A4 for a flow that is not held, and not already on
+  // its way out, goes to S1 directly with its merged counts, so it costs no
+  // second read of the count RAM. The picked flow's service goes first, and
+  // a row service and a direct status take turns.
+  always_comb begin
+    a4_waiting = s1_valid_q && s1_flow_q == a4_flow_q;
+    for (int e = 0; e < OutDepth; e++) begin
+      a4_waiting |= out_valid_q[e] &&
+          flow_of(SrcW'(out_q[e].card), out_q[e].port, out_q[e].cls) == a4_flow_q;
+    end
+  end
+
+  assign direct_want = a4_valid_q && up[a4_flow_q[FlowW-1-:SrcW]] && !held_q[a4_flow_q]
+                    && !a4_waiting && out_room;
   assign serve_flow = pull_valid_q ? pull_flow_q : row_flow;
   assign serve_want = pull_valid_q ? up[pull_card] : !row_empty;
-  assign serve_ok = serve_want && out_room && !(a4_valid_q && a4_flow_q == serve_flow);
+  assign direct_take = direct_want && !(serve_want && (pull_valid_q || prefer_serve_q));
+  assign serve_ok = serve_want && out_room && !direct_take
+                 && !(a4_valid_q && a4_flow_q == serve_flow);
   assign serve_wins = serve_ok && (prefer_serve_q || !arrival_wants);
   assign serve_take = serve_wins;
   assign arrival_read = arrival_wants && !serve_wins;
@@ -372,6 +393,8 @@ module fl_credit_intake
       prefer_serve_q <= 1'b0;
       s1_valid_q     <= 1'b0;
       s1_flow_q      <= '0;
+      s1_direct_q    <= 1'b0;
+      s1_counts_q    <= '0;
     end else begin
       if (!next_valid_q && card_request != '0) begin
         next_valid_q <= 1'b1;
@@ -395,12 +418,14 @@ module fl_credit_intake
       pull_valid_q <= pick_valid && held_q[pick_flow] && !(serve_take && serve_flow == pick_flow);
       pull_flow_q  <= pick_flow;
 
-      if (serve_ok && arrival_wants) begin
+      if ((serve_ok && arrival_wants) || (direct_want && serve_want && !pull_valid_q)) begin
         prefer_serve_q <= !prefer_serve_q;
       end
 
-      s1_valid_q <= serve_take;
-      s1_flow_q  <= serve_flow;
+      s1_valid_q  <= serve_take || direct_take;
+      s1_flow_q   <= direct_take ? a4_flow_q : serve_flow;
+      s1_direct_q <= direct_take;
+      s1_counts_q <= a4_counts_q;
     end
   end
 
@@ -415,7 +440,7 @@ module fl_credit_intake
     if (serve_take) begin
       held_next[serve_flow] = 1'b0;
     end
-    if (a4_valid_q) begin
+    if (a4_valid_q && !direct_take) begin
       held_next[a4_flow_q] = 1'b1;
     end
     for (int c = 0; c < Cards; c++) begin
@@ -459,9 +484,9 @@ module fl_credit_intake
     s1_status.card     = card_t'(s1_flow_q[FlowW-1-:SrcW]);
     s1_status.port     = s1_flow_q[ClassW+:PortW];
     s1_status.cls      = s1_flow_q[ClassW-1:0];
-    s1_status.demand   = ram_rdata.demand;
-    s1_status.sent     = ram_rdata.sent;
-    s1_status.returned = ram_rdata.returned;
+    s1_status.demand   = s1_direct_q ? s1_counts_q.demand : ram_rdata.demand;
+    s1_status.sent     = s1_direct_q ? s1_counts_q.sent : ram_rdata.sent;
+    s1_status.returned = s1_direct_q ? s1_counts_q.returned : ram_rdata.returned;
   end
 
   assign out_pop    = out_valid_q[0] && out_ready;
