@@ -197,7 +197,6 @@ module fl_credit_issue
   logic grant_request;
   logic visit_request;
   logic prefer_visit_q;
-  logic prefer_status_q;
 
   assign status_drop = !(int'(status.card) < Cards) || !up[SrcW'(status.card)];
 
@@ -218,7 +217,10 @@ module fl_credit_issue
   assign refresh_bank_ok = !w_writes || bank_of(refresh_flow[ClassW+PortW:0]) != w_bank;
   assign visit_bank_ok = !w_writes || bank_of(visit_flow[ClassW+PortW:0]) != w_bank;
 
-  // Visits take every other slot while statuses or grants wait
+  // Visits take every other slot while statuses or grants wait. A grant
+  // goes ahead of a status, because the pick register serves every port, so
+  // a pick that waits here holds back the grants of all ports. Statuses
+  // merge while their flow is held, so a status that waits costs no slot.
   assign visit_request  = !clear_valid && visit_valid && up[visit_flow[FlowW-1-:SrcW]]
                         && visit_bank_ok;
   assign status_request = live_q && !clear_valid && status_valid && !status_drop && status_bank_ok;
@@ -245,16 +247,16 @@ module fl_credit_issue
       issue_op    = OP_VISIT;
       issue_flow  = visit_flow;
       visit_pop   = 1'b1;
-    end else if (status_request && (prefer_status_q || !grant_request)) begin
-      issue_valid  = 1'b1;
-      issue_op     = OP_STATUS;
-      issue_flow   = status_flow;
-      status_ready = 1'b1;
     end else if (grant_request) begin
       issue_valid = 1'b1;
       issue_op    = OP_GRANT;
       issue_flow  = pick_flow;
       pick_take   = 1'b1;
+    end else if (status_request) begin
+      issue_valid  = 1'b1;
+      issue_op     = OP_STATUS;
+      issue_flow   = status_flow;
+      status_ready = 1'b1;
     end else if (refresh_valid && entry_room && refresh_bank_ok) begin
       issue_valid  = 1'b1;
       issue_op     = OP_REFRESH;
@@ -265,15 +267,9 @@ module fl_credit_issue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prefer_status_q <= 1'b1;
-      prefer_visit_q  <= 1'b1;
-    end else begin
-      if (status_request && grant_request && (issue_op != OP_VISIT || !issue_valid)) begin
-        prefer_status_q <= !prefer_status_q;
-      end
-      if (visit_request && (status_request || grant_request)) begin
-        prefer_visit_q <= !prefer_visit_q;
-      end
+      prefer_visit_q <= 1'b1;
+    end else if (visit_request && (status_request || grant_request)) begin
+      prefer_visit_q <= !prefer_visit_q;
     end
   end
 
