@@ -1937,27 +1937,33 @@ RAM sees at most one read and one write a cycle. The stages are listed below.
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
-R      Choose one operation: card clear, visit, status or grant (a visit
-       takes every other slot while a status or grant waits, and status
-       and grant alternate), refresh.
+R      Choose one operation: card clear, visit, grant or status (a visit
+       takes every other slot while a status or grant waits, and a grant
+       goes ahead of a status), refresh.
 A      Read both RAMs and the written bits of the chosen flow.
 D0     Register the read data.
-D1     Forward the record from D2, W, W1 and W2. Merge a status (each count
-       kept if newer in serial arithmetic), take the newest reassembly
-       step, and run expiry for a refresh. Compute outstanding credit, need
-       and coverage.
+D1     Forward the record from D2, W, W1, W2 and the write buffer. Merge
+       a status (each count kept if newer in serial arithmetic), take the
+       newest reassembly step, and run expiry for a refresh. Compute
+       outstanding credit, need and coverage.
 D2     Forward ``granted``, ``used`` and the close flag from W. Size the
        grant, apply the gates, commit. The bitmaps, the token bucket and
        the pointers take the result a cycle later.
-W      Write the flow record back. Add the deltas to the reservations and
-       the port totals.
+W      Write the flow record back, or into the write buffer. Add the deltas
+       to the reservations and the port totals.
 =====  =====================================================================
 
 The RAM is built from two one-port banks, so a read and a write in one
 cycle must go to different banks. The bank bit is the exclusive or of bit 0
 of the source, the port and the class, so a stream of one class spreads
-over both banks. An operation waits in R for a cycle when it would read the
-bank that W writes in its A cycle.
+over both banks. A write that meets a read of its bank is held in a write
+buffer of one record and written in a later cycle, when the read goes to
+the other bank or there is none. A later write of the buffered flow
+replaces the held record. An operation waits in R for a cycle only when it
+would read the bank of both the operation in D2 and a held record of
+another flow. When W and the buffer could both be written, the buffer
+keeps the record whose bank differs from that of the operation in D2,
+which keeps such waits rare.
 
 Reassembly steps (``open``) have no ready and come up to one a cycle while
 fl_reseq releases a window. Each step is written straight into the step RAM,
@@ -1977,6 +1983,10 @@ this one is in D1) is repaired in D2 from the W register. A status that
 reports more cells sent and returned than were granted, or a demand more
 than a full VOQ (65,536 cells) ahead of its sent count, is dropped whole.
 Statuses and reassembly steps of a card that is not up are dropped.
+
+A grant goes ahead of a status, because the single pick register holds
+back the picks of every port while it waits in R. A status that waits
+costs no slot, since the statuses of a held flow merge in the intake.
 
 A port has one decision in flight from its pick to two cycles after W. Its
 token bucket, deficit counters and arbiter pointers therefore need no
@@ -2011,7 +2021,8 @@ A2     Register the counts read, or take the record's counts of a status
        that R dropped.
 A3     Merge the status into them, each count kept if newer. A status with
        no newer count is dropped.
-A4     Write the counts, set the known and held flags.
+A4     Write the counts and set the known flag. Pass the flow and its
+       merged counts to S1 directly, or set its held flag.
 S0     Choose a held flow, read its counts and clear its held flag.
 S1     Put the flow and its counts behind those waiting in three output
        slots, the first of which drives the status toward R.
@@ -2035,12 +2046,18 @@ dropped status and that write are lost with it. Note that the source's
 next status of the flow carries the same counts, so such a loss delays the
 flow until its next event or refresh pass and never corrupts it.
 
-The count RAM has one read port, which A1 and S0 share, taking turns when
-both wait, and S0 never reads the flow that A4 writes in the same cycle. S0
-serves the held flows a card at a time. A round robin over the cards with a
-held flow chooses the next card while the held flags of the current card,
-loaded into a row register, are served in flow order, so a card change
-costs one cycle. The output slots are counted from registers alone, and
+A status in A4 goes to S1 directly when its flow is not held, no status
+of the flow is in S1 or the output slots, and the slots have room.
+Otherwise its flow is held and S0 reads the counts again later. The
+service of the picked flow goes ahead of a direct status, and a row
+service and a direct status take turns when both wait. The count RAM has
+one read port, which A1 and S0 share, taking turns when both wait, and S0
+never reads the flow that A4 writes in the same cycle. A status that goes
+to S1 directly needs only the A1 read, so the intake takes one status a
+cycle while the output slots have room. S0 serves the held flows a card at
+a time. A round robin over the cards with a held flow chooses the next card
+while the held flags of the current card, loaded into a row register, are
+served in flow order, so a card change costs one cycle. The output slots are counted from registers alone, and
 three of them keep one status a cycle going out.
 
 A pick waits in R while a status of its flow is held or in A1 to A4, S1 or
