@@ -1529,6 +1529,37 @@ module tb_fl_credit;
     if (light_granted != light_offered) fail("class 7 and 6 not granted what they offered");
   endtask
 
+  // Seven sources with four-cell batches on every flow of every port, each
+  // batch queued as soon as the last one has gone. Each grant brings about
+  // two statuses and four reassembly steps, so the flow pipeline carries
+  // nearly one operation a cycle while every port still has flows waiting
+  // with known demand. Every port must be granted its token rate.
+  task automatic test_busy_pipeline();
+    int batch;
+    int rate;
+    int window;
+    batch = 4;
+    rate  = 1050000;
+    void'($value$plusargs("rate=%d", rate));
+    for (int s = 0; s < 7; s++) present[s] = 1;
+    regs.active_flow_limit = 11'd64;
+    for (int p = 0; p < NumPorts; p++) regs.port_rate[p] = 24'(rate);
+    bring_up();
+    window = 40000;
+    for (int i = 0; i < 4000 + window; i++) begin
+      if (i == 4000) begin
+        for (int p = 0; p < NumPorts; p++) port_cells[p] = 0;
+      end
+      for (int s = 0; s < 7; s++) begin
+        for (int f = 0; f < Flows; f++) begin
+          if (voq_queued[s][f] == 0) enqueue(s, f, batch);
+        end
+      end
+      run_cycles(1);
+    end
+    for (int p = 0; p < NumPorts; p++) check_rate(p, window);
+  endtask
+
   // Whole packets for the two holders of a port
   task automatic top_up(int port, int cls, int packet);
     for (int s = 0; s < 2; s++) begin
@@ -1809,6 +1840,7 @@ module tb_fl_credit;
       "light_many": test_light(6, 900, int'(ResetActiveLimit), 300);
       "strict_shut_out": test_strict_shut_out();
       "bad_status": test_bad_status();
+      "busy_pipeline": test_busy_pipeline();
       "random": begin
         test_random();
         check_quarantine(2);
