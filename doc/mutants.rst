@@ -220,21 +220,21 @@ final outcome. Line numbers are those of the draw.
      - ``fl_deq 1``
      - killed
    * - m015
-     - ``fl_spray/fl_spray.sv:392``
+     - ``fl_spray/fl_spray.sv:425``
      - data
      - ``update_next.next_seq = update_q.next_seq + seq_t'(1);``
      - ``update_next.next_seq = update_q.next_seq - seq_t'(1);``
      - ``fl_spray 3``
      - killed
    * - m016
-     - ``fl_spray/fl_spray_link.sv:133``
+     - ``fl_spray/fl_spray_link.sv:138``
      - data
      - ``body = {((s == 1) ? head_cell.payload : '0), hdr};``
      - ``body = {((s != 1) ? head_cell.payload : '0), hdr};``
      - ``fl_spray 3``
      - killed
    * - m017
-     - ``fl_frx/fl_frx_ctrl.sv:157``
+     - ``fl_frx/fl_frx_ctrl.sv:160``
      - control
      - ``.in_valid (in_valid && (incoming_entries != '0) && cell_queue_ready),``
      - ``.in_valid (in_valid && (incoming_entries == '0) && cell_queue_ready),``
@@ -248,7 +248,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_frx 2``
      - killed
    * - m019
-     - ``fl_frx/fl_frx_ctrl.sv:282``
+     - ``fl_frx/fl_frx_ctrl.sv:285``
      - data
      - ``drop_sum = {1'b0, drop_owed_q} + {1'b0, dropped_q} - (DropBits + 1)'(drop_owed_q != '0);``
      - ``drop_sum = {1'b0, drop_owed_q} + {1'b0, dropped_q} - (DropBits + 1)'(drop_owed_q == '0);``
@@ -262,21 +262,21 @@ final outcome. Line numbers are those of the draw.
      - ``fl_reseq 3``
      - killed
    * - m021
-     - ``fl_reseq/fl_reseq_flow.sv:242``
+     - ``fl_reseq/fl_reseq_flow.sv:243``
      - control
      - ``op_pop = clear_index_q == 6'(FlowsPerSource - 1);``
      - ``op_pop = clear_index_q == 6'(FlowsPerSource + 1);``
      - ``fl_reseq 3``
      - killed
    * - m022
-     - ``fl_reseq/fl_reseq_win.sv:528``
+     - ``fl_reseq/fl_reseq_win.sv:530``
      - data
      - ``target_q[src_t'(peer.clear_card)] <= head_q[src_t'(peer.clear_card)] + seq_t'(Window);``
      - ``target_q[src_t'(peer.clear_card)] <= head_q[src_t'(peer.clear_card)] - seq_t'(Window);``
      - ``fl_reseq 3``
      - survived, then waived
    * - m023
-     - ``fl_reseq/fl_reseq_flow.sv:469``
+     - ``fl_reseq/fl_reseq_flow.sv:470``
      - data
      - ``new_state.rem = old_state.rem - 11'(f1_q.meta.fill);``
      - ``new_state.rem = old_state.rem + 11'(f1_q.meta.fill);``
@@ -290,7 +290,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_egq 3``
      - killed
    * - m025
-     - ``fl_egq/fl_egq_tx.sv:457``
+     - ``fl_egq/fl_egq_tx.sv:430``
      - data
      - ``words_left_q <= run_words - 11'(take);``
      - ``words_left_q <= run_words + 11'(take);``
@@ -311,7 +311,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 7 +test=random``
      - left the table
    * - m028
-     - ``fl_credit/fl_credit_pick.sv:613``
+     - ``fl_credit/fl_credit_pick.sv:673``
      - control
      - ``if (k_sum >= 4'(DrrClasses)) begin``
      - ``if (!(k_sum >= 4'(DrrClasses))) begin``
@@ -347,14 +347,14 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 7 +test=random``
      - killed
    * - m033
-     - ``fl_credit/fl_credit_pick.sv:725``
+     - ``fl_credit/fl_credit_pick.sv:785``
      - data
      - ``+ DeficitW'(regs.class_quantum[k]) - DeficitW'(commit_cells);``
      - ``+ DeficitW'(regs.class_quantum[k]) + DeficitW'(commit_cells);``
      - ``fl_credit 2 +test=priority``
      - killed
    * - m034
-     - ``fl_spray/fl_spray.sv:525``
+     - ``fl_spray/fl_spray.sv:521``
      - control
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
