@@ -801,17 +801,64 @@ the design or in the benches, beyond the review findings above.
      - Passed
    * - V34
      - With 64-byte packets over eight classes at the reset register values,
-       ports delivered down to 98.86 % of their rate in runs outside this
-       tree, granted below the token rate while most of their flows waited.
-       The severity is moderate.
-     - Not mended. The egress fetch reads one page a cycle, so a 64-byte
+       ports delivered down to 98.70 % of their rate, granted about a tenth
+       below the token rate while most of their flows waited. The severity
+       is moderate.
+     - Two causes. The egress fetch read one page a cycle, so a 64-byte
        packet that starts in a page its port does not hold and runs into a
-       second page takes two reads, the job queue fills and the pick loses
-       the cycle. With flow turns that end inside a record, 64-byte packets
-       leave at 0.982 a cycle against the lines' 0.992. A mend needs two
-       page reads a cycle or a next job beside a second read.
-     - fl_egq seed 11 (listed); fl_credit_spec seeds 60, 64 and 65 (65
-       listed)
+       second page took two reads and the pick lost the cycle; fetch now
+       reads two pages a cycle in different banks. The credit scheduler's
+       flow record RAM stalled a read that met the bank of a write, the
+       status intake read its count RAM twice for one status, and a grant
+       waited behind statuses for the one pick slot; a write that meets a
+       read now waits in a one-record buffer, a status of a flow not held
+       goes straight to the output slots, and a grant goes ahead of a
+       status.
+     - fl_egq seeds 11 and 12; fl_credit seeds 25 and 26
+       (``busy_pipeline``); fl_credit_spec seeds 65 and 70, which failed
+       before; ``make targets`` (``uniform/2`` and ``uniform/13``)
+     - Passed, one case left in the known issues
+   * - V35
+     - The transmit place stage waited for full links whose heads had to be
+       taken back, while the two-entry skid of taken-back heads waited
+       behind the place stage. With link 1 falling in the cycle after its
+       head was taken back, no data cell left on any link until a map or a
+       link changed. The severity is serious.
+     - Taken-back cells wait in a queue of 17 cells, every cell the links
+       and the place stage can hold, and a new cell enters the place stage
+       only while that queue is empty, so a take-back never waits for room.
+     - fl_spray seeds 40 and 41 (``place_stall``); top-level
+       ``place_stall`` seeds 62 to 64, 66 and 67, of which 63, 64, 66 and
+       67 failed before
+     - Passed, one case left in the known issues
+   * - V36
+     - At or above its backlog target a port's bucket still gained
+       ``PORT_RATE x (1 - CREDIT_MARGIN / 64)`` record bytes a cycle, and a
+       cell of 64-byte packets carries 280 line bytes in 240 record bytes,
+       so a 64-byte incast was granted 1.09 times the line's rate above the
+       target and its backlog grew to the port gate. The severity is
+       moderate.
+     - At or above the target the gain is 27/32 of that, below the 6/7 of
+       the densest framing, so such a port is granted below its line's rate
+       at every packet size.
+     - fl_credit seeds 21 to 24 (``above_target``); top-level ``incast``
+       seed 15 (``+sizes=64``), which failed before; ``make targets``
+       (``incast/17``)
+     - Passed, one case left in the known issues
+   * - V37
+     - The 256 memory reads that the dequeue keeps in flight can all hold
+       cells for one card that a single link reaches, so other cards get a
+       cell only as a read leaves, and the memory releases the next read of
+       the same VOQ ahead of the finished reads of other VOQs. Cells then
+       waited up to 2.9 cell lifetimes at their source after their status
+       left, against the one lifetime that expiry assumes (protocol
+       section 8.3). Found by probes of the ``place_stall`` runs. The
+       severity is serious.
+     - None in this revision (known issue). A cap per destination card on
+       the cells decided and not yet taken by the transmit, in proportion
+       to its usable links, and a release order that cannot starve finished
+       reads would bound the wait.
+     - Top-level ``place_stall`` seeds 61 and 65 (listed)
      - Open, in the known issues
 
 6 Review of exact removal
