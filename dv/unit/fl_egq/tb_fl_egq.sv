@@ -1007,6 +1007,13 @@ module tb_fl_egq;
       $finish;
     end
 
+    if (test_name == "class_order") begin
+      class_order_test();
+      fl_tb_digest_pkg::digest_report();
+      $display("PASS");
+      $finish;
+    end
+
     // ------------------------------------------------------------------------
     // 64-byte packets on all eight ports: packets a cycle at the output
     // ------------------------------------------------------------------------
@@ -1211,6 +1218,114 @@ module tb_fl_egq;
     $display("PASS");
     $finish;
   end
+
+  // ==========================================================================
+  // Mutant checks
+  // ==========================================================================
+
+  // Classes 0 to 5 of one port take their turns in cyclic class order. Each
+  // case resets the block and sends one packet of a chosen class alone, so
+  // the case starts from where that packet left the port. It then loads a
+  // few classes with their own quanta while the port is held, and releases
+  // it.
+  //
+  // The reset is needed because a class may keep a spent deficit while its
+  // queue is empty, and that would let it sit out a turn of the next case.
+  // Every quantum is above the largest packet, so after the reset every turn
+  // sends a packet, and the next backlogged class in cyclic order must
+  // follow each one.
+  task automatic class_order_test();
+    int cases;
+    int boundaries;
+    cases      = 40;
+    boundaries = 0;
+    void'($value$plusargs("cases=%d", cases));
+    tx_ready = 1'b1;
+    for (int n = 0; n < cases; n++) begin
+      traffic_c t;
+      int       port;
+      int       lead;
+      int       loaded   [6];
+      int       remaining[6];
+      int       order    [$];
+      int       members;
+      port = $urandom_range(NumPorts - 1);
+      lead = $urandom_range(5);
+      for (int c = 0; c < 6; c++) begin
+        regs.class_quantum[c] = 16'($urandom_range(8, 16));
+      end
+
+      // reset, then the lead packet alone
+      cb.cw_valid <= 1'b0;
+      cb.ev_valid <= 1'b0;
+      rst_n       <= 1'b0;
+      repeat (3) @(cb);
+      rst_n <= 1'b1;
+      @(cb);
+      state.delete();
+      tx_port_ready = '1;
+      t = new(8);
+      t.seal_percent = 0;
+      void'(t.add_packet(0, port, lead, 64, 0));
+      board.load(t);
+      feed(t);
+      wait_drained("class order lead", 20000);
+
+      // a few classes loaded while the port is held
+      tx_port_ready = '0;
+      t = new(8);
+      t.seal_percent = 3;
+      members = 0;
+      while (members < 3) begin
+        members = 0;
+        for (int c = 0; c < 6; c++) begin
+          loaded[c] = ($urandom_range(99) < 60) ? $urandom_range(3, 12) : 0;
+          if (loaded[c] != 0) members++;
+        end
+      end
+      for (int c = 0; c < 6; c++) begin
+        for (int k = 0; k < loaded[c]; k++) begin
+          void'(t.add_packet($urandom_range(1), port, c, $urandom_range(64, 1200), 0));
+        end
+      end
+      board.load(t);
+      feed(t);
+      repeat (50) @(cb);
+      clear_counts();
+      tx_port_ready = '1;
+      wait_drained("class order", 40000);
+
+      // turns against cyclic class order
+      order     = class_order;
+      remaining = loaded;
+      if (order.size() != loaded.sum()) begin
+        fail($sformatf("class order: %0d packets sent, %0d loaded", order.size(), loaded.sum()));
+      end
+      foreach (order[i]) begin
+        if (i > 0 && order[i] != order[i-1]) begin
+          int want;
+          want = -1;
+          for (int step = 1; step <= 6 && want < 0; step++) begin
+            if (remaining[(order[i-1] + step) % 6] != 0) want = (order[i-1] + step) % 6;
+          end
+          boundaries++;
+          if (order[i] != want) begin
+            $display("class order, case %0d on port %0d: %p", n, port, order);
+            fail($sformatf("class %0d took the turn after class %0d, class %0d was due", order[i],
+                           order[i-1], want));
+          end
+        end
+        remaining[order[i]]--;
+      end
+    end
+    $display("class order: %0d cases, %0d turn changes checked", cases, boundaries);
+    if (boundaries < cases) begin
+      fail($sformatf("class order: only %0d turn changes in %0d cases", boundaries, cases));
+    end
+    for (int c = 0; c < 6; c++) begin
+      regs.class_quantum[c] = 16'd8;
+    end
+  endtask
 
   // ==========================================================================
   // Stimulus digest
