@@ -296,13 +296,6 @@ final outcome. Line numbers are those of the draw.
      - ``words_left_q <= run_words + 11'(take);``
      - ``fl_egq 3``
      - killed
-   * - m026
-     - ``fl_egq/fl_egq_tx.sv:191``
-     - data
-     - ``page_tail_q <= page_tail_q + PageSlotW'(data_q);``
-     - ``page_tail_q <= page_tail_q - PageSlotW'(data_q);``
-     - ``fl_egq 3``
-     - killed
    * - m027
      - ``fl_credit/fl_credit_flow.sv:608``
      - control
@@ -359,6 +352,13 @@ final outcome. Line numbers are those of the draw.
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
      - ``fl_spray 3``
+     - killed
+   * - m035
+     - ``fl_egq/fl_egq_sched.sv:190``
+     - data
+     - ``class_pointer_q[p] <= (class_pointer_q[p] == 3'(DrrClasses - 1)) ? '0 :``
+     - ``class_pointer_q[p] <= (class_pointer_q[p] != 3'(DrrClasses - 1)) ? '0 :``
+     - ``fl_egq 13 +test=class_order``
      - killed
 
 3.1 Later changes to the table
@@ -439,10 +439,20 @@ following command.
 
     dv/mutants/draw.sh fl_spray  1 2026-12-23-spray  "unit fl_spray 3"
 
+The egress page queue now takes two pages a cycle, which rewrote the line
+of m026, so that row left the table and one row was drawn in its place with
+the following command. The lines of m015 to m017, m019, m021 to m023, m025,
+m028, m033 and m034 moved with the same text, and each row names its new
+line.
+
+.. code-block:: text
+
+    dv/mutants/draw.sh fl_egq    1 2026-12-24-egq    "unit fl_egq 3"
+
 4 Survivors
 ===========
 
-Three rows survived their first run. Two were killed by a new check, and one
+Four rows survived their first run. Three were killed by a new check, and one
 is waived with its reason in ``dv/mutants/waived.list``. The new checks stand
 at the end of their testbench under the title *Mutant checks*, apart from the
 testbench's own phases, and are listed in the following table.
@@ -468,6 +478,15 @@ testbench's own phases, and are listed in the following table.
        restart and must be cleared exactly once, no sooner than one cell
        lifetime after its request, and acknowledged. The design clears after
        2,141 cycles (lifetime 300), the mutant after 221. Seeds 7 and 8 pass.
+   * - m035
+     - The class search of ``fl_egq`` restarts at class 0 after every
+       deficit round instead of at the class after the one served last.
+     - New check in ``tb_fl_egq`` (``+test=class_order``): in 40 cases a
+       port holds three or more classes of 0 to 5 backlogged under random
+       quanta, and at every change of class the next class must be the
+       first class after the last one, in cyclic order, that still has
+       packets, as section 9.3 of the specification states. The design
+       passes seeds 13 to 28, the mutant fails its first case.
    * - m022
      - The restart flush of ``fl_reseq`` aims its forced head walk at the head
        minus the window instead of plus the window.
