@@ -1634,7 +1634,10 @@ write takes the next free page of a bank, chosen round robin among the banks
 not read in that cycle. The two read addresses are registered a cycle ahead,
 so the choice needs no arbitration, and one write and two reads proceed every
 cycle. ``cw_ready`` is low only when every free page lies in the banks being
-read.
+read. The bank chosen for the write is never read, so its address pins take
+the write's page whether or not a write comes, and only the write enable
+waits for ``cw_valid``. This keeps the cell write input off the address
+pins of every macro, where the layout first missed timing.
 
 Each page has a 3-bit reference count, set by the step that names the page.
 Two release ports lower the counts. Port A takes the held page of a transmit
