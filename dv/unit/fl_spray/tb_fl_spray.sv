@@ -538,6 +538,15 @@ module tb_fl_spray;
     repeat (n) @(negedge clk);
   endtask
 
+  // Up to 2,000 cycles for a cell to the card to wait in the place stage
+  task automatic wait_place(int card, string what);
+    for (int tries = 0; tries < 2000; tries++) begin
+      @(negedge clk);
+      if (dut.place_valid_q && int'(dut.place_cell_q.hdr.dst) == card) return;
+    end
+    fail(what);
+  endtask
+
   task automatic stop_offers();
     data_percent = 0;
     ctrl_percent = 0;
@@ -730,15 +739,7 @@ module tb_fl_spray;
     dst_low           = Kept;
     dst_high          = Kept;
     ready_hold_low[7] = 1'b0;
-    for (int tries = 0; tries < 2000; tries++) begin
-      @(negedge clk);
-      if (dut.place_valid_q && int'(dut.place_cell_q.hdr.dst) == Kept) begin
-        break;
-      end
-    end
-    if (!(dut.place_valid_q && int'(dut.place_cell_q.hdr.dst) == Kept)) begin
-      fail("no cell to the kept card waiting for link 4");
-    end
+    wait_place(Kept, "no cell to the kept card waiting for link 4");
 
     // The heads of link 6 go back behind that cell
     bench_map[6][Removed] = 1'b0;
@@ -1001,15 +1002,7 @@ module tb_fl_spray;
     // A cell to the narrow card comes to the place stage and waits
     alt_card    = NarrowCard;
     alt_percent = 30;
-    for (int tries = 0; tries < 2000; tries++) begin
-      @(negedge clk);
-      if (dut.place_valid_q && int'(dut.place_cell_q.hdr.dst) == NarrowCard) begin
-        break;
-      end
-    end
-    if (!(dut.place_valid_q && int'(dut.place_cell_q.hdr.dst) == NarrowCard)) begin
-      fail("no cell to the narrow card waiting for links 0 and 1");
-    end
+    wait_place(NarrowCard, "no cell to the narrow card waiting for links 0 and 1");
     link_fc[7] = hold_fc;
     wait_cycles($urandom_range(30, 1));
 
