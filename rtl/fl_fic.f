@@ -18,4 +18,5 @@ rtl/common/fl_word_rotate.sv
 -f rtl/fl_egq/fl_egq.f
 -f rtl/fl_credit/fl_credit.f
 -f rtl/fl_csr/fl_csr.f
+rtl/top/fl_gate.sv
 rtl/top/fl_fic.sv

@@ -74,28 +74,7 @@ module fl_fic
   // Reset
   // ===========================================================================
 
-  logic core_rst_n;
-
-  fl_reset_sync u_reset_sync (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .sync_rst_n(core_rst_n)
-  );
-
-  // Units leave reset one cycle before the ports open, so every registered
-  // ready has settled by the time a transfer is allowed. Both halves of each
-  // port handshake are masked until then, so a unit never sees a transfer
-  // that the outside did not make.
-  logic ports_open;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      ports_open <= 1'b0;
-    end else begin
-      ports_open <= 1'b1;
-    end
-  end
-
+  logic                core_rst_n;
   logic                line_rx_valid_open;
   logic                line_tx_ready_open;
   logic [NumLinks-1:0] link_rx_valid_open;
@@ -107,16 +86,11 @@ module fl_fic
   logic [MemPorts-1:0] mem_rvalid_open;
   logic                psel_open;
 
-  assign line_rx_valid_open = line_rx_valid & ports_open;
-  assign line_tx_ready_open = line_tx_ready & ports_open;
-  assign link_rx_valid_open = link_rx_valid & {NumLinks{ports_open}};
-  assign link_tx_ready_open = link_tx_ready & {NumLinks{ports_open}};
-  assign mem_awready_open   = mem_awready & {MemPorts{ports_open}};
-  assign mem_wready_open    = mem_wready & {MemPorts{ports_open}};
-  assign mem_bvalid_open    = mem_bvalid & {MemPorts{ports_open}};
-  assign mem_arready_open   = mem_arready & {MemPorts{ports_open}};
-  assign mem_rvalid_open    = mem_rvalid & {MemPorts{ports_open}};
-  assign psel_open          = psel & ports_open;
+  fl_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sync_rst_n(core_rst_n)
+  );
 
   // ===========================================================================
   // Inter-unit signals
@@ -529,35 +503,58 @@ module fl_fic
   // Port gating in reset
   // ===========================================================================
 
-  assign line_rx_ready = line_rx_ready_core & ports_open;
-  assign line_tx_valid = line_tx_valid_core & ports_open;
-  assign link_rx_ready = link_rx_ready_core & {NumLinks{ports_open}};
-  assign link_tx_valid = link_tx_valid_core & {NumLinks{ports_open}};
-  assign mem_awvalid   = mem_awvalid_core & {MemPorts{ports_open}};
-  assign mem_wvalid    = mem_wvalid_core & {MemPorts{ports_open}};
-  assign mem_bready    = mem_bready_core & {MemPorts{ports_open}};
-  assign mem_arvalid   = mem_arvalid_core & {MemPorts{ports_open}};
-  assign mem_rready    = mem_rready_core & {MemPorts{ports_open}};
-  assign pready        = pready_core & ports_open;
-  assign irq           = irq_core & ports_open;
+  fl_gate u_gate (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .line_rx_valid     (line_rx_valid),
+      .line_tx_ready     (line_tx_ready),
+      .link_rx_valid     (link_rx_valid),
+      .link_tx_ready     (link_tx_ready),
+      .mem_awready       (mem_awready),
+      .mem_wready        (mem_wready),
+      .mem_bvalid        (mem_bvalid),
+      .mem_arready       (mem_arready),
+      .mem_rvalid        (mem_rvalid),
+      .psel              (psel),
+      .line_rx_valid_open(line_rx_valid_open),
+      .line_tx_ready_open(line_tx_ready_open),
+      .link_rx_valid_open(link_rx_valid_open),
+      .link_tx_ready_open(link_tx_ready_open),
+      .mem_awready_open  (mem_awready_open),
+      .mem_wready_open   (mem_wready_open),
+      .mem_bvalid_open   (mem_bvalid_open),
+      .mem_arready_open  (mem_arready_open),
+      .mem_rvalid_open   (mem_rvalid_open),
+      .psel_open         (psel_open),
+      .line_rx_ready_core(line_rx_ready_core),
+      .line_tx_valid_core(line_tx_valid_core),
+      .link_rx_ready_core(link_rx_ready_core),
+      .link_tx_valid_core(link_tx_valid_core),
+      .mem_awvalid_core  (mem_awvalid_core),
+      .mem_wvalid_core   (mem_wvalid_core),
+      .mem_bready_core   (mem_bready_core),
+      .mem_arvalid_core  (mem_arvalid_core),
+      .mem_rready_core   (mem_rready_core),
+      .pready_core       (pready_core),
+      .irq_core          (irq_core),
+      .line_rx_ready     (line_rx_ready),
+      .line_tx_valid     (line_tx_valid),
+      .link_rx_ready     (link_rx_ready),
+      .link_tx_valid     (link_tx_valid),
+      .mem_awvalid       (mem_awvalid),
+      .mem_wvalid        (mem_wvalid),
+      .mem_bready        (mem_bready),
+      .mem_arvalid       (mem_arvalid),
+      .mem_rready        (mem_rready),
+      .pready            (pready),
+      .irq               (irq)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_no_rx_in_reset :
-  assert property (@(posedge clk) !ports_open |-> !line_rx_ready)
-  else $error("line receive ready in reset");
-
-  a_no_link_tx_in_reset :
-  assert property (@(posedge clk) !ports_open |-> link_tx_valid == '0)
-  else $error("link transmit in reset");
-
-  a_no_mem_in_reset :
-  assert property (@(posedge clk) !ports_open |-> (mem_awvalid | mem_wvalid | mem_arvalid) == '0)
-  else $error("memory request in reset");
-
   a_line_tx_hold :
   assert property (@(posedge clk) disable iff (!core_rst_n)
                    line_tx_valid && !line_tx_ready |=> line_tx_valid && $stable(
