@@ -41,7 +41,7 @@ SYN_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_LEF_DIR  ?= $(FLOW_HOME)/platforms/asap7/lef
 SYN_MACROS   := fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
                 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
-SYN_UNITS    := fl_rx fl_adm fl_mem fl_deq fl_spray fl_frx fl_reseq fl_egq fl_credit fl_csr
+SYN_UNITS    := fl_rx fl_adm fl_mem fl_deq fl_spray fl_frx fl_reseq fl_egq fl_credit fl_csr fl_gate
 SYN_LIST     ?= $(FULL_LIST)
 
 # One run of the script for a top; the SDC cuts the unbuffered reset pins.
@@ -77,7 +77,7 @@ synth-units:
 LAYPNR      ?= $(shell command -v laypnr)
 EQCHECK     ?= eqcheck
 PNR_DIR     := $(BUILD)/pnr
-PNR_UNITS   ?= fl_csr fl_frx fl_spray fl_rx fl_mem fl_deq fl_adm fl_reseq fl_credit fl_egq
+PNR_UNITS   ?= fl_gate fl_csr fl_frx fl_spray fl_rx fl_mem fl_deq fl_adm fl_reseq fl_credit fl_egq
 PNR_CORES   ?= $(SYN_THREADS)
 PNR_LIST    ?= $(REDUCED_LIST)
 PNR_LOCK    ?=
