@@ -220,7 +220,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_deq 1``
      - killed
    * - m015
-     - ``fl_spray/fl_spray.sv:425``
+     - ``fl_spray/fl_spray.sv:438``
      - data
      - ``update_next.next_seq = update_q.next_seq + seq_t'(1);``
      - ``update_next.next_seq = update_q.next_seq - seq_t'(1);``
@@ -347,7 +347,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 2 +test=priority``
      - killed
    * - m034
-     - ``fl_spray/fl_spray.sv:521``
+     - ``fl_spray/fl_spray.sv:534``
      - control
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``

@@ -99,7 +99,9 @@ module fl_spray #(
   logic       [1:0] ctrl_grant;
   logic             ctrl_grant_index;
   logic             ctrl_any;
-  ctrl_cell_t       ctrl_chosen;
+  link_cell_t       status_new;
+  link_cell_t       credit_new;
+  link_cell_t       data_new;
   link_cell_t       new_cell;
   logic             new_in_valid;
   logic             new_in_ready;
@@ -121,36 +123,45 @@ module fl_spray #(
       .grant_index(ctrl_grant_index)
   );
 
-  assign ctrl_chosen = ctrl_grant_index ? credit_cell : status_cell;
+  // Every source is built into a cell of its own and the arbiter picks one
+  // at the end, to keep the valids off the payload clear.
+  function automatic link_cell_t ctrl_to_cell(ctrl_cell_t source, card_t src);
+    link_cell_t built;
+    built             = '0;
+    built.hdr.ctype   = CELL_CTRL;
+    built.hdr.src     = src;
+    built.hdr.dst     = source.dst;
+    built.hdr.fill    = source.count;
+    built.hdr.restart = source.restart;
+    built.payload     = PayloadBits'(source.entries);
+    for (int w = 0; w < PayloadWords; w++) begin
+      if (word_idx_t'(w) >= source.count) begin
+        built.payload[w*WordBits+:WordBits] = '0;
+      end
+    end
+    return built;
+  endfunction
+
+  assign status_new = ctrl_to_cell(status_cell, card_id);
+  assign credit_new = ctrl_to_cell(credit_cell, card_id);
+  assign new_cell   = !ctrl_any ? data_new : ctrl_grant_index ? credit_new : status_new;
 
   always_comb begin
-    word_idx_t words;
-    new_cell = '0;
-    if (ctrl_any) begin
-      new_cell.hdr.ctype   = CELL_CTRL;
-      new_cell.hdr.dst     = ctrl_chosen.dst;
-      new_cell.hdr.fill    = ctrl_chosen.count;
-      new_cell.hdr.restart = ctrl_chosen.restart;
-      new_cell.payload     = PayloadBits'(ctrl_chosen.entries);
-      words                = ctrl_chosen.count;
-    end else begin
-      new_cell.hdr.ctype     = CELL_DATA;
-      new_cell.hdr.dst       = dcell.voq.dst;
-      new_cell.hdr.port      = dcell.voq.port;
-      new_cell.hdr.cls       = dcell.voq.cls;
-      new_cell.hdr.fcc       = dcell.fcc;
-      new_cell.hdr.first_off = dcell.first_off;
-      new_cell.hdr.fill      = dcell.fill;
-      new_cell.hdr.void_cell = dcell.void_cell;
-      new_cell.payload       = dcell.payload;
-      words                  = dcell.fill;
-    end
-    new_cell.hdr.src = card_id;
-
-    // words past the fill or entry count leave as zero
+    data_new               = '0;
+    data_new.hdr.ctype     = CELL_DATA;
+    data_new.hdr.src       = card_id;
+    data_new.hdr.dst       = dcell.voq.dst;
+    data_new.hdr.port      = dcell.voq.port;
+    data_new.hdr.cls       = dcell.voq.cls;
+    data_new.hdr.fcc       = dcell.fcc;
+    data_new.hdr.first_off = dcell.first_off;
+    data_new.hdr.fill      = dcell.fill;
+    data_new.hdr.void_cell = dcell.void_cell;
+    data_new.payload       = dcell.payload;
+    // words past the fill leave as zero
     for (int w = 0; w < PayloadWords; w++) begin
-      if (word_idx_t'(w) >= words) begin
-        new_cell.payload[w*WordBits+:WordBits] = '0;
+      if (word_idx_t'(w) >= dcell.fill) begin
+        data_new.payload[w*WordBits+:WordBits] = '0;
       end
     end
   end
@@ -249,8 +260,10 @@ module fl_spray #(
     end
   end
 
-  assign respray_in_valid = respray_take && respray_request[respray_index_q];
-  assign respray_pop      = respray_in_valid ? respray_grant_q : '0;
+  // Each link checks its own request, which keeps the select by the chosen
+  // index off the links' pop enables
+  assign respray_pop      = (respray_take ? respray_grant_q : '0) & respray_request;
+  assign respray_in_valid = respray_pop != '0;
 
   fl_fifo #(
       .T    (link_cell_t),
