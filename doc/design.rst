@@ -770,10 +770,13 @@ A head is a complete read that waits for no predecessor. One read is released
 a cycle. A follower register holds the successor of the last released read
 and goes first when it is complete, so a chain of one VOQ releases one read a
 cycle. Otherwise a two-level round robin picks a head among 16 groups of 16.
-A successor that the follower path did not take (its predecessor was released
+Its pointers move past a grant one cycle after it, when the released read is
+no longer a head. A successor that the follower path did not take (its predecessor was released
 by the round robin, or it was linked in the release cycle) is moved into the
 follower one cycle later when the follower is free, and otherwise stops
-waiting and becomes a head.
+waiting and becomes a head. The waiting flag of a new read is written one
+cycle after its issue. No release can see the old flag, because the read
+cannot be complete before its address has left.
 
 A released read passes through a register, reads the reorder buffer and the
 cell metadata, and enters a four-cell output queue. Reads are released only

@@ -171,14 +171,14 @@ final outcome. Line numbers are those of the draw.
      - ``fl_adm 2``
      - killed
    * - m007
-     - ``fl_mem/fl_mem_rel.sv:121``
+     - ``fl_mem/fl_mem_rel.sv:160``
      - control
-     - ``assign slow_succ = rel_valid_q && !rel_took_q && has_succ_q[rel_id_q];``
-     - ``assign slow_succ = rel_valid_q && rel_took_q && has_succ_q[rel_id_q];``
+     - ``assign slow_succ = rel_valid_q && !rel_took_q && |(has_succ_q & rel_onehot_q);``
+     - ``assign slow_succ = rel_valid_q && rel_took_q && |(has_succ_q & rel_onehot_q);``
      - ``fl_mem 2``
      - killed
    * - m008
-     - ``fl_mem/fl_mem_rd.sv:466``
+     - ``fl_mem/fl_mem_rd.sv:489``
      - control
      - ``is_tail_q[i] <= 1'b0;``
      - ``is_tail_q[i] <= 1'b1;``

@@ -275,6 +275,7 @@ module fl_mem_rd #(
   // Release side
   logic                                             rel_valid_q;
   id_t                                              rel_id_q;
+  logic            [  Ids-1:0]                      rel_onehot_q;
   logic                                             rd_valid_q;
   logic                                             rd_port_q;
   logic                                             rd_err_q;
@@ -426,6 +427,7 @@ module fl_mem_rd #(
       .rel_onehot    (rel_onehot),
       .rel_valid_q   (rel_valid_q),
       .rel_id_q      (rel_id_q),
+      .rel_onehot_q  (rel_onehot_q),
       .slow_clear    (slow_clear),
       .slow_succ_id  (slow_succ_id)
   );
@@ -441,6 +443,28 @@ module fl_mem_rd #(
   // Per-read state update
   // ==========================================================================
 
+  // The waiting flag of a new read is written a cycle after its issue, to
+  // keep the VOQ match of the request port off the fan-out to every flag.
+  // No release can see the stale flag, as the read is not complete yet.
+  logic new_valid_q;
+  id_t  new_id_q;
+  logic new_has_pred_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_valid_q <= 1'b0;
+    end else begin
+      new_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      new_id_q       <= issue_id;
+      new_has_pred_q <= has_pred;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q         <= '0;
@@ -452,12 +476,11 @@ module fl_mem_rd #(
     end else begin
       for (int i = 0; i < Ids; i++) begin
         if (issue && issue_id == id_t'(i)) begin
-          busy_q[i]         <= 1'b1;
-          done_q[i]         <= 1'b0;
-          err_q[i]          <= 1'b0;
-          pred_pending_q[i] <= has_pred;
-          is_tail_q[i]      <= 1'b1;
-          has_succ_q[i]     <= 1'b0;
+          busy_q[i]     <= 1'b1;
+          done_q[i]     <= 1'b0;
+          err_q[i]      <= 1'b0;
+          is_tail_q[i]  <= 1'b1;
+          has_succ_q[i] <= 1'b0;
         end else begin
           if (rel_onehot[i]) begin
             busy_q[i] <= 1'b0;
@@ -466,16 +489,27 @@ module fl_mem_rd #(
             is_tail_q[i]  <= 1'b0;
             has_succ_q[i] <= 1'b1;
           end
-          if (slow_clear && slow_succ_id == id_t'(i)) begin
-            pred_pending_q[i] <= 1'b0;
-          end
+        end
+        // A read linked to a predecessor released in its issue cycle stops
+        // waiting in the cycle its flag is written, so the clear goes last
+        if (new_valid_q && new_id_q == id_t'(i)) begin
+          pred_pending_q[i] <= new_has_pred_q;
+        end
+        if (slow_clear && slow_succ_id == id_t'(i)) begin
+          pred_pending_q[i] <= 1'b0;
         end
       end
+      // Error and complete bits are only set here, so no read of the old
+      // state by the beat's ID stands between the port and the flops
       for (int p = 0; p < Ports; p++) begin
-        if (rvalid[p] && rready_q[p]) begin
-          err_q[{1'(p), tag_t'(rid[p])}] <= err_q[{1'(p), tag_t'(rid[p])}] || rresp[p][1];
-          if (rlast[p]) begin
-            done_q[{1'(p), tag_t'(rid[p])}] <= 1'b1;
+        for (int t = 0; t < Tags; t++) begin
+          if (rvalid[p] && rready_q[p] && rid[p] == fl_pkg::AxiIdW'(t)) begin
+            if (rresp[p][1]) begin
+              err_q[p*Tags+t] <= 1'b1;
+            end
+            if (rlast[p]) begin
+              done_q[p*Tags+t] <= 1'b1;
+            end
           end
         end
       end
@@ -507,11 +541,24 @@ module fl_mem_rd #(
     end
   end
 
+  // State of the released read, picked by its one-hot copy
+  logic            rel_err;
+  fl_pkg::fl_voq_t rel_voq;
+
+  always_comb begin
+    rel_voq = '0;
+    for (int i = 0; i < Ids; i++) begin
+      rel_voq |= rel_onehot_q[i] ? voq_q[i] : '0;
+    end
+  end
+
+  assign rel_err = |(err_q & rel_onehot_q);
+
   always_ff @(posedge clk) begin
     if (rel_read) begin
       rd_port_q <= rel_id_q[TagW];
-      rd_err_q  <= err_q[rel_id_q];
-      rd_voq_q  <= voq_q[rel_id_q];
+      rd_err_q  <= rel_err;
+      rd_voq_q  <= rel_voq;
     end
   end
 
@@ -557,6 +604,10 @@ module fl_mem_rd #(
   a_one_tail_per_voq :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match))
   else $error("two unreleased tails for one VOQ");
+
+  a_flag_before_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) new_valid_q |-> !done_q[new_id_q])
+  else $error("read complete before its waiting flag was written");
 
   a_alloc_free_tag :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !busy_q[issue_id])
