@@ -10,7 +10,9 @@ Flensburg-FIC Microarchitecture
 =======
 
 The block is built from ten units around one configuration struct. The figure
-shows the paths between them.
+shows the paths between them. Beside them, the top level holds the reset
+synchronizer and a small unit, fl_gate, that masks both halves of every
+port handshake until one cycle after the units leave reset.
 
 .. code-block:: text
 
