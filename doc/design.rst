@@ -1273,9 +1273,9 @@ link queue that overflows loses the cell, which an assertion reports.
 
 The parser locates at most four record starts in three stages. The first
 reads every payload word as a delimiter and computes where the record after it
-would start and where the one after that would start. The second finds all
-four starts, the fourth from the second by two links, and the third reads the
-length and error of each. The rules are as follows.
+would start. The second follows the chain to the third start, and the third
+finds the fourth start and reads the length and error of each. The rules are
+as follows.
 
 * The first start is ``first_off`` when it is below ``fill``.
 * A record at word ``w`` with length ``len`` is followed by a start at
@@ -1293,20 +1293,16 @@ A control cell puts its sequence information into a queue toward fl_reseq, its
 restart code (when not ``RESTART_NONE``) into a queue toward fl_credit, and its
 status and grant entries, as a cell, into the splitter queue. Entries past
 ``fill`` or of another type are ignored. The splitter takes one status entry
-and one grant entry a cycle from the head cell, which it holds in a register
-of its own. The next cell moves into that register as the last entries of
-the head leave, so a backlog is split without a gap, and a cell that reaches
-an idle splitter is split from the cycle after the queue offers it. The
-following table lists the queues.
+and one grant entry a cycle from the head cell. The following table lists the
+queues.
 
 =================  =======  ======================  ========================
 Queue              Depth    Storage                 Full
 =================  =======  ======================  ========================
 Sequence info      8        Flops                   The item is dropped.
 Restart            4        Flops                   The item is dropped.
-Cells to split     32 + 1   RAM wrapper, register-  The cell's entries are
-                            file macros, and the    dropped.
-                            head register
+Cells to split     32       RAM wrapper, register-  The cell's entries are
+                            file macros             dropped.
 Status entries     128      RAM wrapper, register-  The entry is dropped.
                             file macros
 Grant entries      60       RAM wrapper, in flops   The entry is dropped.

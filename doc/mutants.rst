@@ -234,24 +234,24 @@ final outcome. Line numbers are those of the draw.
      - ``fl_spray 3``
      - killed
    * - m017
-     - ``fl_frx/fl_frx_ctrl.sv:98``
+     - ``fl_frx/fl_frx_ctrl.sv:160``
      - control
-     - ``incoming_any = (incoming.status_mask | incoming.grant_mask) != '0;``
-     - ``incoming_any = (incoming.status_mask | incoming.grant_mask) == '0;``
+     - ``.in_valid (in_valid && (incoming_entries != '0) && cell_queue_ready),``
+     - ``.in_valid (in_valid && (incoming_entries == '0) && cell_queue_ready),``
      - ``fl_frx 2``
      - killed
    * - m018
-     - ``fl_frx/fl_frx_parse.sv:78``
+     - ``fl_frx/fl_frx_parse.sv:63``
      - control
      - ``if (!rst_n) begin``
      - ``if (!(!rst_n)) begin``
      - ``fl_frx 2``
      - killed
    * - m019
-     - ``fl_frx/fl_frx_ctrl.sv:325``
+     - ``fl_frx/fl_frx_ctrl.sv:285``
      - data
-     - ``drop_sum = {1'b0, drop_owed_q} + {1'b0, dropped_q} - (DropBits + 1)'(drop_paying_q);``
-     - ``drop_sum = {1'b0, drop_owed_q} + {1'b0, dropped_q} - (DropBits + 1)'(!drop_paying_q);``
+     - ``drop_sum = {1'b0, drop_owed_q} + {1'b0, dropped_q} - (DropBits + 1)'(drop_owed_q != '0);``
+     - ``drop_sum = {1'b0, drop_owed_q} + {1'b0, dropped_q} - (DropBits + 1)'(drop_owed_q == '0);``
      - ``fl_frx 2``
      - killed
    * - m020
@@ -452,14 +452,6 @@ line.
 The fabric transmit now builds each new cell source apart and lets each
 link check its own take-back request, which moved the lines of m015 and m034
 down by 13. Both rows name the new lines with the same text.
-
-The fabric receive now pushes a control cell for splitting on a test of
-its entry masks, which rewrote the line of m017. The same fault, a cell
-queued only when it has no entries, sits on that test, and the row names it
-with its new text. The drop count now keeps the flag that a count is owed
-in a register of its own, which rewrote the line of m019. The same fault, a
-count taken off when none is owed, now negates that flag. The parser's
-added table moved the line of m018 down by 15 with the same text.
 
 The memory's release path now tests a successor through the one-hot
 form of the released read, which rewrote the line of m007. The same fault,

@@ -41,6 +41,8 @@ module fl_frx #(
 
   import fl_pkg::*;
 
+  localparam int LinkDepth = 2;
+
   typedef struct packed {
     logic [PayloadBits-1:0] payload;
     fl_hdr_t                hdr;
@@ -70,7 +72,8 @@ module fl_frx #(
   for (genvar l = 0; l < NumLinks; l++) begin : g_link
     fl_frx_link #(
         .CFG   (CFG),
-        .cell_t(link_cell_t)
+        .cell_t(link_cell_t),
+        .Depth (LinkDepth)
     ) u_link (
         .clk      (clk),
         .rst_n    (rst_n),

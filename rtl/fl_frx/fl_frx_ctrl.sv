@@ -66,7 +66,6 @@ module fl_frx_ctrl #(
 
   split_cell_t                      incoming;
   logic        [EntryCountBits-1:0] incoming_entries;
-  logic                             incoming_any;
   logic                             cell_queue_ready;
   logic                             seqinfo_queue_ready;
   logic                             restart_queue_ready;
@@ -94,8 +93,6 @@ module fl_frx_ctrl #(
     for (int e = 0; e < CtrlEntries; e++) begin
       incoming_entries += EntryCountBits'(incoming.status_mask[e] || incoming.grant_mask[e]);
     end
-    // the push tests the masks alone, as only the drop total needs the count
-    incoming_any = (incoming.status_mask | incoming.grant_mask) != '0;
   end
 
   assign has_restart = in_cell.hdr.restart != RESTART_NONE;
@@ -150,11 +147,9 @@ module fl_frx_ctrl #(
   // Cells waiting to be split
   // ---------------------------------------------------------------------------
 
-  // The cell being split is held in a register of its own, which keeps the
-  // queue's wide output select off the split decision
-  logic        queue_valid;
-  logic        head_load;
-  split_cell_t queue_head;
+  logic        head_valid;
+  logic        head_pop;
+  split_cell_t head;
 
   fl_fifo #(
       .T    (split_cell_t),
@@ -162,12 +157,12 @@ module fl_frx_ctrl #(
   ) u_cell_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (in_valid && incoming_any && cell_queue_ready),
+      .in_valid (in_valid && (incoming_entries != '0) && cell_queue_ready),
       .in_ready (cell_queue_ready),
       .in_data  (incoming),
-      .out_valid(queue_valid),
-      .out_ready(head_load),
-      .out_data (queue_head),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
       .count    ()
   );
 
@@ -175,89 +170,55 @@ module fl_frx_ctrl #(
   // Split: one status and one grant entry a cycle
   // ---------------------------------------------------------------------------
 
-  logic                           head_valid_q;
-  logic                           head_last;
-  logic                           head_pop;
-  card_t                          head_src_q;
-  split_entry_t [CtrlEntries-1:0] head_entries_q;
-  entry_mask_t                    status_left_q;
-  entry_mask_t                    grant_left_q;
-  entry_mask_t                    status_ahead;
-  entry_mask_t                    grant_ahead;
-  entry_mask_t                    status_pick;
-  entry_mask_t                    grant_pick;
-  status_t                        status_out;
-  grant_t                         grant_out;
-  logic                           status_take;
-  logic                           grant_take;
-  logic                           status_queue_ready;
-  logic                           grant_queue_ready;
+  entry_mask_t done_q;
+  entry_mask_t status_left;
+  entry_mask_t grant_left;
+  entry_mask_t status_pick;
+  entry_mask_t grant_pick;
+  status_t     status_out;
+  grant_t      grant_out;
+  logic        status_take;
+  logic        grant_take;
+  logic        status_queue_ready;
+  logic        grant_queue_ready;
 
-  // Entries left ahead of each position, as a prefix of five doubling
-  // steps so that synthesis cannot fold it into a chain of thirty
-  function automatic entry_mask_t ahead_of(entry_mask_t left);
-    entry_mask_t span;
-    span = left << 1;
-    for (int step = 1; step < CtrlEntries; step *= 2) begin
-      span |= span << step;
-    end
-    return span;
-  endfunction
-
-  assign status_ahead = ahead_of(status_left_q);
-  assign grant_ahead  = ahead_of(grant_left_q);
-
-  // The head leaves with its last status and grant entries, found from the
-  // same prefix as the picks and in parallel with them
-  assign status_pick = status_left_q & ~status_ahead;
-  assign grant_pick  = grant_left_q & ~grant_ahead;
-  assign status_take = status_left_q != '0;
-  assign grant_take  = grant_left_q != '0;
-  assign head_last   = ((status_left_q & status_ahead) | (grant_left_q & grant_ahead)) == '0;
-  assign head_pop    = head_valid_q && head_last;
-  assign head_load = !head_valid_q || head_pop;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid_q  <= 1'b0;
-      status_left_q <= '0;
-      grant_left_q  <= '0;
-    end else if (head_load) begin
-      head_valid_q  <= queue_valid;
-      status_left_q <= queue_valid ? queue_head.status_mask : '0;
-      grant_left_q  <= queue_valid ? queue_head.grant_mask : '0;
-    end else begin
-      status_left_q <= status_left_q & ~status_pick;
-      grant_left_q  <= grant_left_q & ~grant_pick;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_load) begin
-      head_src_q     <= queue_head.src;
-      head_entries_q <= queue_head.entries;
-    end
-  end
+  assign status_left = head_valid ? (head.status_mask & ~done_q) : '0;
+  assign grant_left = head_valid ? (head.grant_mask & ~done_q) : '0;
+  assign status_pick = status_left & (~status_left + entry_mask_t'(1));
+  assign grant_pick = grant_left & (~grant_left + entry_mask_t'(1));
+  assign status_take = status_left != '0;
+  assign grant_take = grant_left != '0;
+  assign head_pop    = head_valid && (((status_left | grant_left) & ~(status_pick | grant_pick)) == '0);
 
   always_comb begin
     status_out      = '0;
-    status_out.card = head_src_q;
+    status_out.card = head.src;
     grant_out       = '0;
-    grant_out.card  = head_src_q;
+    grant_out.card  = head.src;
     for (int e = 0; e < CtrlEntries; e++) begin
       if (status_pick[e]) begin
-        status_out.port     = head_entries_q[e].port;
-        status_out.cls      = head_entries_q[e].cls;
-        status_out.demand   = head_entries_q[e].a;
-        status_out.sent     = head_entries_q[e].b;
-        status_out.returned = head_entries_q[e].c;
+        status_out.port     = head.entries[e].port;
+        status_out.cls      = head.entries[e].cls;
+        status_out.demand   = head.entries[e].a;
+        status_out.sent     = head.entries[e].b;
+        status_out.returned = head.entries[e].c;
       end
       if (grant_pick[e]) begin
-        grant_out.port    = head_entries_q[e].port;
-        grant_out.cls     = head_entries_q[e].cls;
-        grant_out.granted = head_entries_q[e].a;
-        grant_out.close   = head_entries_q[e].b[0];
+        grant_out.port    = head.entries[e].port;
+        grant_out.cls     = head.entries[e].cls;
+        grant_out.granted = head.entries[e].a;
+        grant_out.close   = head.entries[e].b[0];
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= '0;
+    end else if (head_pop) begin
+      done_q <= '0;
+    end else begin
+      done_q <= done_q | status_pick | grant_pick;
     end
   end
 
@@ -298,12 +259,11 @@ module fl_frx_ctrl #(
   // Up to a whole cell of entries can be dropped in one cycle, while the
   // event toward the counters is one pulse a cycle. The dropped entries are
   // therefore added here and paid out one pulse a cycle.
-  drop_count_t              dropped_now;
-  drop_count_t              dropped_q;
-  drop_count_t              drop_owed_q;
-  drop_count_t              drop_owed_next;
-  logic                     drop_paying_q;
-  logic        [DropBits:0] drop_sum;
+  drop_count_t dropped_now;
+  drop_count_t dropped_q;
+  drop_count_t drop_owed_q;
+  drop_count_t drop_owed_next;
+  logic [DropBits:0] drop_sum;
 
   always_comb begin
     dropped_now = '0;
@@ -322,27 +282,21 @@ module fl_frx_ctrl #(
     if (grant_take && !grant_queue_ready) begin
       dropped_now += drop_count_t'(1);
     end
-    drop_sum       = {1'b0, drop_owed_q} + {1'b0, dropped_q} - (DropBits + 1)'(drop_paying_q);
+    drop_sum       = {1'b0, drop_owed_q} + {1'b0, dropped_q} - (DropBits + 1)'(drop_owed_q != '0);
     drop_owed_next = drop_sum[DropBits] ? '1 : drop_sum[DropBits-1:0];
   end
 
-  // The flag that a count is owed has a register of its own, so that the
-  // sum starts from flops. A count is still owed in the next cycle unless
-  // at most one was owed and none was added, which keeps the flag off the
-  // sum as well.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dropped_q     <= '0;
-      drop_owed_q   <= '0;
-      drop_paying_q <= 1'b0;
+      dropped_q   <= '0;
+      drop_owed_q <= '0;
     end else begin
-      dropped_q     <= dropped_now;
-      drop_owed_q   <= drop_owed_next;
-      drop_paying_q <= (dropped_q != '0) || ((drop_owed_q >> 1) != '0);
+      dropped_q   <= dropped_now;
+      drop_owed_q <= drop_owed_next;
     end
   end
 
-  assign entry_drop = drop_paying_q;
+  assign entry_drop = drop_owed_q != '0;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -363,30 +317,21 @@ module fl_frx_ctrl #(
 
   a_masks_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n)
-      queue_valid |-> (queue_head.status_mask & queue_head.grant_mask) == '0)
+      head_valid |-> (head.status_mask & head.grant_mask) == '0)
   else $error("entry typed both status and grant");
-
-  a_head_has_entries :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid_q == ((status_left_q | grant_left_q) != '0))
-  else $error("head cell held without entries or entries without a head");
 
   a_head_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid_q && !head_pop |=> head_valid_q && ($countones(
-      {status_left_q, grant_left_q}
-  ) < $countones(
-      $past({status_left_q, grant_left_q})
+      head_valid && !head_pop |=> head_valid && ($countones(
+      done_q
+  ) > $countones(
+      $past(done_q)
   )))
   else $error("control cell split made no progress");
 
   a_src_in_build :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> int'(in_cell.hdr.src) < CFG.cards)
   else $error("control cell from a card outside the build");
-
-  a_paying_matches_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_paying_q == (drop_owed_q != '0))
-  else $error("drop event out of step with the count owed");
 
   a_owed_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) !drop_sum[DropBits])

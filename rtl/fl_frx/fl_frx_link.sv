@@ -4,7 +4,8 @@
 
 module fl_frx_link #(
     parameter fl_pkg::fl_cfg_t CFG = fl_pkg::FL_CFG,
-    parameter type cell_t = fl_pkg::fl_cell_t
+    parameter type cell_t = fl_pkg::fl_cell_t,
+    parameter int Depth = 2
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -246,47 +247,20 @@ module fl_frx_link #(
     endcase
   end
 
-  // ---------------------------------------------------------------------------
-  // Link queue: the output register and one spare cell behind it
-  // ---------------------------------------------------------------------------
-
-  // The spare is written on every push, whether the cell stays there or
-  // goes straight to the output, so that only the output register's enable
-  // waits for out_ready, which arrives late from the merge.
-  logic  push;
-  logic  head_free;
-  logic  head_valid_q;
-  logic  spare_valid_q;
-  cell_t head_cell_q;
-  cell_t spare_cell_q;
-
-  assign queue_ready = !spare_valid_q;
-  assign push        = good_cell && keep_cell && queue_ready;
-  assign head_free   = !head_valid_q || out_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid_q  <= 1'b0;
-      spare_valid_q <= 1'b0;
-    end else if (head_free) begin
-      head_valid_q  <= spare_valid_q || push;
-      spare_valid_q <= 1'b0;
-    end else if (push) begin
-      spare_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_free) begin
-      head_cell_q <= spare_valid_q ? spare_cell_q : assembled;
-    end
-    if (push) begin
-      spare_cell_q <= assembled;
-    end
-  end
-
-  assign out_valid = head_valid_q;
-  assign out_cell  = head_cell_q;
+  fl_fifo #(
+      .T    (cell_t),
+      .Depth(Depth)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (good_cell && keep_cell && queue_ready),
+      .in_ready (queue_ready),
+      .in_data  (assembled),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_cell),
+      .count    ()
+  );
 
   // ---------------------------------------------------------------------------
   // Flow control and drop events
@@ -335,10 +309,6 @@ module fl_frx_link #(
   a_index_hunt :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == HUNT |-> index_q == '0)
   else $error("beat index kept in HUNT");
-
-  a_spare_behind_head :
-  assert property (@(posedge clk) disable iff (!rst_n) spare_valid_q |-> head_valid_q)
-  else $error("spare cell held with no cell at the link queue output");
 
   a_cell_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

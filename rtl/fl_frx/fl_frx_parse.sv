@@ -39,9 +39,7 @@ module fl_frx_parse #(
   logic                          s1_valid_q;
   cell_t                         s1_cell_q;
   word_info_t [PayloadWords-1:0] s1_info_q;
-  word_idx_t  [PayloadWords-1:0] s1_skip_q;
   word_info_t [PayloadWords-1:0] info;
-  word_idx_t  [PayloadWords-1:0] skip;
 
   // A delimiter that fails its check is errored and ends the walk, because
   // its length cannot be trusted.
@@ -61,19 +59,6 @@ module fl_frx_parse #(
     end
   end
 
-  // Start two records on from each word, so that stage 2 follows two links
-  // of the chain in one select
-  always_comb begin
-    for (int w = 0; w < PayloadWords; w++) begin
-      skip[w] = PastEnd;
-      for (int v = 0; v < PayloadWords; v++) begin
-        if (info[w].next == word_idx_t'(v)) begin
-          skip[w] = info[v].next;
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
@@ -86,22 +71,20 @@ module fl_frx_parse #(
     if (enable) begin
       s1_cell_q <= in_cell;
       s1_info_q <= info;
-      s1_skip_q <= skip;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: all four starts
+  // Stage 2: first three starts
   // ---------------------------------------------------------------------------
 
-  // The start that a word's link, or its link of two, leads to
-  function automatic start_t follow(start_t from, word_idx_t [PayloadWords-1:0] links,
+  function automatic start_t follow(start_t from, word_info_t [PayloadWords-1:0] table_in,
                                     word_idx_t fill);
     start_t to;
     to.offset = PastEnd;
     for (int w = 0; w < PayloadWords; w++) begin
       if (from.offset == word_idx_t'(w)) begin
-        to.offset = links[w];
+        to.offset = table_in[w].next;
       end
     end
     to.valid = from.valid && (to.offset < fill);
@@ -113,24 +96,14 @@ module fl_frx_parse #(
   word_info_t [PayloadWords-1:0] s2_info_q;
   start_t     [MaxRecStarts-1:0] s2_start_q;
   start_t     [MaxRecStarts-1:0] s2_start;
-  word_idx_t  [PayloadWords-1:0] s1_next;
 
-  always_comb begin
-    for (int w = 0; w < PayloadWords; w++) begin
-      s1_next[w] = s1_info_q[w].next;
-    end
-  end
-
-  // A void cell carries no payload to parse. The fourth start is followed
-  // from the second by two links, in parallel with the third.
+  // a void cell carries no payload to parse
   always_comb begin
     s2_start           = '0;
     s2_start[0].offset = s1_cell_q.hdr.first_off;
     s2_start[0].valid  = !s1_cell_q.hdr.void_cell && (s1_cell_q.hdr.first_off < s1_cell_q.hdr.fill);
-    s2_start[1]        = follow(s2_start[0], s1_next, s1_cell_q.hdr.fill);
-    s2_start[2]        = follow(s2_start[1], s1_next, s1_cell_q.hdr.fill);
-    s2_start[3]        = follow(s2_start[1], s1_skip_q, s1_cell_q.hdr.fill);
-    s2_start[3].valid  = s2_start[3].valid && s2_start[2].valid;
+    s2_start[1]        = follow(s2_start[0], s1_info_q, s1_cell_q.hdr.fill);
+    s2_start[2]        = follow(s2_start[1], s1_info_q, s1_cell_q.hdr.fill);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -150,23 +123,29 @@ module fl_frx_parse #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: the record table
+  // Stage 3: last start and the record table
   // ---------------------------------------------------------------------------
 
-  logic   out_valid_q;
-  rcell_t out_cell_q;
-  rcell_t parsed;
+  logic                      out_valid_q;
+  rcell_t                    out_cell_q;
+  start_t [MaxRecStarts-1:0] s3_start;
+  rcell_t                    parsed;
+
+  always_comb begin
+    s3_start    = s2_start_q;
+    s3_start[3] = follow(s2_start_q[2], s2_info_q, s2_cell_q.hdr.fill);
+  end
 
   always_comb begin
     parsed         = '0;
     parsed.hdr     = s2_cell_q.hdr;
     parsed.payload = s2_cell_q.payload;
     for (int r = 0; r < MaxRecStarts; r++) begin
-      if (s2_start_q[r].valid) begin
+      if (s3_start[r].valid) begin
         parsed.recs[r].valid  = 1'b1;
-        parsed.recs[r].offset = s2_start_q[r].offset;
+        parsed.recs[r].offset = s3_start[r].offset;
         for (int w = 0; w < PayloadWords; w++) begin
-          if (s2_start_q[r].offset == word_idx_t'(w)) begin
+          if (s3_start[r].offset == word_idx_t'(w)) begin
             parsed.recs[r].err = s2_info_q[w].err;
             parsed.recs[r].len = s2_info_q[w].len;
           end
