@@ -772,14 +772,10 @@ A head is a complete read that waits for no predecessor. One read is released
 a cycle. A follower register holds the successor of the last released read
 and goes first when it is complete, so a chain of one VOQ releases one read a
 cycle. Otherwise a two-level round robin picks a head among 16 groups of 16.
-Its pointers move past a grant one cycle after it, when the released read is
-no longer a head. A successor that the follower path did not take (its
-predecessor was released by the round robin, or it was linked in the release
-cycle) is moved into the follower one cycle later when the follower is free,
-and otherwise stops waiting and becomes a head. The state, page and cell metadata of a new read
-are written one cycle after its issue from a register, because the read
-cannot return data or complete before then. A request in that cycle matches
-against the VOQ in that register.
+A successor that the follower path did not take (its predecessor was released
+by the round robin, or it was linked in the release cycle) is moved into the
+follower one cycle later when the follower is free, and otherwise stops
+waiting and becomes a head.
 
 A released read passes through a register, reads the reorder buffer and the
 cell metadata, and enters a four-cell output queue. Reads are released only
@@ -2388,14 +2384,11 @@ cells a source.
 The register block decodes the map of the specification's register section
 from two constant tables, one for configuration registers (address, mask,
 reset value) and one for counters. An access completes with one wait state.
-Read data and ``pslverr`` are registered in the first access cycle. The
-register to read is picked in the setup phase, whose address APB holds into
-the access phase, so the address does not reach the read data. Events are
-decoded into counter increments on entry, and the registered increments are
-added at the next edge, so a counter read holds every event signalled before
-its setup phase. A counter is kept as
-two 16-bit halves, and the carry out of the lower half enters the upper half
-one cycle later. A read adds that held carry to the upper half. A write takes effect at the edge that
+Read data and ``pslverr`` are registered in the first access cycle. Events
+are registered on entry and their increments once more before they are
+added, so the counter to read is picked in the setup phase and the access
+phase adds the increment still in flight. A counter read then holds every
+event signalled before its setup phase. A write takes effect at the edge that
 completes the access.
 
 Decisions taken here:

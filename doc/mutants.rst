@@ -171,14 +171,14 @@ final outcome. Line numbers are those of the draw.
      - ``fl_adm 2``
      - killed
    * - m007
-     - ``fl_mem/fl_mem_rel.sv:160``
+     - ``fl_mem/fl_mem_rel.sv:121``
      - control
-     - ``assign slow_succ = rel_valid_q && !rel_took_q && |(has_succ_q & rel_onehot_q);``
-     - ``assign slow_succ = rel_valid_q && rel_took_q && |(has_succ_q & rel_onehot_q);``
+     - ``assign slow_succ = rel_valid_q && !rel_took_q && has_succ_q[rel_id_q];``
+     - ``assign slow_succ = rel_valid_q && rel_took_q && has_succ_q[rel_id_q];``
      - ``fl_mem 2``
      - killed
    * - m008
-     - ``fl_mem/fl_mem_rd.sv:517``
+     - ``fl_mem/fl_mem_rd.sv:466``
      - control
      - ``is_tail_q[i] <= 1'b0;``
      - ``is_tail_q[i] <= 1'b1;``
@@ -318,7 +318,7 @@ final outcome. Line numbers are those of the draw.
      - ``fl_credit 7 +test=random``
      - left the table
    * - m030
-     - ``fl_csr/fl_csr_count.sv:111``
+     - ``fl_csr/fl_csr_count.sv:105``
      - data
      - ``increment[CntRxPackets] = IncW'(rx_stat.packet[0]) + IncW'(rx_stat.packet[1]);``
      - ``increment[CntRxPackets] = IncW'(rx_stat.packet[0]) - IncW'(rx_stat.packet[1]);``
@@ -452,13 +452,6 @@ line.
 The fabric transmit now builds each new cell source apart and lets each
 link check its own take-back request, which moved the lines of m015 and m034
 down by 13. Both rows name the new lines with the same text.
-
-The memory's release path now tests a successor through the one-hot
-form of the released read, which rewrote the line of m007. The same fault,
-the slow successor taken when the read was taken, sits on that line, and
-the row names it with its new text. The line of m008 moved down by 51 and
-lost two spaces of alignment, and the line of m030 moved down by 6 with the
-same text.
 
 4 Survivors
 ===========

@@ -227,9 +227,8 @@ module fl_csr #(
   // Event counters
   // ===========================================================================
 
-  // Unit events are registered here once for the peaks and interrupts. The
-  // counters take them as they arrive and register their increments.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Unit events are registered here once, so no unit output reaches logic
+  // of this block in the cycle it is driven
   fl_rx_stat_t     rx_stat_q;
   fl_adm_stat_t    adm_stat_q;
   fl_mem_stat_t    mem_stat_q;
@@ -238,7 +237,6 @@ module fl_csr #(
   fl_reseq_stat_t  reseq_stat_q;
   fl_egq_stat_t    egq_stat_q;
   fl_credit_stat_t credit_stat_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,14 +268,14 @@ module fl_csr #(
       .rst_n      (rst_n),
       .paddr      (paddr),
       .setup      (setup),
-      .rx_stat    (rx_stat),
-      .adm_stat   (adm_stat),
-      .mem_stat   (mem_stat),
-      .spray_stat (spray_stat),
-      .frx_stat   (frx_stat),
-      .reseq_stat (reseq_stat),
-      .egq_stat   (egq_stat),
-      .credit_stat(credit_stat),
+      .rx_stat    (rx_stat_q),
+      .adm_stat   (adm_stat_q),
+      .mem_stat   (mem_stat_q),
+      .spray_stat (spray_stat_q),
+      .frx_stat   (frx_stat_q),
+      .reseq_stat (reseq_stat_q),
+      .egq_stat   (egq_stat_q),
+      .credit_stat(credit_stat_q),
       .mapped     (counter_mapped),
       .value      (counter_value)
   );
@@ -359,52 +357,44 @@ module fl_csr #(
   // Read data
   // ===========================================================================
 
-  // Sources are decoded in the setup phase, whose paddr APB holds into the
-  // access phase, so the address stays off the read data path
-  localparam int SrcId = 0;
-  localparam int SrcCard = 1;
-  localparam int SrcIrqStatus = 2;
-  localparam int SrcPeakReseq = 3;
-  localparam int SrcPeakEgq = 4;
-  localparam int SrcPeakAdm = 5;
-  localparam int NumSrc = 6;
-
-  logic [NumSrc-1:0] src_hit;
-  logic [NumSrc-1:0] src_sel_q;
-  logic [NumCfg-1:0] cfg_sel_q;
-
-  assign src_hit[SrcId]        = paddr == AddrId;
-  assign src_hit[SrcCard]      = paddr == AddrCard;
-  assign src_hit[SrcIrqStatus] = paddr == AddrIrqStatus;
-  assign src_hit[SrcPeakReseq] = paddr == AddrPeakReseq;
-  assign src_hit[SrcPeakEgq]   = paddr == AddrPeakEgq;
-  assign src_hit[SrcPeakAdm]   = paddr == AddrPeakAdm;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      src_sel_q <= '0;
-      cfg_sel_q <= '0;
-    end else if (setup) begin
-      src_sel_q <= src_hit;
-      cfg_sel_q <= cfg_hit;
-    end
-  end
-
   always_comb begin
+    mapped     = 1'b0;
     read_value = '0;
-    read_value |= src_sel_q[SrcId] ? IdValue : '0;
-    read_value |= src_sel_q[SrcCard] ? 32'(card_id) : '0;
-    read_value |= src_sel_q[SrcIrqStatus] ? 32'(irq_status_q) : '0;
-    read_value |= src_sel_q[SrcPeakReseq] ? peak_reseq_q : '0;
-    read_value |= src_sel_q[SrcPeakEgq] ? peak_egq_q : '0;
-    read_value |= src_sel_q[SrcPeakAdm] ? peak_adm_q : '0;
-    read_value |= counter_mapped ? counter_value : '0;
+    if (paddr == AddrId) begin
+      mapped     = 1'b1;
+      read_value = IdValue;
+    end
+    if (paddr == AddrCard) begin
+      mapped     = 1'b1;
+      read_value = 32'(card_id);
+    end
+    if (paddr == AddrIrqStatus) begin
+      mapped     = 1'b1;
+      read_value = 32'(irq_status_q);
+    end
     for (int i = 0; i < NumCfg; i++) begin
-      read_value |= cfg_sel_q[i] ? cfg_q[i] : '0;
+      if (cfg_hit[i]) begin
+        mapped     = 1'b1;
+        read_value = cfg_q[i];
+      end
+    end
+    if (counter_mapped) begin
+      mapped     = 1'b1;
+      read_value = counter_value;
+    end
+    if (paddr == AddrPeakReseq) begin
+      mapped     = 1'b1;
+      read_value = peak_reseq_q;
+    end
+    if (paddr == AddrPeakEgq) begin
+      mapped     = 1'b1;
+      read_value = peak_egq_q;
+    end
+    if (paddr == AddrPeakAdm) begin
+      mapped     = 1'b1;
+      read_value = peak_adm_q;
     end
   end
-
-  assign mapped = (src_sel_q != '0) || (cfg_sel_q != '0) || counter_mapped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,12 +427,6 @@ module fl_csr #(
   a_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n) access && !wait_q |=> pready)
   else $error("APB access took more than one wait state");
-
-  a_read_select_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {src_sel_q, cfg_sel_q, counter_mapped}
-  ))
-  else $error("two registers selected for one read");
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == |(irq_status_q & $past(

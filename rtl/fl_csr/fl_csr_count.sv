@@ -93,17 +93,11 @@ module fl_csr_count (
 
 
   localparam int IncW = 16;
-  localparam int HalfW = 16;
 
-  logic [  NumCnt-1:0][ IncW-1:0] increment;
-  logic [  NumCnt-1:0][ IncW-1:0] increment_q;
-  logic [NumPorts-1:0][ LenW-1:0] second_bytes;
-  logic [NumPorts-1:0][ LenW-1:0] second_bytes_q;
-  logic [  NumCnt-1:0][ LenW-1:0] second_increment;
-  logic [  NumCnt-1:0][HalfW-1:0] lower_q;
-  logic [  NumCnt-1:0]            carry_q;
-  logic [  NumCnt-1:0][HalfW-1:0] upper_q;
-  logic [  NumCnt-1:0]            counter_hit;
+  logic [NumCnt-1:0][IncW-1:0] increment;
+  logic [NumCnt-1:0][IncW-1:0] increment_q;
+  logic [NumCnt-1:0][    31:0] counter_q;
+  logic [NumCnt-1:0]           counter_hit;
 
   // A field may carry two events in one cycle, and both are counted
   always_comb begin
@@ -129,18 +123,9 @@ module fl_csr_count (
     for (int i = 0; i < 2; i++) begin
       if (egq_stat.tx[i].valid) begin
         increment[CntTxPackets+int'(egq_stat.tx[i].port)] += IncW'(1);
+        increment[CntTxBytes+int'(egq_stat.tx[i].port)] += IncW'(egq_stat.tx[i].bytes);
         increment[CntTxClass+int'(egq_stat.tx[i].cls)] += IncW'(1);
       end
-    end
-
-    // The byte counts of the two transmit events are added into the counter
-    // apart, so no sum of two byte counts comes before the register
-    second_bytes = '0;
-    if (egq_stat.tx[0].valid) begin
-      increment[CntTxBytes+int'(egq_stat.tx[0].port)] = IncW'(egq_stat.tx[0].bytes);
-    end
-    if (egq_stat.tx[1].valid) begin
-      second_bytes[egq_stat.tx[1].port] = egq_stat.tx[1].bytes;
     end
     increment[CntDataCells] = IncW'(spray_stat.data_cell);
     increment[CntCtrlCells] = IncW'(spray_stat.ctrl_cell);
@@ -160,37 +145,21 @@ module fl_csr_count (
   end
 
   always_comb begin
-    second_increment = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      second_increment[CntTxBytes+p] = second_bytes_q[p];
-    end
-  end
-
-  always_comb begin
     for (int i = 0; i < NumCnt; i++) begin
       counter_hit[i] = paddr == counter_addr(i);
     end
   end
 
-  // Events are decoded into increments as they enter, so the decode and the
-  // counter carries fall in separate cycles. Each counter is two halves. The
-  // carry out of the lower half is held in a register and enters the upper
-  // half a cycle later, so no carry runs across all 32 bits in one cycle.
-  // The count is {upper + carry, lower}.
+  // Increments are registered before they are added, so the decode and the
+  // counter carries fall in separate cycles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      increment_q    <= '0;
-      second_bytes_q <= '0;
-      lower_q        <= '0;
-      carry_q        <= '0;
-      upper_q        <= '0;
+      increment_q <= '0;
+      counter_q   <= '0;
     end else begin
-      increment_q    <= increment;
-      second_bytes_q <= second_bytes;
+      increment_q <= increment;
       for (int i = 0; i < NumCnt; i++) begin
-        {carry_q[i], lower_q[i]} <= (HalfW + 1)'(lower_q[i]) + (HalfW + 1)'(increment_q[i]) +
-            (HalfW + 1)'(second_increment[i]);
-        upper_q[i] <= upper_q[i] + HalfW'(carry_q[i]);
+        counter_q[i] <= counter_q[i] + 32'(increment_q[i]);
       end
     end
   end
@@ -200,13 +169,11 @@ module fl_csr_count (
   // ===========================================================================
 
   // The counter is picked in the setup phase, whose paddr APB holds into the
-  // access phase. An event reaches its counter at the second edge after it
-  // is signalled, so in the access phase a counter holds exactly the events
-  // signalled before the setup phase.
+  // access phase, so the access phase has time to add the increment still in
+  // flight. A read then holds every event that arrived before its setup phase.
   logic [NumCnt-1:0] counter_sel_q;
-  logic [ HalfW-1:0] picked_lower;
-  logic [ HalfW-1:0] picked_upper;
-  logic              picked_carry;
+  logic [      31:0] picked_count;
+  logic [  IncW-1:0] picked_increment;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,29 +184,17 @@ module fl_csr_count (
   end
 
   always_comb begin
-    picked_lower = '0;
-    picked_upper = '0;
-    picked_carry = 1'b0;
+    picked_count     = '0;
+    picked_increment = '0;
     for (int i = 0; i < NumCnt; i++) begin
       if (counter_sel_q[i]) begin
-        picked_lower = picked_lower | lower_q[i];
-        picked_upper = picked_upper | upper_q[i];
-        picked_carry = picked_carry | carry_q[i];
+        picked_count     = picked_count | counter_q[i];
+        picked_increment = picked_increment | increment_q[i];
       end
     end
   end
 
   assign mapped = counter_sel_q != '0;
-  assign value  = {picked_upper + HalfW'(picked_carry), picked_lower};
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-`ifndef SYNTHESIS
-  a_select_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(counter_sel_q))
-  else $error("two counters selected for one read");
-`endif
+  assign value  = picked_count + 32'(picked_increment);
 
 endmodule

@@ -1,5 +1,4 @@
 rtl/fl_mem/fl_mem_wr.sv
-rtl/fl_mem/fl_mem_rr.sv
 rtl/fl_mem/fl_mem_rel.sv
 rtl/fl_mem/fl_mem_rd.sv
 rtl/fl_mem/fl_mem.sv

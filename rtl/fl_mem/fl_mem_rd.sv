@@ -108,6 +108,7 @@ module fl_mem_rd #(
   tag_t                                   issue_tag;
   id_t                                    issue_id;
   logic            [  Ids-1:0]            match;
+  logic                                   has_pred;
   cell_meta_t                             issue_meta;
   ar_t                                    issue_ar;
 
@@ -119,11 +120,19 @@ module fl_mem_rd #(
 
   // Ready follows the port of the offered page, so one port out of tags
   // never holds up reads of the other
-  assign issue_port           = rd_req.page[0];
-  assign rd_req_ready         = port_room[issue_port];
-  assign issue                = rd_req_valid && rd_req_ready;
-  assign issue_tag            = next_tag_q[issue_port][0];
-  assign issue_id             = {issue_port, issue_tag};
+  assign issue_port = rd_req.page[0];
+  assign rd_req_ready = port_room[issue_port];
+  assign issue = rd_req_valid && rd_req_ready;
+  assign issue_tag    = next_tag_q[issue_port][0];
+  assign issue_id = {issue_port, issue_tag};
+
+  // Previous unreleased read of the VOQ, at most one tail per VOQ
+  always_comb begin
+    for (int i = 0; i < Ids; i++) begin
+      match[i] = busy_q[i] && is_tail_q[i] && (voq_q[i] == rd_req.voq);
+    end
+  end
+  assign has_pred             = |match;
 
   assign issue_meta.fcc       = rd_req.fcc;
   assign issue_meta.first_off = rd_req.first_off;
@@ -131,61 +140,6 @@ module fl_mem_rd #(
   assign issue_meta.void_cell = rd_req.void_cell;
   assign issue_ar.tag         = issue_tag;
   assign issue_ar.page        = rd_req.page;
-
-  // Issue record. The VOQ, metadata, page and waiting flag of a new read are
-  // written from it a cycle after the issue, so the request port does not
-  // reach the write enables of every read. The read cannot return data or
-  // complete by then.
-  logic            new_valid_q;
-  id_t             new_id_q;
-  logic            new_has_pred;
-  fl_pkg::fl_voq_t new_voq_q;
-  cell_meta_t      new_meta_q;
-  fl_pkg::page_t   new_page_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      new_valid_q <= 1'b0;
-    end else begin
-      new_valid_q <= issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      new_id_q   <= issue_id;
-      new_voq_q  <= rd_req.voq;
-      new_meta_q <= issue_meta;
-      new_page_q <= rd_req.page;
-    end
-  end
-
-  // Previous unreleased read of the VOQ, at most one tail per VOQ. The read
-  // issued a cycle ago is not marked yet and has its VOQ in the record, so
-  // it is matched apart from the others and the late compare fans out little.
-  // The matches are registered before they are reduced to the waiting flag.
-  logic [Ids-1:0] older_match;
-  logic [Ids-1:0] older_match_q;
-  logic           record_match;
-  logic           record_match_q;
-
-  assign record_match = new_valid_q && new_voq_q == rd_req.voq;
-
-  always_comb begin
-    for (int i = 0; i < Ids; i++) begin
-      logic recorded;
-      recorded       = new_valid_q && new_id_q == id_t'(i);
-      older_match[i] = busy_q[i] && is_tail_q[i] && !recorded && voq_q[i] == rd_req.voq;
-      match[i]       = older_match[i] || (recorded && record_match);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    older_match_q  <= older_match;
-    record_match_q <= record_match;
-  end
-
-  assign new_has_pred = (older_match_q != '0) || record_match_q;
 
   // Tags come from a counter after reset, then from the returned-tag queue,
   // through two registers per port. A register is refilled by what the
@@ -321,7 +275,6 @@ module fl_mem_rd #(
   // Release side
   logic                                             rel_valid_q;
   id_t                                              rel_id_q;
-  logic            [  Ids-1:0]                      rel_onehot_q;
   logic                                             rd_valid_q;
   logic                                             rd_port_q;
   logic                                             rd_err_q;
@@ -368,9 +321,9 @@ module fl_mem_rd #(
         .Width($bits(cell_meta_t))
     ) u_meta (
         .clk  (clk),
-        .we   (new_valid_q && new_id_q[TagW] == 1'(p)),
-        .waddr(new_id_q[TagW-1:0]),
-        .wdata(new_meta_q),
+        .we   (issue && issue_port == 1'(p)),
+        .waddr(issue_tag),
+        .wdata(issue_meta),
         .re   (rel_read && rel_id_q[TagW] == 1'(p)),
         .raddr(rel_id_q[TagW-1:0]),
         .rdata(meta_rdata[p])
@@ -382,9 +335,9 @@ module fl_mem_rd #(
         .Width(fl_pkg::PageW)
     ) u_page (
         .clk  (clk),
-        .we   (new_valid_q && new_id_q[TagW] == 1'(p)),
-        .waddr(new_id_q[TagW-1:0]),
-        .wdata(new_page_q),
+        .we   (issue && issue_port == 1'(p)),
+        .waddr(issue_tag),
+        .wdata(rd_req.page),
         .re   (beat_upper[p]),
         .raddr(tag_t'(rid[p])),
         .rdata(page_rdata[p])
@@ -473,7 +426,6 @@ module fl_mem_rd #(
       .rel_onehot    (rel_onehot),
       .rel_valid_q   (rel_valid_q),
       .rel_id_q      (rel_id_q),
-      .rel_onehot_q  (rel_onehot_q),
       .slow_clear    (slow_clear),
       .slow_succ_id  (slow_succ_id)
   );
@@ -489,9 +441,6 @@ module fl_mem_rd #(
   // Per-read state update
   // ==========================================================================
 
-  // A new read is marked from the issue record. Nothing reads its flags in
-  // the cycle between, as it cannot complete or be released by then, and a
-  // request in that cycle finds it through the record.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q         <= '0;
@@ -502,38 +451,31 @@ module fl_mem_rd #(
       has_succ_q     <= '0;
     end else begin
       for (int i = 0; i < Ids; i++) begin
-        if (new_valid_q && new_id_q == id_t'(i)) begin
+        if (issue && issue_id == id_t'(i)) begin
           busy_q[i]         <= 1'b1;
           done_q[i]         <= 1'b0;
           err_q[i]          <= 1'b0;
-          pred_pending_q[i] <= new_has_pred;
+          pred_pending_q[i] <= has_pred;
           is_tail_q[i]      <= 1'b1;
           has_succ_q[i]     <= 1'b0;
-        end else if (rel_onehot[i]) begin
-          busy_q[i] <= 1'b0;
-        end
-        // A request that links to the recorded read comes after its marking
-        if (issue && match[i]) begin
-          is_tail_q[i]  <= 1'b0;
-          has_succ_q[i] <= 1'b1;
-        end
-        // A read linked to a predecessor released in its issue cycle stops
-        // waiting in the cycle its flag is written, so the clear goes last
-        if (slow_clear && slow_succ_id == id_t'(i)) begin
-          pred_pending_q[i] <= 1'b0;
+        end else begin
+          if (rel_onehot[i]) begin
+            busy_q[i] <= 1'b0;
+          end
+          if (issue && match[i]) begin
+            is_tail_q[i]  <= 1'b0;
+            has_succ_q[i] <= 1'b1;
+          end
+          if (slow_clear && slow_succ_id == id_t'(i)) begin
+            pred_pending_q[i] <= 1'b0;
+          end
         end
       end
-      // Error and complete bits are only set here, so no read of the old
-      // state by the beat's ID stands between the port and the flops
       for (int p = 0; p < Ports; p++) begin
-        for (int t = 0; t < Tags; t++) begin
-          if (rvalid[p] && rready_q[p] && rid[p] == fl_pkg::AxiIdW'(t)) begin
-            if (rresp[p][1]) begin
-              err_q[p*Tags+t] <= 1'b1;
-            end
-            if (rlast[p]) begin
-              done_q[p*Tags+t] <= 1'b1;
-            end
+        if (rvalid[p] && rready_q[p]) begin
+          err_q[{1'(p), tag_t'(rid[p])}] <= err_q[{1'(p), tag_t'(rid[p])}] || rresp[p][1];
+          if (rlast[p]) begin
+            done_q[{1'(p), tag_t'(rid[p])}] <= 1'b1;
           end
         end
       end
@@ -542,8 +484,8 @@ module fl_mem_rd #(
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < Ids; i++) begin
-      if (new_valid_q && new_id_q == id_t'(i)) begin
-        voq_q[i] <= new_voq_q;
+      if (issue && issue_id == id_t'(i)) begin
+        voq_q[i] <= rd_req.voq;
       end
       if (issue && match[i]) begin
         succ_q[i] <= issue_id;
@@ -565,24 +507,11 @@ module fl_mem_rd #(
     end
   end
 
-  // State of the released read, picked by its one-hot copy
-  logic            rel_err;
-  fl_pkg::fl_voq_t rel_voq;
-
-  always_comb begin
-    rel_voq = '0;
-    for (int i = 0; i < Ids; i++) begin
-      rel_voq |= rel_onehot_q[i] ? voq_q[i] : '0;
-    end
-  end
-
-  assign rel_err = |(err_q & rel_onehot_q);
-
   always_ff @(posedge clk) begin
     if (rel_read) begin
       rd_port_q <= rel_id_q[TagW];
-      rd_err_q  <= rel_err;
-      rd_voq_q  <= rel_voq;
+      rd_err_q  <= err_q[rel_id_q];
+      rd_voq_q  <= voq_q[rel_id_q];
     end
   end
 
@@ -629,10 +558,6 @@ module fl_mem_rd #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match))
   else $error("two unreleased tails for one VOQ");
 
-  a_record_unmarked :
-  assert property (@(posedge clk) disable iff (!rst_n) new_valid_q |-> !busy_q[new_id_q])
-  else $error("read in the issue record already marked busy");
-
   a_alloc_free_tag :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !busy_q[issue_id])
   else $error("tag allocated while in use");
@@ -646,11 +571,6 @@ module fl_mem_rd #(
     a_rid_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) rvalid[p] |-> int'(rid[p]) < Tags)
     else $error("read ID past the tag pool on port %0d", p);
-
-    a_record_before_data :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        new_valid_q && rvalid[p] |-> new_id_q != {1'(p), tag_t'(rid[p])})
-    else $error("read data on port %0d before its issue record was written", p);
 
     a_free_fifo_room :
     assert property (@(posedge clk) disable iff (!rst_n) page_read_q[p] |-> free_in_ready[p])

@@ -24,7 +24,6 @@ module fl_mem_rel #(
     output logic [      Ids-1:0] rel_onehot,
     output logic                 rel_valid_q,
     output logic [      IdW-1:0] rel_id_q,
-    output logic [      Ids-1:0] rel_onehot_q,
     output logic                 slow_clear,
     output logic [      IdW-1:0] slow_succ_id
 );
@@ -36,44 +35,36 @@ module fl_mem_rel #(
 
   typedef logic [IdW-1:0] id_t;
 
-  logic                              rel_took_q;
-  logic                              rel_arb_q;
-  logic [ Groups-1:0]                group_taken;
+  logic                             rel_took_q;
 
   // A head is complete and its predecessor is gone. The follower is the
   // successor of a released read, kept out of the heads so a chain of one
   // VOQ releases one read a cycle without a wake-up round trip.
-  logic [    Ids-1:0]                heads;
-  logic                              follow_valid_q;
-  id_t                               follow_id_q;
-  logic [    Ids-1:0]                follow_onehot_q;
-  logic                              follow_done;
-  logic                              follow_has_succ;
-  id_t                               follow_succ_id;
-  logic [    Ids-1:0]                follow_next_onehot;
-  logic                              fast;
-  logic                              room;
-  logic                              arb_accept;
-  logic [ Groups-1:0]                group_req;
-  logic [ Groups-1:0]                group_grant;
-  logic [ GroupW-1:0]                group_index;
-  logic [ Groups-1:0][GroupSize-1:0] member_grant;
-  logic [ Groups-1:0][  MemberW-1:0] member_index;
-  logic [MemberW-1:0]                arb_member;
-  logic [    Ids-1:0]                arb_onehot;
-  id_t                               arb_id;
-  logic                              rel_now;
-  id_t                               rel_id;
-  logic                              follow_next_valid;
-  id_t                               follow_next_id;
-  logic                              took_succ;
-  logic                              slow_succ;
+  logic [   Ids-1:0]                heads;
+  logic                             follow_valid_q;
+  id_t                              follow_id_q;
+  logic                             fast;
+  logic                             room;
+  logic                             arb_accept;
+  logic [Groups-1:0]                group_req;
+  logic [Groups-1:0]                group_grant;
+  logic [GroupW-1:0]                group_index;
+  logic [Groups-1:0][GroupSize-1:0] member_grant;
+  logic [Groups-1:0][  MemberW-1:0] member_index;
+  logic [   Ids-1:0]                arb_onehot;
+  id_t                              arb_id;
+  logic                             rel_now;
+  id_t                              rel_id;
+  logic                             follow_next_valid;
+  id_t                              follow_next_id;
+  logic                             took_succ;
+  logic                             slow_succ;
 
   assign heads = busy_q & done_q & ~pred_pending_q;
 
   assign room = (out_count + OutCountW'(rel_valid_q) + OutCountW'(rd_valid_q)) <
                 OutCountW'(OutDepth);
-  assign fast = follow_valid_q && follow_done && room;
+  assign fast = follow_valid_q && done_q[follow_id_q] && room;
 
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
@@ -83,46 +74,36 @@ module fl_mem_rel #(
 
   assign arb_accept = room && !fast;
 
-  // Positions the round robin released a cycle ago
-  always_comb begin
-    for (int g = 0; g < Groups; g++) begin
-      group_taken[g] = rel_arb_q && |rel_onehot_q[g*GroupSize+:GroupSize];
-    end
-  end
-
-  fl_mem_rr #(
+  fl_rr_arb #(
       .N(Groups)
   ) u_group_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (group_req),
-      .taken      (group_taken),
+      .accept     (arb_accept),
       .grant      (group_grant),
       .grant_index(group_index)
   );
 
   for (genvar g = 0; g < Groups; g++) begin : g_member_arb
-    fl_mem_rr #(
+    fl_rr_arb #(
         .N(GroupSize)
     ) u_member_arb (
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (heads[g*GroupSize+:GroupSize]),
-        .taken      (rel_arb_q ? rel_onehot_q[g*GroupSize+:GroupSize] : '0),
+        .accept     (arb_accept && group_grant[g]),
         .grant      (member_grant[g]),
         .grant_index(member_index[g])
     );
   end
 
-  // Member index by the one-hot group grant, off the encoded group index
   always_comb begin
-    arb_member = '0;
     for (int g = 0; g < Groups; g++) begin
       arb_onehot[g*GroupSize+:GroupSize] = group_grant[g] ? member_grant[g] : '0;
-      arb_member |= group_grant[g] ? member_index[g] : '0;
     end
   end
-  assign arb_id  = {group_index, arb_member};
+  assign arb_id  = {group_index, member_index[group_index]};
 
   assign rel_now = fast || (arb_accept && |group_req);
   assign rel_id  = fast ? follow_id_q : arb_id;
@@ -130,43 +111,24 @@ module fl_mem_rel #(
   always_comb begin
     rel_onehot = '0;
     if (fast) begin
-      rel_onehot = follow_onehot_q;
+      rel_onehot[follow_id_q] = 1'b1;
     end else if (arb_accept) begin
       rel_onehot = arb_onehot;
     end
   end
 
-  // State of the follower, picked by its one-hot copy
-  always_comb begin
-    follow_succ_id = '0;
-    for (int i = 0; i < Ids; i++) begin
-      follow_succ_id |= follow_onehot_q[i] ? succ_q[i] : '0;
-    end
-  end
-
-  assign follow_done     = |(done_q & follow_onehot_q);
-  assign follow_has_succ = |(has_succ_q & follow_onehot_q);
-
-  // Successor of the read released a cycle ago that the fast path missed.
-  // The lookups use the one-hot copy of the released read, so each of its
-  // bits drives nine gates rather than the index driving a wide mux.
-  always_comb begin
-    slow_succ_id = '0;
-    for (int i = 0; i < Ids; i++) begin
-      slow_succ_id |= rel_onehot_q[i] ? succ_q[i] : '0;
-    end
-  end
-
-  assign slow_succ = rel_valid_q && !rel_took_q && |(has_succ_q & rel_onehot_q);
-  assign took_succ = fast && follow_has_succ;
+  // Successor of the read released a cycle ago that the fast path missed
+  assign slow_succ    = rel_valid_q && !rel_took_q && has_succ_q[rel_id_q];
+  assign slow_succ_id = succ_q[rel_id_q];
+  assign took_succ    = fast && has_succ_q[follow_id_q];
 
   always_comb begin
     follow_next_valid = follow_valid_q;
     follow_next_id    = follow_id_q;
     slow_clear        = 1'b0;
     if (fast) begin
-      follow_next_valid = follow_has_succ;
-      follow_next_id    = follow_succ_id;
+      follow_next_valid = has_succ_q[follow_id_q];
+      follow_next_id    = succ_q[follow_id_q];
     end
     if (slow_succ) begin
       if (!follow_next_valid) begin
@@ -178,39 +140,19 @@ module fl_mem_rel #(
     end
   end
 
-  // The next one-hot copy is built from decoded candidates and picked by the
-  // late fast decision, rather than decoded from the picked index
-  always_comb begin
-    logic [Ids-1:0] succ_onehot;
-    logic [Ids-1:0] slow_onehot;
-    logic [Ids-1:0] after_fast;
-    logic [Ids-1:0] after_wait;
-    succ_onehot = Ids'(1) << follow_succ_id;
-    slow_onehot = slow_succ ? Ids'(1) << slow_succ_id : '0;
-    after_fast = follow_has_succ ? succ_onehot : slow_onehot;
-    after_wait = follow_valid_q ? follow_onehot_q : slow_onehot;
-    follow_next_onehot = fast ? after_fast : after_wait;
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      follow_valid_q  <= 1'b0;
-      follow_id_q     <= '0;
-      follow_onehot_q <= '0;
-      rel_valid_q     <= 1'b0;
-      rel_id_q        <= '0;
-      rel_onehot_q    <= '0;
-      rel_took_q      <= 1'b0;
-      rel_arb_q       <= 1'b0;
+      follow_valid_q <= 1'b0;
+      follow_id_q    <= '0;
+      rel_valid_q    <= 1'b0;
+      rel_id_q       <= '0;
+      rel_took_q     <= 1'b0;
     end else begin
-      follow_valid_q  <= follow_next_valid;
-      follow_id_q     <= follow_next_id;
-      follow_onehot_q <= follow_next_onehot;
-      rel_valid_q     <= rel_now;
-      rel_id_q        <= rel_id;
-      rel_onehot_q    <= rel_onehot;
-      rel_took_q      <= took_succ;
-      rel_arb_q       <= arb_accept && |group_req;
+      follow_valid_q <= follow_next_valid;
+      follow_id_q    <= follow_next_id;
+      rel_valid_q    <= rel_now;
+      rel_id_q       <= rel_id;
+      rel_took_q     <= took_succ;
     end
   end
 
@@ -227,16 +169,6 @@ module fl_mem_rel #(
   a_release_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rel_onehot))
   else $error("two releases in one cycle");
-
-  a_release_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rel_valid_q ? rel_onehot_q == Ids'(1) << rel_id_q : rel_onehot_q == '0)
-  else $error("one-hot copy of the released read out of step");
-
-  a_follower_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      follow_valid_q ? follow_onehot_q == Ids'(1) << follow_id_q : follow_onehot_q == '0)
-  else $error("one-hot copy of the follower out of step");
 
   a_follower_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
